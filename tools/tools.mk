@@ -1,0 +1,30 @@
+# Tool commands
+
+# Simulator
+SIM_RUN := poppy sim
+SIM_VERILATE := poppy verilate
+
+# Synthesis, and its lint for latches, loops and bad drivers
+SYNTH := gatesyn
+SYNTH_LINT := gatesyn lint --rules chip --no-latches
+
+# Router
+PNR := laypnr
+
+# Equivalence checker
+EQUIV := eqcheck
+
+# Tools that lint, test and elab need
+CI_TOOLS := poppy gatesyn
+
+.PHONY: tools-check
+
+# Check that each tool is on the path and log its version
+tools-check:
+	@for tool in $(CI_TOOLS); do \
+	  if ! command -v $$tool >/dev/null; then \
+	    echo "tools-check: $$tool is not on PATH" >&2; \
+	    exit 1; \
+	  fi; \
+	  echo "tools-check: $$($$tool --version 2>&1 | head -n 1)"; \
+	done
