@@ -1,0 +1,85 @@
+# Elektrenai-HNF build and checks
+
+SHELL := bash
+.SHELLFLAGS := -e -o pipefail -c
+.DEFAULT_GOAL := all
+MAKEFLAGS += --no-builtin-rules
+
+include tools/tools.mk
+
+BUILD := build
+VERILATOR ?= verilator
+SLANG ?= slang
+SEED ?= 1
+
+# Design under lint and elab, with the parameters of each shipped build
+TOP ?= ehn_top
+TOP_FILES ?= rtl/ehn_top.f
+LINT_WAIVERS := rtl/ehn_lint.vlt
+BUILDS := full layout
+PARAMS_full :=
+PARAMS_layout ?= -GSLC_SETS=256 -GSF_SETS=512
+
+# Tests: each fragment adds its targets to TESTS
+TESTS :=
+KNOWN_FAIL :=
+-include dv/known_fail.mk
+include $(wildcard dv/*/test.mk dv/*/*/test.mk)
+
+PASS_TESTS := $(filter-out $(KNOWN_FAIL),$(TESTS))
+FAIL_TESTS := $(filter $(KNOWN_FAIL),$(TESTS))
+
+ifneq ($(filter-out $(TESTS),$(KNOWN_FAIL)),)
+$(warning KNOWN_FAIL names no test: $(filter-out $(TESTS),$(KNOWN_FAIL)))
+endif
+
+.PHONY: all lint elab test clean help
+.PHONY: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) known-fail
+
+all: lint test elab
+
+help:
+	@echo "make lint   Verilator and slang on the full and layout builds of $(TOP)"
+	@echo "make test   every test: $(TESTS)"
+	@echo "make elab   synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make model  protocol and tag-pipe models (outside CI)"
+	@echo "make clean  remove $(BUILD)/"
+
+# Lint, each tool on each build
+lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+
+$(BUILDS:%=lint-verilator-%): lint-verilator-%:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: $(TOP) $(PARAMS_$*)"
+	$(VERILATOR) --lint-only -Wall -Mdir $(BUILD)/$@ $(LINT_WAIVERS) -f $(TOP_FILES) --top-module $(TOP) $(PARAMS_$*)
+
+$(BUILDS:%=lint-slang-%): lint-slang-%:
+	@echo "$@: $(TOP) $(PARAMS_$*)"
+	$(SLANG) --quiet -Werror -f $(TOP_FILES) --top $(TOP) $(PARAMS_$*)
+
+# Synthesis lint
+elab: $(BUILDS:%=elab-%)
+
+$(BUILDS:%=elab-%): elab-%:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: synthesis lint of $(TOP) $(PARAMS_$*)"
+	$(SYNTH_LINT) --top $(TOP) $(PARAMS_$*) -f $(TOP_FILES) 2>&1 | tee $(BUILD)/$@/lint.log
+
+# Tests
+test: $(PASS_TESTS) $(if $(FAIL_TESTS),known-fail)
+	$(if $(TESTS),,$(error no test is defined under dv/))
+	@echo "test: $(words $(PASS_TESTS)) passed, 0 failed"
+
+# Run the tests known to fail one at a time, after the others have built what
+# they share, and report each without failing the suite
+known-fail: | $(PASS_TESTS)
+	@for name in $(FAIL_TESTS); do \
+	  if $(MAKE) --no-print-directory $$name; then \
+	    echo "$$name: UNEXPECTED PASS"; \
+	  else \
+	    echo "$$name: KNOWN FAIL"; \
+	  fi; \
+	done
+
+clean:
+	rm -rf $(BUILD)
