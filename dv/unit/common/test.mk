@@ -1,0 +1,19 @@
+# Shared-module tests
+
+COMMON_FILES := dv/unit/common/files.f
+
+TESTS += test-common test-common-verilator
+
+.PHONY: test-common test-common-verilator
+
+test-common:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(SEED)"
+	$(SIM_RUN) -f $(COMMON_FILES) --top tb --seed $(SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
+# Start every register from a random value in the Verilator run
+test-common-verilator:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: Verilator build, seed $(SEED), random start state"
+	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(COMMON_FILES) --top-module tb > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
+	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
