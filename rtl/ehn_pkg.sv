@@ -663,7 +663,9 @@ package ehn_pkg;
     logic [15:0] scrub_interval;
   } cfg_t;
 
-  // Map lookup: first matching valid region
+  // Map lookup: first matching valid region. Only the regions of the
+  // configuration are read.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic logic map_hit(input cfg_t cfg, input addr_t addr, output node_id_t nid);
     logic hit;
     hit = 1'b0;
@@ -676,6 +678,7 @@ package ehn_pkg;
     end
     return hit;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Slice hash: XOR of the line address folded to 4 bits
   function automatic logic [3:0] slice_hash(input addr_t addr);
@@ -727,8 +730,10 @@ package ehn_pkg;
     return is_read(op) || op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic line_addr_t line_of(input addr_t addr);
     return addr[ADDR_W-1:LINE_OFF_W];
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage
