@@ -1,0 +1,307 @@
+// Snoop-filter arrays and degraded sets
+
+module ehn_sf
+  import ehn_pkg::*;
+#(
+    parameter int SF_SETS = SF_SETS_FULL,
+    localparam int SF_SET_W = $clog2(SF_SETS),
+    localparam int SF_BANK_AW = SF_SET_W - 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input logic i_rd_valid,
+    input logic [SF_SET_W-1:0] i_rd_set,
+    output sf_entry_t [WAYS-1:0] o_row,
+    output way_mask_t o_single,
+    output way_mask_t o_double,
+    output logic o_degraded,
+    input logic i_wr_valid,
+    input logic [SF_SET_W-1:0] i_wr_set,
+    input sf_entry_t [WAYS-1:0] i_wr_row,
+    input logic i_init_valid,
+    input logic [SF_BANK_AW-1:0] i_init_idx,
+    input logic i_degrade_valid,
+    input logic [SF_SET_W-1:0] i_degrade_set,
+    input logic i_degrade_clear,
+    output logic [TAG_BANKS-1:0] o_ram_ce,
+    output logic [TAG_BANKS-1:0] o_ram_we,
+    output logic [TAG_BANKS-1:0][SF_BANK_AW-1:0] o_ram_addr,
+    output logic [TAG_BANKS-1:0][SF_ROW_W-1:0] o_ram_wdata,
+    input logic [TAG_BANKS-1:0][SF_ROW_W-1:0] i_ram_rdata,
+    output logic o_vb_avail,
+    output vb_id_t o_vb_alloc_idx,
+    input logic i_vb_alloc_valid,
+    input vb_alloc_t i_vb_alloc,
+    output logic [VB_ENTRIES-1:0] o_vb_valid,
+    output line_addr_t [VB_ENTRIES-1:0] o_vb_addr,
+    output logic [VB_ENTRIES-1:0] o_vb_freed,
+    output logic o_snp_valid,
+    output snp_cmd_t o_snp,
+    input logic i_snp_ready,
+    input logic i_snp_done_valid,
+    input snp_done_t i_snp_done,
+    output logic o_vpass_valid,
+    output vb_pass_t o_vpass,
+    input logic i_vpass_ready,
+    input logic i_vb_done_valid,
+    input vb_id_t i_vb_done_idx,
+    output logic o_free_valid,
+    output db_line_t o_free_line,
+    output logic [VB_ENTRIES-1:0] o_obs_valid,
+    output line_addr_t [VB_ENTRIES-1:0] o_obs_addr,
+    output rnf_vec_t [VB_ENTRIES-1:0] o_obs_presence,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_vb_err_valid,
+    output err_rpt_t o_vb_err,
+    output logic [CE_SOURCES-1:0] o_ce,
+    output logic o_idle
+);
+
+  localparam int BANK_W = $clog2(TAG_BANKS);
+
+  typedef logic [SF_CHK_W-1:0] sf_check_t;
+  typedef logic [WAYS-1:0][SF_WAY_W-1:0] sf_word_row_t;
+
+  sf_entry_t [WAYS-1:0] wr_entries;
+  sf_word_row_t wr_words;
+
+  logic rd_valid_s2_r;
+  logic [SF_SET_W-1:0] set_s2_r;
+  logic [BANK_W-1:0] bank_s2;
+
+  logic valid_s3_r;
+  logic [SF_SET_W-1:0] set_s3_r;
+  sf_word_row_t words_s3_r;
+  logic degraded_s3_r;
+  logic degraded_s2;
+
+  logic [SF_SETS-1:0] degraded_r;
+  logic [SF_SETS-1:0] degraded_nxt;
+
+  way_mask_t single;
+  way_mask_t double;
+  way_t first_double;
+
+  logic [11:0] set_info;
+  logic err_valid_r;
+  err_rpt_t err_r;
+  logic ce_r;
+  logic unused_cfg;
+
+  // Encode the row to write, all invalid during the init walk
+  assign wr_entries = i_init_valid ? '0 : i_wr_row;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_encode
+    sf_check_t check;
+
+    ehn_secded_enc #(
+        .DATA_W(SF_ENTRY_W)
+    ) u_enc (
+        .i_data (wr_entries[way]),
+        .o_check(check)
+    );
+
+    assign wr_words[way] = {check, wr_entries[way]};
+  end
+
+  // Drive the bank ports
+  always_comb begin
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      o_ram_ce[bank] = 1'b0;
+      o_ram_we[bank] = 1'b0;
+      o_ram_addr[bank] = i_rd_set[SF_SET_W-1:BANK_W];
+      o_ram_wdata[bank] = wr_words;
+      if (i_init_valid) begin
+        o_ram_ce[bank]   = 1'b1;
+        o_ram_we[bank]   = 1'b1;
+        o_ram_addr[bank] = i_init_idx;
+      end else if (i_wr_valid && i_wr_set[BANK_W-1:0] == BANK_W'(bank)) begin
+        o_ram_ce[bank]   = 1'b1;
+        o_ram_we[bank]   = 1'b1;
+        o_ram_addr[bank] = i_wr_set[SF_SET_W-1:BANK_W];
+      end else if (i_rd_valid && i_rd_set[BANK_W-1:0] == BANK_W'(bank)) begin
+        o_ram_ce[bank] = 1'b1;
+      end
+    end
+  end
+
+  // Track the read into S2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_s2_r <= 1'b0;
+    end else begin
+      rd_valid_s2_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      set_s2_r <= i_rd_set;
+    end
+  end
+
+  assign bank_s2 = set_s2_r[BANK_W-1:0];
+
+  // Degraded sets
+  assign degraded_s2 = (degraded_r[set_s2_r] && !i_degrade_clear) ||
+                       (i_degrade_valid && i_degrade_set == set_s2_r);
+
+  always_comb begin
+    degraded_nxt = i_degrade_clear ? '0 : degraded_r;
+    if (i_degrade_valid) begin
+      degraded_nxt[i_degrade_set] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      degraded_r <= '0;
+    end else begin
+      degraded_r <= degraded_nxt;
+    end
+  end
+
+  // Register the raw row at the end of S2. It is held until the next read, so a pass
+  // held in S3 keeps its row.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_s3_r <= 1'b0;
+    end else begin
+      valid_s3_r <= rd_valid_s2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_s2_r) begin
+      set_s3_r <= set_s2_r;
+      words_s3_r <= i_ram_rdata[bank_s2];
+      degraded_s3_r <= degraded_s2;
+    end
+  end
+
+  // Decode and correct every way in S3
+  for (genvar way = 0; way < WAYS; way++) begin : g_decode
+    sf_check_t unused_syndrome;
+
+    ehn_secded_dec #(
+        .DATA_W(SF_ENTRY_W)
+    ) u_dec (
+        .i_data    (words_s3_r[way][SF_ENTRY_W-1:0]),
+        .i_check   (words_s3_r[way][SF_WAY_W-1:SF_ENTRY_W]),
+        .o_data    (o_row[way]),
+        .o_single  (single[way]),
+        .o_double  (double[way]),
+        .o_syndrome(unused_syndrome)
+    );
+  end
+
+  assign o_single   = single;
+  assign o_double   = double;
+  assign o_degraded = degraded_s3_r;
+
+  // Pick the first uncorrectable way for the report
+  always_comb begin
+    first_double = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (double[way]) begin
+        first_double = WAY_W'(way);
+      end
+    end
+  end
+
+  always_comb begin
+    set_info = '0;
+    set_info[SF_SET_W-1:0] = set_s3_r;
+  end
+
+  // Report errors one cycle after S3, once per pass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      ce_r <= 1'b0;
+    end else begin
+      err_valid_r <= valid_s3_r && (|double);
+      ce_r <= valid_s3_r && (|single);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_s3_r) begin
+      err_r.sev  <= ERR_SEV_UNCORR;
+      err_r.addr <= ADDR_W'(set_s3_r) << LINE_OFF_W;
+      err_r.info <= {double, set_info, first_double};
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  always_comb begin
+    o_ce = '0;
+    o_ce[CE_SF] = ce_r;
+  end
+
+  // Victim buffer
+  logic vb_err_valid;
+  err_rpt_t vb_err;
+
+  ehn_sf_vb u_vb (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_wdog_limit    (i_cfg.wdog_limit),
+      .o_avail         (o_vb_avail),
+      .o_alloc_idx     (o_vb_alloc_idx),
+      .i_alloc_valid   (i_vb_alloc_valid),
+      .i_alloc         (i_vb_alloc),
+      .o_valid         (o_vb_valid),
+      .o_addr          (o_vb_addr),
+      .o_presence      (o_obs_presence),
+      .o_freed         (o_vb_freed),
+      .o_snp_valid     (o_snp_valid),
+      .o_snp           (o_snp),
+      .i_snp_ready     (i_snp_ready),
+      .i_snp_done_valid(i_snp_done_valid),
+      .i_snp_done      (i_snp_done),
+      .o_vpass_valid   (o_vpass_valid),
+      .o_vpass         (o_vpass),
+      .i_vpass_ready   (i_vpass_ready),
+      .i_done_valid    (i_vb_done_valid),
+      .i_done_idx      (i_vb_done_idx),
+      .o_free_valid    (o_free_valid),
+      .o_free_line     (o_free_line),
+      .o_err_valid     (vb_err_valid),
+      .o_err           (vb_err),
+      .o_idle          (o_idle)
+  );
+
+  assign unused_cfg = ^i_cfg;
+  assign o_vb_err_valid = vb_err_valid;
+  assign o_vb_err = vb_err;
+  assign o_obs_valid = o_vb_valid;
+  assign o_obs_addr = o_vb_addr;
+
+  // Assertions
+  a_rd_wr_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_valid && i_wr_valid |-> i_rd_set[BANK_W-1:0] != i_wr_set[BANK_W-1:0])
+  else $error("SF read and write to one bank in one cycle");
+
+  a_init_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_init_valid |-> !i_rd_valid && !i_wr_valid)
+  else $error("SF init write overlaps a pass");
+
+  a_ram_single_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
+
+  a_ce_one_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_r |-> $past(valid_s3_r));
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_rd_valid, i_wr_valid, i_init_valid, i_degrade_valid, i_degrade_clear}
+  ));
+
+endmodule
