@@ -1,0 +1,802 @@
+// Snoop engine unit testbench
+
+module tb_snoop;
+
+  import ehn_pkg::*;
+
+  localparam int PIPE = 0;
+  localparam int VB = 1;
+  localparam int RANDOM_CYCLES = 20000;
+  localparam int DONE_LIMIT = 12;
+  localparam node_id_t RNF_BASE = 7'h20;
+  localparam node_id_t NODE_ID = 7'h05;
+
+  // Clock and reset
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   checks;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Device under test
+  cfg_t cfg;
+  logic pipe_valid;
+  snp_cmd_t pipe_cmd;
+  logic pipe_ready;
+  logic vb_valid;
+  snp_cmd_t vb_cmd;
+  logic vb_ready;
+  logic txsnp_valid;
+  snp_flit_t txsnp;
+  logic txsnp_ready;
+  logic rsp_valid;
+  rsp_flit_t rsp;
+  logic dat_evt_valid;
+  db_evt_t dat_evt;
+  logic done_valid;
+  snp_done_t done;
+  logic err_valid;
+  err_rpt_t err;
+  logic idle;
+
+  ehn_snoop u_dut (
+      .i_clk          (clk),
+      .i_rst_n        (rst_n),
+      .i_cfg          (cfg),
+      .i_node_id      (NODE_ID),
+      .i_pipe_valid   (pipe_valid),
+      .i_pipe         (pipe_cmd),
+      .o_pipe_ready   (pipe_ready),
+      .i_vb_valid     (vb_valid),
+      .i_vb           (vb_cmd),
+      .o_vb_ready     (vb_ready),
+      .o_txsnp_valid  (txsnp_valid),
+      .o_txsnp        (txsnp),
+      .i_txsnp_ready  (txsnp_ready),
+      .i_rsp_valid    (rsp_valid),
+      .i_rsp          (rsp),
+      .i_dat_evt_valid(dat_evt_valid),
+      .i_dat_evt      (dat_evt),
+      .o_done_valid   (done_valid),
+      .o_done         (done),
+      .o_err_valid    (err_valid),
+      .o_err          (err),
+      .o_idle         (idle)
+  );
+
+  // Expected flits, per port in take order
+  typedef struct {
+    snp_flit_t flit;
+    int take_cycle;
+  } exp_flit_t;
+
+  exp_flit_t exp_q[2][$];
+
+  // Reference model of one owner's gather
+  typedef struct {
+    bit busy;
+    bit taken;
+    int port;
+    snp_cmd_t cmd;
+    int left;
+    int data_rn;
+    resp_t resp_of[NUM_RNF];
+    resp_err_e err_of[NUM_RNF];
+    resp_err_e err1;
+    snp_result_t exp;
+    int take_cycle;
+    int first_flit;
+    int last_flit;
+    int last_resp;
+    int release_at;
+  } owner_model_t;
+
+  owner_model_t om[OWNERS];
+
+  // Responses waiting to be delivered
+  typedef struct {
+    int ready_at;
+    bit stray;
+    rsp_flit_t flit;
+  } rsp_item_t;
+
+  typedef struct {
+    int ready_at;
+    int gap;
+    int beats;
+    bit stray;
+    owner_t owner;
+    resp_t resp;
+    resp_err_e err0;
+    resp_err_e err1;
+    logic sunk;
+  } dat_item_t;
+
+  rsp_item_t rsp_list[$];
+  dat_item_t dat_list[$];
+
+  // Commands waiting to be offered on each port
+  snp_cmd_t send_q[2][$];
+  logic offering[2];
+
+  // Test controls
+  bit random_on;
+  int ready_pct;
+  int noise_pct;
+  int expect_errors;
+  int seen_errors;
+  int commands_done;
+  int flits_seen;
+
+  function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
+    return (b > a) ? b : a;
+  endfunction
+
+  task automatic fail(input string what);
+    errors++;
+    $display("tb_snoop: ERROR cycle %0d: %s", cycle, what);
+  endtask
+
+  // Build a command and its expected result
+  function automatic snp_cmd_t make_cmd(input int port, input owner_t owner,
+                                        input rnf_vec_t targets, input bit ret_valid,
+                                        input int ret_rn);
+    snp_cmd_t cmd;
+    cmd = '0;
+    cmd.owner = owner;
+    cmd.addr = line_addr_t'({$urandom(), $urandom()});
+    cmd.opcode = (port == VB) ? SNP_CLEAN_INVALID : snp_op_e'($urandom_range(1, 8));
+    cmd.targets = targets;
+    cmd.ret_valid = ret_valid;
+    cmd.ret_rn = rnf_idx_t'(ret_rn);
+    cmd.fwd_nid = node_id_t'($urandom());
+    cmd.fwd_txn_id = txn_id_t'($urandom());
+    cmd.do_not_go_to_sd = 1'($urandom());
+    return cmd;
+  endfunction
+
+  // Choose every target's answer and merge them as the specification says
+  function automatic void plan_answers(input owner_t owner);
+    snp_cmd_t cmd;
+    int owner_rn;
+    int n;
+    rnf_idx_t list[$];
+    cmd = om[owner].cmd;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      if (cmd.targets[k]) list.push_back(rnf_idx_t'(k));
+    end
+    n = list.size();
+    om[owner].left = n;
+    om[owner].data_rn = -1;
+    if (cmd.ret_valid) begin
+      owner_rn = int'(cmd.ret_rn);
+      if ($urandom_range(0, 99) < 70) om[owner].data_rn = owner_rn;
+    end else begin
+      owner_rn = int'(list[$urandom_range(0, n-1)]);
+      if ($urandom_range(0, 99) < 30) om[owner].data_rn = owner_rn;
+    end
+
+    om[owner].exp = '0;
+    om[owner].exp.resp_err = RESP_ERR_OK;
+    foreach (list[i]) begin
+      int k;
+      resp_t r;
+      resp_err_e e;
+      k = int'(list[i]);
+      e = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
+      if (k == om[owner].data_rn) begin
+        case ($urandom_range(
+            0, 5
+        ))
+          0: r = RESP_I;
+          1: r = RESP_SC;
+          2: r = RESP_SD;
+          3: r = RESP_UC;
+          4: r = RESP_I_PD;
+          default: r = RESP_SC_PD;
+        endcase
+        om[owner].err1 = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
+        om[owner].exp.got_data = 1'b1;
+        om[owner].exp.data_pd = r[2];
+        om[owner].exp.data_resp = r;
+        om[owner].exp.data_src = rnf_idx_t'(k);
+        om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
+      end else if (k == owner_rn) begin
+        case ($urandom_range(
+            0, 3
+        ))
+          0: r = RESP_I;
+          1: r = RESP_SC;
+          2: r = RESP_UC;
+          default: r = RESP_SD;
+        endcase
+      end else begin
+        r = ($urandom_range(0, 1) == 0) ? RESP_I : RESP_SC;
+      end
+      om[owner].resp_of[k] = r;
+      om[owner].err_of[k] = e;
+      om[owner].exp.resp_err = worst(om[owner].exp.resp_err, e);
+      if (r[1:0] != 2'b00) om[owner].exp.kept[k] = 1'b1;
+      if (r[1:0] == 2'b11) begin
+        om[owner].exp.sd_kept  = 1'b1;
+        om[owner].exp.sd_owner = rnf_idx_t'(k);
+      end
+    end
+  endfunction
+
+  // Forget an owner's previous command
+  function automatic void clear_owner(input int o);
+    om[o].busy = 1'b0;
+    om[o].taken = 1'b0;
+    om[o].port = 0;
+    om[o].cmd = '0;
+    om[o].left = 0;
+    om[o].data_rn = -1;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      om[o].resp_of[k] = RESP_I;
+      om[o].err_of[k]  = RESP_ERR_OK;
+    end
+    om[o].err1 = RESP_ERR_OK;
+    om[o].exp = '0;
+    om[o].take_cycle = 0;
+    om[o].first_flit = -1;
+    om[o].last_flit = 0;
+    om[o].last_resp = 0;
+  endfunction
+
+  // Random target sets, from one node to all 32
+  function automatic rnf_vec_t random_targets();
+    rnf_vec_t t;
+    int mode;
+    mode = $urandom_range(0, 9);
+    t = '0;
+    if (mode < 5) begin
+      t[$urandom_range(0, NUM_RNF-1)] = 1'b1;
+    end else if (mode < 8) begin
+      int n;
+      n = $urandom_range(2, 6);
+      for (int i = 0; i < n; i++) t[$urandom_range(0, NUM_RNF-1)] = 1'b1;
+    end else if (mode < 9) begin
+      t = rnf_vec_t'({$urandom(), $urandom()});
+      if (t == '0) t[0] = 1'b1;
+    end else begin
+      t = '1;
+    end
+    return t;
+  endfunction
+
+  // Queue a new command on a port for a free owner
+  function automatic int new_command(input int port, input rnf_vec_t targets, input int ret_mode);
+    int lo;
+    int hi;
+    int pick;
+    int free_list[$];
+    bit ret_valid;
+    int ret_rn;
+    int list[$];
+    lo = (port == VB) ? TRK_ENTRIES : 0;
+    hi = (port == VB) ? OWNERS - 1 : TRK_ENTRIES - 1;
+    for (int o = lo; o <= hi; o++) begin
+      if (!om[o].busy && cycle >= om[o].release_at) free_list.push_back(o);
+    end
+    if (free_list.size() == 0) return -1;
+    pick = free_list[$urandom_range(0, free_list.size()-1)];
+    for (int k = 0; k < NUM_RNF; k++) begin
+      if (targets[k]) list.push_back(k);
+    end
+    ret_valid = (port == PIPE) && (ret_mode == 1 || (ret_mode < 0 && $urandom_range(0, 99) < 40));
+    ret_rn = list[$urandom_range(0, list.size()-1)];
+    clear_owner(pick);
+    om[pick].busy = 1'b1;
+    om[pick].port = port;
+    om[pick].cmd = make_cmd(port, owner_t'(pick), targets, ret_valid, ret_rn);
+    om[pick].first_flit = -1;
+    plan_answers(owner_t'(pick));
+    send_q[port].push_back(om[pick].cmd);
+    return pick;
+  endfunction
+
+  // Record a taken command's flits in target order
+  function automatic void record_take(input int port, input snp_cmd_t cmd);
+    exp_flit_t e;
+    om[cmd.owner].taken = 1'b1;
+    om[cmd.owner].take_cycle = cycle;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      if (cmd.targets[k]) begin
+        e.flit = '0;
+        e.flit.qos = '0;
+        e.flit.tgt_id = RNF_BASE + node_id_t'(k);
+        e.flit.src_id = NODE_ID;
+        e.flit.txn_id = txn_id_t'(cmd.owner);
+        e.flit.fwd_nid = cmd.fwd_nid;
+        e.flit.fwd_txn_id = cmd.fwd_txn_id;
+        e.flit.opcode = cmd.opcode;
+        e.flit.addr = {cmd.addr, 3'b000};
+        e.flit.ret_to_src = cmd.ret_valid && (cmd.ret_rn == rnf_idx_t'(k));
+        e.flit.do_not_go_to_sd = cmd.do_not_go_to_sd;
+        e.take_cycle = cycle;
+        exp_q[port].push_back(e);
+      end
+    end
+  endfunction
+
+  // Schedule the answer of one snooped node
+  function automatic void schedule_answer(input owner_t owner, input int k);
+    int delay;
+    delay = ($urandom_range(0, 3) == 0) ? $urandom_range(20, 60) : $urandom_range(1, 12);
+    if (k == om[owner].data_rn) begin
+      dat_item_t d;
+      d.ready_at = cycle + delay;
+      d.gap = $urandom_range(0, 5);
+      d.beats = 0;
+      d.stray = 1'b0;
+      d.owner = owner;
+      d.resp = om[owner].resp_of[k];
+      d.err0 = om[owner].err_of[k];
+      d.err1 = om[owner].err1;
+      d.sunk = 1'($urandom());
+      dat_list.push_back(d);
+    end else begin
+      rsp_item_t r;
+      r.ready_at = cycle + delay;
+      r.stray = 1'b0;
+      r.flit = '0;
+      r.flit.tgt_id = NODE_ID;
+      r.flit.src_id = RNF_BASE + node_id_t'(k);
+      r.flit.txn_id = txn_id_t'(owner);
+      r.flit.opcode = RSP_SNP_RESP;
+      r.flit.resp = om[owner].resp_of[k];
+      r.flit.resp_err = om[owner].err_of[k];
+      rsp_list.push_back(r);
+    end
+  endfunction
+
+  // Check one flit against the head of its port
+  task automatic check_flit();
+    int port;
+    owner_t owner;
+    node_id_t offset;
+    int k;
+    port = (txsnp.txn_id >= txn_id_t'(TRK_ENTRIES)) ? VB : PIPE;
+    checks++;
+    if (exp_q[port].size() == 0) begin
+      fail($sformatf("unexpected flit txn %0d tgt %0d", txsnp.txn_id, txsnp.tgt_id));
+      return;
+    end
+    if (txsnp !== exp_q[port][0].flit) begin
+      fail($sformatf(
+           "flit mismatch port %0d: got txn %0d tgt %0d ret %0d, want txn %0d tgt %0d ret %0d",
+           port,
+           txsnp.txn_id,
+           txsnp.tgt_id,
+           txsnp.ret_to_src,
+           exp_q[port][0].flit.txn_id,
+           exp_q[port][0].flit.tgt_id,
+           exp_q[port][0].flit.ret_to_src
+           ));
+    end
+    void'(exp_q[port].pop_front());
+    owner = owner_t'(txsnp.txn_id);
+    offset = txsnp.tgt_id - RNF_BASE;
+    k = int'(offset);
+    if (om[owner].first_flit < 0) om[owner].first_flit = cycle;
+    om[owner].last_flit = cycle;
+    flits_seen++;
+    schedule_answer(owner, k);
+  endtask
+
+  // Check a gather result against the model
+  task automatic check_done();
+    owner_t o;
+    snp_result_t got;
+    snp_result_t want;
+    o = done.owner;
+    got = done.result;
+    want = om[o].exp;
+    checks++;
+    if (int'(o) >= OWNERS || !om[o].busy || !om[o].taken) begin
+      fail($sformatf("done for idle owner %0d", o));
+      return;
+    end
+    if (om[o].left != 0) begin
+      fail($sformatf("done for owner %0d with %0d answers outstanding", o, om[o].left));
+    end
+    if (cycle - om[o].last_resp > DONE_LIMIT) begin
+      fail($sformatf(
+           "done for owner %0d came %0d cycles after its last answer", o, cycle - om[o].last_resp));
+    end
+    if (got.kept !== want.kept || got.sd_kept !== want.sd_kept || got.got_data !== want.got_data ||
+        got.resp_err !== want.resp_err ||
+        (want.sd_kept && got.sd_owner !== want.sd_owner) ||
+        (want.got_data && (got.data_pd !== want.data_pd || got.data_resp !== want.data_resp ||
+                           got.data_src !== want.data_src))) begin
+      fail($sformatf(
+           "owner %0d result: got kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d; want kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d",
+           o,
+           got.kept,
+           got.sd_kept,
+           got.sd_owner,
+           got.got_data,
+           got.data_pd,
+           got.data_resp,
+           got.data_src,
+           got.resp_err,
+           want.kept,
+           want.sd_kept,
+           want.sd_owner,
+           want.got_data,
+           want.data_pd,
+           want.data_resp,
+           want.data_src,
+           want.resp_err
+           ));
+    end
+    om[o].busy = 1'b0;
+    om[o].release_at = cycle + $urandom_range(0, 8);
+    commands_done++;
+  endtask
+
+  // Deliver at most one RSP and one DAT event per cycle, in random order
+  task automatic drive_answers();
+    int ready_rsp[$];
+    int ready_dat[$];
+    rsp_valid <= 1'b0;
+    rsp <= '0;
+    dat_evt_valid <= 1'b0;
+    dat_evt <= '0;
+    foreach (rsp_list[i]) if (rsp_list[i].ready_at <= cycle) ready_rsp.push_back(i);
+    foreach (dat_list[i]) if (dat_list[i].ready_at <= cycle) ready_dat.push_back(i);
+
+    if (ready_rsp.size() > 0 && $urandom_range(0, 99) < 80) begin
+      int i;
+      owner_t o;
+      i = ready_rsp[$urandom_range(0, ready_rsp.size()-1)];
+      o = owner_t'(rsp_list[i].flit.txn_id);
+      rsp_valid <= 1'b1;
+      rsp <= rsp_list[i].flit;
+      if (!rsp_list[i].stray) begin
+        om[o].left--;
+        om[o].last_resp = cycle;
+      end
+      rsp_list.delete(i);
+    end else if ($urandom_range(0, 99) < noise_pct) begin
+      rsp_flit_t n;
+      n = '0;
+      n.opcode = ($urandom_range(0, 1) == 0) ? RSP_COMP_ACK : RSP_COMP_DBID_RESP;
+      n.txn_id = txn_id_t'($urandom_range(0, 255));
+      n.src_id = RNF_BASE + node_id_t'($urandom_range(0, 31));
+      rsp_valid <= 1'b1;
+      rsp <= n;
+    end
+
+    if (ready_dat.size() > 0 && $urandom_range(0, 99) < 80) begin
+      int i;
+      db_evt_t e;
+      i = ready_dat[$urandom_range(0, ready_dat.size()-1)];
+      e = '0;
+      e.owner = dat_list[i].owner;
+      e.opcode = DAT_SNP_RESP_DATA;
+      e.resp = dat_list[i].resp;
+      e.resp_err = (dat_list[i].beats == 0) ? dat_list[i].err0 : dat_list[i].err1;
+      e.data_id = 1'(dat_list[i].beats);
+      e.last = (dat_list[i].beats == 1);
+      e.sunk = dat_list[i].sunk;
+      dat_evt_valid <= 1'b1;
+      dat_evt <= e;
+      if (dat_list[i].beats == 1) begin
+        if (!dat_list[i].stray) begin
+          om[e.owner].left--;
+          om[e.owner].last_resp = cycle;
+        end
+        dat_list.delete(i);
+      end else begin
+        dat_list[i].beats = 1;
+        dat_list[i].ready_at = cycle + 1 + dat_list[i].gap;
+      end
+    end else if ($urandom_range(0, 99) < noise_pct) begin
+      db_evt_t n;
+      n = '0;
+      n.opcode = ($urandom_range(0, 1) == 0) ? DAT_COMP_DATA : DAT_COPY_BACK_WR_DATA;
+      n.owner = owner_t'($urandom_range(0, OWNERS - 1));
+      n.last = 1'($urandom());
+      dat_evt_valid <= 1'b1;
+      dat_evt <= n;
+    end
+  endtask
+
+  // Offer queued commands, holding each until taken
+  task automatic drive_ports();
+    for (int p = 0; p < 2; p++) begin
+      if (!offering[p] && send_q[p].size() > 0) begin
+        offering[p] = 1'b1;
+      end
+    end
+    pipe_valid <= offering[PIPE];
+    pipe_cmd <= offering[PIPE] ? send_q[PIPE][0] : '0;
+    vb_valid <= offering[VB];
+    vb_cmd <= offering[VB] ? send_q[VB][0] : '0;
+  endtask
+
+  // Main checker and driver, on every rising edge
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      drive_ports();
+      rsp_valid <= 1'b0;
+      dat_evt_valid <= 1'b0;
+      cycle <= cycle + 1;
+    end else begin
+      // Flits: order, content and rate
+      if (txsnp_valid && txsnp_ready) begin
+        check_flit();
+      end
+      for (int p = 0; p < 2; p++) begin
+        if (exp_q[p].size() > 0 && exp_q[p][0].take_cycle < cycle && !txsnp_valid) begin
+          fail($sformatf("port %0d has a queued flit but no flit is offered", p));
+        end
+      end
+
+      // Results and errors
+      if (done_valid) begin
+        check_done();
+      end
+      if (err_valid) begin
+        seen_errors++;
+        if (seen_errors > expect_errors) begin
+          fail($sformatf("unexpected protocol error, info %h", err.info));
+        end
+      end
+
+      // Commands taken this cycle
+      if (pipe_valid && pipe_ready) begin
+        record_take(PIPE, pipe_cmd);
+        void'(send_q[PIPE].pop_front());
+        offering[PIPE] = 1'b0;
+      end
+      if (vb_valid && vb_ready) begin
+        record_take(VB, vb_cmd);
+        void'(send_q[VB].pop_front());
+        offering[VB] = 1'b0;
+      end
+
+      // New random work
+      if (random_on) begin
+        if (send_q[PIPE].size() < 2 && $urandom_range(0, 99) < 35) begin
+          void'(new_command(PIPE, random_targets(), -1));
+        end
+        if (send_q[VB].size() < 2 && $urandom_range(0, 99) < 10) begin
+          void'(new_command(VB, random_targets(), 0));
+        end
+      end
+
+      drive_ports();
+      drive_answers();
+      txsnp_ready <= ($urandom_range(0, 99) < ready_pct);
+      cycle <= cycle + 1;
+    end
+  end
+
+  // Wait until every command has finished
+  task automatic drain(input int limit);
+    int start;
+    start = cycle;
+    while (cycle - start < limit) begin
+      bit busy;
+      busy = (send_q[PIPE].size() != 0) || (send_q[VB].size() != 0) || offering[PIPE] ||
+             offering[VB];
+      foreach (om[o]) busy |= om[o].busy;
+      if (!busy) break;
+      @(posedge clk);
+    end
+    repeat (4) @(posedge clk);
+  endtask
+
+  // Drop every command and answer, as a reset does
+  function automatic void clear_model();
+    foreach (om[o]) begin
+      clear_owner(o);
+      om[o].release_at = 0;
+    end
+    for (int p = 0; p < 2; p++) begin
+      exp_q[p].delete();
+      send_q[p].delete();
+      offering[p] = 1'b0;
+    end
+    rsp_list.delete();
+    dat_list.delete();
+  endfunction
+
+  function automatic int busy_owners();
+    int n;
+    n = 0;
+    foreach (om[o]) n += om[o].busy;
+    return n;
+  endfunction
+
+  // Push one stray answer, outside the model
+  task automatic inject_rsp(input owner_t owner, input node_id_t src, input resp_t resp);
+    rsp_flit_t r;
+    r = '0;
+    r.tgt_id = NODE_ID;
+    r.src_id = src;
+    r.txn_id = txn_id_t'(owner);
+    r.opcode = RSP_SNP_RESP;
+    r.resp = resp;
+    rsp_list.push_back('{ready_at: cycle, stray: 1'b1, flit: r});
+  endtask
+
+  task automatic expect_error(input string what);
+    int prior;
+    int start;
+    prior = seen_errors;
+    expect_errors++;
+    start = cycle;
+    while (seen_errors == prior && cycle - start < 10) @(posedge clk);
+    checks++;
+    if (seen_errors == prior) fail($sformatf("no protocol error for %s", what));
+    else $display("tb_snoop: protocol error logged for %s", what);
+  endtask
+
+  // Test sequence
+  initial begin
+    cfg = '0;
+    cfg.rnf_base = RNF_BASE;
+    rst_n = 1'b0;
+    cycle = 0;
+    errors = 0;
+    checks = 0;
+    random_on = 1'b0;
+    ready_pct = 100;
+    noise_pct = 0;
+    expect_errors = 0;
+    seen_errors = 0;
+    commands_done = 0;
+    flits_seen = 0;
+    offering[PIPE] = 1'b0;
+    offering[VB] = 1'b0;
+    pipe_valid = 1'b0;
+    pipe_cmd = '0;
+    vb_valid = 1'b0;
+    vb_cmd = '0;
+    txsnp_ready = 1'b1;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    dat_evt_valid = 1'b0;
+    dat_evt = '0;
+    foreach (om[o]) begin
+      clear_owner(o);
+      om[o].release_at = 0;
+    end
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (2) @(posedge clk);
+
+    // Broadcast to all 32 nodes: first flit one cycle after the take, then one per cycle
+    $display("tb_snoop: broadcast latency and rate");
+    begin
+      int o;
+      o = new_command(PIPE, '1, 1);
+      drain(500);
+      checks++;
+      if (om[o].first_flit != om[o].take_cycle + 1 || om[o].last_flit != om[o].take_cycle + 32) begin
+        fail($sformatf(
+             "broadcast took %0d..%0d, flits at %0d..%0d",
+             om[o].take_cycle,
+             om[o].take_cycle,
+             om[o].first_flit,
+             om[o].last_flit
+             ));
+      end
+    end
+
+    // Victim port alone, then both ports at once
+    $display("tb_snoop: victim port and both ports together");
+    void'(new_command(VB, 32'h0000_8421, 0));
+    void'(new_command(PIPE, 32'h8000_0001, 1));
+    void'(new_command(VB, 32'hffff_0000, 0));
+    void'(new_command(PIPE, 32'h0000_0010, 0));
+    drain(1000);
+
+    // Random traffic with every owner, backpressure and unrelated events
+    $display("tb_snoop: random traffic, %0d cycles", RANDOM_CYCLES);
+    random_on = 1'b1;
+    noise_pct = 20;
+    for (int phase = 0; phase < 8; phase++) begin
+      case (phase % 4)
+        0: ready_pct = 100;
+        1: ready_pct = 70;
+        2: ready_pct = 25;
+        default: ready_pct = 90;
+      endcase
+      repeat (RANDOM_CYCLES / 8) @(posedge clk);
+      $display("tb_snoop: cycle %0d, %0d commands done, %0d flits, %0d owners busy", cycle,
+               commands_done, flits_seen, busy_owners());
+    end
+    random_on = 1'b0;
+    ready_pct = 100;
+    drain(5000);
+    noise_pct = 0;
+
+    // Every owner must have been used
+    begin
+      int unused_owners;
+      unused_owners = 0;
+      foreach (om[o]) if (!om[o].taken) unused_owners++;
+      checks++;
+      if (unused_owners != 0) fail($sformatf("%0d owners never used", unused_owners));
+    end
+
+    // Reset in mid-traffic, then a command in the first cycle after it
+    $display("tb_snoop: reset under traffic");
+    random_on = 1'b1;
+    noise_pct = 20;
+    ready_pct = 60;
+    repeat (400) @(posedge clk);
+    random_on = 1'b0;
+    rst_n <= 1'b0;
+    @(negedge clk);
+    clear_model();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    checks++;
+    if (!idle || pipe_ready || vb_ready) fail("snoop engine busy or ready in reset");
+    ready_pct = 100;
+    begin
+      int o;
+      int v;
+      o = new_command(PIPE, 32'h0001_0006, 1);
+      v = new_command(VB, 32'h0000_0100, 0);
+      @(posedge clk);
+      rst_n <= 1'b1;
+      drain(500);
+      checks++;
+      if (om[o].take_cycle != om[v].take_cycle || om[o].first_flit > om[o].take_cycle + 2 ||
+          om[v].first_flit > om[v].take_cycle + 2) begin
+        fail("commands after reset were not served at once");
+      end
+    end
+    noise_pct = 0;
+
+    // Protocol errors are logged and dropped
+    $display("tb_snoop: protocol errors");
+    inject_rsp(owner_t'(5), RNF_BASE + 7'd3, RESP_I);
+    expect_error("a response with no open gather");
+    inject_rsp(owner_t'(5), RNF_BASE + 7'd40, RESP_I);
+    expect_error("a response from outside the RN-F range");
+    dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(70),
+                       resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+    expect_error("snoop data with no open gather");
+    begin
+      int o;
+      o = new_command(PIPE, 32'h0000_0008, 0);
+      while (!om[o].taken) @(posedge clk);
+      inject_rsp(owner_t'(o), RNF_BASE + 7'd9, RESP_SC);
+      expect_error("a response from a node that was not a target");
+      drain(500);
+      checks++;
+      if (om[o].busy) fail("gather did not finish after a stray response");
+    end
+
+    // Idle at the end
+    repeat (10) @(posedge clk);
+    checks++;
+    if (!idle) fail("snoop engine not idle at the end");
+    if (exp_q[PIPE].size() != 0 || exp_q[VB].size() != 0) fail("flits never sent");
+    if (rsp_list.size() != 0 || dat_list.size() != 0) fail("answers never delivered");
+
+    $display("tb_snoop: %0d commands, %0d flits, %0d checks, %0d errors", commands_done,
+             flits_seen, checks, errors);
+    if (errors != 0) $fatal(1, "tb_snoop: failed");
+    $display("tb_snoop: passed");
+    $finish;
+  end
+
+  // Stop a hung run
+  initial begin
+    #5ms;
+    $fatal(1, "tb_snoop: timed out");
+  end
+
+endmodule

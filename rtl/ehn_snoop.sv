@@ -1,0 +1,293 @@
+// Snoop engine
+
+module ehn_snoop
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input node_id_t i_node_id,
+    input logic i_pipe_valid,
+    input snp_cmd_t i_pipe,
+    output logic o_pipe_ready,
+    input logic i_vb_valid,
+    input snp_cmd_t i_vb,
+    output logic o_vb_ready,
+    output logic o_txsnp_valid,
+    output snp_flit_t o_txsnp,
+    input logic i_txsnp_ready,
+    input logic i_rsp_valid,
+    input rsp_flit_t i_rsp,
+    input logic i_dat_evt_valid,
+    input db_evt_t i_dat_evt,
+    output logic o_done_valid,
+    output snp_done_t o_done,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_idle
+);
+
+  localparam int QUEUE_DEPTH = 8;
+  localparam int CMD_W = $bits(snp_cmd_t);
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int PORT_PIPE = 0;
+  localparam int PORT_VB = 1;
+  localparam int PORTS = 2;
+
+  // Prefix OR: bit i is set when any bit at or below i is set
+  function automatic rnf_vec_t prefix_or(input rnf_vec_t value);
+    rnf_vec_t result;
+    result = value;
+    for (int span = 1; span < NUM_RNF; span = span * 2) begin
+      result = result | (result << span);
+    end
+    return result;
+  endfunction
+
+  // Command queues
+  logic [PORTS-1:0] push_ready;
+  logic [PORTS-1:0] push;
+  logic [PORTS-1:0] head_valid;
+  logic [PORTS-1:0] pop;
+  snp_cmd_t [PORTS-1:0] in_cmd;
+  snp_cmd_t [PORTS-1:0] head;
+  logic [PORTS-1:0][CMD_W-1:0] head_bits;
+  logic [PORTS-1:0][COUNT_W-1:0] queue_count;
+  logic unused_queue_count;
+  logic unused_cfg;
+
+  // Issue
+  logic hold_r;
+  logic hold_port_r;
+  logic last_port_r;
+  logic port;
+  snp_cmd_t cur;
+  logic cur_valid;
+  rnf_vec_t sent_r;
+  rnf_vec_t sent_nxt;
+  rnf_vec_t remaining;
+  rnf_vec_t first;
+  rnf_idx_t target;
+  logic last_target;
+  logic fire;
+  logic cur_pop;
+
+  // Errors
+  logic rsp_err;
+  logic dat_err;
+  logic gather_busy;
+  logic rsp_err_r;
+  logic dat_err_r;
+  logic [31:0] rsp_info_r;
+  logic [31:0] dat_info_r;
+
+  assign in_cmd[PORT_PIPE] = i_pipe;
+  assign in_cmd[PORT_VB] = i_vb;
+  assign push[PORT_PIPE] = i_pipe_valid && o_pipe_ready;
+  assign push[PORT_VB] = i_vb_valid && o_vb_ready;
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_queue
+    ehn_fifo #(
+        .WIDTH(CMD_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(push[p]),
+        .o_push_ready(push_ready[p]),
+        .i_push_data (in_cmd[p]),
+        .o_pop_valid (head_valid[p]),
+        .i_pop_ready (pop[p]),
+        .o_pop_data  (head_bits[p]),
+        .o_count     (queue_count[p])
+    );
+
+    assign head[p] = head_bits[p];
+  end
+
+  assign unused_queue_count = ^queue_count;
+  assign unused_cfg = ^i_cfg;
+
+  // Take nothing while in reset
+  assign o_pipe_ready = push_ready[PORT_PIPE] && i_rst_n;
+  assign o_vb_ready = push_ready[PORT_VB] && i_rst_n;
+
+  // Pick a port per command, alternating when both wait. A started command keeps its port.
+  always_comb begin
+    if (hold_r) begin
+      port = hold_port_r;
+    end else if (head_valid[PORT_PIPE] && head_valid[PORT_VB]) begin
+      port = !last_port_r;
+    end else begin
+      port = head_valid[PORT_VB];
+    end
+  end
+
+  assign cur = head[port];
+  assign cur_valid = head_valid[port];
+
+  // Next target in index order
+  assign remaining = cur.targets & ~sent_r;
+  assign first = remaining & ~(prefix_or(remaining) << 1);
+  assign last_target = (remaining & ~first) == '0;
+
+  always_comb begin
+    target = '0;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      target = target | ({RNF_IDX_W{first[k]}} & RNF_IDX_W'(k));
+    end
+  end
+
+  assign o_txsnp_valid = cur_valid && (remaining != '0);
+  assign fire = o_txsnp_valid && i_txsnp_ready;
+  assign cur_pop = cur_valid && ((remaining == '0) || (fire && last_target));
+
+  always_comb begin
+    pop = '0;
+    pop[port] = cur_pop;
+  end
+
+  // Form the flit
+  always_comb begin
+    o_txsnp = '0;
+    o_txsnp.qos = '0;
+    o_txsnp.tgt_id = i_cfg.rnf_base + NODE_ID_W'(target);
+    o_txsnp.src_id = i_node_id;
+    o_txsnp.txn_id = TXN_ID_W'(cur.owner);
+    o_txsnp.fwd_nid = cur.fwd_nid;
+    o_txsnp.fwd_txn_id = cur.fwd_txn_id;
+    o_txsnp.opcode = cur.opcode;
+    o_txsnp.addr = {cur.addr, 3'b000};
+    o_txsnp.ret_to_src = cur.ret_valid && (cur.ret_rn == target);
+    o_txsnp.do_not_go_to_sd = cur.do_not_go_to_sd;
+  end
+
+  always_comb begin
+    sent_nxt = sent_r;
+    if (cur_pop) begin
+      sent_nxt = '0;
+    end else if (fire) begin
+      sent_nxt = sent_r | first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_r <= 1'b0;
+      hold_port_r <= 1'b0;
+      last_port_r <= 1'b0;
+      sent_r <= '0;
+    end else begin
+      hold_r <= cur_valid && !cur_pop;
+      hold_port_r <= port;
+      if (cur_pop) begin
+        last_port_r <= port;
+      end
+      sent_r <= sent_nxt;
+    end
+  end
+
+  // Response gather, opened when a command is queued
+  ehn_snoop_gather #(
+      .PORTS(PORTS)
+  ) u_gather (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_rnf_base     (i_cfg.rnf_base),
+      .i_open_valid   (push),
+      .i_open_owner   ({in_cmd[1].owner, in_cmd[0].owner}),
+      .i_open_targets ({in_cmd[1].targets, in_cmd[0].targets}),
+      .i_rsp_valid    (i_rsp_valid),
+      .i_rsp          (i_rsp),
+      .i_dat_evt_valid(i_dat_evt_valid),
+      .i_dat_evt      (i_dat_evt),
+      .o_done_valid   (o_done_valid),
+      .o_done         (o_done),
+      .o_rsp_err      (rsp_err),
+      .o_dat_err      (dat_err),
+      .o_busy         (gather_busy)
+  );
+
+  // Log protocol errors, RSP first. A DAT error that finds its slot still full is dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_err_r <= 1'b0;
+      dat_err_r <= 1'b0;
+    end else begin
+      rsp_err_r <= rsp_err;
+      dat_err_r <= dat_err || (dat_err_r && rsp_err_r);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_err) begin
+      rsp_info_r <= {
+        4'h1, i_rsp.opcode, 1'b0, i_rsp.src_id, i_rsp.txn_id, 3'b0, i_rsp.resp_err, i_rsp.resp
+      };
+    end
+    if (dat_err && !(dat_err_r && rsp_err_r)) begin
+      dat_info_r <= {
+        4'h2,
+        i_dat_evt.opcode,
+        8'b0,
+        1'b0,
+        i_dat_evt.owner,
+        i_dat_evt.last,
+        i_dat_evt.data_id,
+        i_dat_evt.resp_err,
+        1'b0,
+        i_dat_evt.resp
+      };
+    end
+  end
+
+  assign o_err_valid = rsp_err_r || dat_err_r;
+  assign o_err.sev = ERR_SEV_UNCORR;
+  assign o_err.addr = '0;
+  assign o_err.info = rsp_err_r ? rsp_info_r : dat_info_r;
+
+  assign o_idle = !head_valid[PORT_PIPE] && !head_valid[PORT_VB] && !gather_busy &&
+                  !rsp_err_r && !dat_err_r;
+
+  // Assertions
+  a_txsnp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txsnp_valid && !i_txsnp_ready |=> o_txsnp_valid && $stable(
+      o_txsnp
+  ))
+  else $error("snoop flit changed before link TX took it");
+
+  a_pipe_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pipe_valid && !o_pipe_ready |=> i_pipe_valid && $stable(
+      i_pipe
+  ));
+
+  a_vb_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_vb_valid && !o_vb_ready |=> i_vb_valid && $stable(
+      i_vb
+  ));
+
+  a_pipe_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pipe_valid |-> i_pipe.owner < OWNER_W'(TRK_ENTRIES));
+
+  a_vb_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_vb_valid |-> i_vb.owner >= OWNER_W'(TRK_ENTRIES) &&
+                   i_vb.owner < OWNER_W'(OWNERS));
+
+  a_sent_in_targets :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   hold_r |-> (sent_r & ~cur.targets) == '0);
+
+  a_sent_clear_when_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !hold_r |-> sent_r == '0);
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_pipe_valid, i_vb_valid, i_txsnp_ready, i_rsp_valid, i_dat_evt_valid}
+  ));
+
+endmodule

@@ -1,0 +1,346 @@
+// Snoop response gather and merge
+
+module ehn_snoop_gather
+  import ehn_pkg::*;
+#(
+    parameter int PORTS = 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input node_id_t i_rnf_base,
+    input logic [PORTS-1:0] i_open_valid,
+    input owner_t [PORTS-1:0] i_open_owner,
+    input rnf_vec_t [PORTS-1:0] i_open_targets,
+    input logic i_rsp_valid,
+    input rsp_flit_t i_rsp,
+    input logic i_dat_evt_valid,
+    input db_evt_t i_dat_evt,
+    output logic o_done_valid,
+    output snp_done_t o_done,
+    output logic o_rsp_err,
+    output logic o_dat_err,
+    output logic o_busy
+);
+
+  localparam int COUNT_W = $clog2(NUM_RNF + 1);
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [OWNERS-1:0] owner_mask_t;
+
+  // Worse of two RespErr values
+  function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
+    return (b > a) ? b : a;
+  endfunction
+
+  // Targets of a command, summed as a tree
+  function automatic count_t popcount(input rnf_vec_t vec);
+    logic [7:0][2:0] nibble;
+    logic [3:0][3:0] pair;
+    logic [1:0][4:0] quad;
+    for (int n = 0; n < 8; n++) begin
+      nibble[n] = 3'(vec[4*n]) + 3'(vec[4*n+1]) + 3'(vec[4*n+2]) + 3'(vec[4*n+3]);
+    end
+    for (int n = 0; n < 4; n++) begin
+      pair[n] = 4'(nibble[2*n]) + 4'(nibble[2*n+1]);
+    end
+    for (int n = 0; n < 2; n++) begin
+      quad[n] = 5'(pair[2*n]) + 5'(pair[2*n+1]);
+    end
+    return count_t'(quad[0]) + count_t'(quad[1]);
+  endfunction
+
+  // Lowest set bit, as an index
+  function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
+    rnf_idx_t index;
+    index = '0;
+    for (int i = NUM_RNF - 1; i >= 0; i--) begin
+      if (vec[i]) begin
+        index = RNF_IDX_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
+  // Gather state per owner
+  owner_mask_t open_r;
+  owner_mask_t open_nxt;
+  owner_mask_t complete_r;
+  owner_mask_t complete_nxt;
+  rnf_vec_t [OWNERS-1:0] pending_r;
+  rnf_vec_t [OWNERS-1:0] pending_nxt;
+  count_t [OWNERS-1:0] count_r;
+  count_t [OWNERS-1:0] count_nxt;
+  rnf_vec_t [OWNERS-1:0] kept_r;
+  rnf_vec_t [OWNERS-1:0] kept_nxt;
+  owner_mask_t sd_kept_r;
+  owner_mask_t sd_kept_nxt;
+  rnf_idx_t [OWNERS-1:0] sd_owner_r;
+  rnf_idx_t [OWNERS-1:0] sd_owner_nxt;
+  owner_mask_t got_data_r;
+  owner_mask_t got_data_nxt;
+  owner_mask_t data_pd_r;
+  owner_mask_t data_pd_nxt;
+  owner_mask_t data_kept_r;
+  owner_mask_t data_kept_nxt;
+  owner_mask_t data_sd_r;
+  owner_mask_t data_sd_nxt;
+  resp_t [OWNERS-1:0] data_resp_r;
+  resp_t [OWNERS-1:0] data_resp_nxt;
+  resp_err_e [OWNERS-1:0] resp_err_r;
+  resp_err_e [OWNERS-1:0] resp_err_nxt;
+
+  // Inbound decode
+  logic rsp_snoop;
+  node_id_t rsp_offset;
+  logic rsp_from_rnf;
+  rnf_idx_t rsp_src;
+  logic [1:0] rsp_state;
+  logic dat_snoop;
+  logic [1:0] dat_state;
+  owner_mask_t rsp_hit;
+  owner_mask_t dat_beat_hit;
+  owner_mask_t dat_msg_hit;
+  owner_mask_t live;
+
+  logic unused_fields;
+
+  // Completion pick
+  logic pick_valid;
+  owner_t pick;
+  owner_mask_t pick_onehot;
+  rnf_vec_t pick_pending;
+  rnf_vec_t pick_kept;
+  logic pick_sd_kept;
+  rnf_idx_t pick_sd_owner;
+  logic pick_got_data;
+  logic pick_data_pd;
+  logic pick_data_kept;
+  logic pick_data_sd;
+  resp_t pick_data_resp;
+  logic [1:0] pick_resp_err;
+  rnf_idx_t pick_src;
+  logic done_valid_r;
+  snp_done_t done_r;
+
+  assign rsp_snoop = i_rsp_valid && i_rsp.opcode == RSP_SNP_RESP;
+  assign rsp_offset = i_rsp.src_id - i_rnf_base;
+  assign rsp_from_rnf = (rsp_offset < NODE_ID_W'(NUM_RNF));
+  assign rsp_src = RNF_IDX_W'(rsp_offset);
+  assign rsp_state = i_rsp.resp[1:0];
+  assign dat_snoop = i_dat_evt_valid &&
+                     (i_dat_evt.opcode == DAT_SNP_RESP_DATA || i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
+  assign dat_state = i_dat_evt.resp[1:0];
+  assign unused_fields = ^{i_rsp, i_dat_evt};
+
+  // Match responses to open gathers. Every target answers once: a SnpResp clears its
+  // own pending bit, while a data message only counts, because the data event has no
+  // source ID. The targets still pending at completion are therefore the data senders.
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
+      live[o] = open_r[o] && !complete_r[o];
+      rsp_hit[o] = rsp_snoop && i_rsp.txn_id == TXN_ID_W'(o) && live[o] && rsp_from_rnf &&
+                   pending_r[o][rsp_src];
+      dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] &&
+                        (!i_dat_evt.last || count_r[o] != count_t'(rsp_hit[o]));
+      dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
+    end
+  end
+
+  assign o_rsp_err = rsp_snoop && !(|rsp_hit);
+  assign o_dat_err = dat_snoop && !(|dat_beat_hit);
+
+  // Pick one completed gather per cycle, round-robin, through an AND-OR mux
+  ehn_rr_arb #(
+      .N(OWNERS)
+  ) u_pick (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (complete_r),
+      .i_advance  (1'b1),
+      .o_valid    (pick_valid),
+      .o_grant    (pick_onehot),
+      .o_grant_idx(pick)
+  );
+
+  always_comb begin
+    pick_pending = '0;
+    pick_kept = '0;
+    pick_sd_kept = 1'b0;
+    pick_sd_owner = '0;
+    pick_got_data = 1'b0;
+    pick_data_pd = 1'b0;
+    pick_data_kept = 1'b0;
+    pick_data_sd = 1'b0;
+    pick_data_resp = '0;
+    pick_resp_err = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (pick_onehot[o]) begin
+        pick_pending = pick_pending | pending_r[o];
+        pick_kept = pick_kept | kept_r[o];
+        pick_sd_kept = pick_sd_kept | sd_kept_r[o];
+        pick_sd_owner = pick_sd_owner | sd_owner_r[o];
+        pick_got_data = pick_got_data | got_data_r[o];
+        pick_data_pd = pick_data_pd | data_pd_r[o];
+        pick_data_kept = pick_data_kept | data_kept_r[o];
+        pick_data_sd = pick_data_sd | data_sd_r[o];
+        pick_data_resp = pick_data_resp | data_resp_r[o];
+        pick_resp_err = pick_resp_err | resp_err_r[o];
+      end
+    end
+  end
+
+  assign pick_src = first_rnf(pick_pending);
+
+  // Per-owner updates
+  always_comb begin
+    open_nxt = open_r;
+    complete_nxt = complete_r;
+    pending_nxt = pending_r;
+    count_nxt = count_r;
+    kept_nxt = kept_r;
+    sd_kept_nxt = sd_kept_r;
+    sd_owner_nxt = sd_owner_r;
+    got_data_nxt = got_data_r;
+    data_pd_nxt = data_pd_r;
+    data_kept_nxt = data_kept_r;
+    data_sd_nxt = data_sd_r;
+    data_resp_nxt = data_resp_r;
+    resp_err_nxt = resp_err_r;
+
+    for (int o = 0; o < OWNERS; o++) begin
+      // Snoop response without data
+      if (rsp_hit[o]) begin
+        pending_nxt[o][rsp_src] = 1'b0;
+        if (rsp_state != RESP_I[1:0]) begin
+          kept_nxt[o][rsp_src] = 1'b1;
+        end
+        if (rsp_state == RESP_SD[1:0]) begin
+          sd_kept_nxt[o]  = 1'b1;
+          sd_owner_nxt[o] = rsp_src;
+        end
+        resp_err_nxt[o] = worst(resp_err_nxt[o], i_rsp.resp_err);
+      end
+
+      // Snoop data, counted on its second beat
+      if (dat_beat_hit[o]) begin
+        resp_err_nxt[o] = worst(resp_err_nxt[o], i_dat_evt.resp_err);
+      end
+      if (dat_msg_hit[o]) begin
+        if (!got_data_r[o] || i_dat_evt.resp[2]) begin
+          data_resp_nxt[o] = i_dat_evt.resp;
+        end
+        got_data_nxt[o]  = 1'b1;
+        data_pd_nxt[o]   = data_pd_r[o] || i_dat_evt.resp[2];
+        data_kept_nxt[o] = data_kept_r[o] || (dat_state != RESP_I[1:0]);
+        data_sd_nxt[o]   = data_sd_r[o] || (dat_state == RESP_SD[1:0]);
+      end
+
+      count_nxt[o] = count_r[o] - count_t'(rsp_hit[o]) - count_t'(dat_msg_hit[o]);
+      if ((rsp_hit[o] || dat_msg_hit[o]) && count_nxt[o] == '0) begin
+        complete_nxt[o] = 1'b1;
+      end
+
+      // Close the gather whose result leaves
+      if (pick_onehot[o]) begin
+        open_nxt[o] = 1'b0;
+        complete_nxt[o] = 1'b0;
+      end
+
+      // Open on command. A command with no target completes at once.
+      for (int p = 0; p < PORTS; p++) begin
+        if (i_open_valid[p] && i_open_owner[p] == OWNER_W'(o)) begin
+          open_nxt[o] = 1'b1;
+          complete_nxt[o] = (i_open_targets[p] == '0);
+          pending_nxt[o] = i_open_targets[p];
+          count_nxt[o] = popcount(i_open_targets[p]);
+          kept_nxt[o] = '0;
+          sd_kept_nxt[o] = 1'b0;
+          sd_owner_nxt[o] = '0;
+          got_data_nxt[o] = 1'b0;
+          data_pd_nxt[o] = 1'b0;
+          data_kept_nxt[o] = 1'b0;
+          data_sd_nxt[o] = 1'b0;
+          data_resp_nxt[o] = RESP_I;
+          resp_err_nxt[o] = RESP_ERR_OK;
+        end
+      end
+    end
+  end
+
+  // Reset only the open and complete flags, as the rest is written when a gather opens
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r <= '0;
+      complete_r <= '0;
+    end else begin
+      open_r <= open_nxt;
+      complete_r <= complete_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pending_r <= pending_nxt;
+    count_r <= count_nxt;
+    kept_r <= kept_nxt;
+    sd_kept_r <= sd_kept_nxt;
+    sd_owner_r <= sd_owner_nxt;
+    got_data_r <= got_data_nxt;
+    data_pd_r <= data_pd_nxt;
+    data_kept_r <= data_kept_nxt;
+    data_sd_r <= data_sd_nxt;
+    data_resp_r <= data_resp_nxt;
+    resp_err_r <= resp_err_nxt;
+  end
+
+  // Merge the picked gather into its result
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_valid_r <= 1'b0;
+    end else begin
+      done_valid_r <= pick_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pick_valid) begin
+      done_r.owner <= pick;
+      done_r.result.kept <= pick_kept | (pick_data_kept ? pick_pending : '0);
+      done_r.result.sd_kept <= pick_sd_kept || pick_data_sd;
+      done_r.result.sd_owner <= pick_data_sd ? pick_src : pick_sd_owner;
+      done_r.result.got_data <= pick_got_data;
+      done_r.result.data_pd <= pick_data_pd;
+      done_r.result.data_resp <= pick_data_resp;
+      done_r.result.data_src <= pick_src;
+      done_r.result.resp_err <= resp_err_e'(pick_resp_err);
+    end
+  end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done = done_r;
+  assign o_busy = (|open_r) || done_valid_r;
+
+  // Assertions
+  for (genvar p = 0; p < PORTS; p++) begin : g_open_checks
+    a_open_closed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     i_open_valid[p] |-> i_open_owner[p] < OWNER_W'(OWNERS) &&
+                     !open_r[i_open_owner[p]])
+    else $error("snoop command for an owner whose gather is open");
+  end
+
+  a_open_distinct :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_open_valid[0] && i_open_valid[PORTS-1] && PORTS > 1 |->
+                   i_open_owner[0] != i_open_owner[PORTS-1]);
+
+  a_complete_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (complete_r & ~open_r) == '0);
+
+  a_one_hit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rsp_hit
+  ) && $onehot0(
+      dat_beat_hit
+  ));
+
+endmodule
