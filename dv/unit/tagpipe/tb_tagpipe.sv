@@ -1,0 +1,2030 @@
+// Tag-pipe unit testbench
+
+module tb_tagpipe;
+
+  import ehn_pkg::*;
+
+  localparam int SLC_SETS = SLC_SETS_LAYOUT;
+  localparam int SF_SETS = SF_SETS_LAYOUT;
+  localparam int SLC_SET_W = $clog2(SLC_SETS);
+  localparam int SF_SET_W = $clog2(SF_SETS);
+  localparam int SF_BANK_AW = SF_SET_W - 2;
+  localparam int SLC_TAG_BANK_AW = SLC_SET_W - 2;
+  localparam int TIMEOUT = 40;
+
+  // Requesters used by the decision cases
+  localparam int REQ = 3;
+  localparam int OWN = 7;
+  localparam int SH1 = 9;
+  localparam int SH2 = 12;
+
+  int unsigned checks;
+  int unsigned errors;
+  int unsigned cycle;
+
+  logic clk;
+  logic rst_n;
+
+  // DUT
+
+  cfg_t cfg;
+  logic init_done;
+  logic pres_valid;
+  pass_req_t pres;
+  logic pres_ready;
+  logic preq_valid;
+  pass_req_t preq;
+  logic preq_ready;
+  logic out_valid;
+  pass_out_t out;
+  logic [SF_SET_W-1:0] lock_sf_set;
+  way_mask_t lock_sf_mask;
+  logic [SLC_SET_W-1:0] lock_slc_set;
+  way_mask_t lock_slc_mask;
+  logic [3:0] resv;
+  logic vpass_valid;
+  vb_pass_t vpass;
+  logic vpass_ready;
+  logic vb_done_valid;
+  vb_id_t vb_done_idx;
+  logic [VB_ENTRIES-1:0] vb_valid;
+  line_addr_t [VB_ENTRIES-1:0] vb_addr;
+  logic vb_avail;
+  vb_id_t vb_alloc_idx;
+  logic vb_alloc_valid;
+  vb_alloc_t vb_alloc;
+  logic sf_rd_valid;
+  logic [SF_SET_W-1:0] sf_rd_set;
+  sf_entry_t [WAYS-1:0] sf_row;
+  way_mask_t sf_single;
+  way_mask_t sf_double;
+  logic sf_degraded;
+  logic sf_wr_valid;
+  logic [SF_SET_W-1:0] sf_wr_set;
+  sf_entry_t [WAYS-1:0] sf_wr_row;
+  logic sf_init_valid;
+  logic [SF_BANK_AW-1:0] sf_init_idx;
+  logic sf_degrade_valid;
+  logic [SF_SET_W-1:0] sf_degrade_set;
+  logic sfp_re;
+  logic [SF_SET_W-1:0] sfp_raddr;
+  logic [PLRU_ROW_W-1:0] sfp_rdata;
+  logic sfp_we;
+  logic [SF_SET_W-1:0] sfp_waddr;
+  logic [PLRU_ROW_W-1:0] sfp_wdata;
+  logic slc_rd_valid;
+  slc_rd_t slc_rd;
+  slc_tag_entry_t [WAYS-1:0] slc_row;
+  logic slc_wr_valid;
+  slc_wr_t slc_wr;
+  logic slc_init_valid;
+  logic [SLC_TAG_BANK_AW-1:0] slc_init_idx;
+  logic slc_dcmd_valid;
+  slc_dcmd_t slc_dcmd;
+  logic slcp_re;
+  logic [SLC_SET_W-1:0] slcp_raddr;
+  logic [PLRU_ROW_W-1:0] slcp_rdata;
+  logic slcp_we;
+  logic [SLC_SET_W-1:0] slcp_waddr;
+  logic [PLRU_ROW_W-1:0] slcp_wdata;
+  logic snp_valid;
+  snp_cmd_t snp;
+  logic snp_ready;
+  logic mem_valid;
+  mem_cmd_t mem;
+  logic [5:0] memrd_free;
+  logic [4:0] memwr_free;
+  logic [DB_LINE_W:0] db_free_count;
+  db_line_t [1:0] db_take_line;
+  logic [1:0] db_take_valid;
+  owner_t [1:0] db_take_owner;
+  logic err_valid;
+  err_rpt_t err;
+  logic [CE_SOURCES-1:0] ce;
+  logic idle;
+
+  ehn_tagpipe #(
+      .SLC_SETS(SLC_SETS),
+      .SF_SETS (SF_SETS)
+  ) u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .o_init_done       (init_done),
+      .i_pres_valid      (pres_valid),
+      .i_pres            (pres),
+      .o_pres_ready      (pres_ready),
+      .i_preq_valid      (preq_valid),
+      .i_preq            (preq),
+      .o_preq_ready      (preq_ready),
+      .o_out_valid       (out_valid),
+      .o_out             (out),
+      .o_lock_sf_set     (lock_sf_set),
+      .i_lock_sf_mask    (lock_sf_mask),
+      .o_lock_slc_set    (lock_slc_set),
+      .i_lock_slc_mask   (lock_slc_mask),
+      .i_resv            (resv),
+      .i_vpass_valid     (vpass_valid),
+      .i_vpass           (vpass),
+      .o_vpass_ready     (vpass_ready),
+      .o_vb_done_valid   (vb_done_valid),
+      .o_vb_done_idx     (vb_done_idx),
+      .i_vb_valid        (vb_valid),
+      .i_vb_addr         (vb_addr),
+      .i_vb_avail        (vb_avail),
+      .i_vb_alloc_idx    (vb_alloc_idx),
+      .o_vb_alloc_valid  (vb_alloc_valid),
+      .o_vb_alloc        (vb_alloc),
+      .o_sf_rd_valid     (sf_rd_valid),
+      .o_sf_rd_set       (sf_rd_set),
+      .i_sf_row          (sf_row),
+      .i_sf_single       (sf_single),
+      .i_sf_double       (sf_double),
+      .i_sf_degraded     (sf_degraded),
+      .o_sf_wr_valid     (sf_wr_valid),
+      .o_sf_wr_set       (sf_wr_set),
+      .o_sf_wr_row       (sf_wr_row),
+      .o_sf_init_valid   (sf_init_valid),
+      .o_sf_init_idx     (sf_init_idx),
+      .o_sf_degrade_valid(sf_degrade_valid),
+      .o_sf_degrade_set  (sf_degrade_set),
+      .o_sfp_re          (sfp_re),
+      .o_sfp_raddr       (sfp_raddr),
+      .i_sfp_rdata       (sfp_rdata),
+      .o_sfp_we          (sfp_we),
+      .o_sfp_waddr       (sfp_waddr),
+      .o_sfp_wdata       (sfp_wdata),
+      .o_slc_rd_valid    (slc_rd_valid),
+      .o_slc_rd          (slc_rd),
+      .i_slc_row         (slc_row),
+      .i_slc_single      ('0),
+      .i_slc_double      ('0),
+      .o_slc_wr_valid    (slc_wr_valid),
+      .o_slc_wr          (slc_wr),
+      .o_slc_init_valid  (slc_init_valid),
+      .o_slc_init_idx    (slc_init_idx),
+      .o_slc_dcmd_valid  (slc_dcmd_valid),
+      .o_slc_dcmd        (slc_dcmd),
+      .i_slc_dcmd_ready  (1'b1),
+      .i_slc_ddone_valid (1'b0),
+      .i_slc_ddone       ('0),
+      .o_slcp_re         (slcp_re),
+      .o_slcp_raddr      (slcp_raddr),
+      .i_slcp_rdata      (slcp_rdata),
+      .o_slcp_we         (slcp_we),
+      .o_slcp_waddr      (slcp_waddr),
+      .o_slcp_wdata      (slcp_wdata),
+      .o_snp_valid       (snp_valid),
+      .o_snp             (snp),
+      .i_snp_ready       (snp_ready),
+      .o_mem_valid       (mem_valid),
+      .o_mem             (mem),
+      .i_memrd_free      (memrd_free),
+      .i_memwr_free      (memwr_free),
+      .i_db_free_count   (db_free_count),
+      .i_db_take_line    (db_take_line),
+      .o_db_take_valid   (db_take_valid),
+      .o_db_take_owner   (db_take_owner),
+      .o_err_valid       (err_valid),
+      .o_err             (err),
+      .o_ce              (ce),
+      .o_idle            (idle)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Array models: SF rows (1-cycle RAM, registered row, then S3), pLRU 1R1W
+
+  sf_entry_t [WAYS-1:0] sf_mem[SF_SETS];
+  logic degraded_set[SF_SETS];
+  way_mask_t inj_single[SF_SETS];
+  way_mask_t inj_double[SF_SETS];
+  logic [PLRU_ROW_W-1:0] sfp_mem[SF_SETS];
+  logic [PLRU_ROW_W-1:0] sfp_flip[SF_SETS];
+  logic [PLRU_ROW_W-1:0] slcp_mem[SLC_SETS];
+
+  sf_entry_t [WAYS-1:0] row_s2;
+  sf_entry_t [WAYS-1:0] row_s3;
+  way_mask_t single_s2;
+  way_mask_t single_s3;
+  way_mask_t double_s2;
+  way_mask_t double_s3;
+  logic degraded_s2;
+  logic degraded_s3;
+  int sf_init_rows;
+  int sfp_init_writes;
+
+  // Garbage shown in a way with a double-bit error
+  function automatic sf_entry_t garbage(input sf_entry_t entry);
+    sf_entry_t bad;
+    bad = entry;
+    bad.state = SF_UNIQUE;
+    bad.presence = 32'hffff_ffff;
+    return bad;
+  endfunction
+
+  always @(posedge clk) begin
+    if (sf_init_valid) begin
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        sf_mem[sf_init_idx*TAG_BANKS+bank] <= '0;
+      end
+      if (rst_n) sf_init_rows <= sf_init_rows + 1;
+    end
+    if (sf_wr_valid) begin
+      sf_mem[sf_wr_set] <= sf_wr_row;
+    end
+    if (sf_rd_valid) begin
+      row_s2 <= sf_mem[sf_rd_set];
+      single_s2 <= inj_single[sf_rd_set];
+      double_s2 <= inj_double[sf_rd_set];
+      degraded_s2 <= degraded_set[sf_rd_set];
+      inj_single[sf_rd_set] <= '0;
+      inj_double[sf_rd_set] <= '0;
+      for (int w = 0; w < WAYS; w++) begin
+        if (inj_double[sf_rd_set][w]) row_s2[w] <= garbage(sf_mem[sf_rd_set][w]);
+      end
+    end
+    row_s3 <= row_s2;
+    single_s3 <= single_s2;
+    double_s3 <= double_s2;
+    degraded_s3 <= degraded_s2;
+    if (sf_degrade_valid) degraded_set[sf_degrade_set] <= 1'b1;
+  end
+
+  assign sf_row = row_s3;
+  assign sf_single = single_s3;
+  assign sf_double = double_s3;
+  assign sf_degraded = degraded_s3;
+
+  always @(posedge clk) begin
+    if (sfp_re) begin
+      sfp_rdata <= sfp_mem[sfp_raddr] ^ sfp_flip[sfp_raddr];
+      sfp_flip[sfp_raddr] <= '0;
+    end
+    if (sfp_we) begin
+      sfp_mem[sfp_waddr] <= sfp_wdata;
+      if (rst_n && !init_done) sfp_init_writes <= sfp_init_writes + 1;
+    end
+    if (slcp_re) slcp_rdata <= slcp_mem[slcp_raddr];
+    if (slcp_we) slcp_mem[slcp_waddr] <= slcp_wdata;
+  end
+
+  assign slc_row = '0;
+
+  // Encoder for pLRU words that the testbench seeds
+  logic [PLRU_W-1:0] seed_tree;
+  logic [PLRU_CHK_W-1:0] seed_check;
+
+  ehn_secded_enc #(
+      .DATA_W(PLRU_W)
+  ) u_seed_enc (
+      .i_data (seed_tree),
+      .o_check(seed_check)
+  );
+
+  // Tracker locks, victim buffer and resources
+
+  way_mask_t lock_tab[SF_SETS];
+  assign lock_sf_mask  = lock_tab[lock_sf_set];
+  assign lock_slc_mask = '0;
+
+  logic vb_live[VB_ENTRIES];
+  vb_id_t vb_alloc_idx_seen;
+  line_addr_t vb_line_addr[VB_ENTRIES];
+
+  always_comb begin
+    vb_avail = 1'b0;
+    vb_alloc_idx = '0;
+    for (int v = VB_ENTRIES - 1; v >= 0; v--) begin
+      vb_valid[v] = vb_live[v];
+      vb_addr[v]  = vb_line_addr[v];
+      if (!vb_live[v]) begin
+        vb_avail = 1'b1;
+        vb_alloc_idx = vb_id_t'(v);
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (vb_alloc_valid) begin
+      vb_live[vb_alloc_idx] <= 1'b1;
+      vb_line_addr[vb_alloc_idx] <= vb_alloc.addr;
+      vb_alloc_idx_seen <= vb_alloc_idx;
+    end
+  end
+
+  logic [DB_LINES-1:0] db_busy;
+  int db_limit;
+  int rd_slots;
+  int wr_slots;
+
+  // Data-buffer pool: the two lowest free lines are offered
+  always_comb begin
+    int free;
+    free = 0;
+    db_take_line = '0;
+    for (int l = DB_LINES - 1; l >= 0; l--) begin
+      if (!db_busy[l]) begin
+        free++;
+        db_take_line[1] = db_take_line[0];
+        db_take_line[0] = db_line_t'(l);
+      end
+    end
+    db_free_count = (DB_LINE_W + 1)'((free < db_limit) ? free : db_limit);
+  end
+  assign memrd_free = 6'(rd_slots);
+  assign memwr_free = 5'(wr_slots);
+
+  // Monitors
+
+  typedef struct {
+    int unsigned cycle;
+    int port;
+    pass_req_t pass;
+  } accept_t;
+
+  typedef struct {
+    int unsigned cycle;
+    int k;
+    owner_t owner;
+    db_line_t line;
+  } take_t;
+
+  accept_t accept_q[$];
+  pass_out_t out_q[$];
+  int unsigned out_cycle_q[$];
+  snp_cmd_t snp_q[$];
+  mem_cmd_t mem_q[$];
+  take_t take_q[$];
+  vb_alloc_t vba_q[$];
+  vb_id_t vbd_q[$];
+  int sfw_set_q[$];
+  sf_entry_t [WAYS-1:0] sfw_row_q[$];
+  int unsigned sfw_cycle_q[$];
+  err_rpt_t err_q[$];
+  int ce_plru;
+  int degrade_count;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pres_valid && pres_ready) accept_q.push_back('{cycle, 0, pres});
+      if (vpass_valid && vpass_ready) accept_q.push_back('{cycle, 1, pass_req_t'(0)});
+      if (preq_valid && preq_ready) accept_q.push_back('{cycle, 2, preq});
+      if (out_valid) begin
+        out_q.push_back(out);
+        out_cycle_q.push_back(cycle);
+      end
+      if (snp_valid && snp_ready) snp_q.push_back(snp);
+      if (mem_valid) begin
+        mem_q.push_back(mem);
+        if (mem.write) wr_slots <= wr_slots - 1;
+        else rd_slots <= rd_slots - 1;
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (db_take_valid[k]) begin
+          take_q.push_back('{cycle, k, db_take_owner[k], db_take_line[k]});
+        end
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (db_take_valid[k]) db_busy[db_take_line[k]] <= 1'b1;
+      end
+      if (vb_alloc_valid) vba_q.push_back(vb_alloc);
+      if (vb_done_valid) vbd_q.push_back(vb_done_idx);
+      if (sf_wr_valid) begin
+        sfw_set_q.push_back(int'(sf_wr_set));
+        sfw_row_q.push_back(sf_wr_row);
+        sfw_cycle_q.push_back(cycle);
+      end
+      if (err_valid) err_q.push_back(err);
+      if (ce[CE_PLRU]) ce_plru <= ce_plru + 1;
+      if (sf_degrade_valid) degrade_count <= degrade_count + 1;
+    end
+  end
+
+  // Bank port: a row write and a read never share a bank
+  always @(posedge clk) begin
+    if (rst_n && sf_rd_valid && sf_wr_valid) begin
+      expect_true(sf_rd_set[1:0] != sf_wr_set[1:0], "SF read and write in one bank");
+    end
+  end
+
+  // Helpers
+
+  function automatic void expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_tagpipe: %s", what);
+    end
+  endfunction
+
+  function automatic rnf_vec_t bit_of(input int rn);
+    return rnf_vec_t'(1) << rn;
+  endfunction
+
+  function automatic line_addr_t line_at(input int set, input int tag);
+    return line_addr_t'((longint'(tag) << SF_SET_W) | longint'(set));
+  endfunction
+
+  function automatic sf_entry_t entry_of(input sf_state_e state, input rnf_vec_t presence,
+                                         input int owner, input line_addr_t addr);
+    sf_entry_t entry;
+    entry = '0;
+    if (state != SF_INVALID) begin
+      entry.state = state;
+      entry.presence = presence;
+      entry.owner = rnf_idx_t'(owner);
+      entry.tag = SF_TAG_W'(addr >> SF_SET_W);
+    end
+    return entry;
+  endfunction
+
+  function automatic pass_req_t mk_pass(input pass_kind_e kind, input int trk, input req_op_e op,
+                                        input line_addr_t addr, input int rn, input bit is_rnf);
+    pass_req_t p;
+    p = '0;
+    p.kind = kind;
+    p.trk = trk_id_t'(trk);
+    p.opcode = op;
+    p.addr = addr;
+    p.rn = rn_idx_t'(rn);
+    p.is_rnf = is_rnf;
+    p.exp_comp_ack = is_read(op);
+    return p;
+  endfunction
+
+  // Reference pLRU victim: halve the way range towards the older side while it holds a candidate
+  function automatic int ref_victim(input logic [PLRU_W-1:0] tree, input way_mask_t cand);
+    int low;
+    int size;
+    int node;
+    bit left_any;
+    bit right_any;
+    bit go_right;
+    low  = 0;
+    size = WAYS;
+    node = 0;
+    while (size > 1) begin
+      size = size / 2;
+      left_any = 1'b0;
+      right_any = 1'b0;
+      for (int w = low; w < low + size; w++) left_any |= cand[w];
+      for (int w = low + size; w < low + 2 * size; w++) right_any |= cand[w];
+      go_right = tree[node] ? right_any : !left_any;
+      if (go_right) low = low + size;
+      node = 2 * node + (go_right ? 2 : 1);
+    end
+    return low;
+  endfunction
+
+  // Reference pLRU update: every node on the way's path points to the other half
+  function automatic logic [PLRU_W-1:0] ref_touch(input logic [PLRU_W-1:0] tree, input int way);
+    int low;
+    int size;
+    int node;
+    bit upper;
+    low  = 0;
+    size = WAYS;
+    node = 0;
+    while (size > 1) begin
+      size = size / 2;
+      upper = (way >= low + size);
+      tree[node] = !upper;
+      if (upper) low = low + size;
+      node = 2 * node + (upper ? 2 : 1);
+    end
+    return tree;
+  endfunction
+
+  task automatic clear_logs();
+    accept_q.delete();
+    out_q.delete();
+    out_cycle_q.delete();
+    snp_q.delete();
+    mem_q.delete();
+    take_q.delete();
+    vba_q.delete();
+    vbd_q.delete();
+    sfw_set_q.delete();
+    sfw_row_q.delete();
+    sfw_cycle_q.delete();
+    err_q.delete();
+  endtask
+
+  task automatic refill_resources();
+    db_busy = '0;
+    db_limit = DB_LINES;
+    rd_slots = MEM_RD_MAX;
+    wr_slots = MEM_WR_MAX;
+    resv = '0;
+  endtask
+
+  task automatic seed_plru(input int set, input logic [PLRU_W-1:0] tree);
+    seed_tree = tree;
+    #1;
+    sfp_mem[set] = {seed_check, tree};
+  endtask
+
+  // Offer one pass on a port and wait until it is taken
+  task automatic offer(input int port, input pass_req_t p);
+    int waited;
+    @(negedge clk);
+    if (port == 0) begin
+      pres_valid = 1'b1;
+      pres = p;
+    end else begin
+      preq_valid = 1'b1;
+      preq = p;
+    end
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!((port == 0) ? pres_ready : preq_ready) && waited < TIMEOUT);
+    expect_true(waited < TIMEOUT, "pass not taken");
+    @(negedge clk);
+    if (port == 0) pres_valid = 1'b0;
+    else preq_valid = 1'b0;
+  endtask
+
+  // Wait for the outcome of the pass just taken
+  task automatic wait_out(output pass_out_t result);
+    int waited;
+    waited = 0;
+    while (out_q.size() == 0 && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    expect_true(out_q.size() == 1, "exactly one outcome");
+    result = (out_q.size() != 0) ? out_q[0] : '0;
+    @(negedge clk);
+  endtask
+
+  task automatic run(input int port, input pass_req_t p, output pass_out_t result);
+    clear_logs();
+    offer(port, p);
+    wait_out(result);
+  endtask
+
+  // Put a line into a set at a way, other ways invalid
+  task automatic place(input int set, input int way, input sf_entry_t entry);
+    for (int w = 0; w < WAYS; w++) sf_mem[set][w] = '0;
+    sf_mem[set][way] = entry;
+  endtask
+
+  // Decision cases written from the protocol
+
+  typedef enum int {
+    THEN_NONE,
+    THEN_RESULT,
+    THEN_COMPDATA,
+    THEN_COMP
+  } then_e;
+
+  typedef struct {
+    string name;
+    req_op_e op;
+    int rn;
+    bit is_rnf;
+    sf_state_e state;
+    rnf_vec_t presence;
+    int owner;
+    bit bcast;
+    // Result pass after the request pass
+    bit result;
+    bit snp_valid;
+    snp_result_t snp;
+    bit wdata_valid;
+    resp_t wresp;
+    // Expected
+    snp_op_e x_snp;
+    rnf_vec_t x_targets;
+    bit x_ret;
+    int x_ret_rn;
+    bit x_rd;
+    bit x_wr;
+    bit x_full;
+    then_e x_then;
+    resp_t x_resp;
+    bit x_dbid;
+    bit x_exp_snoop;
+    bit x_exp_mem;
+    bit x_exp_wdata;
+    bit x_line;
+    bit x_sf_write;
+    sf_state_e x_state;
+    rnf_vec_t x_presence;
+    int x_owner;
+  } case_t;
+
+  case_t cases[$];
+
+  function automatic case_t new_case(input string name, input req_op_e op, input sf_state_e state,
+                                     input rnf_vec_t presence, input int owner);
+    case_t c;
+    c.name = name;
+    c.op = op;
+    c.rn = REQ;
+    c.is_rnf = 1'b1;
+    c.state = state;
+    c.presence = presence;
+    c.owner = owner;
+    c.bcast = 1'b0;
+    c.result = 1'b0;
+    c.snp_valid = 1'b0;
+    c.snp = '0;
+    c.wdata_valid = 1'b0;
+    c.wresp = RESP_I;
+    c.x_snp = SNP_NOP;
+    c.x_targets = '0;
+    c.x_ret = 1'b0;
+    c.x_ret_rn = 0;
+    c.x_rd = 1'b0;
+    c.x_wr = 1'b0;
+    c.x_full = 1'b1;
+    c.x_then = THEN_NONE;
+    c.x_resp = RESP_I;
+    c.x_dbid = 1'b0;
+    c.x_exp_snoop = 1'b0;
+    c.x_exp_mem = 1'b0;
+    c.x_exp_wdata = 1'b0;
+    c.x_line = 1'b0;
+    c.x_sf_write = 1'b0;
+    c.x_state = SF_INVALID;
+    c.x_presence = '0;
+    c.x_owner = 0;
+    return c;
+  endfunction
+
+  function automatic snp_result_t snp_res(input rnf_vec_t kept, input bit got_data, input bit pd,
+                                          input resp_t data_resp, input int src);
+    snp_result_t r;
+    r = '0;
+    r.kept = kept;
+    r.got_data = got_data;
+    r.data_pd = pd;
+    r.data_resp = data_resp;
+    r.data_src = rnf_idx_t'(src);
+    r.resp_err = RESP_ERR_OK;
+    if (got_data && data_resp == RESP_SD) begin
+      r.sd_kept  = 1'b1;
+      r.sd_owner = rnf_idx_t'(src);
+    end
+    return r;
+  endfunction
+
+  // Expected SF entry after the pass
+  function automatic void sf_after(ref case_t c, input sf_state_e state, input rnf_vec_t presence,
+                                   input int owner);
+    c.x_sf_write = 1'b1;
+    c.x_state = state;
+    c.x_presence = presence;
+    c.x_owner = owner;
+  endfunction
+
+  function automatic void snoop(ref case_t c, input snp_op_e op, input rnf_vec_t targets,
+                                input bit ret, input int ret_rn);
+    c.x_snp = op;
+    c.x_targets = targets;
+    c.x_ret = ret;
+    c.x_ret_rn = ret_rn;
+    c.x_exp_snoop = 1'b1;
+    c.x_then = THEN_RESULT;
+  endfunction
+
+  task automatic build_cases();
+    case_t c;
+    rnf_vec_t r;
+    rnf_vec_t o;
+    rnf_vec_t s1;
+    rnf_vec_t s2;
+    r = bit_of(REQ);
+    o = bit_of(OWN);
+    s1 = bit_of(SH1);
+    s2 = bit_of(SH2);
+
+    // ReadOnce and ReadNoSnp
+    c = new_case("ReadOnce miss", REQ_READ_ONCE, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce shared", REQ_READ_ONCE, SF_SHARED, s1 | s2, 0);
+    c.is_rnf = 1'b0;
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadNoSnp unique", REQ_READ_NO_SNP, SF_UNIQUE, o, OWN);
+    c.is_rnf = 1'b0;
+    snoop(c, SNP_ONCE, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce owned, data kept", REQ_READ_ONCE, SF_OWNED, o | s1, OWN);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce unique, owner dropped", REQ_READ_ONCE, SF_UNIQUE, o, OWN);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, OWN);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+
+    // ReadClean, ReadShared, ReadNotSharedDirty
+    c = new_case("ReadShared miss", REQ_READ_SHARED, SF_INVALID, '0, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadClean shared", REQ_READ_CLEAN, SF_SHARED, s1 | s2, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, r | s1 | s2, 0);
+    cases.push_back(c);
+    c = new_case("ReadShared unique", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    snoop(c, SNP_SHARED, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadClean unique", REQ_READ_CLEAN, SF_UNIQUE, o, OWN);
+    snoop(c, SNP_CLEAN, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadNotSharedDirty unique", REQ_READ_NOT_SHARED_DIRTY, SF_UNIQUE, o, OWN);
+    snoop(c, SNP_NOT_SHARED_DIRTY, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadShared owned", REQ_READ_SHARED, SF_OWNED, o | s1, OWN);
+    snoop(c, SNP_CLEAN, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadShared unique, degraded set", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    c.bcast = 1;
+    snoop(c, SNP_SHARED, ~r, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadShared unique, data SC", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SC, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, o | r, 0);
+    cases.push_back(c);
+    c = new_case("ReadShared unique, data SD", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_OWNED, o | r, OWN);
+    cases.push_back(c);
+    c = new_case("ReadShared unique, data I_PD", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UD_PD;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadClean unique, data I clean", REQ_READ_CLEAN, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 0, RESP_I, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadShared owned, no data", REQ_READ_SHARED, SF_OWNED, o | s1, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, OWN);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1 | r, 0);
+    cases.push_back(c);
+
+    // ReadUnique
+    c = new_case("ReadUnique miss", REQ_READ_UNIQUE, SF_INVALID, '0, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadUnique shared", REQ_READ_UNIQUE, SF_SHARED, r | s1 | s2, 0);
+    snoop(c, SNP_UNIQUE, s1 | s2, 0, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadUnique owned", REQ_READ_UNIQUE, SF_OWNED, o | s1, OWN);
+    snoop(c, SNP_UNIQUE, o | s1, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadUnique shared, result", REQ_READ_UNIQUE, SF_SHARED, s1 | s2, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadUnique owned, data I_PD", REQ_READ_UNIQUE, SF_OWNED, o | s1, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UD_PD;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("ReadUnique unique, no data", REQ_READ_UNIQUE, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, OWN);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+
+    // CleanUnique and MakeUnique
+    c = new_case("CleanUnique sole sharer", REQ_CLEAN_UNIQUE, SF_SHARED, r, 0);
+    c.x_then = THEN_COMP;
+    c.x_resp = RESP_UC;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("CleanUnique miss", REQ_CLEAN_UNIQUE, SF_INVALID, '0, 0);
+    c.x_then = THEN_COMP;
+    c.x_resp = RESP_UC;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("CleanUnique shared", REQ_CLEAN_UNIQUE, SF_SHARED, r | s1, 0);
+    snoop(c, SNP_CLEAN_INVALID, s1, 0, 0);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("CleanUnique owned, dirty data", REQ_CLEAN_UNIQUE, SF_OWNED, o | r, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_wr = 1;
+    c.x_then = THEN_COMP;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+    c = new_case("MakeUnique shared", REQ_MAKE_UNIQUE, SF_SHARED, r | s1 | s2, 0);
+    snoop(c, SNP_MAKE_INVALID, s1 | s2, 0, 0);
+    cases.push_back(c);
+    c = new_case("MakeUnique shared, result", REQ_MAKE_UNIQUE, SF_SHARED, r | s1, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_then = THEN_COMP;
+    c.x_resp = RESP_UC;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+
+    // Evict
+    c = new_case("Evict sharer", REQ_EVICT, SF_SHARED, r | s1, 0);
+    c.x_then = THEN_COMP;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("Evict owner", REQ_EVICT, SF_UNIQUE, r, REQ);
+    c.x_then = THEN_COMP;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("Evict miss", REQ_EVICT, SF_INVALID, '0, 0);
+    c.x_then = THEN_COMP;
+    cases.push_back(c);
+
+    // Copy-backs
+    c = new_case("WriteBackFull owner", REQ_WRITE_BACK_FULL, SF_UNIQUE, r, REQ);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_then = THEN_RESULT;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("WriteCleanFull owned", REQ_WRITE_CLEAN_FULL, SF_OWNED, r | s1, REQ);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_then = THEN_RESULT;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, r | s1, 0);
+    cases.push_back(c);
+    c = new_case("WriteBackFull owner, dirty data", REQ_WRITE_BACK_FULL, SF_UNIQUE, r, REQ);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_UD_PD;
+    c.x_wr = 1;
+    cases.push_back(c);
+    c = new_case("WriteBackPtl owner, dirty data", REQ_WRITE_BACK_PTL, SF_UNIQUE, r, REQ);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_UD_PD;
+    c.x_wr = 1;
+    c.x_full = 0;
+    cases.push_back(c);
+    c = new_case("WriteBackFull not listed", REQ_WRITE_BACK_FULL, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_UD_PD;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("WriteBackFull owner, data I", REQ_WRITE_BACK_FULL, SF_UNIQUE, r, REQ);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_I;
+    c.x_line = 1;
+    cases.push_back(c);
+
+    // WriteUnique and WriteNoSnp
+    c = new_case("WriteUniqueFull shared", REQ_WRITE_UNIQUE_FULL, SF_SHARED, s1 | s2, 0);
+    c.is_rnf = 1'b0;
+    snoop(c, SNP_MAKE_INVALID, s1 | s2, 0, 0);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("WriteNoSnpPtl miss", REQ_WRITE_NO_SNP_PTL, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_then = THEN_RESULT;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("WriteUniquePtl unique", REQ_WRITE_UNIQUE_PTL, SF_UNIQUE, o, OWN);
+    c.is_rnf = 1'b0;
+    snoop(c, SNP_CLEAN_INVALID, o, 0, 0);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("WriteUniquePtl unique, result", REQ_WRITE_UNIQUE_PTL, SF_UNIQUE, o, OWN);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.wdata_valid = 1;
+    c.x_wr = 1;
+    c.x_full = 0;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+
+    // Cache maintenance
+    c = new_case("CleanShared unique", REQ_CLEAN_SHARED, SF_UNIQUE, o, OWN);
+    snoop(c, SNP_CLEAN_SHARED, o, 0, 0);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("CleanShared shared", REQ_CLEAN_SHARED, SF_SHARED, s1, 0);
+    c.x_then = THEN_COMP;
+    cases.push_back(c);
+    c = new_case("CleanShared unique, dirty", REQ_CLEAN_SHARED, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 1, RESP_UD_PD, OWN);
+    c.x_wr = 1;
+    c.x_then = THEN_COMP;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("CleanInvalid shared", REQ_CLEAN_INVALID, SF_SHARED, s1 | s2, 0);
+    snoop(c, SNP_CLEAN_INVALID, s1 | s2, 0, 0);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("CleanInvalid shared, result", REQ_CLEAN_INVALID, SF_SHARED, s1 | s2, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_then = THEN_COMP;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("MakeInvalid unique", REQ_MAKE_INVALID, SF_UNIQUE, o, OWN);
+    snoop(c, SNP_MAKE_INVALID, o, 0, 0);
+    cases.push_back(c);
+    c = new_case("MakeInvalid miss", REQ_MAKE_INVALID, SF_INVALID, '0, 0);
+    c.x_then = THEN_COMP;
+    cases.push_back(c);
+  endtask
+
+  // Run one case: a request pass, and a result pass where the case has one
+  task automatic run_case(input int idx, input case_t c);
+    int set;
+    int way;
+    line_addr_t addr;
+    pass_req_t p;
+    pass_out_t result;
+    then_e then_seen;
+    bit took_line;
+    int write_idx;
+
+    set  = 16 + idx;
+    way  = idx % WAYS;
+    addr = line_at(set, 100 + idx);
+    refill_resources();
+    degraded_set[set] = c.bcast;
+    place(set, way, entry_of(c.state, c.presence, c.owner, addr));
+    p = mk_pass(PASS_REQUEST, idx % TRK_ENTRIES, c.op, addr, c.rn, c.is_rnf);
+    run(2, p, result);
+
+    if (c.result) begin
+      expect_true(result.then_result, {c.name, ": request pass asks for a result pass"});
+      p.kind = PASS_RESULT;
+      p.ctx = result.ctx;
+      p.has_line = result.has_line;
+      p.line = result.line;
+      p.snp_valid = c.snp_valid;
+      p.snp = c.snp;
+      p.wdata_valid = c.wdata_valid;
+      p.wdata.resp = c.wresp;
+      p.wdata.resp_err = RESP_ERR_OK;
+      run(0, p, result);
+    end
+
+    // Snoop
+    if (c.x_snp == SNP_NOP) begin
+      expect_true(snp_q.size() == 0, {c.name, ": no snoop"});
+    end else begin
+      expect_true(snp_q.size() == 1, {c.name, ": one snoop"});
+      if (snp_q.size() == 1) begin
+        expect_true(snp_q[0].opcode == c.x_snp, $sformatf(
+                    "%s: snoop %s, expected %s", c.name, snp_q[0].opcode.name(), c.x_snp.name()));
+        expect_true(snp_q[0].targets == c.x_targets, $sformatf(
+                    "%s: targets %h, expected %h", c.name, snp_q[0].targets, c.x_targets));
+        expect_true(
+            snp_q[0].ret_valid == c.x_ret &&
+                    (!c.x_ret || snp_q[0].ret_rn == rnf_idx_t'(c.x_ret_rn)),
+            {c.name, ": RetToSrc target"});
+        expect_true(snp_q[0].owner == owner_t'(p.trk) && snp_q[0].addr == addr, {
+                    c.name, ": snoop owner and address"});
+      end
+    end
+
+    // Memory
+    expect_true(mem_q.size() == int'(c.x_rd) + int'(c.x_wr), {c.name, ": memory commands"});
+    if (mem_q.size() == 1) begin
+      expect_true(mem_q[0].write == c.x_wr && mem_q[0].addr == addr && mem_q[0].trk == p.trk, {
+                  c.name, ": memory command kind"});
+      if (c.x_wr) expect_true(mem_q[0].full == c.x_full, {c.name, ": full or partial write"});
+      expect_true(mem_q[0].line == (c.result ? p.line : take_q[0].line), {
+                  c.name, ": memory command line"});
+    end
+
+    // Outcome
+    if (result.then_result) then_seen = THEN_RESULT;
+    else if (result.then_compdata) then_seen = THEN_COMPDATA;
+    else if (result.then_comp) then_seen = THEN_COMP;
+    else then_seen = THEN_NONE;
+    expect_true(!result.replay && !result.vb_wait, {c.name, ": pass took effect"});
+    expect_true(then_seen == c.x_then, $sformatf(
+                "%s: then %s, expected %s", c.name, then_seen.name(), c.x_then.name()));
+    if (c.x_then == THEN_COMPDATA || c.x_then == THEN_COMP) begin
+      expect_true(result.resp == c.x_resp, $sformatf(
+                  "%s: resp %0d, expected %0d", c.name, result.resp, c.x_resp));
+    end
+    expect_true(result.send_dbid == c.x_dbid && (!c.x_dbid || result.dbid_op == RSP_COMP_DBID_RESP),
+                {c.name, ": DBID response"});
+    if (!c.result) begin
+      expect_true(
+          result.exp_snoop == c.x_exp_snoop && result.exp_mem == c.x_exp_mem &&
+                  result.exp_wdata == c.x_exp_wdata,
+          {c.name, ": expected events"});
+    end
+    took_line = result.has_line || result.line_handed;
+    expect_true(took_line == (c.x_line || c.x_wr), {c.name, ": data-buffer line"});
+    expect_true(result.line_handed == c.x_wr, {c.name, ": line handed to memory"});
+
+    // SF row
+    write_idx = -1;
+    foreach (sfw_set_q[i]) if (sfw_set_q[i] == set) write_idx = i;
+    if (c.x_sf_write) begin
+      expect_true(write_idx >= 0, {c.name, ": SF row written"});
+      if (write_idx >= 0) begin
+        sf_entry_t got;
+        got = '0;
+        for (int w = 0; w < WAYS; w++) begin
+          if (sfw_row_q[write_idx][w].state != SF_INVALID &&
+              sfw_row_q[write_idx][w].tag == SF_TAG_W'(addr >> SF_SET_W)) begin
+            got = sfw_row_q[write_idx][w];
+          end
+        end
+        expect_true(
+            got.state == c.x_state && got.presence == c.x_presence &&
+                    (c.x_state inside {SF_SHARED, SF_INVALID} ||
+                     got.owner == rnf_idx_t'(c.x_owner)),
+            $sformatf(
+            "%s: SF %s %h %0d, expected %s %h %0d",
+            c.name,
+            got.state.name(),
+            got.presence,
+            got.owner,
+            c.x_state.name(),
+            c.x_presence,
+            c.x_owner
+            ));
+      end
+    end else if (!c.result) begin
+      expect_true(write_idx < 0, {c.name, ": SF row unchanged"});
+    end
+    if (result.sf_lock) begin
+      expect_true(c.state != SF_INVALID ? result.sf_way == way_t'(way) : 1'b1, {
+                  c.name, ": hit way locked"});
+    end
+    degraded_set[set] = 1'b0;
+  endtask
+
+  // Directed hazard tests
+
+  // Same set: the second pass waits until the first has left S6
+  task automatic test_same_set();
+    line_addr_t a;
+    line_addr_t b;
+    int t0;
+    int t1;
+    $display("tb_tagpipe: same-set hold");
+    refill_resources();
+    a = line_at(100, 1);
+    b = line_at(100, 2);
+    place(100, 0, '0);
+    clear_logs();
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
+    pres.ctx = 8'h01;
+    pres.has_line = 1'b1;
+    pres.snp_valid = 1'b1;
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REQUEST, 2, REQ_READ_ONCE, b, 0, 0);
+    @(negedge clk);
+    pres_valid = 1'b0;
+    while (accept_q.size() < 2) @(negedge clk);
+    preq_valid = 1'b0;
+    t0 = accept_q[0].cycle;
+    t1 = accept_q[1].cycle;
+    expect_true(accept_q[0].port == 0 && accept_q[1].port == 2, "result pass first");
+    expect_true(t1 - t0 == 6, $sformatf("same-set pass taken %0d cycles later, expected 6", t1 - t0
+                ));
+    repeat (10) @(negedge clk);
+
+    // Another set in another bank follows at once
+    clear_logs();
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
+    pres.ctx = 8'h01;
+    pres.has_line = 1'b1;
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REQUEST, 2, REQ_READ_ONCE, line_at(101, 2), 0, 0);
+    @(negedge clk);
+    pres_valid = 1'b0;
+    while (accept_q.size() < 2) @(negedge clk);
+    preq_valid = 1'b0;
+    expect_true(accept_q[1].cycle - accept_q[0].cycle == 1, "other set taken next cycle");
+
+    // Sets that share only the SLC index are held too
+    repeat (10) @(negedge clk);
+    clear_logs();
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
+    pres.ctx = 8'h01;
+    pres.has_line = 1'b1;
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REQUEST, 2, REQ_READ_ONCE, line_at(100 + SLC_SETS, 2), 0, 0);
+    @(negedge clk);
+    pres_valid = 1'b0;
+    while (accept_q.size() < 2) @(negedge clk);
+    preq_valid = 1'b0;
+    expect_true(accept_q[1].cycle - accept_q[0].cycle == 6, "same SLC set held");
+    repeat (10) @(negedge clk);
+  endtask
+
+  // Bank port: a pass reaching S1 while S6 writes its bank waits one cycle
+  task automatic test_bank_port();
+    int t0;
+    int offered;
+    $display("tb_tagpipe: bank-port stall");
+    for (int other_bank = 0; other_bank < 2; other_bank++) begin
+      refill_resources();
+      place(200, 0, '0);
+      clear_logs();
+      // A ReadShared miss allocates, so its S6 writes the row of set 200 (bank 0)
+      @(negedge clk);
+      preq_valid = 1'b1;
+      preq = mk_pass(PASS_REQUEST, 4, REQ_READ_SHARED, line_at(200, 5), REQ, 1);
+      @(negedge clk);
+      preq_valid = 1'b0;
+      t0 = accept_q[0].cycle;
+      // Offer the next pass so that it reaches S1 in the write cycle
+      while (cycle < t0 + 5) @(negedge clk);
+      offered = cycle;
+      preq_valid = 1'b1;
+      preq =
+          mk_pass(PASS_REQUEST, 5, REQ_READ_ONCE, line_at((other_bank != 0) ? 201 : 204, 6), 0, 0);
+      while (accept_q.size() < 2) @(negedge clk);
+      preq_valid = 1'b0;
+      expect_true(sfw_cycle_q.size() == 1 && sfw_cycle_q[0] == offered,
+                  "row written in the offer cycle");
+      expect_true(accept_q[1].cycle - offered == ((other_bank != 0) ? 0 : 1), $sformatf(
+                  "bank %s: taken %0d cycles after offer",
+                  (other_bank != 0) ? "other" : "same",
+                  accept_q[1].cycle - offered
+                  ));
+      repeat (10) @(negedge clk);
+    end
+  endtask
+
+  // Way locks steer the victim, and a fully locked set replays
+  task automatic test_way_locks();
+    pass_out_t result;
+    logic [PLRU_W-1:0] tree;
+    int expected;
+    way_mask_t locks;
+    $display("tb_tagpipe: way locks and SF victims");
+    for (int trial = 0; trial < 6; trial++) begin
+      refill_resources();
+      for (int w = 0; w < WAYS; w++) begin
+        sf_mem[300][w] = entry_of(SF_SHARED, bit_of(w + 1), 0, line_at(300, 1000 + w));
+      end
+      tree = PLRU_W'($urandom);
+      seed_plru(300, tree);
+      locks = (trial == 5) ? '1 : way_mask_t'($urandom) | way_mask_t'(1 << trial);
+      if (trial < 5) locks[$urandom_range(WAYS-1)] = 1'b0;
+      lock_tab[300] = locks;
+      expected = ref_victim(tree, ~locks);
+      run(2, mk_pass(PASS_REQUEST, 9, REQ_READ_SHARED, line_at(300, 77), REQ, 1), result);
+      if (trial == 5) begin
+        expect_true(result.replay && result.lack == '0, "fully locked set replays");
+        expect_true(
+            snp_q.size() == 0 && mem_q.size() == 0 && take_q.size() == 0 && vba_q.size() == 0,
+            "replay takes nothing");
+      end else begin
+        expect_true(!result.replay && result.sf_lock && result.sf_way == way_t'(expected),
+                    $sformatf("victim way %0d, expected %0d", result.sf_way, expected));
+        expect_true(!locks[result.sf_way], "victim is unlocked");
+        expect_true(sfp_mem[300][PLRU_W-1:0] == ref_touch(tree, expected),
+                    "pLRU points away from the new line");
+        expect_true(ref_victim(sfp_mem[300][PLRU_W-1:0], '1) != expected,
+                    "new line is not the next victim");
+        expect_true(vba_q.size() == 1 && vba_q[0].addr == line_at(300, 1000 + expected
+                    ) && vba_q[0].presence == bit_of(expected + 1), "victim moved to the buffer");
+        expect_true(
+            take_q.size() == 2 && take_q[0].owner == owner_t'(9) &&
+                    take_q[1].owner == owner_t'(TRK_ENTRIES) + owner_t'(vb_alloc_idx_seen),
+            "lines taken for the entry and the victim");
+        expect_true(vba_q.size() == 1 && take_q.size() == 2 && vba_q[0].line == take_q[1].line,
+                    "victim carries its own line");
+      end
+      lock_tab[300] = '0;
+      for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    end
+  endtask
+
+  // Victim-buffer compare: a matching pass is cancelled; a victim pass skips its own entry
+  task automatic test_vb_compare();
+    pass_out_t  result;
+    line_addr_t a;
+    $display("tb_tagpipe: victim-buffer compare");
+    refill_resources();
+    a = line_at(400 - SF_SETS / 2, 9);
+    place(int'(a[SF_SET_W-1:0]), 3, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    vb_live[5] = 1'b1;
+    vb_line_addr[5] = a;
+    run(2, mk_pass(PASS_REQUEST, 11, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(result.vb_wait && result.vb_idx == vb_id_t'(5), "pass waits for victim entry 5");
+    expect_true(
+        snp_q.size() == 0 && mem_q.size() == 0 && take_q.size() == 0 && sfw_set_q.size() == 0,
+        "cancelled pass does nothing");
+
+    // The victim pass of entry 5 itself
+    clear_logs();
+    @(negedge clk);
+    vpass_valid = 1'b1;
+    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42};
+    @(negedge clk);
+    while (accept_q.size() == 0) @(negedge clk);
+    vpass_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(5), "victim pass done");
+    expect_true(out_q.size() == 0, "victim pass gives no tracker outcome");
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].addr == a &&
+                mem_q[0].line == 6'd42,
+        "victim data written to memory");
+    vb_live[5] = 1'b0;
+  endtask
+
+  // Resources: a short pass replays with its lack bits; reservations bind requests only
+  task automatic test_replay();
+    pass_out_t  result;
+    line_addr_t a;
+    $display("tb_tagpipe: replay and reservations");
+    a = line_at(410 - SF_SETS / 2, 3);
+    refill_resources();
+    place(int'(a[SF_SET_W-1:0]), 0, '0);
+    db_limit = 0;
+    rd_slots = 0;
+    run(2, mk_pass(PASS_REQUEST, 12, REQ_READ_ONCE, a, 0, 0), result);
+    expect_true(result.replay && result.lack == 4'b0110, $sformatf(
+                "lack %b, expected 0110", result.lack));
+    expect_true(take_q.size() == 0 && mem_q.size() == 0, "replay takes nothing");
+    expect_true(result.ctx == 8'h00, "replay keeps its context");
+
+    refill_resources();
+    resv[LACK_DB] = 1'b1;
+    run(2, mk_pass(PASS_REQUEST, 12, REQ_READ_ONCE, a, 0, 0), result);
+    expect_true(result.replay && result.lack == 4'b0010, "request yields a reserved line");
+    run(2, mk_pass(PASS_REPLAY, 12, REQ_READ_ONCE, a, 0, 0), result);
+    expect_true(!result.replay && take_q.size() == 1 && mem_q.size() == 1,
+                "replay uses the reserved line");
+
+    // Victim buffer full: an SF allocation that must evict waits for a victim entry
+    refill_resources();
+    for (int w = 0; w < WAYS; w++) begin
+      sf_mem[int'(a[SF_SET_W-1:0])][w] =
+          entry_of(SF_SHARED, bit_of(w), 0, line_at(int'(a[SF_SET_W-1:0]), 500 + w));
+    end
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      vb_live[v] = 1'b1;
+      vb_line_addr[v] = line_at(5, 600 + v);
+    end
+    run(2, mk_pass(PASS_REQUEST, 12, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(result.replay && result.lack == 4'b0001, $sformatf(
+                "full victim buffer: lack %b, expected 0001", result.lack));
+    expect_true(vba_q.size() == 0 && take_q.size() == 0 && mem_q.size() == 0,
+                "full victim buffer: nothing taken");
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    place(int'(a[SF_SET_W-1:0]), 0, '0);
+
+    // Memory write slot for a result pass
+    refill_resources();
+    wr_slots = 0;
+    place(int'(a[SF_SET_W-1:0]), 0, entry_of(SF_UNIQUE, bit_of(REQ), REQ, a));
+    begin
+      pass_req_t p;
+      p = mk_pass(PASS_RESULT, 13, REQ_WRITE_BACK_FULL, a, REQ, 1);
+      p.ctx = 8'h06;
+      p.has_line = 1'b1;
+      p.line = 6'd7;
+      p.wdata_valid = 1'b1;
+      p.wdata.resp = RESP_UD_PD;
+      run(0, p, result);
+      expect_true(result.replay && result.lack == 4'b1000 && result.has_line && result.line == 6'd7,
+                  "result pass waits for a write slot and keeps its line");
+    end
+  endtask
+
+  // Arbitration: result, then victim, then request
+  task automatic test_arbitration();
+    $display("tb_tagpipe: arbitration order");
+    refill_resources();
+    clear_logs();
+    place(420 - SF_SETS / 2, 0, '0);
+    place(421 - SF_SETS / 2, 0, '0);
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = mk_pass(PASS_RESULT, 20, REQ_READ_ONCE, line_at(420 - SF_SETS / 2, 1), 0, 0);
+    pres.ctx = 8'h01;
+    pres.has_line = 1'b1;
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REPLAY, 21, REQ_READ_ONCE, line_at(421 - SF_SETS / 2, 1), 0, 0);
+    vpass_valid = 1'b1;
+    vpass = '{
+        vb: 2,
+        addr: line_at(422 - SF_SETS / 2, 1),
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: 3
+    };
+    vb_live[2] = 1'b1;
+    vb_line_addr[2] = vpass.addr;
+    @(negedge clk);
+    pres_valid = 1'b0;
+    @(negedge clk);
+    vpass_valid = 1'b0;
+    @(negedge clk);
+    preq_valid = 1'b0;
+    expect_true(
+        accept_q.size() == 3 && accept_q[0].port == 0 && accept_q[1].port == 1 &&
+                accept_q[2].port == 2,
+        "result, victim, replay in that order");
+    repeat (10) @(negedge clk);
+    vb_live[2] = 1'b0;
+  endtask
+
+  // Array errors: SF double-bit way, pLRU single and double
+  task automatic test_errors();
+    pass_out_t result;
+    line_addr_t a;
+    int errs;
+    $display("tb_tagpipe: array errors");
+    refill_resources();
+    a = line_at(430 - SF_SETS / 2, 4);
+    place(int'(a[SF_SET_W-1:0]), 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    inj_double[a[SF_SET_W-1:0]] = way_mask_t'(1 << 2);
+    degrade_count = 0;
+    run(2, mk_pass(PASS_REQUEST, 30, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(snp_q.size() == 0 && mem_q.size() == 1 && result.resp == RESP_UC,
+                "way with a double-bit error is invalid");
+    expect_true(degrade_count == 1, "set marked degraded");
+    expect_true(sfw_set_q.size() == 1, "row rewritten");
+    degraded_set[a[SF_SET_W-1:0]] = 1'b0;
+
+    // pLRU single-bit error on a miss, which leaves the tree alone
+    a = line_at(431 - SF_SETS / 2, 4);
+    place(int'(a[SF_SET_W-1:0]), 0, '0);
+    seed_plru(int'(a[SF_SET_W-1:0]), 15'h1234);
+    sfp_flip[a[SF_SET_W-1:0]] = PLRU_ROW_W'(1 << 3);
+    ce_plru = 0;
+    errs = 0;
+    run(2, mk_pass(PASS_REQUEST, 31, REQ_READ_ONCE, a, 0, 0), result);
+    expect_true(ce_plru == 1 && err_q.size() == 0, "pLRU single counted, not reported");
+    expect_true(sfp_mem[a[SF_SET_W-1:0]][PLRU_W-1:0] == 15'h1234, "pLRU corrected in place");
+
+    // pLRU double-bit error: reset and reported
+    seed_plru(int'(a[SF_SET_W-1:0]), 15'h1234);
+    sfp_flip[a[SF_SET_W-1:0]] = PLRU_ROW_W'(3 << 4);
+    run(2, mk_pass(PASS_REQUEST, 31, REQ_READ_ONCE, a, 0, 0), result);
+    expect_true(err_q.size() == 1 && err_q[0].sev == ERR_SEV_UNCORR, "pLRU double reported");
+    expect_true(sfp_mem[a[SF_SET_W-1:0]] == '0, "pLRU entry reset");
+  endtask
+
+  // Snoop queue: commands survive a busy snoop engine in order
+  task automatic test_snoop_queue();
+    pass_out_t result;
+    int sent;
+    $display("tb_tagpipe: snoop engine backpressure");
+    refill_resources();
+    clear_logs();
+    for (int i = 0; i < 12; i++) begin
+      place(440 - SF_SETS / 2 + i, 1, entry_of(
+            SF_UNIQUE, bit_of(OWN), OWN, line_at(440 - SF_SETS / 2 + i, 50)));
+    end
+    snp_ready = 1'b0;
+    sent = 0;
+    fork
+      begin
+        for (int i = 0; i < 12; i++) begin
+          offer(2, mk_pass(
+                PASS_REQUEST, 40 + i, REQ_READ_ONCE, line_at(440 - SF_SETS / 2 + i, 50), 0, 0));
+        end
+      end
+      begin
+        repeat (30) @(negedge clk);
+        snp_ready = 1'b1;
+      end
+    join
+    repeat (20) @(negedge clk);
+    expect_true(snp_q.size() == 12, $sformatf("%0d snoops out of 12", snp_q.size()));
+    foreach (snp_q[i]) begin
+      expect_true(snp_q[i].owner == owner_t'(40 + i), "snoops leave in pass order");
+    end
+  endtask
+
+  // Random traffic: a small tracker model drives both ports, and every pass is
+  // checked against the hazard rules and its own outcome
+
+  localparam int RAND_ENTRIES = 16;
+  localparam int RAND_SETS = 6;
+  localparam int RAND_TAGS = 24;
+  localparam int RAND_CYCLES = 4000;
+  localparam int PIPE_DEPTH = 5;
+
+  typedef enum int {
+    ENT_FREE,
+    ENT_WANT_REQ,
+    ENT_WANT_RESULT,
+    ENT_IN_PIPE
+  } ent_state_e;
+
+  typedef struct {
+    ent_state_e state;
+    int delay;
+    pass_req_t pass;
+    int unsigned accepted;
+    bit had_line;
+    bit lock_valid;
+    int lock_set;
+    way_t lock_way;
+  } rand_ent_t;
+
+  const int rand_set_pool[RAND_SETS] = '{320, 321, 322, 324, 336, 352};
+  const
+  req_op_e
+  rand_ops[14] = '{
+      REQ_READ_ONCE,
+      REQ_READ_CLEAN,
+      REQ_READ_SHARED,
+      REQ_READ_NOT_SHARED_DIRTY,
+      REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE,
+      REQ_MAKE_UNIQUE,
+      REQ_EVICT,
+      REQ_WRITE_BACK_FULL,
+      REQ_WRITE_CLEAN_FULL,
+      REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_UNIQUE_FULL,
+      REQ_CLEAN_SHARED,
+      REQ_CLEAN_INVALID
+  };
+
+  bit random_on;
+  bit random_new;
+  rand_ent_t rent[RAND_ENTRIES];
+  int vb_timer[VB_ENTRIES];
+  db_line_t vb_line[VB_ENTRIES];
+  bit vb_pass_wanted[VB_ENTRIES];
+  int snoops_expected[TRK_ENTRIES];
+  int snoops_seen[OWNERS];
+  int unsigned recent_cycle[PIPE_DEPTH];
+  int recent_sf_set[PIPE_DEPTH];
+  int recent_slc_set[PIPE_DEPTH];
+  bit recent_valid[PIPE_DEPTH];
+  mem_cmd_t mem_last;
+  bit mem_last_valid;
+  take_t take_last[$];
+  int rand_outcomes;
+  int line_owner[DB_LINES];
+  int unsigned line_since[DB_LINES];
+  always @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (db_take_valid[k]) begin
+        line_owner[db_take_line[k]] = int'(db_take_owner[k]);
+        line_since[db_take_line[k]] = cycle;
+      end
+    end
+  end
+  int rand_retired;
+
+  function automatic int ent_of(input trk_id_t trk);
+    return int'(trk) - 1;
+  endfunction
+
+  // Pick a line that no live entry and no victim entry holds
+  function automatic line_addr_t free_line();
+    line_addr_t addr;
+    bit clash;
+    do begin
+      addr  = line_at(rand_set_pool[$urandom_range(RAND_SETS-1)], $urandom_range(RAND_TAGS - 1));
+      clash = 1'b0;
+      foreach (rent[e]) begin
+        if (rent[e].state != ENT_FREE && rent[e].pass.addr == addr) clash = 1'b1;
+      end
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        if (vb_live[v] && vb_line_addr[v] == addr) clash = 1'b1;
+      end
+    end while (clash);
+    return addr;
+  endfunction
+
+  function automatic void new_request(input int e);
+    req_op_e op;
+    bit rnf;
+    op = rand_ops[$urandom_range(13)];
+    rnf = !(op inside {REQ_READ_ONCE, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_UNIQUE_FULL}) ||
+          ($urandom_range(1) == 0);
+    rent[e].pass = mk_pass(PASS_REQUEST, e + 1, op, free_line(), $urandom_range(NUM_RNF - 1), rnf);
+    rent[e].state = ENT_WANT_REQ;
+    rent[e].delay = $urandom_range(3);
+  endfunction
+
+  function automatic snp_result_t random_snoop();
+    snp_result_t r;
+    r = '0;
+    r.kept = rnf_vec_t'($urandom) & rnf_vec_t'($urandom);
+    r.got_data = 1'($urandom_range(1));
+    r.data_pd = r.got_data && ($urandom_range(2) == 0);
+    r.data_resp = r.data_pd ? RESP_I_PD : resp_t'($urandom_range(3));
+    r.data_src = rnf_idx_t'($urandom);
+    return r;
+  endfunction
+
+  // Changes to what the DUT sees, made at the next falling edge to avoid races
+  int line_free_q[$];
+  int lock_set_q[$];
+  int lock_way_q[$];
+  bit lock_value_q[$];
+  int vb_free_q[$];
+
+  function automatic void lock_change(input int set, input way_t way, input bit value);
+    lock_set_q.push_back(set);
+    lock_way_q.push_back(int'(way));
+    lock_value_q.push_back(value);
+  endfunction
+
+  function automatic void retire(input int e);
+    if (rent[e].pass.has_line) line_free_q.push_back(int'(rent[e].pass.line));
+    if (rent[e].lock_valid) lock_change(rent[e].lock_set, rent[e].lock_way, 1'b0);
+    rent[e].lock_valid = 1'b0;
+    rent[e].state = ENT_FREE;
+    rand_retired++;
+  endfunction
+
+  // Outcomes, commands and hazards
+  always @(posedge clk) begin
+    if (random_on) begin
+      // Same-set hold over the five stages behind S1
+      for (int port = 0; port < 3; port += 2) begin
+        logic taken;
+        pass_req_t p;
+        taken = (port == 0) ? (pres_valid && pres_ready) : (preq_valid && preq_ready);
+        p = (port == 0) ? pres : preq;
+        if (taken) begin
+          for (int i = 0; i < PIPE_DEPTH; i++) begin
+            if (recent_valid[i] && cycle - recent_cycle[i] <= PIPE_DEPTH) begin
+              expect_true(
+                  recent_sf_set[i] != int'(p.addr[SF_SET_W-1:0]) &&
+                          recent_slc_set[i] != int'(p.addr[SLC_SET_W-1:0]),
+                  $sformatf(
+                  "set of entry %0d entered the pipe %0d cycles after another",
+                  p.trk,
+                  cycle - recent_cycle[i]
+                  ));
+            end
+          end
+          for (int i = PIPE_DEPTH - 1; i > 0; i--) begin
+            recent_valid[i]   = recent_valid[i-1];
+            recent_cycle[i]   = recent_cycle[i-1];
+            recent_sf_set[i]  = recent_sf_set[i-1];
+            recent_slc_set[i] = recent_slc_set[i-1];
+          end
+          recent_valid[0] = 1'b1;
+          recent_cycle[0] = cycle;
+          recent_sf_set[0] = int'(p.addr[SF_SET_W-1:0]);
+          recent_slc_set[0] = int'(p.addr[SLC_SET_W-1:0]);
+          rent[ent_of(p.trk)].state = ENT_IN_PIPE;
+          rent[ent_of(p.trk)].accepted = cycle;
+          rent[ent_of(p.trk)].had_line = p.has_line;
+        end
+      end
+
+      // Snoops by owner
+      if (snp_valid && snp_ready) snoops_seen[snp.owner]++;
+
+      // Outcome against the commands of its S5 cycle
+      if (out_valid) begin
+        int e;
+        bit mem_mine;
+        int takes_mine;
+        e = ent_of(out.trk);
+        rand_outcomes++;
+        expect_true(e >= 0 && e < RAND_ENTRIES && rent[e].state == ENT_IN_PIPE,
+                    "outcome for an entry with a pass in the pipe");
+        expect_true(cycle == rent[e].accepted + PIPE_DEPTH, "outcome five cycles after S1");
+        mem_mine   = mem_last_valid && mem_last.trk == out.trk;
+        takes_mine = 0;
+        foreach (take_last[i]) if (take_last[i].owner == owner_t'(out.trk)) takes_mine++;
+        if (out.replay || out.vb_wait) begin
+          expect_true(!mem_mine && takes_mine == 0, "cancelled or replayed pass takes nothing");
+          rent[e].state = ENT_WANT_REQ;
+          rent[e].pass.lacked = out.lack;
+          if (out.replay) rent[e].pass.kind = PASS_REPLAY;
+          rent[e].delay = 1 + $urandom_range(6);
+        end else begin
+          expect_true(mem_mine == (out.exp_mem || out.line_handed), $sformatf(
+                      "entry %0d: memory command matches the outcome", e));
+          if (mem_mine) expect_true(mem_last.write == out.line_handed, "read or write as told");
+          expect_true(takes_mine == int'((out.has_line || out.line_handed) && !rent[e].had_line),
+                      $sformatf("entry %0d: line taken exactly when the entry gained one", e));
+          if (out.exp_snoop) snoops_expected[out.trk]++;
+          rent[e].pass.ctx = out.ctx;
+          rent[e].pass.has_line = out.has_line;
+          rent[e].pass.line = out.line;
+          rent[e].pass.lacked = '0;
+          if (out.sf_lock) begin
+            if (rent[e].lock_valid) lock_change(rent[e].lock_set, rent[e].lock_way, 1'b0);
+            rent[e].lock_valid = 1'b1;
+            rent[e].lock_set   = int'(rent[e].pass.addr[SF_SET_W-1:0]);
+            rent[e].lock_way   = out.sf_way;
+            lock_change(rent[e].lock_set, rent[e].lock_way, 1'b1);
+          end
+          if (out.line_handed) line_free_q.push_back(int'(mem_last.line));
+          if (out.then_result) begin
+            rent[e].state = ENT_WANT_RESULT;
+            rent[e].pass.kind = PASS_RESULT;
+            rent[e].pass.snp_valid = out.exp_snoop;
+            rent[e].pass.snp = random_snoop();
+            rent[e].pass.wdata_valid = out.exp_wdata;
+            rent[e].pass.wdata.resp = resp_t'($urandom);
+            rent[e].delay = $urandom_range(10);
+          end else begin
+            retire(e);
+          end
+        end
+      end
+
+      // Keep the commands of this cycle for the outcome of the next
+      mem_last_valid = mem_valid && !(mem.write && mem.trk == '0);
+      mem_last = mem;
+      take_last.delete();
+      for (int k = 0; k < 2; k++) begin
+        if (db_take_valid[k]) take_last.push_back('{cycle, k, db_take_owner[k], db_take_line[k]});
+      end
+      if (mem_valid && mem.write && mem.trk == '0) db_busy[mem.line] <= 1'b0;
+    end
+  end
+
+  // Tracker-side drivers, victim entries and resources
+  always @(negedge clk) begin
+    if (random_on) begin
+      int pick;
+      foreach (line_free_q[i]) db_busy[line_free_q[i]] = 1'b0;
+      foreach (lock_set_q[i]) lock_tab[lock_set_q[i]][lock_way_q[i]] = lock_value_q[i];
+      foreach (vb_free_q[i]) vb_live[vb_free_q[i]] = 1'b0;
+      line_free_q.delete();
+      lock_set_q.delete();
+      lock_way_q.delete();
+      lock_value_q.delete();
+      vb_free_q.delete();
+      if (pres_valid && rent[ent_of(pres.trk)].state != ENT_WANT_RESULT) pres_valid = 1'b0;
+      if (preq_valid && rent[ent_of(preq.trk)].state != ENT_WANT_REQ) preq_valid = 1'b0;
+      if (vpass_valid && !vb_pass_wanted[vpass.vb]) vpass_valid = 1'b0;
+
+      foreach (rent[e]) begin
+        if (rent[e].delay > 0) rent[e].delay--;
+        if (rent[e].state == ENT_FREE && random_new && $urandom_range(3) == 0) new_request(e);
+      end
+
+      // Offer one waiting pass per port, holding it until it is taken
+      if (!pres_valid) begin
+        pick = -1;
+        foreach (rent[e]) if (rent[e].state == ENT_WANT_RESULT && rent[e].delay == 0) pick = e;
+        if (pick >= 0) begin
+          pres_valid = 1'b1;
+          pres = rent[pick].pass;
+        end
+      end
+      if (!preq_valid) begin
+        pick = -1;
+        foreach (rent[e]) begin
+          if (rent[e].state == ENT_WANT_REQ && rent[e].delay == 0 && (pick < 0 || $urandom_range(
+                  1
+              ) == 0)) begin
+            pick = e;
+          end
+        end
+        if (pick >= 0) begin
+          preq_valid = 1'b1;
+          preq = rent[pick].pass;
+        end
+      end
+
+      // Victim entries: some write data back through a victim pass, the others just leave
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        if (vb_live[v] && vb_timer[v] == 0) begin
+          vb_timer[v] = -2;
+          if ($urandom_range(1) == 0) vb_pass_wanted[v] = 1'b1;
+          else vb_timer[v] = 10 + $urandom_range(40);
+        end else if (vb_live[v] && vb_timer[v] > 1) begin
+          vb_timer[v]--;
+        end else if (vb_live[v] && vb_timer[v] == 1) begin
+          vb_timer[v] = -1;
+          vb_live[v] = 1'b0;
+          db_busy[vb_line[v]] = 1'b0;
+        end
+      end
+      if (!vpass_valid) begin
+        for (int v = 0; v < VB_ENTRIES; v++) begin
+          if (vb_pass_wanted[v] && !vpass_valid) begin
+            vpass_valid = 1'b1;
+            vpass = '{
+                vb: vb_id_t'(v),
+                addr: vb_line_addr[v],
+                got_data: 1'b1,
+                data_pd: 1'b1,
+                line: vb_line[v]
+            };
+          end
+        end
+      end
+
+      // Resources come and go
+      if (rd_slots < MEM_RD_MAX && $urandom_range(2) == 0) rd_slots++;
+      if (wr_slots < MEM_WR_MAX && $urandom_range(3) == 0) wr_slots++;
+      if ($urandom_range(39) == 0) resv = ($urandom_range(3) == 0) ? 4'($urandom) : '0;
+      snp_ready = ($urandom_range(3) != 0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (random_on && vpass_valid && vpass_ready) vb_pass_wanted[vpass.vb] = 1'b0;
+    if (random_on && vb_done_valid) vb_free_q.push_back(int'(vb_done_idx));
+    if (random_on && vb_alloc_valid) begin
+      vb_timer[vb_alloc_idx] = 0;
+      vb_line[vb_alloc_idx]  = db_take_valid[1] ? db_take_line[1] : db_take_line[0];
+    end
+  end
+
+  task automatic test_random();
+    int waited;
+    int busy;
+    $display("tb_tagpipe: random traffic, %0d cycles", RAND_CYCLES);
+    refill_resources();
+    clear_logs();
+    for (int s = 0; s < RAND_SETS; s++) begin
+      for (int w = 0; w < WAYS; w++) sf_mem[rand_set_pool[s]][w] = '0;
+      lock_tab[rand_set_pool[s]] = '0;
+    end
+    foreach (rent[e]) begin
+      rent[e].state = ENT_FREE;
+      rent[e].lock_valid = 1'b0;
+    end
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      vb_live[v] = 1'b0;
+      vb_timer[v] = -1;
+      vb_pass_wanted[v] = 1'b0;
+    end
+    for (int l = 12; l < DB_LINES; l++) db_busy[l] = 1'b1;
+    foreach (snoops_expected[t]) snoops_expected[t] = 0;
+    foreach (snoops_seen[t]) snoops_seen[t] = 0;
+    foreach (recent_valid[i]) recent_valid[i] = 1'b0;
+    mem_last_valid = 1'b0;
+    rand_outcomes = 0;
+    rand_retired = 0;
+    random_new = 1'b1;
+    random_on = 1'b1;
+    for (int c = 0; c < RAND_CYCLES; c++) begin
+      @(negedge clk);
+      if (c % 1000 == 999) begin
+        $display("tb_tagpipe: cycle %0d, %0d outcomes, %0d retired", c + 1, rand_outcomes,
+                 rand_retired);
+      end
+    end
+
+    // Drain: no new requests, every resource back
+    random_new = 1'b0;
+    waited = 0;
+    do begin
+      @(negedge clk);
+      resv = '0;
+      busy = 0;
+      foreach (rent[e]) if (rent[e].state != ENT_FREE) busy++;
+      waited++;
+    end while (busy != 0 && waited < 2000);
+    expect_true(busy == 0, $sformatf("%0d entries still busy after the drain", busy));
+    if (busy != 0) begin
+      foreach (rent[e]) begin
+        if (rent[e].state != ENT_FREE) begin
+          $display("tb_tagpipe: entry %0d %s %s %s line %0d/%0d lacked %b", e + 1,
+                   rent[e].state.name(), rent[e].pass.kind.name(), rent[e].pass.opcode.name(),
+                   rent[e].pass.has_line, rent[e].pass.line, rent[e].pass.lacked);
+        end
+      end
+      $display("tb_tagpipe: lines free %0d, victims %b, read slots %0d, write slots %0d",
+               db_free_count, vb_valid, rd_slots, wr_slots);
+      for (int l = 0; l < 12; l++) begin
+        if (db_busy[l])
+          $display(
+              "tb_tagpipe: line %0d held by owner %0d since %0d", l, line_owner[l], line_since[l]
+          );
+      end
+    end
+    repeat (20) @(negedge clk);
+    random_on   = 1'b0;
+    snp_ready   = 1'b1;
+    pres_valid  = 1'b0;
+    preq_valid  = 1'b0;
+    vpass_valid = 1'b0;
+    repeat (20) @(negedge clk);
+    foreach (snoops_expected[t]) begin
+      expect_true(snoops_expected[t] == snoops_seen[t], $sformatf(
+                  "entry %0d: %0d snoops expected, %0d sent", t, snoops_expected[t], snoops_seen[t]
+                  ));
+    end
+    $display("tb_tagpipe: random traffic done, %0d outcomes, %0d retired", rand_outcomes,
+             rand_retired);
+    expect_true(rand_retired > 200, "random traffic made progress");
+  endtask
+
+  // Sequence
+
+  initial begin
+    int walk_cycles;
+    checks = 0;
+    errors = 0;
+    cycle = 0;
+    cfg = '0;
+    rst_n = 1'b0;
+    pres_valid = 1'b0;
+    preq_valid = 1'b0;
+    vpass_valid = 1'b0;
+    pres = '0;
+    preq = '0;
+    vpass = '0;
+    snp_ready = 1'b1;
+    resv = '0;
+    random_on = 1'b0;
+    random_new = 1'b0;
+    seed_tree = '0;
+    sf_init_rows = 0;
+    sfp_init_writes = 0;
+    ce_plru = 0;
+    degrade_count = 0;
+    for (int s = 0; s < SF_SETS; s++) begin
+      sf_mem[s] = {WAYS{SF_ENTRY_W'(32'hdead_beef)}};
+      degraded_set[s] = 1'b0;
+      inj_single[s] = '0;
+      inj_double[s] = '0;
+      sfp_mem[s] = '1;
+      sfp_flip[s] = '0;
+      lock_tab[s] = '0;
+    end
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    refill_resources();
+
+    // Initialization walk
+    $display("tb_tagpipe: initialization walk");
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REQUEST, 0, REQ_READ_ONCE, line_at(5, 1), 0, 0);
+    walk_cycles = 0;
+    while (!init_done && walk_cycles < 2 * SF_SETS) begin
+      @(negedge clk);
+      walk_cycles++;
+      expect_true(init_done || !preq_ready, "no pass during the walk");
+    end
+    while (accept_q.size() == 0) @(negedge clk);
+    preq_valid = 1'b0;
+    expect_true(init_done, "walk ends");
+    expect_true(sf_init_rows == SF_SETS / TAG_BANKS, "every SF row index written once");
+    expect_true(sfp_init_writes == SF_SETS, "every SF pLRU entry written");
+    begin
+      int bad;
+      bad = 0;
+      for (int s = 0; s < SF_SETS; s++) begin
+        if (sf_mem[s] != '0 || sfp_mem[s] != '0) bad++;
+      end
+      expect_true(bad == 0, $sformatf("%0d sets left uninitialized", bad));
+    end
+    repeat (10) @(negedge clk);
+    clear_logs();
+
+    // Decision table
+    build_cases();
+    $display("tb_tagpipe: %0d decision cases", cases.size());
+    foreach (cases[i]) begin
+      $display("tb_tagpipe: case %0d, %s", i, cases[i].name);
+      run_case(i, cases[i]);
+    end
+
+    test_same_set();
+    test_bank_port();
+    test_way_locks();
+    test_vb_compare();
+    test_replay();
+    test_arbitration();
+    test_errors();
+    test_snoop_queue();
+    test_random();
+
+    repeat (10) @(negedge clk);
+    expect_true(idle, "pipe idle at the end");
+    $display("tb_tagpipe: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_tagpipe: failed");
+    $display("tb_tagpipe: passed");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #2_000_000;
+    $fatal(1, "tb_tagpipe: timeout");
+  end
+
+endmodule
