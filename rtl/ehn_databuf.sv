@@ -1,0 +1,243 @@
+// Shared data buffer
+
+module ehn_databuf
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input node_id_t i_node_id,
+    input logic i_dat_valid,
+    input dat_flit_t i_dat,
+    output logic o_evt_valid,
+    output db_evt_t o_evt,
+    output logic [DB_LINE_W:0] o_free_count,
+    output db_line_t [1:0] o_take_line,
+    input logic [1:0] i_take_valid,
+    input owner_t [1:0] i_take_owner,
+    input logic i_trk_free_valid,
+    input db_line_t i_trk_free_line,
+    input logic i_vb_free_valid,
+    input db_line_t i_vb_free_line,
+    input logic i_handoff_valid,
+    input db_line_t i_handoff_line,
+    output logic o_freed,
+    input logic i_tsend_valid,
+    input db_send_t i_tsend,
+    output logic o_tsend_ready,
+    output logic o_tsend_done_valid,
+    output owner_t o_tsend_done_tag,
+    input logic i_msend_valid,
+    input db_send_t i_msend,
+    output logic o_msend_ready,
+    output logic o_msend_done_valid,
+    output owner_t o_msend_done_tag,
+    output logic o_txdat_valid,
+    output dat_flit_t o_txdat,
+    input logic i_txdat_ready,
+    output logic [1:0] o_ram_re,
+    output logic [1:0][DB_LINE_W-1:0] o_ram_raddr,
+    input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
+    output logic [1:0] o_ram_we,
+    output logic [1:0][DB_LINE_W-1:0] o_ram_waddr,
+    output logic [1:0][DB_ROW_W-1:0] o_ram_wdata,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic [CE_SOURCES-1:0] o_ce,
+    output logic o_idle
+);
+
+  localparam int ERR_IN = 3;
+
+  // Only the poison policy is read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_cfg = ^i_cfg;
+
+  // Line pool
+  owner_t look_owner;
+  logic look_has;
+  db_line_t look_line;
+  logic rel_valid;
+  db_line_t rel_line;
+  logic all_free;
+
+  ehn_databuf_pool u_pool (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_take_valid    (i_take_valid),
+      .i_take_owner    (i_take_owner),
+      .o_free_count    (o_free_count),
+      .o_take_line     (o_take_line),
+      .i_trk_free_valid(i_trk_free_valid),
+      .i_trk_free_line (i_trk_free_line),
+      .i_vb_free_valid (i_vb_free_valid),
+      .i_vb_free_line  (i_vb_free_line),
+      .i_handoff_valid (i_handoff_valid),
+      .i_handoff_line  (i_handoff_line),
+      .i_rel_valid     (rel_valid),
+      .i_rel_line      (rel_line),
+      .o_freed         (o_freed),
+      .i_look_owner    (look_owner),
+      .o_look_has      (look_has),
+      .o_look_line     (look_line),
+      .o_all_free      (all_free)
+  );
+
+  // Inbound writes
+  logic [DB_LINES-1:0][1:0] beat_any;
+  logic [DB_LINES-1:0][1:0] line_err;
+  logic merge_rd_valid;
+  logic merge_rd_beat;
+  db_line_t merge_rd_line;
+  logic wr_valid;
+  logic wr_beat;
+  db_line_t wr_line;
+  logic [DB_ROW_W-1:0] wr_row;
+  logic [ERR_IN-1:0] err_in_valid;
+  err_rpt_t [ERR_IN-1:0] err_in;
+  logic ce_merge;
+  logic ce_send;
+  logic idle_wr;
+  logic idle_tx;
+
+  ehn_databuf_wr u_wr (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_dat_valid      (i_dat_valid),
+      .i_dat            (i_dat),
+      .o_look_owner     (look_owner),
+      .i_look_has       (look_has),
+      .i_look_line      (look_line),
+      .i_take_valid     (i_take_valid),
+      .i_take_line      (o_take_line),
+      .i_take_owner     (i_take_owner),
+      .o_beat_any       (beat_any),
+      .o_line_err       (line_err),
+      .o_rd_valid       (merge_rd_valid),
+      .o_rd_beat        (merge_rd_beat),
+      .o_rd_line        (merge_rd_line),
+      .i_ram_rdata      (i_ram_rdata),
+      .o_wr_valid       (wr_valid),
+      .o_wr_beat        (wr_beat),
+      .o_wr_line        (wr_line),
+      .o_wr_row         (wr_row),
+      .o_evt_valid      (o_evt_valid),
+      .o_evt            (o_evt),
+      .o_route_err_valid(err_in_valid[0]),
+      .o_route_err      (err_in[0]),
+      .o_merge_err_valid(err_in_valid[1]),
+      .o_merge_err      (err_in[1]),
+      .o_ce             (ce_merge),
+      .o_idle           (idle_wr)
+  );
+
+  // Sends
+  logic send_rd_valid;
+  db_line_t send_rd_line;
+
+  ehn_databuf_tx u_tx (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_poison_mode_err (i_cfg.poison_mode_err),
+      .i_node_id         (i_node_id),
+      .i_tsend_valid     (i_tsend_valid),
+      .i_tsend           (i_tsend),
+      .o_tsend_ready     (o_tsend_ready),
+      .o_tsend_done_valid(o_tsend_done_valid),
+      .o_tsend_done_tag  (o_tsend_done_tag),
+      .i_msend_valid     (i_msend_valid),
+      .i_msend           (i_msend),
+      .o_msend_ready     (o_msend_ready),
+      .o_msend_done_valid(o_msend_done_valid),
+      .o_msend_done_tag  (o_msend_done_tag),
+      .i_port_busy       (merge_rd_valid),
+      .o_rd_valid        (send_rd_valid),
+      .o_rd_line         (send_rd_line),
+      .i_ram_rdata       (i_ram_rdata),
+      .i_beat_any        (beat_any),
+      .i_line_err        (line_err),
+      .o_rel_valid       (rel_valid),
+      .o_rel_line        (rel_line),
+      .o_txdat_valid     (o_txdat_valid),
+      .o_txdat           (o_txdat),
+      .i_txdat_ready     (i_txdat_ready),
+      .o_err_valid       (err_in_valid[2]),
+      .o_err             (err_in[2]),
+      .o_ce              (ce_send),
+      .o_idle            (idle_tx)
+  );
+
+  // RAM ports
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      o_ram_re[b] = send_rd_valid || (merge_rd_valid && (merge_rd_beat == b[0]));
+      o_ram_raddr[b] = merge_rd_valid ? merge_rd_line : send_rd_line;
+      o_ram_we[b] = wr_valid && (wr_beat == b[0]);
+      o_ram_waddr[b] = wr_line;
+      o_ram_wdata[b] = wr_row;
+    end
+  end
+
+  // Hold each error source for one record per cycle
+  logic [ERR_IN-1:0] pend_valid_r;
+  err_rpt_t [ERR_IN-1:0] pend_r;
+  logic [ERR_IN-1:0] emit;
+
+  always_comb begin
+    emit = '0;
+    for (int s = ERR_IN - 1; s >= 0; s--) begin
+      if (pend_valid_r[s]) begin
+        emit = '0;
+        emit[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < ERR_IN; s++) begin
+        pend_valid_r[s] <= (pend_valid_r[s] && !emit[s]) || err_in_valid[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < ERR_IN; s++) begin
+      if (err_in_valid[s] && !(pend_valid_r[s] && !emit[s])) begin
+        pend_r[s] <= err_in[s];
+      end
+    end
+  end
+
+  always_comb begin
+    o_err = '0;
+    for (int s = 0; s < ERR_IN; s++) begin
+      if (emit[s]) begin
+        o_err = pend_r[s];
+      end
+    end
+  end
+
+  assign o_err_valid = (pend_valid_r != '0);
+
+  always_comb begin
+    o_ce = '0;
+    o_ce[CE_DB] = ce_merge || ce_send;
+  end
+
+  assign o_idle = all_free && idle_wr && idle_tx;
+
+  // Assertions
+  a_port_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_rd_valid && merge_rd_valid));
+
+  a_send_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   send_rd_valid && wr_valid |-> send_rd_line != wr_line);
+
+endmodule

@@ -1,0 +1,368 @@
+// Data-buffer send path
+
+module ehn_databuf_tx
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_poison_mode_err,
+    input node_id_t i_node_id,
+
+    // Send ports
+    input logic i_tsend_valid,
+    input db_send_t i_tsend,
+    output logic o_tsend_ready,
+    output logic o_tsend_done_valid,
+    output owner_t o_tsend_done_tag,
+    input logic i_msend_valid,
+    input db_send_t i_msend,
+    output logic o_msend_ready,
+    output logic o_msend_done_valid,
+    output owner_t o_msend_done_tag,
+
+    // Read port, taken by an inbound merge first
+    input logic i_port_busy,
+    output logic o_rd_valid,
+    output db_line_t o_rd_line,
+    input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
+
+    // Line state
+    input logic [DB_LINES-1:0][1:0] i_beat_any,
+    input logic [DB_LINES-1:0][1:0] i_line_err,
+
+    // Line released after its read
+    output logic o_rel_valid,
+    output db_line_t o_rel_line,
+
+    // Outbound DAT
+    output logic o_txdat_valid,
+    output dat_flit_t o_txdat,
+    input logic i_txdat_ready,
+
+    // Errors
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_ce,
+
+    output logic o_idle
+);
+
+  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
+  localparam int META_CHK_LSB = META_LSB + DB_META_W;
+  localparam int SLOTS = 2;
+  localparam logic [1:0] KIND_SEND = 2'd1;
+  localparam logic PORT_TRK = 1'b0;
+  localparam logic PORT_MEM = 1'b1;
+
+  typedef struct packed {
+    logic [GRANS_PER_BEAT-1:0] poison;
+    logic [BE_W-1:0] be;
+    logic [DATA_W-1:0] data;
+  } beat_t;
+
+  // Decoded line waiting for link TX
+  typedef struct packed {
+    logic port;
+    owner_t tag;
+    node_id_t tgt_id;
+    txn_id_t txn_id;
+    dat_op_e opcode;
+    resp_t resp;
+    logic [1:0] base_err;
+    logic line_bad;
+    logic any_poison;
+    txn_id_t dbid;
+    beat_t [1:0] beat;
+  } slot_t;
+
+  // Send being read
+  logic rd_valid_r;
+  logic rd_port_r;
+  db_send_t rd_send_r;
+  logic [1:0] rd_any_r;
+  logic [1:0] rd_line_err_r;
+
+  // Output slots
+  slot_t [SLOTS-1:0] slot_r;
+  logic head_r;
+  logic [1:0] count_r;
+  logic beat_r;
+  logic mem_first_r;
+  logic done_valid_r;
+  logic done_port_r;
+  owner_t done_tag_r;
+
+  // Accept one send when a slot is sure to be free for its data
+  logic can_accept;
+  logic accept_t;
+  logic accept_m;
+  logic accept;
+  db_send_t send;
+
+  assign can_accept = i_rst_n && ({1'b0, count_r} + {2'b0, rd_valid_r}) < 3'd2 && !i_port_busy;
+  assign o_tsend_ready = can_accept && (!mem_first_r || !i_msend_valid);
+  assign o_msend_ready = can_accept && (mem_first_r || !i_tsend_valid);
+  assign accept_t = i_tsend_valid && o_tsend_ready;
+  assign accept_m = i_msend_valid && o_msend_ready;
+  assign accept = accept_t || accept_m;
+  assign send = accept_t ? i_tsend : i_msend;
+
+  // Read both beat banks together
+  assign o_rd_valid = accept && !send.zero;
+  assign o_rd_line = send.line;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r  <= 1'b0;
+      mem_first_r <= 1'b0;
+    end else begin
+      rd_valid_r <= accept;
+      if (accept) begin
+        mem_first_r <= accept_t;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) begin
+      rd_port_r <= accept_m;
+      rd_send_r <= send;
+      rd_any_r <= i_beat_any[send.line];
+      rd_line_err_r <= i_line_err[send.line];
+    end
+  end
+
+  // Release the line once its data is held here
+  assign o_rel_valid = rd_valid_r && rd_send_r.release_line && !rd_send_r.zero;
+  assign o_rel_line  = rd_send_r.line;
+
+  // Check both beats
+  logic [1:0][DATA_W-1:0] dec_data;
+  logic [1:0][GRANS_PER_BEAT-1:0] dec_single;
+  logic [1:0][GRANS_PER_BEAT-1:0] dec_double;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] dec_syndrome;
+  db_meta_t [1:0] dec_meta;
+  logic [1:0] dec_meta_single;
+  logic [1:0] dec_meta_double;
+  logic [1:0][DB_META_CHK_W-1:0] dec_meta_syndrome;
+
+  for (genvar b = 0; b < 2; b++) begin : g_beat
+    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
+      ehn_secded_dec #(
+          .DATA_W(GRAN_W)
+      ) u_dec (
+          .i_data    (i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W]),
+          .i_check   (i_ram_rdata[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
+          .o_data    (dec_data[b][g*GRAN_W+:GRAN_W]),
+          .o_single  (dec_single[b][g]),
+          .o_double  (dec_double[b][g]),
+          .o_syndrome(dec_syndrome[b][g])
+      );
+    end
+
+    ehn_secded_dec #(
+        .DATA_W(DB_META_W)
+    ) u_dec_meta (
+        .i_data    (i_ram_rdata[b][META_LSB+:DB_META_W]),
+        .i_check   (i_ram_rdata[b][META_CHK_LSB+:DB_META_CHK_W]),
+        .o_data    (dec_meta[b]),
+        .o_single  (dec_meta_single[b]),
+        .o_double  (dec_meta_double[b]),
+        .o_syndrome(dec_meta_syndrome[b])
+    );
+  end
+
+  // Correct both beats and poison bad granules. The poison policy and the
+  // response code are applied on the way out, off the check path.
+  logic [1:0] present;
+  logic [1:0][GRANS_PER_BEAT-1:0] bad;
+  logic [1:0] meta_bad;
+  logic line_bad;
+  logic any_single;
+  logic [1:0] base_err;
+  slot_t fill;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      present[b] = rd_any_r[b] && !rd_send_r.zero;
+      bad[b] = present[b] ? (dec_double[b] | {GRANS_PER_BEAT{dec_meta_double[b]}}) : '0;
+      meta_bad[b] = present[b] && dec_meta_double[b];
+    end
+    line_bad = (bad != '0);
+    any_single = (present[0] && ((dec_single[0] != '0) || dec_meta_single[0])) ||
+        (present[1] && ((dec_single[1] != '0) || dec_meta_single[1]));
+
+    fill.port = rd_port_r;
+    fill.tag = rd_send_r.tag;
+    fill.tgt_id = rd_send_r.tgt_id;
+    fill.txn_id = rd_send_r.txn_id;
+    fill.opcode = rd_send_r.opcode;
+    fill.resp = rd_send_r.resp;
+    fill.dbid = rd_send_r.dbid;
+    for (int b = 0; b < 2; b++) begin
+      fill.beat[b].data   = present[b] ? dec_data[b] : '0;
+      fill.beat[b].poison = present[b] ? (bad[b] | (meta_bad[b] ? '1 : dec_meta[b].poison)) : '0;
+      if (!rd_send_r.use_line_be || rd_send_r.zero) begin
+        fill.beat[b].be = '1;
+      end else if (!present[b]) begin
+        fill.beat[b].be = '0;
+      end else if (meta_bad[b]) begin
+        fill.beat[b].be = '1;
+      end else begin
+        fill.beat[b].be = dec_meta[b].be;
+      end
+    end
+
+    // Worst of the send and the line's inbound record
+    base_err = rd_send_r.resp_err;
+    if (!rd_send_r.zero && (rd_line_err_r > base_err)) begin
+      base_err = rd_line_err_r;
+    end
+    fill.base_err   = base_err;
+    fill.line_bad   = line_bad;
+    fill.any_poison = (fill.beat[0].poison != '0) || (fill.beat[1].poison != '0);
+  end
+
+  // Report an uncorrectable error in either beat
+  logic [7:0] send_syndrome;
+
+  always_comb begin
+    send_syndrome = '0;
+    for (int b = 1; b >= 0; b--) begin
+      if (meta_bad[b]) begin
+        send_syndrome = 8'(dec_meta_syndrome[b]);
+      end
+      for (int g = GRANS_PER_BEAT - 1; g >= 0; g--) begin
+        if (present[b] && dec_double[b][g]) begin
+          send_syndrome = 8'(dec_syndrome[b][g]);
+        end
+      end
+    end
+  end
+
+  assign o_err_valid = rd_valid_r && line_bad;
+
+  always_comb begin
+    o_err = '0;
+    o_err.sev = ERR_SEV_UNCORR;
+    o_err.info[31:30] = KIND_SEND;
+    o_err.info[29:24] = rd_send_r.line;
+    o_err.info[23:16] = {bad[1], bad[0]};
+    o_err.info[15:8] = 8'(rd_send_r.tag);
+    o_err.info[7:0] = send_syndrome;
+  end
+
+  assign o_ce = rd_valid_r && any_single;
+
+  // Slot queue and beat sequencing
+  logic  head_slot;
+  logic  tail_slot;
+  logic  push;
+  logic  pop;
+  logic  present_beat;
+  slot_t head;
+
+  assign head_slot = head_r;
+  assign head = slot_r[head_slot];
+  assign tail_slot = head_r ^ (count_r != 2'd0);
+  assign push = rd_valid_r;
+  assign present_beat = o_txdat_valid && i_txdat_ready;
+  assign pop = present_beat && beat_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= 1'b0;
+      count_r <= '0;
+      beat_r <= 1'b0;
+      done_valid_r <= 1'b0;
+      done_port_r <= PORT_TRK;
+      done_tag_r <= '0;
+    end else begin
+      count_r <= count_r + 2'(push) - 2'(pop);
+      if (pop) begin
+        head_r <= !head_r;
+      end
+      if (present_beat) begin
+        beat_r <= !beat_r;
+      end
+      done_valid_r <= pop;
+      if (pop) begin
+        done_port_r <= head.port;
+        done_tag_r  <= head.tag;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (push) begin
+      slot_r[tail_slot] <= fill;
+    end
+  end
+
+  assign o_tsend_done_valid = done_valid_r && (done_port_r == PORT_TRK);
+  assign o_tsend_done_tag = done_tag_r;
+  assign o_msend_done_valid = done_valid_r && (done_port_r == PORT_MEM);
+  assign o_msend_done_tag = done_tag_r;
+
+  // Outbound flit
+  assign o_txdat_valid = (count_r != 2'd0);
+
+  logic error_mode;
+  logic [1:0] out_err;
+
+  always_comb begin
+    error_mode = i_poison_mode_err && head.line_bad;
+    out_err = head.base_err;
+    if ((head.any_poison || error_mode) && !out_err[1]) begin
+      out_err = RESP_ERR_DERR;
+    end
+    o_txdat = '0;
+    o_txdat.tgt_id = head.tgt_id;
+    o_txdat.src_id = i_node_id;
+    o_txdat.txn_id = head.txn_id;
+    o_txdat.home_nid = i_node_id;
+    o_txdat.opcode = head.opcode;
+    o_txdat.resp_err = resp_err_e'(out_err);
+    o_txdat.resp = head.resp;
+    o_txdat.dbid = head.dbid;
+    o_txdat.data_id = beat_r;
+    o_txdat.poison = error_mode ? '1 : head.beat[beat_r].poison;
+    o_txdat.be = head.beat[beat_r].be;
+    o_txdat.data = error_mode ? '0 : head.beat[beat_r].data;
+  end
+
+  assign o_idle = !rd_valid_r && (count_r == 2'd0);
+
+  // Assertions
+  a_one_accept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept_t && accept_m));
+
+  a_no_overflow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < 2'd2 || pop);
+
+  a_tsend_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_tsend_valid && !o_tsend_ready |=> i_tsend_valid && $stable(
+      i_tsend
+  ));
+
+  a_msend_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_msend_valid && !o_msend_ready |=> i_msend_valid && $stable(
+      i_msend
+  ));
+
+  a_txdat_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txdat_valid && !i_txdat_ready |=> o_txdat_valid && $stable(
+      o_txdat
+  ));
+
+  a_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && count_r == '0 |=> ##1 o_txdat_valid);
+
+  a_no_error_ok :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txdat_valid && (o_txdat.poison != '0) |-> o_txdat.resp_err inside {RESP_ERR_DERR, RESP_ERR_NDERR});
+
+endmodule

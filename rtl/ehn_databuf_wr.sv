@@ -1,0 +1,509 @@
+// Data-buffer inbound write pipeline
+
+module ehn_databuf_wr
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Inbound DAT, always consumed
+    input logic i_dat_valid,
+    input dat_flit_t i_dat,
+
+    // Owner lookup in the pool
+    output owner_t o_look_owner,
+    input logic i_look_has,
+    input db_line_t i_look_line,
+
+    // Lines taken this cycle
+    input logic [1:0] i_take_valid,
+    input db_line_t [1:0] i_take_line,
+    input owner_t [1:0] i_take_owner,
+
+    // Line state for sends
+    output logic [DB_LINES-1:0][1:0] o_beat_any,
+    output logic [DB_LINES-1:0][1:0] o_line_err,
+
+    // RAM read for merges, which outranks sends
+    output logic o_rd_valid,
+    output logic o_rd_beat,
+    output db_line_t o_rd_line,
+    input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
+
+    // RAM write
+    output logic o_wr_valid,
+    output logic o_wr_beat,
+    output db_line_t o_wr_line,
+    output logic [DB_ROW_W-1:0] o_wr_row,
+
+    // Data events
+    output logic o_evt_valid,
+    output db_evt_t o_evt,
+
+    // Errors
+    output logic o_route_err_valid,
+    output err_rpt_t o_route_err,
+    output logic o_merge_err_valid,
+    output err_rpt_t o_merge_err,
+    output logic o_ce,
+
+    output logic o_idle
+);
+
+  localparam int GRAN_BYTES = GRAN_W / 8;
+  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
+  localparam int META_CHK_LSB = META_LSB + DB_META_W;
+  localparam logic [TXN_ID_W-1:0] OWNER_LIMIT = TXN_ID_W'(OWNERS);
+  localparam logic [1:0] KIND_MERGE = 2'd2;
+  localparam logic [1:0] KIND_ROUTE = 2'd3;
+
+  typedef logic [GRANS_PER_BEAT-1:0] gran_mask_t;
+  typedef logic [BE_W-1:0] be_t;
+  typedef logic [DATA_W-1:0] beat_data_t;
+
+  // Stage A register
+  typedef struct packed {
+    logic route;
+    logic has;
+    owner_t owner;
+    db_line_t line;
+    logic beat;
+    dat_op_e opcode;
+    resp_t resp;
+    resp_err_e resp_err;
+    txn_id_t txn_id;
+    gran_mask_t poison;
+    be_t be;
+    beat_data_t data;
+  } stage_a_t;
+
+  // Stage B register
+  typedef struct packed {
+    logic keep;
+    logic write;
+    logic rmw;
+    logic is_wr;
+    owner_t owner;
+    db_line_t line;
+    logic beat;
+    dat_op_e opcode;
+    resp_t resp;
+    resp_err_e resp_err;
+    logic last;
+    gran_mask_t poison;
+    be_t mask;
+    beat_data_t data;
+  } stage_b_t;
+
+  // Stage C register, with the checked old row
+  typedef struct packed {
+    logic write;
+    logic rmw;
+    logic keep;
+    logic is_wr;
+    logic hit_last;
+    logic hit_older;
+    owner_t owner;
+    db_line_t line;
+    logic beat;
+    dat_op_e opcode;
+    resp_t resp;
+    resp_err_e resp_err;
+    logic last;
+    gran_mask_t poison;
+    be_t mask;
+    beat_data_t data;
+    logic old_meta_bad;
+    gran_mask_t old_bad;
+    gran_mask_t old_poison;
+    be_t old_be;
+    beat_data_t old_data;
+  } stage_c_t;
+
+  // Row written to the RAM
+  typedef struct packed {
+    db_line_t line;
+    logic beat;
+    gran_mask_t poison;
+    be_t be;
+    beat_data_t data;
+  } row_t;
+
+  logic a_valid_r;
+  stage_a_t a_r;
+  stage_a_t a_nxt;
+  logic b_valid_r;
+  stage_b_t b_r;
+  stage_b_t b_nxt;
+  logic c_valid_r;
+  stage_c_t c_r;
+  stage_c_t c_nxt;
+  logic w_valid_r;
+  row_t w_r;
+  logic w2_valid_r;
+  gran_mask_t w2_poison_r;
+  be_t w2_be_r;
+  beat_data_t w2_data_r;
+
+  logic [DB_LINES-1:0][1:0] any_r;
+  logic [DB_LINES-1:0][1:0] all_r;
+  logic [DB_LINES-1:0][1:0] err_r;
+  logic [OWNERS-1:0][1:0] beat_odd_r;
+
+  // Route by TxnID and find the owner's line (stage A)
+  assign o_look_owner = (i_dat.txn_id < OWNER_LIMIT) ? OWNER_W'(i_dat.txn_id) : '0;
+
+  // Routing and link fields of the flit are not needed past this point
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_dat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_dat = ^{i_dat.qos, i_dat.tgt_id, i_dat.src_id, i_dat.home_nid, i_dat.dbid};
+
+  always_comb begin
+    a_nxt.route = (i_dat.txn_id < OWNER_LIMIT);
+    a_nxt.has = i_look_has;
+    a_nxt.owner = o_look_owner;
+    a_nxt.line = i_look_line;
+    a_nxt.beat = i_dat.data_id;
+    a_nxt.opcode = i_dat.opcode;
+    a_nxt.resp = i_dat.resp;
+    a_nxt.resp_err = i_dat.resp_err;
+    a_nxt.txn_id = i_dat.txn_id;
+    a_nxt.poison = i_dat.poison;
+    a_nxt.be = i_dat.be;
+    a_nxt.data = i_dat.data;
+  end
+
+  // Choose a direct write, a merge or no write (stage B)
+  logic b_is_wr;
+  logic b_is_ptl;
+  be_t  b_mask;
+  logic b_old_any;
+  logic b_old_all;
+  logic b_keep;
+  logic b_noop;
+  logic b_class;
+
+  always_comb begin
+    b_is_wr = a_r.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA};
+    b_is_ptl = (a_r.opcode == DAT_SNP_RESP_DATA_PTL);
+    b_mask = (b_is_wr || b_is_ptl) ? a_r.be : '1;
+    b_old_any = any_r[a_r.line][a_r.beat];
+    b_old_all = all_r[a_r.line][a_r.beat];
+    b_keep = a_r.route && a_r.has;
+    b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
+    b_class = b_is_wr;
+
+    b_nxt.keep = b_keep;
+    b_nxt.write = !b_noop;
+    b_nxt.rmw = !b_noop && b_old_any && !(b_is_wr && (b_mask == '1));
+    b_nxt.is_wr = b_is_wr;
+    b_nxt.owner = a_r.owner;
+    b_nxt.line = a_r.line;
+    b_nxt.beat = a_r.beat;
+    b_nxt.opcode = a_r.opcode;
+    b_nxt.resp = a_r.resp;
+    b_nxt.resp_err = a_r.resp_err;
+    b_nxt.last = beat_odd_r[a_r.owner][b_class];
+    b_nxt.poison = a_r.poison;
+    b_nxt.mask = b_mask;
+    b_nxt.data = a_r.data;
+  end
+
+  assign o_rd_valid = a_valid_r && b_nxt.rmw;
+  assign o_rd_beat = a_r.beat;
+  assign o_rd_line = a_r.line;
+
+  // Report a beat that names no owner
+  assign o_route_err_valid = a_valid_r && !a_r.route;
+
+  always_comb begin
+    o_route_err = '0;
+    o_route_err.sev = ERR_SEV_UNCORR;
+    o_route_err.info[31:30] = KIND_ROUTE;
+    o_route_err.info[15:8] = a_r.txn_id;
+  end
+
+  // Track bytes present, worst inbound error and beat parity
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      any_r <= '0;
+      all_r <= '0;
+      err_r <= '0;
+      beat_odd_r <= '0;
+    end else begin
+      if (a_valid_r && b_keep) begin
+        if (!b_noop) begin
+          any_r[a_r.line][a_r.beat] <= 1'b1;
+        end
+        if (!b_noop && (b_mask == '1)) begin
+          all_r[a_r.line][a_r.beat] <= 1'b1;
+        end
+        if (a_r.resp_err[1] && (a_r.resp_err > err_r[a_r.line])) begin
+          err_r[a_r.line] <= a_r.resp_err;
+        end
+      end
+      if (a_valid_r && a_r.route) begin
+        beat_odd_r[a_r.owner][b_class] <= !beat_odd_r[a_r.owner][b_class];
+      end
+      for (int k = 0; k < 2; k++) begin
+        if (i_take_valid[k]) begin
+          any_r[i_take_line[k]] <= '0;
+          all_r[i_take_line[k]] <= '0;
+          err_r[i_take_line[k]] <= '0;
+          beat_odd_r[i_take_owner[k]] <= '0;
+        end
+      end
+    end
+  end
+
+  assign o_beat_any = any_r;
+  assign o_line_err = err_r;
+
+  // Check the old row (stage C)
+  logic [DB_ROW_W-1:0] rd_row;
+  beat_data_t dec_data;
+  gran_mask_t dec_single;
+  gran_mask_t dec_double;
+  logic [GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] dec_syndrome;
+  db_meta_t dec_meta;
+  logic dec_meta_single;
+  logic dec_meta_double;
+  logic [DB_META_CHK_W-1:0] dec_meta_syndrome;
+
+  assign rd_row = i_ram_rdata[b_r.beat];
+
+  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
+    ehn_secded_dec #(
+        .DATA_W(GRAN_W)
+    ) u_dec (
+        .i_data    (rd_row[g*GRAN_ECC_W+:GRAN_W]),
+        .i_check   (rd_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
+        .o_data    (dec_data[g*GRAN_W+:GRAN_W]),
+        .o_single  (dec_single[g]),
+        .o_double  (dec_double[g]),
+        .o_syndrome(dec_syndrome[g])
+    );
+  end
+
+  ehn_secded_dec #(
+      .DATA_W(DB_META_W)
+  ) u_dec_meta (
+      .i_data    (rd_row[META_LSB+:DB_META_W]),
+      .i_check   (rd_row[META_CHK_LSB+:DB_META_CHK_W]),
+      .o_data    (dec_meta),
+      .o_single  (dec_meta_single),
+      .o_double  (dec_meta_double),
+      .o_syndrome(dec_meta_syndrome)
+  );
+
+  // Find where stage D will take the old row from. The RAM misses the two
+  // writes ahead of this beat, so those come from the write registers.
+  logic hit_last;
+  logic hit_older;
+  logic from_ram;
+  logic merge_double;
+  logic [7:0] merge_syndrome;
+
+  assign hit_last  = c_valid_r && c_r.write && (c_r.line == b_r.line) && (c_r.beat == b_r.beat);
+  assign hit_older = w_valid_r && (w_r.line == b_r.line) && (w_r.beat == b_r.beat);
+  assign from_ram  = b_r.rmw && !hit_last && !hit_older;
+
+  always_comb begin
+    c_nxt.write = b_r.write;
+    c_nxt.rmw = b_r.rmw;
+    c_nxt.keep = b_r.keep;
+    c_nxt.is_wr = b_r.is_wr;
+    c_nxt.hit_last = hit_last;
+    c_nxt.hit_older = hit_older;
+    c_nxt.owner = b_r.owner;
+    c_nxt.line = b_r.line;
+    c_nxt.beat = b_r.beat;
+    c_nxt.opcode = b_r.opcode;
+    c_nxt.resp = b_r.resp;
+    c_nxt.resp_err = b_r.resp_err;
+    c_nxt.last = b_r.last;
+    c_nxt.poison = b_r.poison;
+    c_nxt.mask = b_r.mask;
+    c_nxt.data = b_r.data;
+    c_nxt.old_meta_bad = dec_meta_double;
+    c_nxt.old_bad = dec_double;
+    c_nxt.old_poison = dec_meta.poison;
+    c_nxt.old_be = dec_meta.be;
+    c_nxt.old_data = dec_data;
+  end
+
+  // Report errors found in the old row
+  always_comb begin
+    merge_double   = from_ram && ((dec_double != '0) || dec_meta_double);
+    merge_syndrome = 8'(dec_meta_syndrome);
+    for (int g = GRANS_PER_BEAT - 1; g >= 0; g--) begin
+      if (dec_double[g]) begin
+        merge_syndrome = 8'(dec_syndrome[g]);
+      end
+    end
+  end
+
+  assign o_merge_err_valid = b_valid_r && merge_double;
+
+  always_comb begin
+    o_merge_err = '0;
+    o_merge_err.sev = ERR_SEV_UNCORR;
+    o_merge_err.info[31:30] = KIND_MERGE;
+    o_merge_err.info[29:24] = b_r.line;
+    o_merge_err.info[23:16] = b_r.beat ? {(dec_double | {GRANS_PER_BEAT{dec_meta_double}}), 4'b0} :
+        {4'b0, (dec_double | {GRANS_PER_BEAT{dec_meta_double}})};
+    o_merge_err.info[15:8] = 8'(b_r.owner);
+    o_merge_err.info[7:0] = merge_syndrome;
+  end
+
+  assign o_ce = b_valid_r && from_ram && ((dec_single != '0) || dec_meta_single);
+
+  // Take the newest copy of the old row (stage D)
+  beat_data_t old_data;
+  be_t old_be;
+  gran_mask_t old_poison;
+  gran_mask_t old_bad;
+
+  always_comb begin
+    old_data = '0;
+    old_be = '0;
+    old_poison = '0;
+    old_bad = '0;
+    if (c_r.rmw) begin
+      if (c_r.hit_last) begin
+        old_data = w_r.data;
+        old_be = w_r.be;
+        old_poison = w_r.poison;
+      end else if (c_r.hit_older) begin
+        old_data = w2_data_r;
+        old_be = w2_be_r;
+        old_poison = w2_poison_r;
+      end else if (c_r.old_meta_bad) begin
+        old_data = c_r.old_data;
+        old_be = '1;
+        old_poison = '1;
+        old_bad = c_r.old_bad;
+      end else begin
+        old_data = c_r.old_data;
+        old_be = c_r.old_be;
+        old_poison = c_r.old_poison;
+        old_bad = c_r.old_bad;
+      end
+    end
+  end
+
+  // Merge bytes and poison
+  be_t  take_new;
+  be_t  kept_old;
+  row_t merged;
+
+  always_comb begin
+    take_new = c_r.is_wr ? c_r.mask : (c_r.mask & ~old_be);
+    kept_old = old_be & ~take_new;
+    merged.line = c_r.line;
+    merged.beat = c_r.beat;
+    merged.be = old_be | c_r.mask;
+    for (int g = 0; g < GRANS_PER_BEAT; g++) begin
+      if (c_r.is_wr && (c_r.mask[g*GRAN_BYTES+:GRAN_BYTES] == '1)) begin
+        merged.poison[g] = c_r.poison[g];
+      end else begin
+        merged.poison[g] = old_poison[g] ||
+            (c_r.poison[g] && (take_new[g*GRAN_BYTES+:GRAN_BYTES] != '0)) ||
+            (old_bad[g] && (kept_old[g*GRAN_BYTES+:GRAN_BYTES] != '0));
+      end
+    end
+    for (int i = 0; i < BE_W; i++) begin
+      merged.data[i*8+:8] = take_new[i] ? c_r.data[i*8+:8] : old_data[i*8+:8];
+    end
+  end
+
+  // Encode and write the row
+  logic [DB_ROW_W-1:0] wr_row;
+
+  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_enc
+    assign wr_row[g*GRAN_ECC_W+:GRAN_W] = merged.data[g*GRAN_W+:GRAN_W];
+    ehn_secded_enc #(
+        .DATA_W(GRAN_W)
+    ) u_enc (
+        .i_data (merged.data[g*GRAN_W+:GRAN_W]),
+        .o_check(wr_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W])
+    );
+  end
+
+  assign wr_row[META_LSB+:DB_META_W] = {merged.poison, merged.be};
+
+  ehn_secded_enc #(
+      .DATA_W(DB_META_W)
+  ) u_enc_meta (
+      .i_data ({merged.poison, merged.be}),
+      .o_check(wr_row[META_CHK_LSB+:DB_META_CHK_W])
+  );
+
+  assign o_wr_valid = c_valid_r && c_r.write;
+  assign o_wr_beat = c_r.beat;
+  assign o_wr_line = c_r.line;
+  assign o_wr_row = wr_row;
+
+  // Raise the event in the cycle of the write
+  assign o_evt_valid = c_valid_r;
+
+  always_comb begin
+    o_evt.owner = c_r.owner;
+    o_evt.opcode = c_r.opcode;
+    o_evt.resp = c_r.resp;
+    o_evt.resp_err = c_r.resp_err;
+    o_evt.data_id = c_r.beat;
+    o_evt.last = c_r.last;
+    o_evt.sunk = !c_r.keep;
+  end
+
+  // Pipeline registers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_valid_r  <= 1'b0;
+      b_valid_r  <= 1'b0;
+      c_valid_r  <= 1'b0;
+      w_valid_r  <= 1'b0;
+      w2_valid_r <= 1'b0;
+    end else begin
+      a_valid_r  <= i_dat_valid;
+      b_valid_r  <= a_valid_r && a_r.route;
+      c_valid_r  <= b_valid_r;
+      w_valid_r  <= c_valid_r && c_r.write;
+      w2_valid_r <= w_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a_r <= a_nxt;
+    b_r <= b_nxt;
+    c_r <= c_nxt;
+    w_r <= merged;
+    w2_poison_r <= w_r.poison;
+    w2_be_r <= w_r.be;
+    w2_data_r <= w_r.data;
+  end
+
+  assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r;
+
+  // Assertions
+  a_take_not_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_take_valid[0] && a_valid_r && a_r.route && a_r.has |-> i_take_line[0] != a_r.line);
+
+  a_read_before_merge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |=> b_valid_r && b_r.rmw);
+
+  a_event_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |=> c_valid_r);
+
+  a_bypass_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   c_valid_r && c_r.rmw && c_r.hit_older && !c_r.hit_last |-> w2_valid_r);
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_dat_valid));
+
+endmodule
