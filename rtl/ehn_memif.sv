@@ -1,0 +1,517 @@
+// Memory interface
+
+module ehn_memif
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input node_id_t i_node_id,
+    input logic i_cmd_valid,
+    input mem_cmd_t i_cmd,
+    output logic [5:0] o_rd_free,
+    output logic [4:0] o_wr_free,
+    output logic o_rd_freed,
+    output logic o_wr_freed,
+    output logic o_txreq_valid,
+    output req_flit_t o_txreq,
+    input logic i_txreq_ready,
+    input logic i_rsp_valid,
+    input rsp_flit_t i_rsp,
+    input logic i_dat_evt_valid,
+    input db_evt_t i_dat_evt,
+    output logic o_send_valid,
+    output db_send_t o_send,
+    input logic i_send_ready,
+    input logic i_send_done_valid,
+    input owner_t i_send_done_tag,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_idle
+);
+
+  localparam int RD_SLOTS = MEM_RD_MAX;
+  localparam int WR_SLOTS = MEM_WR_MAX;
+  localparam int SLOTS = RD_SLOTS + WR_SLOTS;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam int RD_SLOT_W = $clog2(RD_SLOTS);
+  localparam int ERR_IN = 2;
+  localparam logic [2:0] SIZE_LINE = 3'd6;
+  localparam logic [TXN_ID_W-MEM_WR_ID_W-1:0] WR_TXN_HIGH = TXN_MEMIF_BASE[TXN_ID_W-1:MEM_WR_ID_W];
+
+  typedef logic [RD_SLOT_W-1:0] rd_slot_t;
+  typedef logic [MEM_WR_ID_W-1:0] wr_slot_t;
+  typedef logic [SLOTS-1:0] slot_vec_t;
+
+  // Lowest set bit of a vector, as an index, through a prefix OR
+  function automatic int unsigned lowest(input slot_vec_t value);
+    slot_vec_t   below;
+    slot_vec_t   first;
+    int unsigned result;
+    below = value;
+    for (int span = 1; span < SLOTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    first  = value & ~(below << 1);
+    result = 0;
+    for (int i = 0; i < SLOTS; i++) begin
+      result = result | (first[i] ? i : 0);
+    end
+    return result;
+  endfunction
+
+  // Slot state (reads in 0 to 31, writes in 32 to 47)
+  slot_vec_t busy_r;
+  slot_vec_t issued_r;
+  line_addr_t [SLOTS-1:0] addr_r;
+  node_id_t [SLOTS-1:0] tgt_r;
+  slot_vec_t [SLOTS-1:0] dep_r;
+  trk_id_t [RD_SLOTS-1:0] rd_trk_r;
+  logic [RD_SLOTS-1:0][1:0] rd_err_r;
+  logic [WR_SLOTS-1:0] wr_full_r;
+  db_line_t [WR_SLOTS-1:0] wr_line_r;
+  logic [WR_SLOTS-1:0] wr_dbid_got_r;
+  txn_id_t [WR_SLOTS-1:0] wr_dbid_r;
+  logic [WR_SLOTS-1:0] wr_comp_got_r;
+  logic [WR_SLOTS-1:0] wr_send_started_r;
+  logic [WR_SLOTS-1:0] wr_send_done_r;
+
+  rd_slot_t rd_next_r;
+  wr_slot_t wr_next_r;
+  logic [5:0] rd_free_r;
+  logic [4:0] wr_free_r;
+  logic rd_freed_r;
+  logic wr_freed_r;
+  logic [4:0] wr_owed_r;
+  logic [4:0] wr_owed_total;
+
+  // Memory node of a new command
+  node_id_t cmd_tgt;
+  logic cmd_mapped;
+
+  always_comb begin
+    cmd_mapped = map_hit(i_cfg, {i_cmd.addr, LINE_OFF_W'(0)}, cmd_tgt);
+  end
+
+  // Complete a read on the second CompData beat for its entry
+  logic [RD_SLOTS-1:0] rd_match;
+  logic [RD_SLOTS-1:0] rd_done;
+  logic rd_evt;
+  logic [1:0] rd_worst;
+  rd_slot_t rd_done_slot;
+
+  assign rd_evt = i_dat_evt_valid && (i_dat_evt.opcode == DAT_COMP_DATA) &&
+      (i_dat_evt.owner < OWNER_W'(TRK_ENTRIES));
+
+  always_comb begin
+    for (int r = 0; r < RD_SLOTS; r++) begin
+      rd_match[r] = rd_evt && busy_r[r] && issued_r[r] && (rd_trk_r[r] == i_dat_evt.owner[TRK_ID_W-1:0]);
+    end
+    rd_done = i_dat_evt.last ? rd_match : '0;
+    rd_done_slot = rd_slot_t'(lowest(SLOTS'(rd_match)));
+    rd_worst = rd_err_r[rd_done_slot];
+    if (i_dat_evt.resp_err > rd_worst) begin
+      rd_worst = i_dat_evt.resp_err;
+    end
+  end
+
+  // Write responses from memory
+  logic wr_rsp;
+  wr_slot_t wr_rsp_slot;
+  logic wr_rsp_dbid;
+  logic wr_rsp_comp;
+  logic [WR_SLOTS-1:0] wr_comp_now;
+  logic [WR_SLOTS-1:0] wr_sent_now;
+  logic [WR_SLOTS-1:0] wr_done;
+
+  assign wr_rsp = i_rsp_valid && (i_rsp.txn_id[TXN_ID_W-1:MEM_WR_ID_W] == WR_TXN_HIGH) &&
+      (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP, RSP_COMP});
+  assign wr_rsp_slot = i_rsp.txn_id[MEM_WR_ID_W-1:0];
+  assign wr_rsp_dbid = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP});
+  assign wr_rsp_comp = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_COMP});
+
+  always_comb begin
+    wr_comp_now = '0;
+    wr_sent_now = '0;
+    if (wr_rsp_comp) begin
+      wr_comp_now[wr_rsp_slot] = 1'b1;
+    end
+    if (i_send_done_valid) begin
+      wr_sent_now[i_send_done_tag[MEM_WR_ID_W-1:0]] = 1'b1;
+    end
+    for (int w = 0; w < WR_SLOTS; w++) begin
+      wr_done[w] = busy_r[RD_SLOTS+w] && (wr_comp_got_r[w] || wr_comp_now[w]) &&
+          (wr_send_done_r[w] || wr_sent_now[w]) && (wr_comp_now[w] || wr_sent_now[w]);
+    end
+  end
+
+  // Take a slot and note every older operation to the line
+  logic rd_alloc;
+  logic wr_alloc;
+  int unsigned new_slot;
+  slot_vec_t done_now;
+  slot_vec_t line_match;
+
+  assign rd_alloc = i_cmd_valid && !i_cmd.write;
+  assign wr_alloc = i_cmd_valid && i_cmd.write;
+  assign new_slot = i_cmd.write ? (RD_SLOTS + 32'(wr_next_r)) : 32'(rd_next_r);
+  assign done_now = {wr_done, rd_done};
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      line_match[s] = busy_r[s] && !done_now[s] && (addr_r[s] == i_cmd.addr);
+    end
+  end
+
+  // Pick the next operation to issue on REQ
+  slot_vec_t issue_ready;
+  logic issue_any;
+  slot_vec_t issue_grant;
+  logic [SLOT_W-1:0] issue_idx;
+  logic req_valid_r;
+  req_flit_t req_r;
+  logic req_load;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      issue_ready[s] = busy_r[s] && !issued_r[s] && (dep_r[s] == '0);
+    end
+  end
+
+  assign req_load = issue_any && (!req_valid_r || i_txreq_ready);
+
+  ehn_rr_arb #(
+      .N(SLOTS)
+  ) u_issue_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (issue_ready),
+      .i_advance  (req_load),
+      .o_valid    (issue_any),
+      .o_grant    (issue_grant),
+      .o_grant_idx(issue_idx)
+  );
+
+  req_flit_t req_nxt;
+  logic issue_write;
+  wr_slot_t issue_wr_slot;
+
+  always_comb begin
+    issue_write = (32'(issue_idx) >= RD_SLOTS);
+    issue_wr_slot = wr_slot_t'(32'(issue_idx) - RD_SLOTS);
+    req_nxt = '0;
+    req_nxt.tgt_id = tgt_r[issue_idx];
+    req_nxt.src_id = i_node_id;
+    req_nxt.txn_id = issue_write ? {WR_TXN_HIGH, issue_wr_slot} :
+        TXN_ID_W'(rd_trk_r[rd_slot_t'(issue_idx)]);
+    req_nxt.return_nid = i_node_id;
+    req_nxt.return_txn_id = req_nxt.txn_id;
+    req_nxt.opcode = !issue_write ? REQ_READ_NO_SNP :
+        wr_full_r[issue_wr_slot] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    req_nxt.size = SIZE_LINE;
+    req_nxt.addr = {addr_r[issue_idx], LINE_OFF_W'(0)};
+    req_nxt.allow_retry = 1'b1;
+    req_nxt.exp_comp_ack = 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      req_valid_r <= 1'b0;
+    end else if (req_load) begin
+      req_valid_r <= 1'b1;
+    end else if (i_txreq_ready) begin
+      req_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (req_load) begin
+      req_r <= req_nxt;
+    end
+  end
+
+  assign o_txreq_valid = req_valid_r;
+  assign o_txreq = req_r;
+
+  // Pick the next write whose data may go
+  logic [WR_SLOTS-1:0] send_ready;
+  logic send_any;
+  logic [WR_SLOTS-1:0] send_grant;
+  wr_slot_t send_idx;
+  logic send_valid_r;
+  db_send_t send_r;
+  logic send_load;
+
+  always_comb begin
+    for (int w = 0; w < WR_SLOTS; w++) begin
+      send_ready[w] = busy_r[RD_SLOTS+w] && wr_dbid_got_r[w] && !wr_send_started_r[w];
+    end
+  end
+
+  assign send_load = send_any && (!send_valid_r || i_send_ready);
+
+  ehn_rr_arb #(
+      .N(WR_SLOTS)
+  ) u_send_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (send_ready),
+      .i_advance  (send_load),
+      .o_valid    (send_any),
+      .o_grant    (send_grant),
+      .o_grant_idx(send_idx)
+  );
+
+  db_send_t send_nxt;
+
+  always_comb begin
+    send_nxt = '0;
+    send_nxt.tag = owner_t'(send_idx);
+    send_nxt.line = wr_line_r[send_idx];
+    send_nxt.zero = 1'b0;
+    send_nxt.release_line = 1'b1;
+    send_nxt.tgt_id = tgt_r[RD_SLOTS+32'(send_idx)];
+    send_nxt.txn_id = wr_dbid_r[send_idx];
+    send_nxt.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    send_nxt.resp = RESP_I;
+    send_nxt.resp_err = RESP_ERR_OK;
+    send_nxt.dbid = '0;
+    send_nxt.use_line_be = !wr_full_r[send_idx];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+    end else if (send_load) begin
+      send_valid_r <= 1'b1;
+    end else if (i_send_ready) begin
+      send_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_load) begin
+      send_r <= send_nxt;
+    end
+  end
+
+  assign o_send_valid = send_valid_r;
+  assign o_send = send_r;
+
+  // Slot state update
+  slot_vec_t busy_nxt;
+  logic [RD_SLOTS-1:0] rd_busy_nxt;
+  logic [WR_SLOTS-1:0] wr_busy_nxt;
+
+  always_comb begin
+    busy_nxt = busy_r & ~done_now;
+    if (i_cmd_valid) begin
+      busy_nxt[new_slot] = 1'b1;
+    end
+    rd_busy_nxt = busy_nxt[RD_SLOTS-1:0];
+    wr_busy_nxt = busy_nxt[SLOTS-1:RD_SLOTS];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      busy_r <= '0;
+      issued_r <= '0;
+      dep_r <= '0;
+      rd_err_r <= '0;
+      wr_dbid_got_r <= '0;
+      wr_comp_got_r <= '0;
+      wr_send_started_r <= '0;
+      wr_send_done_r <= '0;
+      rd_next_r <= '0;
+      wr_next_r <= '0;
+      rd_free_r <= 6'(RD_SLOTS);
+      wr_free_r <= 5'(WR_SLOTS);
+      rd_freed_r <= 1'b0;
+      wr_freed_r <= 1'b0;
+      wr_owed_r <= '0;
+    end else begin
+      busy_r <= busy_nxt;
+      for (int s = 0; s < SLOTS; s++) begin
+        dep_r[s] <= dep_r[s] & ~done_now;
+        if (done_now[s]) begin
+          issued_r[s] <= 1'b0;
+        end
+      end
+      if (req_load) begin
+        issued_r[issue_idx] <= 1'b1;
+      end
+      for (int r = 0; r < RD_SLOTS; r++) begin
+        if (rd_match[r]) begin
+          rd_err_r[r] <= rd_done[r] ? 2'b00 : rd_worst;
+        end
+      end
+      if (wr_rsp_dbid && busy_r[RD_SLOTS+32'(wr_rsp_slot)]) begin
+        wr_dbid_got_r[wr_rsp_slot] <= 1'b1;
+      end
+      if (wr_rsp_comp && busy_r[RD_SLOTS+32'(wr_rsp_slot)]) begin
+        wr_comp_got_r[wr_rsp_slot] <= 1'b1;
+      end
+      if (send_load) begin
+        wr_send_started_r[send_idx] <= 1'b1;
+      end
+      wr_send_done_r <= wr_send_done_r | wr_sent_now;
+      for (int w = 0; w < WR_SLOTS; w++) begin
+        if (wr_done[w]) begin
+          wr_dbid_got_r[w] <= 1'b0;
+          wr_comp_got_r[w] <= 1'b0;
+          wr_send_started_r[w] <= 1'b0;
+          wr_send_done_r[w] <= 1'b0;
+        end
+      end
+      if (i_cmd_valid) begin
+        dep_r[new_slot] <= line_match;
+        issued_r[new_slot] <= 1'b0;
+      end
+      rd_next_r  <= rd_slot_t'(lowest(SLOTS'(~rd_busy_nxt)));
+      wr_next_r  <= wr_slot_t'(lowest(SLOTS'(~wr_busy_nxt)));
+      rd_free_r  <= rd_free_r - 6'(rd_alloc) + 6'($countones(rd_done));
+      wr_free_r  <= wr_free_r - 5'(wr_alloc) + 5'($countones(wr_done));
+      rd_freed_r <= (rd_done != '0);
+      wr_freed_r <= (wr_owed_total != '0);
+      wr_owed_r  <= wr_owed_total - 5'(wr_owed_total != '0);
+    end
+  end
+
+  // Command payload, which needs no reset
+  always_ff @(posedge i_clk) begin
+    if (i_cmd_valid) begin
+      addr_r[new_slot] <= i_cmd.addr;
+      tgt_r[new_slot]  <= cmd_tgt;
+    end
+    if (rd_alloc) begin
+      rd_trk_r[rd_next_r] <= i_cmd.trk;
+    end
+    if (wr_alloc) begin
+      wr_full_r[wr_next_r] <= i_cmd.full;
+      wr_line_r[wr_next_r] <= i_cmd.line;
+    end
+    if (wr_rsp_dbid) begin
+      wr_dbid_r[wr_rsp_slot] <= i_rsp.dbid;
+    end
+  end
+
+  // Pulse once per freed write slot, since two may free in one cycle
+  assign wr_owed_total = wr_owed_r + 5'($countones(wr_done));
+
+  assign o_rd_free = rd_free_r;
+  assign o_wr_free = wr_free_r;
+  assign o_rd_freed = rd_freed_r;
+  assign o_wr_freed = wr_freed_r;
+
+  // Log memory error responses, one record per cycle
+  logic [ERR_IN-1:0] err_in_valid;
+  err_rpt_t [ERR_IN-1:0] err_in;
+  logic [ERR_IN-1:0] pend_valid_r;
+  err_rpt_t [ERR_IN-1:0] pend_r;
+  logic [ERR_IN-1:0] emit;
+
+  always_comb begin
+    err_in_valid[0] = (rd_done != '0) && rd_worst[1];
+    err_in[0] = '0;
+    err_in[0].sev = ERR_SEV_UNCORR;
+    err_in[0].addr = {addr_r[rd_done_slot], LINE_OFF_W'(0)};
+    err_in[0].info = 32'(rd_worst);
+    err_in_valid[1] = wr_rsp && busy_r[RD_SLOTS+32'(wr_rsp_slot)] && i_rsp.resp_err[1];
+    err_in[1] = '0;
+    err_in[1].sev = ERR_SEV_UNCORR;
+    err_in[1].addr = {addr_r[RD_SLOTS+32'(wr_rsp_slot)], LINE_OFF_W'(0)};
+    err_in[1].info = 32'(i_rsp.resp_err);
+  end
+
+  always_comb begin
+    emit = '0;
+    for (int s = ERR_IN - 1; s >= 0; s--) begin
+      if (pend_valid_r[s]) begin
+        emit = '0;
+        emit[s] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pend_valid_r <= '0;
+    end else begin
+      for (int s = 0; s < ERR_IN; s++) begin
+        pend_valid_r[s] <= (pend_valid_r[s] && !emit[s]) || err_in_valid[s];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < ERR_IN; s++) begin
+      if (err_in_valid[s] && !(pend_valid_r[s] && !emit[s])) begin
+        pend_r[s] <= err_in[s];
+      end
+    end
+  end
+
+  always_comb begin
+    o_err = '0;
+    for (int s = 0; s < ERR_IN; s++) begin
+      if (emit[s]) begin
+        o_err = pend_r[s];
+      end
+    end
+  end
+
+  assign o_err_valid = (pend_valid_r != '0);
+
+  assign o_idle = (busy_r == '0) && !req_valid_r && !send_valid_r;
+
+  // Fields not used by this unit
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_inputs = ^{cmd_mapped, issue_grant, send_grant, i_rsp, i_dat_evt, i_send_done_tag};
+
+  // Assertions
+  a_rd_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_alloc |-> rd_free_r != '0 && !busy_r[32'(rd_next_r)]);
+
+  a_wr_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wr_alloc |-> wr_free_r != '0 && !busy_r[RD_SLOTS+32'(wr_next_r)]);
+
+  a_cmd_mapped :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_mapped);
+
+  a_rd_one_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_match));
+
+  a_wr_rsp_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_rsp |-> busy_r[RD_SLOTS+32'(wr_rsp_slot)]);
+
+  a_send_done_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_send_done_valid |-> wr_send_started_r[i_send_done_tag[MEM_WR_ID_W-1:0]]);
+
+  a_txreq_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txreq_valid && !i_txreq_ready |=> o_txreq_valid && $stable(
+      o_txreq
+  ));
+
+  a_send_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_send_valid && !i_send_ready |=> o_send_valid && $stable(
+      o_send
+  ));
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_free_r) == RD_SLOTS - $countones(
+      busy_r[RD_SLOTS-1:0]
+  ) && 32'(wr_free_r) == WR_SLOTS - $countones(
+      busy_r[SLOTS-1:RD_SLOTS]
+  ));
+
+  a_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~busy_r) == '0);
+
+endmodule
