@@ -1,0 +1,1863 @@
+// Tracker unit testbench
+
+module tb_tracker;
+
+  import ehn_pkg::*;
+
+  localparam int N = TRK_ENTRIES;
+  localparam node_id_t HOME_ID = 7'h50;
+  localparam int LINES = 12;
+  localparam int HANG_LIMIT = 6000;
+  localparam int LOCK_SLACK = 80;
+
+  // Flow plans of the tag-pipe model
+  localparam int PLAN_MEM = 0;
+  localparam int PLAN_SNOOP = 1;
+  localparam int PLAN_WR_COMP_DBID = 2;
+  localparam int PLAN_WR_DBID = 3;
+  localparam int PLAN_COMP = 4;
+  localparam int PLAN_SNOOP_COMP = 5;
+  localparam int PLAN_ERROR = 6;
+
+  // Flow phases kept in the low bits of ctx
+  localparam int PH_FIRST = 0;
+  localparam int PH_READ_MEM = 1;
+  localparam int PH_READ_SNOOP = 2;
+  localparam int PH_READ_DONE = 3;
+  localparam int PH_WRITE = 4;
+  localparam int PH_WRITE_DONE = 5;
+  localparam int PH_COMP = 6;
+  localparam int PH_DATALESS_SNOOP = 7;
+  localparam int PH_DATALESS_DONE = 8;
+  localparam int PH_READ_REFILL = 9;
+  localparam int PH_READ_FILL = 10;
+
+  // Final action of an outcome
+  localparam int THEN_NONE = 0;
+  localparam int THEN_RESULT = 1;
+  localparam int THEN_COMPDATA = 2;
+  localparam int THEN_COMP = 3;
+
+  // Request kinds, classified here from the opcode
+  localparam int KIND_READ = 0;
+  localparam int KIND_WRITE = 1;
+  localparam int KIND_DATALESS = 2;
+
+  typedef struct {
+    trk_alloc_t a;
+    int kind;
+    int alloc_cyc;
+    int first_pass_cyc;
+    int trk;
+    bit started;
+    bit done;
+    int done_cyc;
+    int plan;
+    bit want_victim;
+    bit stall_mem;
+    bit ack_manual;
+    flow_ctx_t ctx;
+    pass_kind_e next_kind;
+    bit expect_pass;
+    bit inflight;
+    bit effective_seen;
+    bit has_line;
+    int line;
+    bit snp_exp;
+    bit snp_got;
+    bit snp_since;
+    snp_result_t snp_res;
+    bit mem_exp;
+    bit mem_got;
+    bit wd_exp;
+    bit wd_got;
+    bit wd_since;
+    wdata_result_t wd_res;
+    int then_act;
+    resp_t resp;
+    resp_err_e resp_err;
+    bit dbid_exp;
+    rsp_op_e dbid_op;
+    resp_err_e dbid_err;
+    bit dbid_seen;
+    bit comp_seen;
+    bit cdata_sent;
+    bit cdata_done;
+    bit need_ack;
+    bit ack_sched;
+    bit ack_sent;
+    int vb_wait_on;
+    int vb_wait_gen;
+    logic [3:0] lacked;
+    bit waiting;
+    int wait_start;
+    bit lock;
+    way_t lock_way;
+    int lock_from;
+    bit slc_lock;
+    way_t slc_way;
+  } req_t;
+
+  typedef struct {
+    int due;
+    db_evt_t evt;
+  } dat_item_t;
+
+  typedef struct {
+    int due;
+    snp_done_t done;
+  } snp_item_t;
+
+  typedef struct {
+    int due;
+    rsp_flit_t flit;
+  } rsp_item_t;
+
+  typedef struct {
+    int due;
+    owner_t tag;
+  } sdone_item_t;
+
+  typedef struct {
+    int due;
+    int line;
+  } free_item_t;
+
+  typedef struct {
+    int due;
+    trk_alloc_t a;
+    int id;
+  } alloc_item_t;
+
+  // DUT signals
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic alloc_valid;
+  trk_alloc_t alloc;
+  logic retire_valid;
+  qos_class_t retire_class;
+  logic irsp_valid;
+  ingress_rsp_t irsp;
+  logic irsp_ready;
+  logic [VB_ENTRIES-1:0] vb_valid;
+  line_addr_t [VB_ENTRIES-1:0] vb_addr;
+  logic [VB_ENTRIES-1:0] vb_freed;
+  logic pres_valid;
+  pass_req_t pres;
+  logic pres_ready;
+  logic preq_valid;
+  pass_req_t preq;
+  logic preq_ready;
+  logic out_valid;
+  pass_out_t out;
+  logic [11:0] lock_sf_set;
+  way_mask_t lock_sf_mask;
+  logic [10:0] lock_slc_set;
+  way_mask_t lock_slc_mask;
+  logic [3:0] resv;
+  logic db_freed;
+  logic memrd_freed;
+  logic memwr_freed;
+  logic snp_done_valid;
+  snp_done_t snp_done;
+  logic rsp_valid;
+  rsp_flit_t rsp;
+  logic dat_evt_valid;
+  db_evt_t dat_evt;
+  logic txrsp_valid;
+  rsp_flit_t txrsp;
+  logic txrsp_ready;
+  logic send_valid;
+  db_send_t send;
+  logic send_ready;
+  logic send_done_valid;
+  owner_t send_done_tag;
+  logic free_valid;
+  db_line_t free_line;
+  logic err_valid;
+  err_rpt_t err;
+  logic idle;
+
+  ehn_tracker u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_node_id        (HOME_ID),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .o_retire_valid   (retire_valid),
+      .o_retire_class   (retire_class),
+      .i_irsp_valid     (irsp_valid),
+      .i_irsp           (irsp),
+      .o_irsp_ready     (irsp_ready),
+      .i_vb_valid       (vb_valid),
+      .i_vb_addr        (vb_addr),
+      .i_vb_freed       (vb_freed),
+      .o_pres_valid     (pres_valid),
+      .o_pres           (pres),
+      .i_pres_ready     (pres_ready),
+      .o_preq_valid     (preq_valid),
+      .o_preq           (preq),
+      .i_preq_ready     (preq_ready),
+      .i_out_valid      (out_valid),
+      .i_out            (out),
+      .i_lock_sf_set    (lock_sf_set),
+      .o_lock_sf_mask   (lock_sf_mask),
+      .i_lock_slc_set   (lock_slc_set),
+      .o_lock_slc_mask  (lock_slc_mask),
+      .o_resv           (resv),
+      .i_db_freed       (db_freed),
+      .i_memrd_freed    (memrd_freed),
+      .i_memwr_freed    (memwr_freed),
+      .i_snp_done_valid (snp_done_valid),
+      .i_snp_done       (snp_done),
+      .i_rsp_valid      (rsp_valid),
+      .i_rsp            (rsp),
+      .i_dat_evt_valid  (dat_evt_valid),
+      .i_dat_evt        (dat_evt),
+      .o_txrsp_valid    (txrsp_valid),
+      .o_txrsp          (txrsp),
+      .i_txrsp_ready    (txrsp_ready),
+      .o_send_valid     (send_valid),
+      .o_send           (send),
+      .i_send_ready     (send_ready),
+      .i_send_done_valid(send_done_valid),
+      .i_send_done_tag  (send_done_tag),
+      .o_free_valid     (free_valid),
+      .o_free_line      (free_line),
+      .o_err_valid      (err_valid),
+      .o_err            (err),
+      .o_idle           (idle)
+  );
+
+  // Scoreboard state
+  req_t reqs[int];
+  int req_count;
+  int by_txn[int];
+  int trk_owner[N];
+  line_addr_t lines[LINES];
+  int cyc;
+  int checks;
+  int errors;
+  int last_progress;
+  string phase_name;
+
+  // Stimulus queues
+  alloc_item_t alloc_q[$];
+  dat_item_t dat_q[$];
+  snp_item_t snp_q[$];
+  rsp_item_t rsp_q[$];
+  sdone_item_t sdone_q[$];
+  ingress_rsp_t irsp_q[$];
+  ingress_rsp_t irsp_expect[$];
+  free_item_t db_free_q[$];
+  int memwr_free_q[$];
+  int memrd_free_due;
+
+  // Tag-pipe model state
+  pass_out_t out_pipe[int];
+  int db_pool[$];
+  int db_pool_size;
+  int avail[4];
+  int live_entries;
+  int allocs_by_class[4];
+  int retires_by_class[4];
+  int done_by_class[4];
+  int held_at_done[int];
+  int vb_gen[VB_ENTRIES];
+  int vb_born[VB_ENTRIES];
+  int vb_dies[VB_ENTRIES];
+  bit vb_live[VB_ENTRIES];
+  line_addr_t vbm_addr[VB_ENTRIES];
+  int active[$];
+  int db_returning[$];
+  int irsp_wait_entries;
+  int wdog_expect_id;
+  int wdog_seen;
+  int db_hold_until;
+  int p_vb_race;
+
+  // Coverage counts of the run
+  int n_replay;
+  int n_vb_wait;
+  int n_vb_race;
+  int n_chained;
+  int n_result;
+  int n_error;
+  int n_ingress;
+  int n_ack;
+  int n_merged_free;
+  int n_lock_seen;
+
+  // Knobs of the current phase
+  int p_pres_ready;
+  int p_preq_ready;
+  int p_txrsp_ready;
+  int p_send_ready;
+  int p_victim;
+  int p_irsp;
+  int p_noise;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count a check and report a failure
+  function automatic void expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $error("tb_tracker: cycle %0d: %s", cyc, what);
+    end
+  endfunction
+
+  function automatic int rand_range(input int low, input int high);
+    return low + int'($urandom_range(high - low));
+  endfunction
+
+  function automatic bit coin(input int percent);
+    return $urandom_range(99) < percent;
+  endfunction
+
+  // Classify opcodes independently of the package helpers
+  function automatic int kind_of(input req_op_e op);
+    case (op)
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_READ_CLEAN, REQ_READ_SHARED,
+      REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE:
+      return KIND_READ;
+      REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL,
+      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
+      return KIND_WRITE;
+      default: return KIND_DATALESS;
+    endcase
+  endfunction
+
+  function automatic req_op_e random_op(input int kind);
+    req_op_e reads [6];
+    req_op_e writes[8];
+    req_op_e others[6];
+    reads = '{
+        REQ_READ_NO_SNP,
+        REQ_READ_ONCE,
+        REQ_READ_CLEAN,
+        REQ_READ_SHARED,
+        REQ_READ_NOT_SHARED_DIRTY,
+        REQ_READ_UNIQUE
+    };
+    writes = '{
+        REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL,
+        REQ_WRITE_CLEAN_FULL,
+        REQ_WRITE_EVICT_FULL,
+        REQ_WRITE_UNIQUE_FULL,
+        REQ_WRITE_UNIQUE_PTL,
+        REQ_WRITE_NO_SNP_FULL,
+        REQ_WRITE_NO_SNP_PTL
+    };
+    others = '{
+        REQ_CLEAN_UNIQUE,
+        REQ_MAKE_UNIQUE,
+        REQ_EVICT,
+        REQ_CLEAN_SHARED,
+        REQ_CLEAN_INVALID,
+        REQ_MAKE_INVALID
+    };
+    case (kind)
+      KIND_READ: return reads[$urandom_range(5)];
+      KIND_WRITE: return writes[$urandom_range(7)];
+      default: return others[$urandom_range(5)];
+    endcase
+  endfunction
+
+  // ExpCompAck rule of the protocol
+  function automatic bit ack_rule(input req_op_e op);
+    case (op)
+      REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
+      REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE:
+      return 1'b1;
+      REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
+      return coin(50);
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Build a request to one of the test lines
+  function automatic trk_alloc_t make_req(input int line_idx, input req_op_e op,
+                                          input req_err_e req_err);
+    trk_alloc_t a;
+    int src;
+    a = '0;
+    do begin
+      src = $urandom_range(NUM_RN - 1);
+      a.txn_id = txn_id_t'($urandom_range(255));
+    end while (by_txn.exists(
+        src * 256 + int'(a.txn_id)
+    ));
+    a.opcode = op;
+    a.addr = {lines[line_idx], 6'($urandom_range(63))};
+    a.src_id = node_id_t'(src);
+    a.rn = rn_idx_t'(src);
+    a.is_rnf = (src < NUM_RNF);
+    a.qos = 4'($urandom_range(15));
+    a.qos_class = a.qos[3:2];
+    a.size = 3'd6;
+    a.exp_comp_ack = ack_rule(op);
+    a.err = req_err;
+    return a;
+  endfunction
+
+  // Queue a request for allocation at or after a cycle
+  function automatic int queue_req(input trk_alloc_t a, input int due);
+    req_t r;
+    int   id;
+    id = req_count++;
+    r = '{default: 0};
+    r.a = a;
+    r.kind = kind_of(a.opcode);
+    r.trk = -1;
+    r.vb_wait_on = -1;
+    r.need_ack = a.exp_comp_ack;
+    r.next_kind = PASS_REQUEST;
+    r.expect_pass = (a.err == REQ_ERR_NONE);
+    r.alloc_cyc = -1;
+    reqs[id] = r;
+    active.push_back(id);
+    by_txn[int'(a.src_id)*256+int'(a.txn_id)] = id;
+    alloc_q.push_back('{due: due, a: a, id: id});
+    return id;
+  endfunction
+
+  function automatic int lookup_txn(input node_id_t src, input txn_id_t txn);
+    int key;
+    key = int'(src) * 256 + int'(txn);
+    if (by_txn.exists(key)) return by_txn[key];
+    return -1;
+  endfunction
+
+  // Bind a request to the entry that serves it
+  function automatic void bind_trk(input int id, input int trk);
+    if (reqs[id].trk < 0) begin
+      expect_true(
+          trk_owner[trk] < 0 || reqs[trk_owner[trk]].done, $sformatf(
+          "entry %0d given to request %0d while request %0d holds it", trk, id, trk_owner[trk]));
+      trk_owner[trk] = id;
+      reqs[id].trk   = trk;
+    end else begin
+      expect_true(reqs[id].trk == trk, $sformatf(
+                  "request %0d moved from entry %0d to %0d", id, reqs[id].trk, trk));
+    end
+  endfunction
+
+  // Give a data-buffer line back to the pool later
+  function automatic void free_line_later(input int line, input int delay);
+    db_free_q.push_back('{due: cyc + delay, line: line});
+  endfunction
+
+  // Check whether a request has finished every part of its flow
+  function automatic void update_done(input int id);
+    req_t r;
+    bit   events_in;
+    bit   final_ok;
+    r = reqs[id];
+    if (r.done || !r.effective_seen || r.inflight || r.expect_pass) return;
+    events_in = (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got);
+    case (r.then_act)
+      THEN_NONE: final_ok = 1'b1;
+      THEN_COMPDATA: final_ok = r.cdata_done;
+      THEN_COMP: final_ok = r.comp_seen;
+      default: final_ok = 1'b0;
+    endcase
+    if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) && (!r.need_ack || r.ack_sent)) begin
+      reqs[id].done = 1'b1;
+      reqs[id].done_cyc = cyc;
+      done_by_class[r.a.qos_class]++;
+      last_progress = cyc;
+      if (r.has_line) begin
+        held_at_done[r.line] = id;
+      end
+    end
+  endfunction
+
+  // Schedule the CompAck once the completion reached the requester
+  function automatic void completion_seen(input int id);
+    if (reqs[id].need_ack && !reqs[id].ack_manual && !reqs[id].ack_sched) begin
+      reqs[id].ack_sched = 1'b1;
+      send_ack(id, cyc + rand_range(1, 12));
+    end
+  endfunction
+
+  function automatic void send_ack(input int id, input int due);
+    rsp_flit_t f;
+    f = '0;
+    f.opcode = RSP_COMP_ACK;
+    f.src_id = reqs[id].a.src_id;
+    f.tgt_id = HOME_ID;
+    f.txn_id = txn_id_t'(reqs[id].trk);
+    rsp_q.push_back('{due: due, flit: f});
+  endfunction
+
+  // Send both write-data beats for a request that got its DBID
+  function automatic void send_wdata(input int id, input int dbid);
+    db_evt_t e;
+    int due;
+    e = '0;
+    e.owner = owner_t'(dbid);
+    e.opcode = (reqs[id].kind == KIND_WRITE && reqs[id].a.opcode inside {REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL}) ?
+        DAT_COPY_BACK_WR_DATA : DAT_NON_COPY_BACK_WR_DATA;
+    e.resp = resp_t'($urandom_range(7));
+    e.resp_err = coin(10) ? RESP_ERR_DERR : RESP_ERR_OK;
+    e.sunk = (reqs[id].a.err != REQ_ERR_NONE);
+    due = cyc + rand_range(1, 10);
+    e.data_id = 1'b0;
+    e.last = 1'b0;
+    dat_q.push_back('{due: due, evt: e});
+    e.data_id = 1'b1;
+    e.last = 1'b1;
+    dat_q.push_back('{due: due + rand_range(0, 3), evt: e});
+  endfunction
+
+  // Pick a test line with no request that may still be live, for a victim
+  function automatic int idle_line();
+    bit busy [LINES];
+    int pick;
+    foreach (busy[i]) busy[i] = 1'b0;
+    foreach (active[i]) begin
+      if (!reqs[active[i]].done || cyc <= reqs[active[i]].done_cyc + LOCK_SLACK) begin
+        for (int l = 0; l < LINES; l++) begin
+          if (line_of(reqs[active[i]].a.addr) == lines[l]) busy[l] = 1'b1;
+        end
+      end
+    end
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (vb_live[v]) begin
+        for (int l = 0; l < LINES; l++) begin
+          if (vbm_addr[v] == lines[l]) busy[l] = 1'b1;
+        end
+      end
+    end
+    pick = $urandom_range(LINES - 1);
+    for (int k = 0; k < LINES; k++) begin
+      if (!busy[(pick+k)%LINES]) return (pick + k) % LINES;
+    end
+    return -1;
+  endfunction
+
+  // Create a victim entry on a line
+  function automatic int make_victim(input int line_idx, input int life);
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (!vb_live[v] && vb_dies[v] + 1 < cyc) begin
+        vb_live[v] = 1'b1;
+        vb_gen[v]++;
+        vb_born[v]  = cyc + 1;
+        vb_dies[v]  = cyc + 1 + life;
+        vbm_addr[v] = lines[line_idx];
+        return v;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int victim_on(input line_addr_t line);
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (vb_live[v] && vbm_addr[v] == line && vb_born[v] <= cyc) return v;
+    end
+    return -1;
+  endfunction
+
+  // Decide the outcome of one pass, as the tag pipe would
+  function automatic pass_out_t decide(input int id, input pass_req_t p);
+    pass_out_t o;
+    int phase;
+    int v;
+    logic [3:0] need;
+    logic [3:0] lack;
+    bit is_request;
+    o = '0;
+    o.kind = p.kind;
+    o.trk = p.trk;
+    phase = int'(p.ctx[3:0]);
+    is_request = (p.kind == PASS_REQUEST);
+
+    // Cancel a pass that meets a live victim entry
+    v = victim_on(p.addr);
+    if (v >= 0) begin
+      o.vb_wait = 1'b1;
+      o.vb_idx  = vb_id_t'(v);
+      n_vb_wait++;
+      if (coin(p_vb_race) && vb_dies[v] > cyc + 6) begin
+        vb_dies[v] = cyc + rand_range(1, 6);
+        n_vb_race++;
+      end
+      return o;
+    end
+
+    // Resources of the phase
+    need = '0;
+    case (phase)
+      PH_FIRST: begin
+        if (reqs[id].kind != KIND_DATALESS) need[LACK_DB] = 1'b1;
+        if (reqs[id].plan == PLAN_MEM) need[LACK_MEMRD] = 1'b1;
+        if (reqs[id].want_victim) need[LACK_VB] = 1'b1;
+      end
+      PH_READ_SNOOP: begin
+        if (!p.snp.got_data) need[LACK_MEMRD] = 1'b1;
+      end
+      PH_WRITE: begin
+        if (p.ctx[4]) need[LACK_MEMWR] = 1'b1;
+      end
+      default: need = '0;
+    endcase
+    lack = '0;
+    for (int r = 0; r < 4; r++) begin
+      if (need[r] && (avail[r] == 0 || (is_request && resv[r]))) lack[r] = 1'b1;
+    end
+    if (lack != '0) begin
+      o.replay = 1'b1;
+      o.lack   = lack;
+      n_replay++;
+      return o;
+    end
+    for (int r = 0; r < 4; r++) begin
+      if (need[r]) avail[r]--;
+    end
+
+    // Take a line and perhaps make a victim
+    if (need[LACK_DB]) begin
+      o.has_line = 1'b1;
+      o.line = db_line_t'(db_pool.pop_front());
+    end
+    if (need[LACK_VB]) begin
+      int line_idx;
+      line_idx = idle_line();
+      if (line_idx < 0 || make_victim(line_idx, rand_range(20, 120)) < 0) begin
+        avail[LACK_VB]++;
+      end
+    end
+
+    o.resp_err = RESP_ERR_OK;
+    case (phase)
+      PH_FIRST: begin
+        o.sf_lock  = 1'b1;
+        o.sf_way   = way_t'($urandom_range(15));
+        o.slc_lock = coin(15);
+        o.slc_way  = way_t'($urandom_range(15));
+        case (reqs[id].plan)
+          PLAN_MEM: begin
+            o.exp_mem = 1'b1;
+            o.then_compdata = 1'b1;
+            o.resp = coin(50) ? RESP_UC : RESP_SC;
+            o.ctx = flow_ctx_t'(PH_READ_MEM);
+          end
+          PLAN_SNOOP: begin
+            o.exp_snoop = 1'b1;
+            o.then_result = 1'b1;
+            o.ctx = flow_ctx_t'(PH_READ_SNOOP);
+          end
+          PLAN_WR_COMP_DBID, PLAN_WR_DBID: begin
+            o.send_dbid = 1'b1;
+            o.dbid_op = (reqs[id].plan == PLAN_WR_DBID) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+            o.exp_wdata = 1'b1;
+            o.exp_snoop = coin(30);
+            o.then_result = 1'b1;
+            o.ctx = flow_ctx_t'(PH_WRITE);
+            o.ctx[4] = coin(60);
+          end
+          PLAN_COMP: begin
+            o.then_comp = 1'b1;
+            o.resp = coin(50) ? RESP_UC : RESP_I;
+            o.ctx = flow_ctx_t'(PH_COMP);
+          end
+          default: begin
+            o.exp_snoop = 1'b1;
+            o.then_result = 1'b1;
+            o.ctx = flow_ctx_t'(PH_DATALESS_SNOOP);
+          end
+        endcase
+      end
+      PH_READ_SNOOP: begin
+        o.resp = p.snp.got_data ? RESP_SC : RESP_UC;
+        o.resp_err = p.snp.resp_err;
+        o.exp_mem = !p.snp.got_data;
+        if (!p.snp.got_data && coin(50)) begin
+          o.then_result = 1'b1;
+          o.ctx = flow_ctx_t'(PH_READ_FILL);
+        end else begin
+          o.then_compdata = 1'b1;
+          o.ctx = flow_ctx_t'(p.snp.got_data ? PH_READ_DONE : PH_READ_REFILL);
+        end
+      end
+      PH_READ_FILL: begin
+        o.then_compdata = 1'b1;
+        o.resp = RESP_UC;
+        o.ctx = flow_ctx_t'(PH_READ_DONE);
+      end
+      PH_WRITE: begin
+        o.ctx = flow_ctx_t'(PH_WRITE_DONE);
+        o.line_handed = p.ctx[4];
+        if (reqs[id].plan == PLAN_WR_DBID) begin
+          o.then_comp = 1'b1;
+          o.resp = RESP_I;
+          o.resp_err = p.wdata.resp_err;
+        end
+      end
+      PH_DATALESS_SNOOP: begin
+        o.then_comp = 1'b1;
+        o.resp = RESP_UC;
+        o.ctx = flow_ctx_t'(PH_DATALESS_DONE);
+      end
+      default: begin
+        expect_true(1'b0, $sformatf("request %0d passed in phase %0d", id, phase));
+      end
+    endcase
+    o.ctx[7:5] = 3'($urandom_range(7));
+    return o;
+  endfunction
+
+  // Check a pass offered by the tracker and return its request
+  function automatic int check_pass(input pass_req_t p);
+    int id;
+    id = -1;
+    if (p.kind == PASS_REQUEST && (trk_owner[p.trk] < 0 || reqs[trk_owner[p.trk]].done ||
+                                   !reqs[trk_owner[p.trk]].started)) begin
+
+      // First pass: the oldest waiting request of the line
+      foreach (active[i]) begin
+        int k;
+        k = active[i];
+        if (id < 0 && !reqs[k].started && reqs[k].alloc_cyc >= 0 &&
+            reqs[k].a.err == REQ_ERR_NONE && line_of(
+                reqs[k].a.addr
+            ) == p.addr) begin
+          id = k;
+        end
+      end
+      expect_true(id >= 0, $sformatf(
+                  "request pass of entry %0d for line %h matches no request", p.trk, p.addr));
+      if (id < 0) return -1;
+      bind_trk(id, int'(p.trk));
+      reqs[id].started = 1'b1;
+      reqs[id].first_pass_cyc = cyc;
+      foreach (active[i]) begin
+        if (active[i] < id && reqs[active[i]].a.err == REQ_ERR_NONE && line_of(
+                reqs[active[i]].a.addr
+            ) == p.addr && reqs[active[i]].done_cyc >= reqs[id].alloc_cyc) begin
+          n_chained++;
+          break;
+        end
+      end
+      foreach (active[i]) begin
+        int k;
+        k = active[i];
+        if (k < id && reqs[k].a.err == REQ_ERR_NONE && line_of(reqs[k].a.addr) == p.addr) begin
+          expect_true(reqs[k].done && reqs[k].done_cyc < cyc, $sformatf(
+                      "request %0d passed before request %0d of its line finished", id, k));
+        end
+      end
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        expect_true(!(vb_live[v] && vbm_addr[v] == p.addr && vb_born[v] <= reqs[id].alloc_cyc),
+                    $sformatf(
+                    "request %0d (allocated %0d) passed while victim %0d (%0d to %0d) was live",
+                    id,
+                    reqs[id].alloc_cyc,
+                    v,
+                    vb_born[v],
+                    vb_dies[v]
+                    ));
+      end
+      expect_true(
+          p.opcode == reqs[id].a.opcode && p.rn == reqs[id].a.rn &&
+                  p.is_rnf == reqs[id].a.is_rnf && p.qos_class == reqs[id].a.qos_class &&
+                  p.exp_comp_ack == reqs[id].a.exp_comp_ack,
+          $sformatf("request pass fields of request %0d", id));
+    end else begin
+      id = trk_owner[p.trk];
+      expect_true(id >= 0 && !reqs[id].done, $sformatf(
+                  "pass of entry %0d, which serves no request", p.trk));
+      if (id < 0) return -1;
+    end
+
+    // Every pass
+    expect_true(reqs[id].expect_pass && !reqs[id].inflight, $sformatf(
+                "unexpected pass of request %0d", id));
+    expect_true(
+        p.kind == reqs[id].next_kind, $sformatf(
+        "request %0d pass kind %s, expected %s", id, p.kind.name(), reqs[id].next_kind.name()));
+    expect_true(p.ctx == reqs[id].ctx, $sformatf(
+                "request %0d pass ctx %h, expected %h", id, p.ctx, reqs[id].ctx));
+    expect_true(p.has_line == reqs[id].has_line && (!p.has_line || int'(p.line) == reqs[id].line),
+                $sformatf("request %0d pass line", id));
+    expect_true(p.snp_valid == reqs[id].snp_since && (!p.snp_valid || p.snp == reqs[id].snp_res),
+                $sformatf("request %0d pass snoop result", id));
+    expect_true(
+        p.wdata_valid == reqs[id].wd_since && (!p.wdata_valid || p.wdata == reqs[id].wd_res),
+        $sformatf("request %0d pass write-data result", id));
+    expect_true(p.lacked == ((p.kind == PASS_REPLAY) ? reqs[id].lacked : 4'b0), $sformatf(
+                "request %0d pass lacked %b", id, p.lacked));
+    if (reqs[id].vb_wait_on >= 0) begin
+      int v;
+      v = reqs[id].vb_wait_on;
+      expect_true(!(vb_live[v] && vb_gen[v] == reqs[id].vb_wait_gen), $sformatf(
+                  "request %0d passed before victim %0d was freed", id, v));
+      reqs[id].vb_wait_on = -1;
+    end
+
+    // Oldest-first claim among replays waiting for one resource
+    if (p.kind == PASS_REPLAY && $onehot(p.lacked)) begin
+      foreach (active[i]) begin
+        int k;
+        k = active[i];
+        if (k < id && reqs[k].waiting && reqs[k].lacked == p.lacked &&
+            reqs[k].wait_start < reqs[id].wait_start) begin
+          expect_true(1'b0, $sformatf("replay of request %0d went ahead of older request %0d", id, k
+                      ));
+        end
+      end
+    end
+    if (p.kind == PASS_RESULT) n_result++;
+    reqs[id].waiting = 1'b0;
+    reqs[id].inflight = 1'b1;
+    reqs[id].expect_pass = 1'b0;
+    return id;
+  endfunction
+
+  // Apply an outcome to the scoreboard when the tracker takes it
+  function automatic void apply_outcome(input pass_out_t o);
+    int id;
+    id = trk_owner[o.trk];
+    reqs[id].inflight = 1'b0;
+    if (o.vb_wait) begin
+      reqs[id].expect_pass = 1'b1;
+      reqs[id].vb_wait_on  = int'(o.vb_idx);
+      reqs[id].vb_wait_gen = vb_gen[o.vb_idx];
+      return;
+    end
+    if (o.replay) begin
+      reqs[id].expect_pass = 1'b1;
+      reqs[id].next_kind = PASS_REPLAY;
+      reqs[id].lacked = o.lack;
+      reqs[id].waiting = 1'b1;
+      reqs[id].wait_start = cyc;
+      return;
+    end
+    reqs[id].lacked = '0;
+    if (reqs[id].snp_exp) reqs[id].snp_since = 1'b0;
+    if (reqs[id].wd_exp) reqs[id].wd_since = 1'b0;
+    reqs[id].effective_seen = 1'b1;
+    reqs[id].ctx = o.ctx;
+    reqs[id].snp_exp = o.exp_snoop;
+    reqs[id].snp_got = 1'b0;
+    reqs[id].mem_exp = o.exp_mem;
+    reqs[id].mem_got = 1'b0;
+    reqs[id].wd_exp = o.exp_wdata;
+    reqs[id].wd_got = 1'b0;
+    reqs[id].resp = o.resp;
+    reqs[id].resp_err = o.resp_err;
+    if (o.send_dbid) begin
+      reqs[id].dbid_exp = 1'b1;
+      reqs[id].dbid_op  = o.dbid_op;
+      reqs[id].dbid_err = o.resp_err;
+    end
+    if (o.line_handed) begin
+      free_line_later(reqs[id].line, rand_range(5, 25));
+      memwr_free_q.push_back(cyc + rand_range(10, 40));
+      reqs[id].has_line = 1'b0;
+    end else if (o.has_line) begin
+      reqs[id].has_line = 1'b1;
+      reqs[id].line = int'(o.line);
+    end
+    if (o.sf_lock) begin
+      reqs[id].lock = 1'b1;
+      reqs[id].lock_way = o.sf_way;
+      reqs[id].lock_from = cyc + 1;
+    end
+    if (o.slc_lock) begin
+      reqs[id].slc_lock = 1'b1;
+      reqs[id].slc_way  = o.slc_way;
+    end
+    if (o.then_result) reqs[id].then_act = THEN_RESULT;
+    else if (o.then_compdata) reqs[id].then_act = THEN_COMPDATA;
+    else if (o.then_comp) reqs[id].then_act = THEN_COMP;
+    else reqs[id].then_act = THEN_NONE;
+    if (o.then_result) begin
+      reqs[id].next_kind = PASS_RESULT;
+    end
+    event_check(id);
+    update_done(id);
+  endfunction
+
+  // After an event: a result pass becomes due once every expected event is in
+  function automatic void event_check(input int id);
+    req_t r;
+    r = reqs[id];
+    if (r.effective_seen && r.then_act == THEN_RESULT &&
+        (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got)) begin
+      reqs[id].expect_pass = 1'b1;
+      reqs[id].then_act = THEN_NONE;
+    end
+  endfunction
+
+  // Dispatch the events that an effective outcome started
+  function automatic void dispatch(input int id, input pass_out_t o, input int s5);
+    if (o.vb_wait || o.replay) return;
+    if (o.exp_mem) begin
+      db_evt_t e;
+      int due;
+      e = '0;
+      e.owner = owner_t'(o.trk);
+      e.opcode = DAT_COMP_DATA;
+      e.resp = o.resp;
+      due = s5 + (reqs[id].stall_mem ? 1500 : rand_range(1, 30));
+      dat_q.push_back('{due: due, evt: e});
+      e.data_id = 1'b1;
+      e.last = 1'b1;
+      dat_q.push_back('{due: due + rand_range(0, 2), evt: e});
+    end
+    if (o.exp_snoop) begin
+      snp_done_t d;
+      d.owner  = owner_t'(o.trk);
+      d.result = snp_result_t'({$urandom(), $urandom()});
+      snp_q.push_back('{due: s5 + rand_range(1, 40), done: d});
+    end
+  endfunction
+
+  // Run a pass down the model pipe; the outcome comes back at S6
+  function automatic void take_pass(input int id, input pass_req_t p);
+    int slot;
+    slot = cyc + 5;
+    while (out_pipe.exists(slot)) slot++;
+    out_pipe[slot] = decide(id, p);
+    dispatch(id, out_pipe[slot], slot - 1);
+  endfunction
+
+  // Expected way-lock masks of a set
+  task automatic check_locks();
+    way_mask_t must_sf;
+    way_mask_t may_sf;
+    way_mask_t must_slc;
+    way_mask_t may_slc;
+    must_sf  = '0;
+    may_sf   = '0;
+    must_slc = '0;
+    may_slc  = '0;
+    foreach (active[i]) begin
+      int id;
+      id = active[i];
+      if (reqs[id].trk >= 0 && (!reqs[id].done || cyc <= reqs[id].done_cyc + LOCK_SLACK)) begin
+        if (reqs[id].lock && reqs[id].lock_from <= cyc && line_of(
+                reqs[id].a.addr
+            ) % SF_SETS_FULL == int'(lock_sf_set)) begin
+          if (!reqs[id].done) must_sf[reqs[id].lock_way] = 1'b1;
+          may_sf[reqs[id].lock_way] = 1'b1;
+        end
+        if (reqs[id].slc_lock && reqs[id].lock_from <= cyc && line_of(
+                reqs[id].a.addr
+            ) % SLC_SETS_FULL == int'(lock_slc_set)) begin
+          if (!reqs[id].done) must_slc[reqs[id].slc_way] = 1'b1;
+          may_slc[reqs[id].slc_way] = 1'b1;
+        end
+      end
+    end
+    if (must_sf != '0) n_lock_seen++;
+    expect_true((lock_sf_mask & must_sf) == must_sf && (lock_sf_mask & ~may_sf) == '0, $sformatf(
+                "SF lock mask %h of set %0d, expected %h (may %h)",
+                lock_sf_mask,
+                lock_sf_set,
+                must_sf,
+                may_sf
+                ));
+    expect_true((lock_slc_mask & must_slc) == must_slc && (lock_slc_mask & ~may_slc) == '0,
+                $sformatf(
+                "SLC lock mask %h of set %0d, expected %h (may %h)",
+                lock_slc_mask,
+                lock_slc_set,
+                must_slc,
+                may_slc
+                ));
+  endtask
+
+  // One clock of the models: check what the tracker did, then drive the next cycle
+  task automatic step();
+    int id;
+    bit driven;
+    @(posedge clk);
+
+    // Reservations while a replay waits for a resource
+    for (int r = 0; r < 4; r++) begin
+      bit want;
+      want = 1'b0;
+      foreach (active[i]) begin
+        if (reqs[active[i]].waiting && reqs[active[i]].lacked[r] &&
+            reqs[active[i]].wait_start < cyc) begin
+          want = 1'b1;
+        end
+      end
+      if (want)
+        expect_true(resv[r], $sformatf("resource %0d not reserved for a waiting replay", r));
+    end
+    check_locks();
+
+    // Outcome taken this cycle
+    if (out_valid) begin
+      apply_outcome(out);
+    end
+
+    // Passes accepted this cycle
+    if (pres_valid && pres_ready) begin
+      id = check_pass(pres);
+      if (id >= 0) take_pass(id, pres);
+    end
+    if (preq_valid && preq_ready) begin
+      id = check_pass(preq);
+      if (id >= 0) take_pass(id, preq);
+    end
+
+    // Outbound RSP
+    if (irsp_valid && !irsp_ready && txrsp_valid && txrsp_ready &&
+        !(txrsp.opcode inside {RSP_RETRY_ACK, RSP_PCRD_GRANT})) begin
+      irsp_wait_entries++;
+      expect_true(irsp_wait_entries <= 1, "ingress response passed over twice");
+    end
+    if (irsp_valid && irsp_ready) begin
+      irsp_expect.push_back(irsp);
+      n_ingress++;
+      irsp_wait_entries = 0;
+      void'(irsp_q.pop_front());
+    end
+    if (txrsp_valid && txrsp_ready) begin
+      expect_true(txrsp.src_id == HOME_ID, "RSP source ID");
+      if (txrsp.opcode inside {RSP_RETRY_ACK, RSP_PCRD_GRANT}) begin
+        ingress_rsp_t e;
+        expect_true(irsp_expect.size() > 0, "ingress response that ingress did not send");
+        if (irsp_expect.size() > 0) begin
+          e = irsp_expect.pop_front();
+          expect_true(
+              txrsp.opcode == e.opcode && txrsp.tgt_id == e.tgt_id &&
+                      txrsp.txn_id == e.txn_id && txrsp.pcrd_type == e.pcrd_type,
+              "ingress response fields or order");
+        end
+      end else begin
+        id = lookup_txn(txrsp.tgt_id, txrsp.txn_id);
+        expect_true(id >= 0 && !reqs[id].done, $sformatf(
+                    "response %s to no request", txrsp.opcode.name()));
+        if (id >= 0) begin
+          bind_trk(id, int'(txrsp.dbid));
+          expect_true(txrsp.qos == reqs[id].a.qos, "response QoS");
+          if (reqs[id].dbid_exp && !reqs[id].dbid_seen) begin
+            expect_true(
+                txrsp.opcode == reqs[id].dbid_op && txrsp.resp_err == reqs[id].dbid_err, $sformatf(
+                "request %0d DBID response %s %s", id, txrsp.opcode.name(), txrsp.resp_err.name()));
+            reqs[id].dbid_seen = 1'b1;
+            send_wdata(id, int'(txrsp.dbid));
+            if (txrsp.opcode == RSP_COMP_DBID_RESP) completion_seen(id);
+          end else begin
+            expect_true(
+                txrsp.opcode == RSP_COMP && reqs[id].then_act == THEN_COMP &&
+                        !reqs[id].comp_seen && (!reqs[id].snp_exp || reqs[id].snp_got) &&
+                        (!reqs[id].mem_exp || reqs[id].mem_got) &&
+                        (!reqs[id].wd_exp || reqs[id].wd_got),
+                $sformatf("request %0d unexpected %s", id, txrsp.opcode.name()));
+            expect_true(txrsp.resp == reqs[id].resp && txrsp.resp_err == reqs[id].resp_err,
+                        $sformatf("request %0d Comp fields", id));
+            reqs[id].comp_seen = 1'b1;
+            completion_seen(id);
+          end
+          update_done(id);
+        end
+      end
+    end
+
+    // CompData sends
+    if (send_valid && send_ready) begin
+      id = lookup_txn(send.tgt_id, send.txn_id);
+      expect_true(id >= 0 && !reqs[id].done, "CompData to no request");
+      if (id >= 0) begin
+        bind_trk(id, int'(send.dbid));
+        expect_true(
+            int'(send.tag) == reqs[id].trk && send.opcode == DAT_COMP_DATA && !send.use_line_be,
+            $sformatf("request %0d send fields", id));
+        expect_true(
+            reqs[id].then_act == THEN_COMPDATA && !reqs[id].cdata_sent &&
+                    (!reqs[id].mem_exp || reqs[id].mem_got) &&
+                    (!reqs[id].snp_exp || reqs[id].snp_got) &&
+                    (!reqs[id].wd_exp || reqs[id].wd_got),
+            $sformatf("request %0d CompData before it was due", id));
+        expect_true(send.resp == reqs[id].resp && send.resp_err == reqs[id].resp_err, $sformatf(
+                    "request %0d CompData resp", id));
+        if (reqs[id].a.err != REQ_ERR_NONE) begin
+          expect_true(send.zero && !send.release_line, "error CompData must be zeros");
+        end else begin
+          expect_true(
+              !send.zero && send.release_line && reqs[id].has_line &&
+                      int'(send.line) == reqs[id].line,
+              $sformatf("request %0d CompData line", id));
+          reqs[id].has_line = 1'b0;
+        end
+        reqs[id].cdata_sent = 1'b1;
+        sdone_q.push_back('{due: cyc + rand_range(2, 12), tag: send.tag});
+      end
+    end
+
+    // Retire and line frees
+    if (retire_valid) begin
+      retires_by_class[retire_class]++;
+      live_entries--;
+      expect_true(retires_by_class[retire_class] <= done_by_class[retire_class], $sformatf(
+                  "class %0d retired before its request finished", retire_class));
+    end
+    if (free_valid) begin
+      expect_true(held_at_done.exists(int'(free_line)), $sformatf(
+                  "free of line %0d that no finished request held", free_line));
+      if (held_at_done.exists(int'(free_line))) begin
+        held_at_done.delete(int'(free_line));
+        free_line_later(int'(free_line), 1);
+      end
+    end
+
+    // Watchdog reports
+    if (err_valid) begin
+      wdog_seen++;
+      expect_true(wdog_expect_id >= 0, "watchdog report with no stalled request");
+      if (wdog_expect_id >= 0) begin
+        req_t r;
+        r = reqs[wdog_expect_id];
+        expect_true(
+            err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
+                    err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
+            "watchdog report fields");
+        expect_true(
+            cyc >= r.alloc_cyc + (int'(cfg.wdog_limit) - 1) * 256 &&
+                    cyc <= r.alloc_cyc + int'(cfg.wdog_limit) * 256 + 8,
+            $sformatf("watchdog report at cycle %0d for allocation at %0d", cyc, r.alloc_cyc));
+      end
+    end
+
+    // Inputs delivered this cycle
+    if (alloc_valid) begin
+      live_entries++;
+      allocs_by_class[alloc.qos_class]++;
+    end
+    if (dat_evt_valid && dat_evt.owner < owner_t'(N) && dat_evt.last) begin
+      id = trk_owner[dat_evt.owner];
+      if (dat_evt.opcode == DAT_COMP_DATA) begin
+        reqs[id].mem_got = 1'b1;
+        memrd_free_due   = cyc + 1;
+      end else begin
+        reqs[id].wd_got   = 1'b1;
+        reqs[id].wd_since = 1'b1;
+        reqs[id].wd_res   = '{resp: dat_evt.resp, resp_err: dat_evt.resp_err};
+      end
+      event_check(id);
+      update_done(id);
+    end
+    if (snp_done_valid && snp_done.owner < owner_t'(N)) begin
+      id = trk_owner[snp_done.owner];
+      reqs[id].snp_got = 1'b1;
+      reqs[id].snp_since = 1'b1;
+      reqs[id].snp_res = snp_done.result;
+      event_check(id);
+      update_done(id);
+    end
+    if (send_done_valid) begin
+      id = trk_owner[send_done_tag];
+      reqs[id].cdata_done = 1'b1;
+      if (reqs[id].a.err == REQ_ERR_NONE) free_line_later(reqs[id].line, rand_range(1, 4));
+      completion_seen(id);
+      update_done(id);
+    end
+    if (rsp_valid && rsp.opcode == RSP_COMP_ACK) begin
+      n_ack++;
+      id = trk_owner[rsp.txn_id];
+      reqs[id].ack_sent = 1'b1;
+      update_done(id);
+    end
+    if (db_freed) begin
+      while (db_returning.size() > 0) begin
+        db_pool.push_back(db_returning.pop_front());
+        avail[LACK_DB]++;
+      end
+    end
+    if (memrd_freed) avail[LACK_MEMRD]++;
+    if (memwr_freed) avail[LACK_MEMWR]++;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (vb_freed[v]) begin
+        avail[LACK_VB]++;
+        vb_live[v] = 1'b0;
+      end
+    end
+
+    cyc++;
+
+    // Drive the next cycle
+    alloc_valid <= 1'b0;
+    if (alloc_q.size() > 0 && alloc_q[0].due <= cyc && live_entries < N) begin
+      alloc_item_t item;
+      item = alloc_q.pop_front();
+      alloc_valid <= 1'b1;
+      alloc <= item.a;
+      reqs[item.id].alloc_cyc = cyc;
+      if (item.a.err != REQ_ERR_NONE) begin
+        reqs[item.id].effective_seen = 1'b1;
+        reqs[item.id].resp = RESP_I;
+        reqs[item.id].resp_err = RESP_ERR_NDERR;
+        if (reqs[item.id].kind == KIND_WRITE) begin
+          reqs[item.id].dbid_exp = 1'b1;
+          reqs[item.id].dbid_op  = RSP_COMP_DBID_RESP;
+          reqs[item.id].dbid_err = RESP_ERR_NDERR;
+          reqs[item.id].wd_exp   = 1'b1;
+          reqs[item.id].then_act = THEN_NONE;
+        end else if (reqs[item.id].kind == KIND_READ) begin
+          reqs[item.id].then_act = THEN_COMPDATA;
+        end else begin
+          reqs[item.id].then_act = THEN_COMP;
+        end
+      end
+    end
+
+    out_valid <= out_pipe.exists(cyc);
+    if (out_pipe.exists(cyc)) begin
+      out <= out_pipe[cyc];
+      out_pipe.delete(cyc);
+    end else begin
+      out <= '0;
+    end
+
+    dat_evt_valid <= 1'b0;
+    driven = 1'b0;
+    foreach (dat_q[k]) begin
+      if (dat_q[k].due <= cyc) begin
+        dat_evt_valid <= 1'b1;
+        dat_evt <= dat_q[k].evt;
+        dat_q.delete(k);
+        driven = 1'b1;
+        break;
+      end
+    end
+    if (!driven && coin(p_noise)) begin
+      dat_evt_valid <= 1'b1;
+      dat_evt <= '{
+          owner: owner_t'(N + $urandom_range(7)),
+          opcode: DAT_SNP_RESP_DATA,
+          last: 1'b1,
+          default: '0
+      };
+    end
+
+    snp_done_valid <= 1'b0;
+    foreach (snp_q[k]) begin
+      if (snp_q[k].due <= cyc) begin
+        snp_done_valid <= 1'b1;
+        snp_done <= snp_q[k].done;
+        snp_q.delete(k);
+        break;
+      end
+    end
+
+    rsp_valid <= 1'b0;
+    driven = 1'b0;
+    foreach (rsp_q[k]) begin
+      if (rsp_q[k].due <= cyc) begin
+        rsp_valid <= 1'b1;
+        rsp <= rsp_q[k].flit;
+        rsp_q.delete(k);
+        driven = 1'b1;
+        break;
+      end
+    end
+    if (!driven && coin(p_noise)) begin
+      rsp_flit_t f;
+      f = '0;
+      f.opcode = RSP_SNP_RESP;
+      f.txn_id = txn_id_t'($urandom_range(N - 1));
+      rsp_valid <= 1'b1;
+      rsp <= f;
+    end
+
+    send_done_valid <= 1'b0;
+    foreach (sdone_q[k]) begin
+      if (sdone_q[k].due <= cyc) begin
+        send_done_valid <= 1'b1;
+        send_done_tag   <= sdone_q[k].tag;
+        sdone_q.delete(k);
+        break;
+      end
+    end
+
+    // Freed pulses; several frees in one cycle make one pulse
+    db_freed <= 1'b0;
+    if (db_hold_until <= cyc) begin
+      int returned;
+      returned = 0;
+      for (int k = db_free_q.size() - 1; k >= 0; k--) begin
+        if (db_free_q[k].due <= cyc) begin
+          db_returning.push_back(db_free_q[k].line);
+          db_free_q.delete(k);
+          db_freed <= 1'b1;
+          returned++;
+        end
+      end
+      if (returned > 1) n_merged_free++;
+    end
+    memrd_freed <= (memrd_free_due == cyc);
+    memwr_freed <= 1'b0;
+    if (memwr_free_q.size() > 0 && memwr_free_q[0] <= cyc) begin
+      memwr_freed <= 1'b1;
+      void'(memwr_free_q.pop_front());
+    end
+    vb_freed <= '0;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (vb_live[v] && vb_born[v] == cyc) begin
+        vb_valid[v] <= 1'b1;
+        vb_addr[v]  <= vbm_addr[v];
+      end
+      if (vb_live[v] && vb_dies[v] == cyc) begin
+        vb_freed[v] <= 1'b1;
+      end
+      if (vb_dies[v] == cyc - 1) begin
+        vb_valid[v] <= 1'b0;
+      end
+    end
+
+    // Forget requests that finished long ago
+    while (active.size() > 0 && reqs[active[0]].done &&
+           cyc > reqs[active[0]].done_cyc + LOCK_SLACK) begin
+      void'(active.pop_front());
+    end
+
+    // Ingress responses, held until taken
+    if (coin(p_irsp) && irsp_q.size() < 4) begin
+      ingress_rsp_t m;
+      m.opcode = coin(50) ? RSP_RETRY_ACK : RSP_PCRD_GRANT;
+      m.tgt_id = node_id_t'($urandom_range(NUM_RN - 1));
+      m.txn_id = txn_id_t'($urandom_range(255));
+      m.pcrd_type = qos_class_t'($urandom_range(3));
+      irsp_q.push_back(m);
+    end
+    irsp_valid <= (irsp_q.size() > 0);
+    if (irsp_q.size() > 0) irsp <= irsp_q[0];
+
+    // Ready of the models
+    pres_ready   <= coin(p_pres_ready);
+    preq_ready   <= coin(p_preq_ready);
+    txrsp_ready  <= coin(p_txrsp_ready);
+    send_ready   <= coin(p_send_ready);
+
+    // Lock lookups
+    lock_sf_set  <= 12'($urandom_range(4095));
+    lock_slc_set <= 11'($urandom_range(2047));
+    if (coin(80)) begin
+      int pick;
+      pick = $urandom_range(LINES - 1);
+      lock_sf_set  <= lines[pick][11:0];
+      lock_slc_set <= lines[pick][10:0];
+    end
+
+    // Hang detection
+    if (cyc - last_progress > HANG_LIMIT) begin
+      foreach (active[i]) begin
+        int k;
+        k = active[i];
+        if (!reqs[k].done && reqs[k].alloc_cyc >= 0) begin
+          $display(
+              "tb_tracker: stuck request %0d entry %0d op %s started %0d pass %0d/%0d %s lacked %b since %0d, free %0d %0d %0d %0d",
+              k, reqs[k].trk, reqs[k].a.opcode.name(), reqs[k].started, reqs[k].expect_pass,
+              reqs[k].inflight, reqs[k].next_kind.name(), reqs[k].lacked, reqs[k].wait_start,
+              avail[0], avail[1], avail[2], avail[3]);
+        end
+      end
+      $fatal(1, "tb_tracker: no progress for %0d cycles in %s", HANG_LIMIT, phase_name);
+    end
+  endtask
+
+  // Pull pulses that were driven for one cycle back to zero inside step
+  task automatic run(input int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Wait until every queued request has finished and the tracker is idle
+  task automatic drain(input string what);
+    int start;
+    int saved_irsp;
+    start = cyc;
+    while (alloc_q.size() > 0 || !all_done()) step();
+
+    // Let ingress responses stop so that the tracker can go idle
+    saved_irsp = p_irsp;
+    p_irsp = 0;
+    while (irsp_q.size() > 0 || irsp_valid) step();
+    while (!idle || held_at_done.size() > 0) step();
+    run(40);
+    for (int c = 0; c < 4; c++) begin
+      expect_true(
+          allocs_by_class[c] == retires_by_class[c], $sformatf(
+          "class %0d: %0d allocations, %0d retirements", c, allocs_by_class[c], retires_by_class[c]
+          ));
+    end
+    expect_true(idle && held_at_done.size() == 0, "tracker idle with every line returned");
+    expect_true(resv == '0, "no reservation left when idle");
+    expect_true(avail[LACK_DB] == db_pool_size && db_pool.size() == db_pool_size, $sformatf(
+                "data-buffer lines returned: %0d of %0d", db_pool.size(), db_pool_size));
+    p_irsp = saved_irsp;
+    $display("tb_tracker: %s done at cycle %0d (%0d cycles), %0d checks, %0d errors", what, cyc,
+             cyc - start, checks, errors);
+  endtask
+
+  function automatic bit all_done();
+    foreach (active[i]) begin
+      if (!reqs[active[i]].done) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Set the model's resources for a phase
+  function automatic void set_pools(input int db, input int memrd, input int memwr, input int vb);
+    db_pool.delete();
+    for (int l = 0; l < db; l++) db_pool.push_back(l);
+    db_pool_size = db;
+    avail[LACK_DB] = db;
+    avail[LACK_MEMRD] = memrd;
+    avail[LACK_MEMWR] = memwr;
+    avail[LACK_VB] = vb;
+  endfunction
+
+  function automatic void set_ready(input int pass_ready, input int out_ready);
+    p_pres_ready  = pass_ready;
+    p_preq_ready  = pass_ready;
+    p_txrsp_ready = out_ready;
+    p_send_ready  = out_ready;
+  endfunction
+
+  // Queue a request with a chosen plan
+  function automatic int add(input int line_idx, input req_op_e op, input int plan, input int due);
+    int id;
+    id = queue_req(make_req(line_idx, op, REQ_ERR_NONE), due);
+    reqs[id].plan = plan;
+    return id;
+  endfunction
+
+  function automatic int random_plan(input int kind);
+    case (kind)
+      KIND_READ: return coin(50) ? PLAN_MEM : PLAN_SNOOP;
+      KIND_WRITE: return coin(75) ? PLAN_WR_COMP_DBID : PLAN_WR_DBID;
+      default: return coin(50) ? PLAN_COMP : PLAN_SNOOP_COMP;
+    endcase
+  endfunction
+
+  function automatic int add_random(input int line_idx, input int due);
+    int kind;
+    int id;
+    kind = $urandom_range(2);
+    id = add(line_idx, random_op(kind), 0, due);
+    reqs[id].plan = random_plan(kind);
+    return id;
+  endfunction
+
+  // Basic flows, one at a time
+  task automatic test_basic();
+    int id;
+    phase_name = "basic flows";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    id = add(0, REQ_READ_SHARED, PLAN_MEM, cyc);
+    drain("read from memory");
+    expect_true(reqs[id].first_pass_cyc == reqs[id].alloc_cyc + 1, $sformatf(
+                "request pass %0d cycles after allocation, budget 1",
+                reqs[id].first_pass_cyc - reqs[id].alloc_cyc
+                ));
+    id = add(1, REQ_READ_UNIQUE, PLAN_SNOOP, cyc);
+    drain("read after a snoop");
+    id = add(2, REQ_WRITE_BACK_FULL, PLAN_WR_COMP_DBID, cyc);
+    drain("copy-back");
+    id = add(3, REQ_WRITE_UNIQUE_PTL, PLAN_WR_DBID, cyc);
+    drain("write with DBIDResp and Comp");
+    id = add(4, REQ_CLEAN_UNIQUE, PLAN_COMP, cyc);
+    id = add(5, REQ_MAKE_INVALID, PLAN_SNOOP_COMP, cyc);
+    drain("dataless requests");
+  endtask
+
+  // Allocation: fill every entry, with DBIDs checked against live requests
+  task automatic test_alloc();
+    int id;
+    phase_name = "allocation";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(60, 60);
+    for (int k = 0; k < 3 * N; k++) begin
+      id = add_random(k % LINES, cyc);
+    end
+    drain("allocation of 192 requests");
+  endtask
+
+  // Same-line chains: requests to one line run one after another in order
+  task automatic test_chain();
+    int id;
+    phase_name = "same-line chain";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(90, 70);
+    for (int k = 0; k < 8; k++) begin
+      id = add_random(6, cyc);
+    end
+    for (int k = 0; k < 16; k++) begin
+      id = add_random(7 + (k % 2), cyc + k);
+    end
+    drain("chains on three lines");
+  endtask
+
+  // Chain wake-up when the tail retires in the cycle of a new compare
+  task automatic test_chain_race();
+    int a;
+    int b;
+    int c;
+    int t0;
+    phase_name = "chain race";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    for (int offset = -3; offset <= 6; offset++) begin
+      for (int third = 0; third < 2; third++) begin
+        a = add(9, REQ_READ_SHARED, PLAN_MEM, cyc);
+        reqs[a].ack_manual = 1'b1;
+        while (!reqs[a].cdata_done) step();
+        run(5);
+        t0 = cyc + 10;
+        send_ack(a, t0);
+        b = add(9, REQ_READ_CLEAN, PLAN_MEM, t0 + offset);
+        if (third != 0) c = add(9, REQ_READ_ONCE, PLAN_COMP, t0 + offset + 1);
+        drain($sformatf("CompAck at %0d, allocation at offset %0d, third %0d", t0, offset, third));
+      end
+    end
+  endtask
+
+  // Victim-buffer compare at allocation and vb_wait outcomes
+  task automatic test_victim();
+    int id;
+    int v;
+    phase_name = "victim wait";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    p_vb_race = 0;
+
+    // A victim live at allocation holds the request back
+    v = make_victim(10, 80);
+    run(3);
+    id = add(10, REQ_READ_SHARED, PLAN_MEM, cyc);
+    run(40);
+    expect_true(!reqs[id].started, "request passed while its line was a live victim");
+    drain("request behind a victim");
+
+    // A victim made after allocation cancels the pass
+    id = add(11, REQ_READ_UNIQUE, PLAN_MEM, cyc);
+    run(1);
+    v = make_victim(11, 30);
+    drain("vb_wait on a request pass");
+
+    // A result pass meets a victim
+    id = add(10, REQ_READ_SHARED, PLAN_SNOOP, cyc);
+    while (!reqs[id].effective_seen) step();
+    v = make_victim(10, 60);
+    drain("vb_wait on a result pass");
+
+    // Victims freed while the cancelled pass is still in the pipe
+    p_vb_race = 100;
+    for (int k = 0; k < 12; k++) begin
+      id = add(k % 2 ? 10 : 11, REQ_READ_SHARED, PLAN_SNOOP, cyc);
+      while (!reqs[id].effective_seen) step();
+      v = make_victim(k % 2 ? 10 : 11, 100);
+      drain($sformatf("victim freed near the outcome, case %0d", k));
+    end
+    p_vb_race = 0;
+  endtask
+
+  // Replays: resources run out, and the oldest waiter claims each freed one
+  task automatic test_replay();
+    int id;
+    phase_name = "replay";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    set_pools(2, 2, 1, 1);
+    for (int k = 0; k < 12; k++) begin
+      id = add(k % LINES, REQ_READ_SHARED, PLAN_MEM, cyc + k);
+      reqs[id].want_victim = (k % 3 == 0);
+    end
+    for (int k = 0; k < 8; k++) begin
+      id = add(k % LINES, REQ_WRITE_UNIQUE_FULL, PLAN_WR_COMP_DBID, cyc + 20);
+    end
+    drain("replays with small pools");
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // Two lines freed in one pulse: the first waiter keeps its line, the next must not wait for it
+  task automatic test_merged_free();
+    int a;
+    int b;
+    int c;
+    int d;
+    int release_cyc;
+    phase_name = "merged free";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    set_pools(2, 32, 16, 8);
+    db_hold_until = 1 << 30;
+    a = add(0, REQ_READ_ONCE, PLAN_MEM, cyc);
+    b = add(3, REQ_READ_ONCE, PLAN_MEM, cyc);
+    while (!(reqs[a].done && reqs[b].done)) step();
+    c = add(5, REQ_READ_ONCE, PLAN_MEM, cyc);
+    reqs[c].stall_mem = 1'b1;
+    d = add(6, REQ_READ_ONCE, PLAN_MEM, cyc + 1);
+    while (!(reqs[c].waiting && reqs[d].waiting)) step();
+    run(20);
+    release_cyc   = cyc;
+    db_hold_until = cyc;
+    while (!reqs[d].done) step();
+    expect_true(
+        cyc - release_cyc < 200, $sformatf(
+        "second waiter took %0d cycles after two lines were freed together", cyc - release_cyc));
+    drain("two frees in one pulse");
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // A line freed while the pass that lacks it is in the pipe must still wake that pass
+  task automatic test_lost_free();
+    int a;
+    int b;
+    int t;
+    phase_name = "free during a pass";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    for (int offset = 0; offset <= 7; offset++) begin
+      set_pools(1, 32, 16, 8);
+      db_hold_until = 1 << 30;
+      a = add(0, REQ_READ_ONCE, PLAN_MEM, cyc);
+      while (!reqs[a].done) step();
+      run(10);
+      t = cyc + 5;
+      b = add(3, REQ_READ_ONCE, PLAN_MEM, t);
+      db_hold_until = t + offset;
+      while (!reqs[b].done) step();
+      expect_true(cyc - t < 300, $sformatf(
+                  "free at allocation + %0d: request waited %0d cycles", offset, cyc - t));
+      drain($sformatf("line freed %0d cycles after allocation", offset));
+    end
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // Error flow: completions with NDERR and no passes
+  task automatic test_error();
+    int id;
+    phase_name = "error flow";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 80);
+    for (int k = 0; k < 24; k++) begin
+      id = queue_req(make_req(k % LINES, random_op(k % 3), req_err_e'(1 + k % 3)), cyc);
+      reqs[id].plan = PLAN_ERROR;
+      n_error++;
+    end
+    for (int k = 0; k < 12; k++) begin
+      id = add_random(k % LINES, cyc + 2);
+    end
+    drain("error flow mixed with ordinary requests");
+  endtask
+
+  // Outbound RSP shared with ingress
+  task automatic test_rsp_merge();
+    int id;
+    phase_name = "RSP merge";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(80, 50);
+    p_irsp = 60;
+    for (int k = 0; k < 60; k++) begin
+      id = add(
+          k % LINES,
+          (k % 2) ? REQ_WRITE_BACK_FULL : REQ_CLEAN_SHARED,
+          (k % 2) ? PLAN_WR_COMP_DBID : PLAN_COMP,
+          cyc + k / 2
+      );
+    end
+    while (alloc_q.size() > 0 || !all_done()) step();
+    p_irsp = 0;
+    while (irsp_q.size() > 0 || irsp_valid) step();
+    drain("responses with ingress traffic");
+    expect_true(irsp_expect.size() == 0, "every ingress response sent");
+  endtask
+
+  // Watchdog: a stalled read reports once
+  task automatic test_watchdog();
+    int id;
+    phase_name = "watchdog";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    id = add(8, REQ_READ_ONCE, PLAN_MEM, cyc);
+    reqs[id].stall_mem = 1'b1;
+    wdog_expect_id = id;
+    drain("stalled read");
+    expect_true(wdog_seen == 1, $sformatf("%0d watchdog reports, expected 1", wdog_seen));
+    wdog_expect_id = -1;
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
+  // Random traffic over few lines with every model knob moving
+  task automatic test_random(input int count);
+    int id;
+    phase_name = "random";
+    $display("tb_tracker: %s, %0d requests", phase_name, count);
+    set_pools(24, 6, 4, 3);
+    p_victim = 10;
+    p_irsp = 15;
+    p_noise = 10;
+    p_vb_race = 30;
+    for (int k = 0; k < count; k++) begin
+      set_ready(rand_range(40, 100), rand_range(30, 100));
+      if (coin(5)) begin
+        id = queue_req(
+            make_req(
+                $urandom_range(
+                    LINES - 1
+                ),
+                random_op(
+                    $urandom_range(2)
+                ),
+                req_err_e'(rand_range(
+                    1, 3))
+            ),
+            cyc
+        );
+        reqs[id].plan = PLAN_ERROR;
+        n_error++;
+      end else begin
+        id = add_random($urandom_range(LINES - 1), cyc);
+        reqs[id].want_victim = coin(p_victim);
+      end
+      if (k % 500 == 499) $display("tb_tracker: %0d requests queued at cycle %0d", k + 1, cyc);
+      if (coin(30)) step();
+      while (alloc_q.size() > 8) step();
+    end
+    drain("random traffic");
+    set_pools(40, 32, 16, 8);
+    p_noise = 0;
+    p_irsp  = 0;
+  endtask
+
+  initial begin
+    $display("tb_tracker: start");
+    checks = 0;
+    errors = 0;
+    req_count = 0;
+    cyc = 0;
+    last_progress = 0;
+    wdog_expect_id = -1;
+    wdog_seen = 0;
+    irsp_wait_entries = 0;
+    memrd_free_due = -1;
+    db_hold_until = 0;
+    p_vb_race = 0;
+    n_replay = 0;
+    n_vb_wait = 0;
+    n_vb_race = 0;
+    n_chained = 0;
+    n_result = 0;
+    n_error = 0;
+    n_ingress = 0;
+    n_ack = 0;
+    n_merged_free = 0;
+    n_lock_seen = 0;
+    live_entries = 0;
+    p_victim = 0;
+    p_irsp = 0;
+    p_noise = 0;
+    foreach (trk_owner[i]) trk_owner[i] = -1;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      vb_live[v] = 1'b0;
+      vb_gen[v]  = 0;
+      vb_dies[v] = -1;
+      vb_born[v] = 0;
+    end
+    for (int c = 0; c < 4; c++) begin
+      allocs_by_class[c] = 0;
+      retires_by_class[c] = 0;
+      done_by_class[c] = 0;
+    end
+
+    // Test lines: several share SF and SLC sets
+    lines[0]  = line_addr_t'(42'h1_000 | 3);
+    lines[1]  = line_addr_t'(42'h2_000 | 3);
+    lines[2]  = line_addr_t'(42'h3_000 | 3);
+    lines[3]  = line_addr_t'(42'h4_000 | 17);
+    lines[4]  = line_addr_t'(42'h5_000 | 17);
+    lines[5]  = line_addr_t'(42'h6_000 | 40);
+    lines[6]  = line_addr_t'(42'h7_000 | 41);
+    lines[7]  = line_addr_t'(42'h8_000 | 42);
+    lines[8]  = line_addr_t'(42'h9_000 | 100);
+    lines[9]  = line_addr_t'(42'ha_000 | 2048 + 3);
+    lines[10] = line_addr_t'(42'hb_000 | 300);
+    lines[11] = line_addr_t'(42'hc_000 | 4000);
+    set_pools(40, 32, 16, 8);
+    set_ready(100, 100);
+
+    // Reset with idle inputs
+    rst_n = 1'b0;
+    cfg = '0;
+    cfg.wdog_limit = 12'hfff;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    irsp_valid = 1'b0;
+    irsp = '0;
+    vb_valid = '0;
+    vb_addr = '0;
+    vb_freed = '0;
+    pres_ready = 1'b0;
+    preq_ready = 1'b0;
+    out_valid = 1'b0;
+    out = '0;
+    lock_sf_set = '0;
+    lock_slc_set = '0;
+    db_freed = 1'b0;
+    memrd_freed = 1'b0;
+    memwr_freed = 1'b0;
+    snp_done_valid = 1'b0;
+    snp_done = '0;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    dat_evt_valid = 1'b0;
+    dat_evt = '0;
+    txrsp_ready = 1'b0;
+    send_ready = 1'b0;
+    send_done_valid = 1'b0;
+    send_done_tag = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    expect_true(idle && !preq_valid && !pres_valid && !txrsp_valid && !send_valid,
+                "idle after reset");
+
+    test_basic();
+    test_alloc();
+    test_chain();
+    test_chain_race();
+    test_victim();
+    test_replay();
+    test_merged_free();
+    test_lost_free();
+    test_error();
+    test_rsp_merge();
+    test_watchdog();
+    test_random(1500);
+
+    $display(
+        "tb_tracker: %0d replays, %0d vb_waits (%0d freed near the outcome), %0d result passes",
+        n_replay, n_vb_wait, n_vb_race, n_result);
+    $display("tb_tracker: %0d chained requests, %0d error-flow requests, %0d ingress responses",
+             n_chained, n_error, n_ingress);
+    $display("tb_tracker: %0d CompAcks, %0d merged free pulses, %0d cycles with a lock to check",
+             n_ack, n_merged_free, n_lock_seen);
+    expect_true(
+        n_replay > 0 && n_vb_wait > 0 && n_vb_race > 0 && n_chained > 0 && n_error > 0 &&
+                n_ingress > 0 && n_merged_free > 0 && n_lock_seen > 0,
+        "every case was reached");
+    $display("tb_tracker: %0d requests, %0d checks, %0d errors", req_count, checks, errors);
+    if (errors != 0) $fatal(1, "tb_tracker: FAIL");
+    $display("tb_tracker: PASS");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,853 @@
+// Transaction tracker
+
+module ehn_tracker
+  import ehn_pkg::*;
+#(
+    parameter  int SLC_SETS  = SLC_SETS_FULL,
+    parameter  int SF_SETS   = SF_SETS_FULL,
+    localparam int SLC_SET_W = $clog2(SLC_SETS),
+    localparam int SF_SET_W  = $clog2(SF_SETS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    input node_id_t i_node_id,
+    input logic i_alloc_valid,
+    input trk_alloc_t i_alloc,
+    output logic o_retire_valid,
+    output qos_class_t o_retire_class,
+    input logic i_irsp_valid,
+    input ingress_rsp_t i_irsp,
+    output logic o_irsp_ready,
+    input logic [VB_ENTRIES-1:0] i_vb_valid,
+    input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
+    input logic [VB_ENTRIES-1:0] i_vb_freed,
+    output logic o_pres_valid,
+    output pass_req_t o_pres,
+    input logic i_pres_ready,
+    output logic o_preq_valid,
+    output pass_req_t o_preq,
+    input logic i_preq_ready,
+    input logic i_out_valid,
+    input pass_out_t i_out,
+    input logic [SF_SET_W-1:0] i_lock_sf_set,
+    output way_mask_t o_lock_sf_mask,
+    input logic [SLC_SET_W-1:0] i_lock_slc_set,
+    output way_mask_t o_lock_slc_mask,
+    output logic [3:0] o_resv,
+    input logic i_db_freed,
+    input logic i_memrd_freed,
+    input logic i_memwr_freed,
+    input logic i_snp_done_valid,
+    input snp_done_t i_snp_done,
+    input logic i_rsp_valid,
+    input rsp_flit_t i_rsp,
+    input logic i_dat_evt_valid,
+    input db_evt_t i_dat_evt,
+    output logic o_txrsp_valid,
+    output rsp_flit_t o_txrsp,
+    input logic i_txrsp_ready,
+    output logic o_send_valid,
+    output db_send_t o_send,
+    input logic i_send_ready,
+    input logic i_send_done_valid,
+    input owner_t i_send_done_tag,
+    output logic o_free_valid,
+    output db_line_t o_free_line,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_idle
+);
+
+  localparam int N = TRK_ENTRIES;
+  localparam int TICK_W = 8;
+
+  typedef logic [N-1:0] entry_vec_t;
+
+  // Entry status
+  entry_vec_t live;
+  entry_vec_t tail;
+  entry_vec_t has_next;
+  entry_vec_t req_ready;
+  entry_vec_t replay_ready;
+  entry_vec_t result_ready;
+  entry_vec_t rsp_want;
+  entry_vec_t send_want;
+  entry_vec_t retire_ready;
+  entry_vec_t has_line;
+  entry_vec_t sf_lock;
+  entry_vec_t slc_lock;
+  entry_vec_t wdog_fire;
+  trk_id_t next_id[N];
+  line_addr_t line_addr[N];
+  logic [3:0] res_wait[N];
+  logic [3:0] resv[N];
+  logic [3:0] lacked[N];
+  logic [3:0] freed_in_pass[N];
+  pass_req_t pass[N];
+  rsp_flit_t rsp[N];
+  db_send_t send[N];
+  qos_class_t cls[N];
+  db_line_t line[N];
+  way_t sf_way[N];
+  way_t slc_way[N];
+  err_rpt_t wdog_err[N];
+
+  // Grant indices that only the retire pick needs
+  trk_id_t unused_req_idx;
+  trk_id_t unused_res_idx;
+  trk_id_t unused_rsp_idx;
+  trk_id_t unused_send_idx;
+
+  // Entry controls
+  entry_vec_t alloc_en;
+  entry_vec_t set_next;
+  entry_vec_t wake;
+  entry_vec_t offer_load;
+  entry_vec_t accept;
+  entry_vec_t out_en;
+  entry_vec_t snp_en;
+  entry_vec_t mem_en;
+  entry_vec_t wdata_en;
+  entry_vec_t ack_en;
+  entry_vec_t rsp_load;
+  entry_vec_t rsp_done;
+  entry_vec_t send_load;
+  entry_vec_t send_done;
+  entry_vec_t retire_sel;
+  entry_vec_t wdog_taken;
+  logic [3:0] res_wake[N];
+
+  // Age order: elder[i][j] is set when entry j was allocated before entry i
+  entry_vec_t elder[N];
+
+  // One-hot to index
+  function automatic trk_id_t encode(input entry_vec_t onehot);
+    trk_id_t index;
+    index = '0;
+    for (int i = 0; i < N; i++) begin
+      index = index | ({TRK_ID_W{onehot[i]}} & trk_id_t'(i));
+    end
+    return index;
+  endfunction
+
+  // Lowest set bit
+  function automatic entry_vec_t first_set(input entry_vec_t value);
+    entry_vec_t below;
+    below = value;
+    for (int span = 1; span < N; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return value & ~(below << 1);
+  endfunction
+
+  // Oldest member of a set of live entries
+  function automatic entry_vec_t oldest(input entry_vec_t members, input entry_vec_t age[N]);
+    entry_vec_t result;
+    for (int i = 0; i < N; i++) begin
+      result[i] = members[i] && ((members & age[i]) == '0);
+    end
+    return result;
+  endfunction
+
+  // Allocate the lowest free entry
+  entry_vec_t free_pick;
+  trk_id_t alloc_id;
+  logic alloc_ok;
+  line_addr_t alloc_line;
+
+  assign free_pick  = first_set(~live);
+  assign alloc_id   = encode(free_pick);
+  assign alloc_en   = i_alloc_valid ? free_pick : '0;
+  assign alloc_ok   = (i_alloc.err == REQ_ERR_NONE);
+  assign alloc_line = line_of(i_alloc.addr);
+
+  // Compare the new line against every chain tail and every victim entry
+  logic new_valid_r;
+  trk_id_t new_id_r;
+  line_addr_t new_line_r;
+  entry_vec_t new_match_r;
+  logic new_vb_hit_r;
+  vb_id_t new_vb_idx_r;
+  pass_req_t fresh_r;
+  entry_vec_t tail_hit;
+  entry_vec_t match_nxt;
+  logic [VB_ENTRIES-1:0] vb_hit;
+  vb_id_t vb_hit_idx;
+  pass_req_t fresh_nxt;
+
+  always_comb begin
+    for (int i = 0; i < N; i++) begin
+      tail_hit[i] = tail[i] && !retire_sel[i] && (line_addr[i] == alloc_line);
+    end
+    if (new_valid_r && new_line_r == alloc_line) begin
+      match_nxt = entry_vec_t'(1) << new_id_r;
+    end else begin
+      match_nxt = tail_hit;
+    end
+    vb_hit_idx = '0;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      vb_hit[v] = i_vb_valid[v] && !i_vb_freed[v] && (i_vb_addr[v] == alloc_line);
+      if (vb_hit[v]) begin
+        vb_hit_idx = vb_id_t'(v);
+      end
+    end
+  end
+
+  // Form the first pass of the new entry
+  always_comb begin
+    fresh_nxt = '0;
+    fresh_nxt.kind = PASS_REQUEST;
+    fresh_nxt.trk = alloc_id;
+    fresh_nxt.opcode = i_alloc.opcode;
+    fresh_nxt.addr = alloc_line;
+    fresh_nxt.rn = i_alloc.rn;
+    fresh_nxt.is_rnf = i_alloc.is_rnf;
+    fresh_nxt.qos_class = i_alloc.qos_class;
+    fresh_nxt.exp_comp_ack = i_alloc.exp_comp_ack;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      new_valid_r  <= 1'b0;
+      new_match_r  <= '0;
+      new_vb_hit_r <= 1'b0;
+    end else begin
+      new_valid_r  <= i_alloc_valid && alloc_ok;
+      new_match_r  <= (i_alloc_valid && alloc_ok) ? match_nxt : '0;
+      new_vb_hit_r <= i_alloc_valid && alloc_ok && (|vb_hit);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_alloc_valid) begin
+      new_id_r <= alloc_id;
+      new_line_r <= alloc_line;
+      new_vb_idx_r <= vb_hit_idx;
+      fresh_r <= fresh_nxt;
+    end
+  end
+
+  // Resolve the new entry: link behind a tail that is not retiring now
+  entry_vec_t pred;
+  logic new_link;
+  logic new_vb_wait;
+  logic new_go;
+
+  assign pred = new_valid_r ? (new_match_r & ~retire_sel) : '0;
+  assign new_link = |pred;
+  assign new_vb_wait = new_vb_hit_r;
+  assign new_go = new_valid_r && !new_link && !new_vb_wait;
+  assign set_next = pred;
+
+  // Request port: replays oldest first, then requests round-robin
+  logic preq_off_valid_r;
+  pass_req_t preq_off_r;
+  logic fresh_go;
+  logic preq_take;
+  logic preq_load;
+  entry_vec_t replay_pick;
+  entry_vec_t req_grant;
+  logic req_any;
+  logic req_advance;
+  entry_vec_t preq_pick;
+  pass_req_t preq_pick_pass;
+
+  assign fresh_go = new_go && !preq_off_valid_r;
+  assign o_preq_valid = preq_off_valid_r || fresh_go;
+  assign o_preq = preq_off_valid_r ? preq_off_r : fresh_r;
+  assign preq_take = o_preq_valid && i_preq_ready;
+  assign preq_load = !preq_off_valid_r || preq_take;
+  assign replay_pick = oldest(replay_ready, elder);
+
+  ehn_rr_arb #(
+      .N(N)
+  ) u_req_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (req_ready),
+      .i_advance  (req_advance),
+      .o_valid    (req_any),
+      .o_grant    (req_grant),
+      .o_grant_idx(unused_req_idx)
+  );
+
+  assign preq_pick   = (|replay_ready) ? replay_pick : req_grant;
+  assign req_advance = preq_load && !(fresh_go && !i_preq_ready) && !(|replay_ready) && req_any;
+
+  always_comb begin
+    preq_pick_pass = '0;
+    for (int i = 0; i < N; i++) begin
+      preq_pick_pass = preq_pick_pass | (pass[i] & {$bits(pass_req_t) {preq_pick[i]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      preq_off_valid_r <= 1'b0;
+    end else if (fresh_go && !i_preq_ready) begin
+      preq_off_valid_r <= 1'b1;
+    end else if (preq_load) begin
+      preq_off_valid_r <= |preq_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fresh_go && !i_preq_ready) begin
+      preq_off_r <= fresh_r;
+    end else if (preq_load) begin
+      preq_off_r <= preq_pick_pass;
+    end
+  end
+
+  // Result port, round-robin
+  logic pres_off_valid_r;
+  pass_req_t pres_off_r;
+  logic pres_load;
+  entry_vec_t res_grant;
+  logic res_any;
+  pass_req_t pres_pick_pass;
+
+  assign o_pres_valid = pres_off_valid_r;
+  assign o_pres = pres_off_r;
+  assign pres_load = !pres_off_valid_r || i_pres_ready;
+
+  ehn_rr_arb #(
+      .N(N)
+  ) u_res_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (result_ready),
+      .i_advance  (pres_load),
+      .o_valid    (res_any),
+      .o_grant    (res_grant),
+      .o_grant_idx(unused_res_idx)
+  );
+
+  always_comb begin
+    pres_pick_pass = '0;
+    for (int i = 0; i < N; i++) begin
+      pres_pick_pass = pres_pick_pass | (pass[i] & {$bits(pass_req_t) {res_grant[i]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pres_off_valid_r <= 1'b0;
+    end else if (pres_load) begin
+      pres_off_valid_r <= res_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pres_load) begin
+      pres_off_r <= pres_pick_pass;
+    end
+  end
+
+  // Mark offers and acceptances per entry
+  always_comb begin
+    offer_load = '0;
+    accept = '0;
+    if (fresh_go && !i_preq_ready) begin
+      offer_load[new_id_r] = 1'b1;
+    end else if (preq_load) begin
+      offer_load = preq_pick;
+    end
+    if (pres_load) begin
+      offer_load = offer_load | res_grant;
+    end
+    if (preq_take) begin
+      accept[o_preq.trk] = 1'b1;
+    end
+    if (o_pres_valid && i_pres_ready) begin
+      accept[o_pres.trk] = 1'b1;
+    end
+  end
+
+  // Route outcomes and events to their entries
+  logic ack_in;
+  logic dat_last;
+
+  assign ack_in   = i_rsp_valid && i_rsp.opcode == RSP_COMP_ACK && i_rsp.txn_id < txn_id_t'(N);
+  assign dat_last = i_dat_evt_valid && i_dat_evt.last && i_dat_evt.owner < owner_t'(N);
+
+  always_comb begin
+    out_en   = '0;
+    snp_en   = '0;
+    mem_en   = '0;
+    wdata_en = '0;
+    ack_en   = '0;
+    if (i_out_valid) begin
+      out_en[i_out.trk] = 1'b1;
+    end
+    if (i_snp_done_valid && i_snp_done.owner < owner_t'(N)) begin
+      snp_en[trk_id_t'(i_snp_done.owner)] = 1'b1;
+    end
+    if (dat_last && i_dat_evt.opcode == DAT_COMP_DATA) begin
+      mem_en[trk_id_t'(i_dat_evt.owner)] = 1'b1;
+    end
+    if (dat_last && (i_dat_evt.opcode == DAT_COPY_BACK_WR_DATA ||
+                     i_dat_evt.opcode == DAT_NON_COPY_BACK_WR_DATA)) begin
+      wdata_en[trk_id_t'(i_dat_evt.owner)] = 1'b1;
+    end
+    if (ack_in) begin
+      ack_en[trk_id_t'(i_rsp.txn_id)] = 1'b1;
+    end
+  end
+
+  // Wake replay waiters one at a time, oldest first. A freed resource wakes one
+  // waiter, and a replay that did not fail for a resource again passes the turn
+  // on, because two frees can arrive as one pulse. A free seen while a pass that
+  // then lacked the resource was in the pipe gives one more turn a cycle later,
+  // once that entry is among the waiters, because the pipe checked before it.
+  logic [3:0] freed;
+  logic [3:0] lacked_out;
+  logic [3:0] lost_free;
+  logic [3:0] lost_turn_r;
+  logic [3:0] turn;
+  entry_vec_t waiters[4];
+  entry_vec_t wake_pick[4];
+
+  assign freed = {i_memwr_freed, i_memrd_freed, i_db_freed, |i_vb_freed};
+  assign lacked_out = lacked[i_out.trk];
+  assign lost_free = (i_out_valid && i_out.replay && !i_out.vb_wait) ?
+      (i_out.lack & (freed_in_pass[i_out.trk] | freed)) : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_turn_r <= '0;
+    end else begin
+      lost_turn_r <= lost_free;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < 4; r++) begin
+      turn[r] = freed[r] || lost_turn_r[r] || (i_out_valid && lacked_out[r] && !i_out.vb_wait &&
+                             !(i_out.replay && i_out.lack[r]));
+      for (int i = 0; i < N; i++) begin
+        waiters[r][i] = res_wait[i][r];
+      end
+      wake_pick[r] = turn[r] ? oldest(waiters[r], elder) : '0;
+    end
+    for (int i = 0; i < N; i++) begin
+      for (int r = 0; r < 4; r++) begin
+        res_wake[i][r] = wake_pick[r][i];
+      end
+    end
+  end
+
+  // Reserve each resource while a replay waits for it or carries it
+  always_comb begin
+    o_resv = '0;
+    for (int i = 0; i < N; i++) begin
+      o_resv = o_resv | resv[i];
+    end
+  end
+
+  // Outbound RSP: entries round-robin, then alternate with ingress
+  logic txrsp_valid_r;
+  rsp_flit_t txrsp_r;
+  logic txrsp_trk_r;
+  trk_id_t txrsp_id_r;
+  logic last_ingress_r;
+  logic rsp_load_en;
+  entry_vec_t rsp_grant;
+  logic rsp_any;
+  logic ingress_turn;
+  logic pick_ingress;
+  logic rsp_advance;
+  rsp_flit_t rsp_pick;
+  rsp_flit_t irsp_flit;
+
+  assign rsp_load_en = !txrsp_valid_r || i_txrsp_ready;
+  assign ingress_turn = !rsp_any || !last_ingress_r;
+  assign pick_ingress = i_irsp_valid && ingress_turn;
+  assign o_irsp_ready = rsp_load_en && ingress_turn;
+  assign rsp_advance = rsp_load_en && rsp_any && !pick_ingress;
+  assign rsp_load = rsp_advance ? rsp_grant : '0;
+
+  ehn_rr_arb #(
+      .N(N)
+  ) u_rsp_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (rsp_want),
+      .i_advance  (rsp_advance),
+      .o_valid    (rsp_any),
+      .o_grant    (rsp_grant),
+      .o_grant_idx(unused_rsp_idx)
+  );
+
+  always_comb begin
+    rsp_pick = '0;
+    for (int i = 0; i < N; i++) begin
+      rsp_pick = rsp_pick | (rsp[i] & {$bits(rsp_flit_t) {rsp_grant[i]}});
+    end
+    rsp_pick.src_id = i_node_id;
+    irsp_flit = '0;
+    irsp_flit.tgt_id = i_irsp.tgt_id;
+    irsp_flit.src_id = i_node_id;
+    irsp_flit.txn_id = i_irsp.txn_id;
+    irsp_flit.opcode = i_irsp.opcode;
+    irsp_flit.pcrd_type = i_irsp.pcrd_type;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      txrsp_valid_r <= 1'b0;
+      txrsp_trk_r <= 1'b0;
+      last_ingress_r <= 1'b0;
+    end else if (rsp_load_en) begin
+      txrsp_valid_r <= pick_ingress || rsp_any;
+      txrsp_trk_r   <= !pick_ingress && rsp_any;
+      if (pick_ingress || rsp_any) begin
+        last_ingress_r <= pick_ingress;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_load_en) begin
+      txrsp_r <= pick_ingress ? irsp_flit : rsp_pick;
+      txrsp_id_r <= encode(rsp_grant);
+    end
+  end
+
+  assign o_txrsp_valid = txrsp_valid_r;
+  assign o_txrsp = txrsp_r;
+
+  always_comb begin
+    rsp_done = '0;
+    if (txrsp_valid_r && i_txrsp_ready && txrsp_trk_r) begin
+      rsp_done[txrsp_id_r] = 1'b1;
+    end
+  end
+
+  // CompData sends, round-robin across entries
+  logic send_valid_r;
+  db_send_t send_r;
+  logic send_load_en;
+  entry_vec_t send_grant;
+  logic send_any;
+  db_send_t send_pick;
+
+  assign send_load_en = !send_valid_r || i_send_ready;
+  assign send_load = send_load_en ? send_grant : '0;
+
+  ehn_rr_arb #(
+      .N(N)
+  ) u_send_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (send_want),
+      .i_advance  (send_load_en),
+      .o_valid    (send_any),
+      .o_grant    (send_grant),
+      .o_grant_idx(unused_send_idx)
+  );
+
+  always_comb begin
+    send_pick = '0;
+    for (int i = 0; i < N; i++) begin
+      send_pick = send_pick | (send[i] & {$bits(db_send_t) {send_grant[i]}});
+    end
+    send_done = '0;
+    if (i_send_done_valid && i_send_done_tag < owner_t'(N)) begin
+      send_done[trk_id_t'(i_send_done_tag)] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      send_valid_r <= 1'b0;
+    end else if (send_load_en) begin
+      send_valid_r <= send_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (send_load_en) begin
+      send_r <= send_pick;
+    end
+  end
+
+  assign o_send_valid = send_valid_r;
+  assign o_send = send_r;
+
+  // Retire one entry per cycle
+  logic retire_any;
+  trk_id_t retire_id;
+  logic retired_r;
+  trk_id_t retired_id_r;
+  logic retire_valid_r;
+  qos_class_t retire_class_r;
+  logic free_valid_r;
+  db_line_t free_line_r;
+
+  ehn_rr_arb #(
+      .N(N)
+  ) u_retire_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (retire_ready),
+      .i_advance  (1'b1),
+      .o_valid    (retire_any),
+      .o_grant    (retire_sel),
+      .o_grant_idx(retire_id)
+  );
+
+  // The entry is freed in the cycle it is picked. Its chain link, class and line
+  // stay in its registers until it is written again, so the wake-up and the
+  // reports use them one cycle later, off the arbiter path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retired_r <= 1'b0;
+    end else begin
+      retired_r <= retire_any;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retired_id_r <= retire_id;
+  end
+
+  // Wake the next entry of the retired entry's line
+  always_comb begin
+    wake = '0;
+    if (retired_r && has_next[retired_id_r]) begin
+      wake[next_id[retired_id_r]] = 1'b1;
+    end
+  end
+
+  // Report the retirement and free a line still held
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retire_valid_r <= 1'b0;
+      free_valid_r   <= 1'b0;
+    end else begin
+      retire_valid_r <= retired_r;
+      free_valid_r   <= retired_r && has_line[retired_id_r];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retire_class_r <= cls[retired_id_r];
+    free_line_r <= line[retired_id_r];
+  end
+
+  assign o_retire_valid = retire_valid_r;
+  assign o_retire_class = retire_class_r;
+  assign o_free_valid = free_valid_r;
+  assign o_free_line = free_line_r;
+
+  // Way locks of the set under lookup
+  always_comb begin
+    o_lock_sf_mask  = '0;
+    o_lock_slc_mask = '0;
+    for (int i = 0; i < N; i++) begin
+      if (sf_lock[i] && line_addr[i][SF_SET_W-1:0] == i_lock_sf_set) begin
+        o_lock_sf_mask[sf_way[i]] = 1'b1;
+      end
+      if (slc_lock[i] && line_addr[i][SLC_SET_W-1:0] == i_lock_slc_set) begin
+        o_lock_slc_mask[slc_way[i]] = 1'b1;
+      end
+    end
+  end
+
+  // Watchdog tick every 256 cycles and one report per cycle
+  logic [TICK_W-1:0] tick_count_r;
+  logic tick;
+  logic err_valid_r;
+  err_rpt_t err_r;
+  entry_vec_t wdog_pick;
+  err_rpt_t wdog_pick_err;
+
+  assign tick = (tick_count_r == '1);
+  assign wdog_pick = first_set(wdog_fire);
+  assign wdog_taken = wdog_pick;
+
+  always_comb begin
+    wdog_pick_err = '0;
+    for (int i = 0; i < N; i++) begin
+      wdog_pick_err = wdog_pick_err | (wdog_err[i] & {$bits(err_rpt_t) {wdog_pick[i]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tick_count_r <= '0;
+      err_valid_r  <= 1'b0;
+    end else begin
+      tick_count_r <= tick_count_r + 1'b1;
+      err_valid_r  <= |wdog_fire;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    err_r <= wdog_pick_err;
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  // Idle once no entry is live and no retirement or response is still on its way out
+  assign o_idle = (live == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r;
+
+  // Keep the age order of entries
+  for (genvar gi = 0; gi < N; gi++) begin : g_age_row
+    for (genvar gj = 0; gj < N; gj++) begin : g_age_col
+      if (gi < gj) begin : g_pair
+        logic older_r;
+        always_ff @(posedge i_clk) begin
+          if (!i_rst_n) begin
+            older_r <= 1'b0;
+          end else if (alloc_en[gi]) begin
+            older_r <= 1'b0;
+          end else if (alloc_en[gj]) begin
+            older_r <= 1'b1;
+          end
+        end
+        assign elder[gj][gi] = older_r;
+        assign elder[gi][gj] = !older_r;
+      end else if (gi == gj) begin : g_self
+        assign elder[gi][gi] = 1'b0;
+      end
+    end
+  end
+
+  // Entries
+  for (genvar gi = 0; gi < N; gi++) begin : g_entry
+    ehn_tracker_entry #(
+        .ID(gi)
+    ) u_entry (
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_alloc        (alloc_en[gi]),
+        .i_alloc_req    (i_alloc),
+        .i_link         (new_link),
+        .i_vb_hit       (new_vb_wait),
+        .i_vb_hit_idx   (new_vb_idx_r),
+        .i_set_next     (set_next[gi]),
+        .i_next_id      (new_id_r),
+        .i_wake         (wake[gi]),
+        .i_offer_load   (offer_load[gi]),
+        .i_accept       (accept[gi]),
+        .i_out_en       (out_en[gi]),
+        .i_out          (i_out),
+        .i_snp_en       (snp_en[gi]),
+        .i_snp_res      (i_snp_done.result),
+        .i_mem_en       (mem_en[gi]),
+        .i_wdata_en     (wdata_en[gi]),
+        .i_wdata_res    ({i_dat_evt.resp, i_dat_evt.resp_err}),
+        .i_ack_en       (ack_en[gi]),
+        .i_res_wake     (res_wake[gi]),
+        .i_res_freed    (freed),
+        .i_vb_valid     (i_vb_valid),
+        .i_vb_freed     (i_vb_freed),
+        .i_rsp_load     (rsp_load[gi]),
+        .i_rsp_done     (rsp_done[gi]),
+        .i_send_load    (send_load[gi]),
+        .i_send_done    (send_done[gi]),
+        .i_retire       (retire_sel[gi]),
+        .i_tick         (tick),
+        .i_wdog_limit   (i_cfg.wdog_limit),
+        .i_wdog_taken   (wdog_taken[gi]),
+        .o_live         (live[gi]),
+        .o_tail         (tail[gi]),
+        .o_has_next     (has_next[gi]),
+        .o_next         (next_id[gi]),
+        .o_line_addr    (line_addr[gi]),
+        .o_req_ready    (req_ready[gi]),
+        .o_replay_ready (replay_ready[gi]),
+        .o_result_ready (result_ready[gi]),
+        .o_res_wait     (res_wait[gi]),
+        .o_resv         (resv[gi]),
+        .o_lacked       (lacked[gi]),
+        .o_freed_in_pass(freed_in_pass[gi]),
+        .o_pass         (pass[gi]),
+        .o_rsp_want     (rsp_want[gi]),
+        .o_rsp          (rsp[gi]),
+        .o_send_want    (send_want[gi]),
+        .o_send         (send[gi]),
+        .o_retire_ready (retire_ready[gi]),
+        .o_class        (cls[gi]),
+        .o_has_line     (has_line[gi]),
+        .o_line         (line[gi]),
+        .o_sf_lock      (sf_lock[gi]),
+        .o_sf_way       (sf_way[gi]),
+        .o_slc_lock     (slc_lock[gi]),
+        .o_slc_way      (slc_way[gi]),
+        .o_wdog_fire    (wdog_fire[gi]),
+        .o_wdog_err     (wdog_err[gi])
+    );
+  end
+
+  // Inputs this build does not use
+  logic unused_inputs;
+  assign unused_inputs = ^{i_cfg, i_rsp, i_dat_evt, i_snp_done.owner, i_out.kind};
+
+  // Assertions
+  a_alloc_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> live != '1)
+  else $error("allocation with no free entry");
+
+  a_preq_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_preq_valid && !i_preq_ready |=> o_preq_valid && $stable(
+      o_preq
+  ));
+
+  a_pres_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pres_valid && !i_pres_ready |=> o_pres_valid && $stable(
+      o_pres
+  ));
+
+  a_txrsp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txrsp_valid && !i_txrsp_ready |=> o_txrsp_valid && $stable(
+      o_txrsp
+  ));
+
+  a_send_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_send_valid && !i_send_ready |=> o_send_valid && $stable(
+      o_send
+  ));
+
+  a_irsp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_irsp_valid && !o_irsp_ready |=> i_irsp_valid && $stable(
+      i_irsp
+  ));
+
+  a_outcome_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> live[i_out.trk]);
+
+  a_free_with_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> o_retire_valid);
+
+  a_retire_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel));
+
+  a_accepts_differ :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   preq_take && o_pres_valid && i_pres_ready |-> o_preq.trk != o_pres.trk);
+
+  a_pred_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_match_r));
+
+  a_offer_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(preq_pick) && $onehot0(wake));
+
+  a_pres_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_pres_valid |-> o_pres.kind == PASS_RESULT);
+
+  a_preq_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_preq_valid |-> o_preq.kind != PASS_RESULT);
+
+endmodule

@@ -1,0 +1,625 @@
+// Tracker entry
+
+module ehn_tracker_entry
+  import ehn_pkg::*;
+#(
+    parameter int ID = 0
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Allocation and the compare result of a new entry
+    input logic i_alloc,
+    input trk_alloc_t i_alloc_req,
+    input logic i_link,
+    input logic i_vb_hit,
+    input vb_id_t i_vb_hit_idx,
+
+    // Line chain
+    input logic i_set_next,
+    input trk_id_t i_next_id,
+    input logic i_wake,
+
+    // Passes and outcomes
+    input logic i_offer_load,
+    input logic i_accept,
+    input logic i_out_en,
+    input pass_out_t i_out,
+
+    // Events
+    input logic i_snp_en,
+    input snp_result_t i_snp_res,
+    input logic i_mem_en,
+    input logic i_wdata_en,
+    input wdata_result_t i_wdata_res,
+    input logic i_ack_en,
+
+    // Resources and victim buffer
+    input logic [3:0] i_res_wake,
+    input logic [3:0] i_res_freed,
+    input logic [VB_ENTRIES-1:0] i_vb_valid,
+    input logic [VB_ENTRIES-1:0] i_vb_freed,
+
+    // Sends and retire
+    input logic i_rsp_load,
+    input logic i_rsp_done,
+    input logic i_send_load,
+    input logic i_send_done,
+    input logic i_retire,
+
+    // Watchdog
+    input logic i_tick,
+    input logic [11:0] i_wdog_limit,
+    input logic i_wdog_taken,
+
+    // Status
+    output logic o_live,
+    output logic o_tail,
+    output logic o_has_next,
+    output trk_id_t o_next,
+    output line_addr_t o_line_addr,
+    output logic o_req_ready,
+    output logic o_replay_ready,
+    output logic o_result_ready,
+    output logic [3:0] o_res_wait,
+    output logic [3:0] o_resv,
+    output logic [3:0] o_lacked,
+    output logic [3:0] o_freed_in_pass,
+    output pass_req_t o_pass,
+    output logic o_rsp_want,
+    output rsp_flit_t o_rsp,
+    output logic o_send_want,
+    output db_send_t o_send,
+    output logic o_retire_ready,
+    output qos_class_t o_class,
+    output logic o_has_line,
+    output db_line_t o_line,
+    output logic o_sf_lock,
+    output way_t o_sf_way,
+    output logic o_slc_lock,
+    output way_t o_slc_way,
+    output logic o_wdog_fire,
+    output err_rpt_t o_wdog_err
+);
+
+  typedef enum logic [2:0] {
+    ST_FREE     = 3'd0,
+    ST_NEW      = 3'd1,
+    ST_CHAIN    = 3'd2,
+    ST_VB_WAIT  = 3'd3,
+    ST_RES_WAIT = 3'd4,
+    ST_READY    = 3'd5,
+    ST_PASS     = 3'd6,
+    ST_ACTIVE   = 3'd7
+  } state_e;
+
+  typedef enum logic [1:0] {
+    THEN_NONE     = 2'd0,
+    THEN_RESULT   = 2'd1,
+    THEN_COMPDATA = 2'd2,
+    THEN_COMP     = 2'd3
+  } then_e;
+
+  localparam trk_id_t SELF = trk_id_t'(ID);
+
+  // Request payload, written at allocation and not reset
+  req_op_e opcode_r;
+  addr_t addr_r;
+  node_id_t src_id_r;
+  txn_id_t txn_id_r;
+  rn_idx_t rn_r;
+  logic is_rnf_r;
+  qos_class_t class_r;
+  logic [QOS_W-1:0] qos_r;
+  logic exp_ack_r;
+  snp_result_t snp_res_r;
+  wdata_result_t wdata_res_r;
+  flow_ctx_t ctx_r;
+  db_line_t line_r;
+  vb_id_t vb_idx_r;
+  trk_id_t next_r;
+  rsp_op_e dbid_op_r;
+  resp_err_e dbid_err_r;
+  resp_t resp_r;
+  resp_err_e resp_err_r;
+  way_t sf_way_r;
+  way_t slc_way_r;
+
+  // Control state
+  state_e state_r;
+  state_e state_nxt;
+  logic err_flow_r;
+  logic tail_r;
+  logic has_next_r;
+  logic offered_r;
+  pass_kind_e kind_r;
+  logic [3:0] lacked_r;
+  logic [3:0] lack_rem_r;
+  logic [3:0] lack_rem_nxt;
+  logic [3:0] freed_in_pass_r;
+  logic exp_snp_r;
+  logic exp_mem_r;
+  logic exp_wdata_r;
+  logic ev_snp_r;
+  logic ev_mem_r;
+  logic ev_wdata_r;
+  logic ack_got_r;
+  then_e then_r;
+  logic has_line_r;
+  logic dbid_pend_r;
+  logic comp_pend_r;
+  logic cdata_pend_r;
+  logic cdata_busy_r;
+  logic rsp_busy_r;
+  logic sf_lock_r;
+  logic slc_lock_r;
+  logic [11:0] wdog_count_r;
+  logic wdog_fired_r;
+  logic wdog_pend_r;
+
+  logic effective;
+  logic satisfied;
+  logic run_then;
+  logic live;
+
+  // Flow conditions
+  assign live = (state_r != ST_FREE);
+  assign effective = i_out_en && !i_out.vb_wait && !i_out.replay;
+  assign satisfied = (!exp_snp_r || ev_snp_r) && (!exp_mem_r || ev_mem_r) &&
+      (!exp_wdata_r || ev_wdata_r);
+  assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE);
+  assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
+
+  // Store the request
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      opcode_r <= i_alloc_req.opcode;
+      addr_r <= i_alloc_req.addr;
+      src_id_r <= i_alloc_req.src_id;
+      txn_id_r <= i_alloc_req.txn_id;
+      rn_r <= i_alloc_req.rn;
+      is_rnf_r <= i_alloc_req.is_rnf;
+      class_r <= i_alloc_req.qos_class;
+      qos_r <= i_alloc_req.qos;
+      exp_ack_r <= i_alloc_req.exp_comp_ack;
+    end
+  end
+
+  // Store outcome and event payloads
+  always_ff @(posedge i_clk) begin
+    if (i_alloc) begin
+      ctx_r <= '0;
+      resp_r <= RESP_I;
+      resp_err_r <= RESP_ERR_NDERR;
+      dbid_err_r <= RESP_ERR_NDERR;
+      dbid_op_r <= has_rdata(i_alloc_req.opcode) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+    end else if (effective) begin
+      ctx_r <= i_out.ctx;
+      resp_r <= i_out.resp;
+      resp_err_r <= i_out.resp_err;
+      if (i_out.send_dbid) begin
+        dbid_op_r  <= i_out.dbid_op;
+        dbid_err_r <= i_out.resp_err;
+      end
+    end
+    if (effective && i_out.has_line) begin
+      line_r <= i_out.line;
+    end
+    if (effective && i_out.sf_lock) begin
+      sf_way_r <= i_out.sf_way;
+    end
+    if (effective && i_out.slc_lock) begin
+      slc_way_r <= i_out.slc_way;
+    end
+    if (i_snp_en) begin
+      snp_res_r <= i_snp_res;
+    end
+    if (i_wdata_en) begin
+      wdata_res_r <= i_wdata_res;
+    end
+    if (i_set_next) begin
+      next_r <= i_next_id;
+    end
+    if (state_r == ST_NEW) begin
+      vb_idx_r <= i_vb_hit_idx;
+    end else if (i_out_en && i_out.vb_wait) begin
+      vb_idx_r <= i_out.vb_idx;
+    end
+  end
+
+  // Step the entry state
+  always_comb begin
+    state_nxt = state_r;
+    unique case (state_r)
+      ST_FREE: begin
+        if (i_alloc) begin
+          state_nxt = (i_alloc_req.err != REQ_ERR_NONE) ? ST_ACTIVE : ST_NEW;
+        end
+      end
+      ST_NEW: begin
+        if (i_accept) begin
+          state_nxt = ST_PASS;
+        end else if (i_offer_load) begin
+          state_nxt = ST_READY;
+        end else if (i_link) begin
+          state_nxt = ST_CHAIN;
+        end else if (i_vb_hit) begin
+          state_nxt = ST_VB_WAIT;
+        end else begin
+          state_nxt = ST_READY;
+        end
+      end
+      ST_CHAIN: begin
+        if (i_wake) begin
+          state_nxt = ST_READY;
+        end
+      end
+      ST_VB_WAIT: begin
+        if (!i_vb_valid[vb_idx_r] || i_vb_freed[vb_idx_r]) begin
+          state_nxt = ST_READY;
+        end
+      end
+      ST_RES_WAIT: begin
+        if (lack_rem_nxt == '0) begin
+          state_nxt = ST_READY;
+        end
+      end
+      ST_READY: begin
+        if (i_accept) begin
+          state_nxt = ST_PASS;
+        end
+      end
+      ST_PASS: begin
+        if (i_out_en) begin
+          if (i_out.vb_wait) begin
+            state_nxt = ST_VB_WAIT;
+          end else if (i_out.replay) begin
+            state_nxt = (i_out.lack == '0) ? ST_READY : ST_RES_WAIT;
+          end else begin
+            state_nxt = ST_ACTIVE;
+          end
+        end
+      end
+      ST_ACTIVE: begin
+        if (i_retire) begin
+          state_nxt = ST_FREE;
+        end else if (run_then && then_r == THEN_RESULT) begin
+          state_nxt = ST_READY;
+        end
+      end
+      default: state_nxt = state_r;
+    endcase
+  end
+
+  // Update control state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= ST_FREE;
+      err_flow_r <= 1'b0;
+      tail_r <= 1'b0;
+      has_next_r <= 1'b0;
+      offered_r <= 1'b0;
+      kind_r <= PASS_REQUEST;
+      lacked_r <= '0;
+      lack_rem_r <= '0;
+      freed_in_pass_r <= '0;
+      exp_snp_r <= 1'b0;
+      exp_mem_r <= 1'b0;
+      exp_wdata_r <= 1'b0;
+      ev_snp_r <= 1'b0;
+      ev_mem_r <= 1'b0;
+      ev_wdata_r <= 1'b0;
+      ack_got_r <= 1'b0;
+      then_r <= THEN_NONE;
+      has_line_r <= 1'b0;
+      dbid_pend_r <= 1'b0;
+      comp_pend_r <= 1'b0;
+      cdata_pend_r <= 1'b0;
+      cdata_busy_r <= 1'b0;
+      rsp_busy_r <= 1'b0;
+      sf_lock_r <= 1'b0;
+      slc_lock_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+
+      // Set up a new request; the error flow starts active
+      if (i_alloc) begin
+        err_flow_r <= (i_alloc_req.err != REQ_ERR_NONE);
+        tail_r <= (i_alloc_req.err == REQ_ERR_NONE);
+        has_next_r <= 1'b0;
+        offered_r <= 1'b0;
+        kind_r <= PASS_REQUEST;
+        lacked_r <= '0;
+        lack_rem_r <= '0;
+        exp_snp_r <= 1'b0;
+        exp_mem_r <= 1'b0;
+        exp_wdata_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
+        ev_snp_r <= 1'b0;
+        ev_mem_r <= 1'b0;
+        ev_wdata_r <= 1'b0;
+        ack_got_r <= 1'b0;
+        if (i_alloc_req.err == REQ_ERR_NONE) begin
+          then_r <= THEN_NONE;
+        end else if (has_rdata(i_alloc_req.opcode)) begin
+          then_r <= THEN_COMPDATA;
+        end else if (has_wdata(i_alloc_req.opcode)) begin
+          then_r <= THEN_NONE;
+        end else begin
+          then_r <= THEN_COMP;
+        end
+        has_line_r <= 1'b0;
+        dbid_pend_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
+        comp_pend_r <= 1'b0;
+        cdata_pend_r <= 1'b0;
+        cdata_busy_r <= 1'b0;
+        rsp_busy_r <= 1'b0;
+        sf_lock_r <= 1'b0;
+        slc_lock_r <= 1'b0;
+      end else begin
+
+        // Track the chain tail
+        if (i_set_next) begin
+          tail_r <= 1'b0;
+          has_next_r <= 1'b1;
+        end
+
+        // Track the offer register and the pass kind
+        if (i_accept) begin
+          offered_r <= 1'b0;
+        end else if (i_offer_load) begin
+          offered_r <= 1'b1;
+        end
+        if (state_r == ST_ACTIVE && run_then && then_r == THEN_RESULT) begin
+          kind_r <= PASS_RESULT;
+        end else if (i_out_en && !i_out.vb_wait && i_out.replay) begin
+          kind_r <= PASS_REPLAY;
+        end else if (effective) begin
+          kind_r <= PASS_REQUEST;
+        end
+
+        // Note frees while the pass is in the pipe
+        if (i_accept) begin
+          freed_in_pass_r <= i_res_freed;
+        end else if (state_r == ST_PASS) begin
+          freed_in_pass_r <= freed_in_pass_r | i_res_freed;
+        end
+
+        // Wait for lacked resources
+        if (i_out_en && !i_out.vb_wait && i_out.replay) begin
+          lacked_r   <= i_out.lack;
+          lack_rem_r <= i_out.lack;
+        end else begin
+          if (effective) begin
+            lacked_r <= '0;
+          end
+          lack_rem_r <= lack_rem_nxt;
+        end
+
+        // Record events; an effective outcome consumes what the last one expected
+        if (effective) begin
+          ev_snp_r <= (ev_snp_r && !exp_snp_r) || i_snp_en;
+          ev_mem_r <= (ev_mem_r && !exp_mem_r) || i_mem_en;
+          ev_wdata_r <= (ev_wdata_r && !exp_wdata_r) || i_wdata_en;
+          exp_snp_r <= i_out.exp_snoop;
+          exp_mem_r <= i_out.exp_mem;
+          exp_wdata_r <= i_out.exp_wdata;
+          if (i_out.then_result) begin
+            then_r <= THEN_RESULT;
+          end else if (i_out.then_compdata) begin
+            then_r <= THEN_COMPDATA;
+          end else if (i_out.then_comp) begin
+            then_r <= THEN_COMP;
+          end else begin
+            then_r <= THEN_NONE;
+          end
+        end else begin
+          ev_snp_r   <= ev_snp_r || i_snp_en;
+          ev_mem_r   <= ev_mem_r || i_mem_en;
+          ev_wdata_r <= ev_wdata_r || i_wdata_en;
+          if (run_then) begin
+            then_r <= THEN_NONE;
+          end
+        end
+        if (i_ack_en) begin
+          ack_got_r <= 1'b1;
+        end
+
+        // Hold the data-buffer line and the way locks
+        if (effective && i_out.line_handed) begin
+          has_line_r <= 1'b0;
+        end else if (effective && i_out.has_line) begin
+          has_line_r <= 1'b1;
+        end else if (i_send_load && !err_flow_r) begin
+          has_line_r <= 1'b0;
+        end
+        if (effective && i_out.sf_lock) begin
+          sf_lock_r <= 1'b1;
+        end
+        if (effective && i_out.slc_lock) begin
+          slc_lock_r <= 1'b1;
+        end
+
+        // Queue the responses and the data send
+        if (effective && i_out.send_dbid) begin
+          dbid_pend_r <= 1'b1;
+        end else if (i_rsp_load && dbid_pend_r) begin
+          dbid_pend_r <= 1'b0;
+        end
+        if (run_then && then_r == THEN_COMP) begin
+          comp_pend_r <= 1'b1;
+        end else if (i_rsp_load && !dbid_pend_r) begin
+          comp_pend_r <= 1'b0;
+        end
+        rsp_busy_r <= (rsp_busy_r && !i_rsp_done) || i_rsp_load;
+        if (run_then && then_r == THEN_COMPDATA) begin
+          cdata_pend_r <= 1'b1;
+        end else if (i_send_load) begin
+          cdata_pend_r <= 1'b0;
+        end
+        cdata_busy_r <= (cdata_busy_r && !i_send_done) || i_send_load;
+      end
+    end
+  end
+
+  // Count watchdog ticks while live
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wdog_count_r <= '0;
+      wdog_fired_r <= 1'b0;
+      wdog_pend_r  <= 1'b0;
+    end else if (i_alloc) begin
+      wdog_count_r <= '0;
+      wdog_fired_r <= 1'b0;
+      wdog_pend_r  <= 1'b0;
+    end else if (live) begin
+      if (i_tick && wdog_count_r != '1) begin
+        wdog_count_r <= wdog_count_r + 1'b1;
+      end
+      if (!wdog_fired_r && i_wdog_limit != '0 && wdog_count_r >= i_wdog_limit) begin
+        wdog_fired_r <= 1'b1;
+        wdog_pend_r  <= 1'b1;
+      end else if (i_wdog_taken) begin
+        wdog_pend_r <= 1'b0;
+      end
+    end else begin
+      wdog_pend_r <= 1'b0;
+    end
+  end
+
+  // Status to the shared logic
+  assign o_live = live;
+  assign o_tail = tail_r && live;
+  assign o_has_next = has_next_r;
+  assign o_next = next_r;
+  assign o_line_addr = line_of(addr_r);
+  assign o_req_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REQUEST);
+  assign o_replay_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REPLAY);
+  assign o_result_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_RESULT);
+  assign o_res_wait = (state_r == ST_RES_WAIT) ? lack_rem_r : '0;
+  assign o_lacked = lacked_r;
+  assign o_freed_in_pass = freed_in_pass_r;
+  assign o_resv = (state_r == ST_RES_WAIT ||
+                   ((state_r == ST_READY || state_r == ST_PASS || state_r == ST_VB_WAIT) &&
+                    kind_r == PASS_REPLAY)) ? lacked_r : '0;
+  assign o_class = class_r;
+  assign o_has_line = has_line_r;
+  assign o_line = line_r;
+  assign o_sf_lock = sf_lock_r && live;
+  assign o_sf_way = sf_way_r;
+  assign o_slc_lock = slc_lock_r && live;
+  assign o_slc_way = slc_way_r;
+
+  // Pass request
+  always_comb begin
+    o_pass = '0;
+    o_pass.kind = kind_r;
+    o_pass.trk = SELF;
+    o_pass.opcode = opcode_r;
+    o_pass.addr = line_of(addr_r);
+    o_pass.rn = rn_r;
+    o_pass.is_rnf = is_rnf_r;
+    o_pass.qos_class = class_r;
+    o_pass.exp_comp_ack = exp_ack_r;
+    o_pass.ctx = ctx_r;
+    o_pass.has_line = has_line_r;
+    o_pass.line = line_r;
+    o_pass.snp_valid = ev_snp_r;
+    o_pass.snp = snp_res_r;
+    o_pass.wdata_valid = ev_wdata_r;
+    o_pass.wdata = wdata_res_r;
+    o_pass.lacked = (kind_r == PASS_REPLAY) ? lacked_r : '0;
+  end
+
+  // Response to the requester; DBIDResp goes ahead of Comp
+  assign o_rsp_want = (dbid_pend_r || comp_pend_r) && live;
+  always_comb begin
+    o_rsp = '0;
+    o_rsp.qos = qos_r;
+    o_rsp.tgt_id = src_id_r;
+    o_rsp.txn_id = txn_id_r;
+    o_rsp.dbid = TXN_TRK_BASE | txn_id_t'(SELF);
+    if (dbid_pend_r) begin
+      o_rsp.opcode = dbid_op_r;
+      o_rsp.resp_err = dbid_err_r;
+      o_rsp.resp = RESP_I;
+    end else begin
+      o_rsp.opcode = RSP_COMP;
+      o_rsp.resp_err = resp_err_r;
+      o_rsp.resp = resp_r;
+    end
+  end
+
+  // CompData send from the entry's line, zeros in the error flow
+  assign o_send_want = cdata_pend_r && live;
+  always_comb begin
+    o_send = '0;
+    o_send.tag = owner_t'(SELF);
+    o_send.line = line_r;
+    o_send.zero = err_flow_r;
+    o_send.release_line = !err_flow_r;
+    o_send.tgt_id = src_id_r;
+    o_send.txn_id = txn_id_r;
+    o_send.opcode = DAT_COMP_DATA;
+    o_send.resp = resp_r;
+    o_send.resp_err = resp_err_r;
+    o_send.dbid = TXN_TRK_BASE | txn_id_t'(SELF);
+    o_send.use_line_be = 1'b0;
+  end
+
+  // Retire once the flow is complete
+  assign o_retire_ready = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_NONE) &&
+      !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
+      (!exp_ack_r || ack_got_r);
+
+  // Watchdog report
+  assign o_wdog_fire = wdog_pend_r;
+  always_comb begin
+    o_wdog_err = '0;
+    o_wdog_err.sev = ERR_SEV_UNCORR;
+    o_wdog_err.addr = addr_r;
+    o_wdog_err.info[5:0] = SELF;
+    o_wdog_err.info[11:6] = opcode_r;
+    o_wdog_err.info[14:12] = state_r;
+    o_wdog_err.info[15] = err_flow_r;
+    o_wdog_err.info[16] = exp_snp_r && !ev_snp_r;
+    o_wdog_err.info[17] = exp_mem_r && !ev_mem_r;
+    o_wdog_err.info[18] = exp_wdata_r && !ev_wdata_r;
+    o_wdog_err.info[19] = exp_ack_r && !ack_got_r;
+    o_wdog_err.info[20] = cdata_pend_r || cdata_busy_r;
+    o_wdog_err.info[21] = dbid_pend_r || comp_pend_r || rsp_busy_r;
+  end
+
+  // Fields this build does not use
+  logic unused_fields;
+  assign unused_fields = ^{i_alloc_req, i_out};
+
+  // Assertions
+  a_alloc_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
+
+  a_outcome_in_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_en |-> state_r == ST_PASS);
+
+  a_accept_offered :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_accept |-> state_r == ST_NEW || (state_r == ST_READY && offered_r));
+
+  a_one_send_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_load |-> !cdata_busy_r);
+
+  a_send_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_done |-> cdata_busy_r);
+
+  a_retire_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
+
+  a_ack_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_en |-> live && exp_ack_r);
+
+  a_tail_or_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));
+
+  a_wake_in_chain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN);
+
+endmodule
