@@ -1,0 +1,618 @@
+// Request ingress and protocol credits
+
+module ehn_ingress
+  import ehn_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+    // Requests are routed by the slice hash, so the target ID is not checked
+    // verilator lint_off UNUSEDSIGNAL
+    input node_id_t i_node_id,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [3:0] i_slice_idx,
+    input logic i_drain_req,
+    input logic i_req_valid,
+    // Target ID unused, as above
+    // verilator lint_off UNUSEDSIGNAL
+    input req_flit_t i_req,
+    // verilator lint_on UNUSEDSIGNAL
+    output logic o_req_ready,
+    output logic o_alloc_valid,
+    output trk_alloc_t o_alloc,
+    input logic i_retire_valid,
+    input qos_class_t i_retire_class,
+    output logic o_rsp_valid,
+    output ingress_rsp_t o_rsp,
+    input logic i_rsp_ready,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_idle
+);
+
+  localparam int CLASSES = QOS_CLASSES;
+  localparam int COUNT_W = TRK_ID_W + 1;
+  localparam int MARGIN_W = COUNT_W + 1;
+  localparam int NEED_W = COUNT_W + 2;
+  localparam int OWED_W = TXN_ID_W + 1;
+  localparam int STAMP_W = 16;
+  localparam int QUEUE_COUNT_W = $clog2(NUM_RN + 1);
+  localparam logic [COUNT_W-1:0] ENTRIES = COUNT_W'(TRK_ENTRIES);
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
+
+  // Error info layout
+  localparam int INFO_TXN_LSB = 0;
+  localparam int INFO_SRC_LSB = 8;
+  localparam int INFO_OP_LSB = 16;
+  localparam int INFO_CAUSE_LSB = 24;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic signed [MARGIN_W-1:0] margin_t;
+  typedef logic [NEED_W-1:0] need_t;
+  typedef logic [OWED_W-1:0] owed_t;
+  typedef logic [STAMP_W-1:0] stamp_t;
+
+  // Decoded request waiting for its credit decision
+  typedef struct packed {
+    trk_alloc_t alloc;
+    logic allow_retry;
+    qos_class_t pcrd_type;
+    logic rn_known;
+  } dec_t;
+
+  // Owed (requester, class) pair in a class queue
+  typedef struct packed {
+    rn_idx_t rn;
+    stamp_t  stamp;
+  } pair_t;
+
+  localparam int PAIR_W = $bits(pair_t);
+
+  // Decode
+  logic dec_load;
+  logic [NODE_ID_W-1:0] rnf_offset;
+  logic [NODE_ID_W-1:0] rni_offset;
+  logic src_rnf;
+  logic src_rni;
+  logic op_known;
+  logic op_io_ok;
+  logic ack_must;
+  logic ack_never;
+  logic illegal;
+  logic mapped;
+
+  // The memory node of the region is looked up again by the memory interface
+  // verilator lint_off UNUSEDSIGNAL
+  node_id_t map_nid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic misrouted;
+  dec_t dec_nxt;
+  logic dec_valid_r;
+  dec_t dec_r;
+
+  // Credit decision
+  logic resync;
+  logic recalc;
+  logic recalc_q_r;
+  logic credit_ok;
+  logic no_retry;
+  logic no_retry_wait;
+  qos_class_t req_class;
+  logic owed_may_take;
+  logic slot_free;
+  logic new_alloc;
+  logic credit_alloc;
+  logic retry_fire;
+  logic grant_fire;
+  logic dec_done;
+
+  // Entry accounting
+  count_t [CLASSES-1:0] occ_r;
+  count_t [CLASSES-1:0] occ_nxt;
+  count_t [CLASSES-1:0] resv_r;
+  count_t [CLASSES-1:0] resv_nxt;
+  margin_t [CLASSES-1:0] margin_r;
+  margin_t [CLASSES-1:0] margin_nxt;
+  count_t free_r;
+  count_t free_nxt;
+  need_t need_r;
+  need_t need_nxt;
+  need_t need_sum;
+  logic [CLASSES-1:0] below;
+  logic [CLASSES-1:0] may_take;
+  logic [CLASSES-1:0] up;
+  logic [CLASSES-1:0] down;
+  logic up_valid;
+  qos_class_t up_class;
+  logic need_dec;
+  logic need_inc;
+
+  // Owed credits and class queues
+  owed_t [NUM_RN-1:0][CLASSES-1:0] owed_r;
+  logic retry_first;
+  logic [CLASSES-1:0] grant_more;
+  logic [CLASSES-1:0] head_valid_r;
+  pair_t [CLASSES-1:0] head_r;
+  logic [CLASSES-1:0] queue_push;
+  pair_t queue_push_data;
+  logic [CLASSES-1:0] head_pop;
+  logic [CLASSES-1:0] fifo_push;
+  logic [CLASSES-1:0] fifo_push_ready;
+  logic [CLASSES-1:0] fifo_valid;
+  logic [CLASSES-1:0] fifo_pop;
+  logic [CLASSES-1:0][PAIR_W-1:0] fifo_data;
+  // verilator lint_off UNUSEDSIGNAL
+  logic [CLASSES-1:0][QUEUE_COUNT_W-1:0] fifo_count;
+  // verilator lint_on UNUSEDSIGNAL
+  stamp_t stamp_r;
+  logic [CLASSES-1:0] eligible;
+  logic [CLASSES-1:0][CLASSES-1:0] older;
+  logic [CLASSES-1:0] oldest;
+  qos_class_t grant_class;
+  rn_idx_t grant_rn;
+
+  // RSP slot
+  logic rsp_valid_r;
+  ingress_rsp_t rsp_r;
+
+  // Error log
+  logic err_valid_r;
+  err_rpt_t err_r;
+
+  // Map a requester index to its node ID
+  function automatic node_id_t rn_node(input node_id_t rnf_base, input node_id_t rni_base,
+                                       input rn_idx_t rn);
+    if (rn < RN_IDX_W'(NUM_RNF)) begin
+      return rnf_base + NODE_ID_W'(rn);
+    end
+    return rni_base + NODE_ID_W'(rn - RN_IDX_W'(NUM_RNF));
+  endfunction
+
+  // Entries a class still needs to reach its floor
+  function automatic need_t deficit(input margin_t margin);
+    return margin[MARGIN_W-1] ? '0 : need_t'(unsigned'(margin));
+  endfunction
+
+  // Compare arrival stamps across the counter wrap
+  function automatic logic stamp_before(input stamp_t first, input stamp_t second);
+    stamp_t diff;
+    diff = first - second;
+    return diff[STAMP_W-1];
+  endfunction
+
+  // Decode the source ID
+  assign rnf_offset = i_req.src_id - i_cfg.rnf_base;
+  assign rni_offset = i_req.src_id - i_cfg.rni_base;
+  assign src_rnf = rnf_offset < NODE_ID_W'(NUM_RNF);
+  assign src_rni = rni_offset < NODE_ID_W'(NUM_RNI);
+
+  // Check opcode legality
+  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_MAKE_INVALID]};
+  assign op_io_ok = i_req.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
+                                         REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
+                                         REQ_WRITE_NO_SNP_PTL, REQ_CLEAN_SHARED,
+                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+  assign ack_must = i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
+                                         REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
+                                         REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+  assign ack_never = i_req.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
+                                          REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT,
+                                          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+
+  // Exclusives are not served yet, so they take the error flow
+  assign illegal = !op_known || !(src_rnf || src_rni) || (!src_rnf && !op_io_ok) ||
+      (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) || i_req.excl;
+
+  // Check the address map and the slice hash
+  always_comb begin
+    mapped = map_hit(i_cfg, i_req.addr, map_nid);
+  end
+
+  assign misrouted = i_cfg.hash_check_en && (slice_hash(i_req.addr) != i_slice_idx);
+
+  // Build the decoded request
+  always_comb begin
+    dec_nxt = '0;
+    dec_nxt.alloc.opcode = i_req.opcode;
+    dec_nxt.alloc.addr = i_req.addr;
+    dec_nxt.alloc.src_id = i_req.src_id;
+    dec_nxt.alloc.txn_id = i_req.txn_id;
+    dec_nxt.alloc.is_rnf = src_rnf;
+    if (src_rnf) begin
+      dec_nxt.alloc.rn = RN_IDX_W'(rnf_offset);
+    end else begin
+      dec_nxt.alloc.rn = RN_IDX_W'(NUM_RNF) + RN_IDX_W'(rni_offset);
+    end
+    dec_nxt.alloc.qos_class = i_req.qos[QOS_W-1-:2];
+    dec_nxt.alloc.qos = i_req.qos;
+    dec_nxt.alloc.size = i_req.size;
+    dec_nxt.alloc.exp_comp_ack = i_req.exp_comp_ack;
+    dec_nxt.alloc.excl = i_req.excl;
+    dec_nxt.alloc.lpid = i_req.lpid;
+    dec_nxt.alloc.atomic_op = i_req.atomic_op;
+    dec_nxt.alloc.return_nid = i_req.return_nid;
+    dec_nxt.alloc.return_txn_id = i_req.return_txn_id;
+    dec_nxt.alloc.stash_nid = i_req.stash_nid;
+    dec_nxt.alloc.stash_nid_valid = i_req.stash_nid_valid;
+    dec_nxt.alloc.with_credit = 1'b0;
+    if (illegal) begin
+      dec_nxt.alloc.err = REQ_ERR_ILLEGAL;
+    end else if (!mapped) begin
+      dec_nxt.alloc.err = REQ_ERR_UNMAPPED;
+    end else if (misrouted) begin
+      dec_nxt.alloc.err = REQ_ERR_MISROUTE;
+    end else begin
+      dec_nxt.alloc.err = REQ_ERR_NONE;
+    end
+    dec_nxt.allow_retry = i_req.allow_retry;
+    dec_nxt.pcrd_type = i_req.pcrd_type;
+    dec_nxt.rn_known = src_rnf || src_rni;
+  end
+
+  // Take a request while the decode register is free or being emptied
+  assign o_req_ready = !i_drain_req && (!dec_valid_r || dec_done);
+  assign dec_load = i_req_valid && o_req_ready;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dec_valid_r <= 1'b0;
+    end else if (dec_load) begin
+      dec_valid_r <= 1'b1;
+    end else if (dec_done) begin
+      dec_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dec_load) begin
+      dec_r <= dec_nxt;
+    end
+  end
+
+  // Recompute the class margins while drained, because the floors may change then
+  assign recalc = i_drain_req && !dec_valid_r;
+  assign resync = recalc || recalc_q_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      recalc_q_r <= 1'b0;
+    end else begin
+      recalc_q_r <= recalc;
+    end
+  end
+
+  // Decide which classes may take a free entry
+  always_comb begin
+    need_sum = '0;
+    for (int c = 0; c < CLASSES; c++) begin
+      need_sum = need_sum + deficit(margin_r[c]);
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      below[c] = (margin_r[c] > margin_t'(0));
+      may_take[c] = (free_r != '0) && (below[c] || (need_t'(free_r) > need_r));
+    end
+  end
+
+  // Pick the oldest owed pair whose class may take an entry
+  always_comb begin
+    for (int i = 0; i < CLASSES; i++) begin
+      for (int j = 0; j < CLASSES; j++) begin
+        older[i][j] = (i == j) || stamp_before(head_r[i].stamp, head_r[j].stamp);
+      end
+    end
+    eligible = head_valid_r & may_take;
+    for (int i = 0; i < CLASSES; i++) begin
+      oldest[i] = eligible[i];
+      for (int j = 0; j < CLASSES; j++) begin
+        if (eligible[j] && !older[i][j]) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+    grant_class = '0;
+    for (int i = 0; i < CLASSES; i++) begin
+      if (oldest[i]) begin
+        grant_class = qos_class_t'(i);
+      end
+    end
+    grant_rn = head_r[grant_class].rn;
+  end
+
+  assign owed_may_take = |eligible;
+
+  // Send one RetryAck or PCrdGrant per cycle, grants first
+  assign slot_free = !rsp_valid_r || i_rsp_ready;
+  assign grant_fire = owed_may_take && slot_free && !i_drain_req && !resync && !no_retry_wait;
+
+  // Decide the request in the decode register
+  assign credit_ok = !dec_r.allow_retry && dec_r.rn_known && (resv_r[dec_r.pcrd_type] != '0);
+  assign req_class = credit_ok ? dec_r.pcrd_type : dec_r.alloc.qos_class;
+  assign no_retry = !credit_ok && !(dec_r.allow_retry && dec_r.rn_known);
+  assign no_retry_wait = dec_valid_r && no_retry;
+  assign credit_alloc = dec_valid_r && !resync && credit_ok;
+
+  // A request that cannot be retried (an unknown source, or AllowRetry = 0 with no
+  // reserved entry) takes the next free entry ahead of grants. Holding it behind
+  // the floors would block the credited requests queued behind it for good.
+  assign new_alloc = dec_valid_r && !resync && !credit_ok &&
+      (no_retry ? (free_r != '0) : (!owed_may_take && may_take[req_class]));
+  assign retry_fire = dec_valid_r && !resync && !credit_ok && !no_retry && !owed_may_take &&
+      !may_take[req_class] && slot_free;
+  assign dec_done = credit_alloc || new_alloc || retry_fire;
+
+  always_comb begin
+    o_alloc = dec_r.alloc;
+    o_alloc.with_credit = credit_ok;
+    o_alloc.qos_class = req_class;
+  end
+
+  assign o_alloc_valid = credit_alloc || new_alloc;
+
+  // Count entries and reservations per class
+  assign up_valid = grant_fire || new_alloc;
+  assign up_class = grant_fire ? grant_class : req_class;
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      up[c]   = up_valid && (up_class == qos_class_t'(c));
+      down[c] = i_retire_valid && (i_retire_class == qos_class_t'(c));
+    end
+  end
+
+  assign need_dec = |(up & ~down & below);
+
+  always_comb begin
+    need_inc = 1'b0;
+    for (int c = 0; c < CLASSES; c++) begin
+      if (down[c] && !up[c] && !margin_r[c][MARGIN_W-1]) begin
+        need_inc = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      occ_nxt[c]  = occ_r[c];
+      resv_nxt[c] = resv_r[c];
+      if ((new_alloc || credit_alloc) && (req_class == qos_class_t'(c))) begin
+        occ_nxt[c] = occ_nxt[c] + 1'b1;
+      end
+      if (down[c]) begin
+        occ_nxt[c] = occ_nxt[c] - 1'b1;
+      end
+      if (grant_fire && (grant_class == qos_class_t'(c))) begin
+        resv_nxt[c] = resv_nxt[c] + 1'b1;
+      end
+      if (credit_alloc && (req_class == qos_class_t'(c))) begin
+        resv_nxt[c] = resv_nxt[c] - 1'b1;
+      end
+      if (recalc) begin
+        margin_nxt[c] = margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c]) - margin_t'(resv_r[c]) +
+            margin_t'(down[c]);
+      end else begin
+        margin_nxt[c] = margin_r[c] - margin_t'(up[c]) + margin_t'(down[c]);
+      end
+    end
+    free_nxt = free_r - count_t'(up_valid) + count_t'(i_retire_valid);
+    if (resync) begin
+      need_nxt = need_sum + need_t'(need_inc);
+    end else begin
+      need_nxt = need_r - need_t'(need_dec) + need_t'(need_inc);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      occ_r <= '0;
+      resv_r <= '0;
+      margin_r <= '0;
+      free_r <= ENTRIES;
+      need_r <= '0;
+    end else begin
+      occ_r <= occ_nxt;
+      resv_r <= resv_nxt;
+      margin_r <= margin_nxt;
+      free_r <= free_nxt;
+      need_r <= need_nxt;
+    end
+  end
+
+  // Count owed credits per requester and class
+  assign retry_first = (owed_r[dec_r.alloc.rn][req_class] == '0);
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      grant_more[c] = (owed_r[head_r[c].rn][c] > owed_t'(1));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      if (retry_fire && (owed_r[dec_r.alloc.rn][req_class] != OWED_MAX)) begin
+        owed_r[dec_r.alloc.rn][req_class] <= owed_r[dec_r.alloc.rn][req_class] + 1'b1;
+      end
+      if (grant_fire) begin
+        owed_r[grant_rn][grant_class] <= owed_r[grant_rn][grant_class] - 1'b1;
+      end
+    end
+  end
+
+  // Queue a pair on its first retry and again after a grant while more are owed
+  always_comb begin
+    queue_push = '0;
+    queue_push_data.stamp = stamp_r;
+    queue_push_data.rn = dec_r.alloc.rn;
+    if (retry_fire && retry_first) begin
+      queue_push[req_class] = 1'b1;
+    end
+    if (grant_fire && grant_more[grant_class]) begin
+      queue_push[grant_class] = 1'b1;
+      queue_push_data.rn = grant_rn;
+    end
+    head_pop = '0;
+    head_pop[grant_class] = grant_fire;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      stamp_r <= '0;
+    end else if (|queue_push) begin
+      stamp_r <= stamp_r + 1'b1;
+    end
+  end
+
+  // Class queues, each with its head in a register
+  for (genvar c = 0; c < CLASSES; c++) begin : g_queue
+    logic head_load;
+
+    assign head_load = !head_valid_r[c] || head_pop[c];
+    assign fifo_pop[c] = fifo_valid[c] && head_load;
+    assign fifo_push[c] = queue_push[c] && !(head_load && !fifo_valid[c]);
+
+    ehn_fifo #(
+        .WIDTH(PAIR_W),
+        .DEPTH(NUM_RN)
+    ) u_fifo (
+        .i_clk       (i_clk),
+        .i_rst_n     (i_rst_n),
+        .i_push_valid(fifo_push[c]),
+        .o_push_ready(fifo_push_ready[c]),
+        .i_push_data (queue_push_data),
+        .o_pop_valid (fifo_valid[c]),
+        .i_pop_ready (fifo_pop[c]),
+        .o_pop_data  (fifo_data[c]),
+        .o_count     (fifo_count[c])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        head_valid_r[c] <= 1'b0;
+      end else if (head_load) begin
+        head_valid_r[c] <= fifo_valid[c] || queue_push[c];
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (head_load) begin
+        head_r[c] <= fifo_valid[c] ? pair_t'(fifo_data[c]) : queue_push_data;
+      end
+    end
+  end
+
+  // Hold RetryAck or PCrdGrant until the tracker takes it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_valid_r <= 1'b0;
+    end else if (grant_fire || retry_fire) begin
+      rsp_valid_r <= 1'b1;
+    end else if (i_rsp_ready) begin
+      rsp_valid_r <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (grant_fire) begin
+      rsp_r.opcode <= RSP_PCRD_GRANT;
+      rsp_r.tgt_id <= rn_node(i_cfg.rnf_base, i_cfg.rni_base, grant_rn);
+      rsp_r.txn_id <= '0;
+      rsp_r.pcrd_type <= grant_class;
+    end else if (retry_fire) begin
+      rsp_r.opcode <= RSP_RETRY_ACK;
+      rsp_r.tgt_id <= dec_r.alloc.src_id;
+      rsp_r.txn_id <= dec_r.alloc.txn_id;
+      rsp_r.pcrd_type <= req_class;
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r;
+  assign o_rsp = rsp_r;
+
+  // Log each error-flow request once, when it takes its entry
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+    end else begin
+      err_valid_r <= o_alloc_valid && (dec_r.alloc.err != REQ_ERR_NONE);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_alloc_valid) begin
+      err_r.sev <= ERR_SEV_UNCORR;
+      err_r.addr <= dec_r.alloc.addr;
+      err_r.info <= '0;
+      err_r.info[INFO_TXN_LSB+:TXN_ID_W] <= dec_r.alloc.txn_id;
+      err_r.info[INFO_SRC_LSB+:NODE_ID_W] <= dec_r.alloc.src_id;
+      err_r.info[INFO_OP_LSB+:6] <= dec_r.alloc.opcode;
+      err_r.info[INFO_CAUSE_LSB+:2] <= dec_r.alloc.err;
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+
+  assign o_idle = !dec_valid_r && !rsp_valid_r && !err_valid_r && (head_valid_r == '0) &&
+      (resv_r == '0);
+
+  // Assertions
+  logic rsp_stall;
+
+  a_credit_has_reservation :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dec_valid_r && !dec_r.allow_retry && dec_r.rn_known |->
+                   resv_r[dec_r.pcrd_type] != '0)
+  else $error("request without retry permission holds no reserved entry");
+
+  a_alloc_has_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) new_alloc |-> free_r != '0);
+
+  a_one_entry_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && new_alloc));
+
+  a_one_rsp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && retry_fire));
+
+  assign rsp_stall = o_rsp_valid && !i_rsp_ready;
+
+  a_rsp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_stall |=> o_rsp_valid);
+
+  a_rsp_hold_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_stall |=> $stable(o_rsp));
+
+  a_free_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(free_r) + 32'(occ_r[0]) + 32'(occ_r[1]) + 32'(occ_r[2]) + 32'(occ_r[3])
+                   + 32'(resv_r[0]) + 32'(resv_r[1]) + 32'(resv_r[2]) + 32'(resv_r[3])
+                   == TRK_ENTRIES);
+
+  a_need_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !resync |-> need_r == need_sum);
+
+  a_retire_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_retire_valid |-> occ_r[i_retire_class] != '0);
+
+  a_no_take_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dec_load);
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_assert
+    a_margin :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     !resync |-> margin_r[c] == margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c])
+                     - margin_t'(resv_r[c]));
+
+    a_queue_overflow :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push[c] |-> fifo_push_ready[c]);
+
+    a_stamp_span :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     head_valid_r[c] |-> (stamp_r - head_r[c].stamp) < stamp_t'(1 << (STAMP_W - 1)));
+  end
+
+endmodule
