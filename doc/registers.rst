@@ -1,0 +1,505 @@
+Registers
+=========
+
+The slice has one APB4 completer port with a 12-bit byte address and 32-bit
+registers. Every register is word aligned. The C header ``sw/ehn_regs.h``
+gives the same offsets and fields.
+
+Access
+------
+
+A transfer completes in its access phase with no wait states. PREADY is low
+while the slice is in reset and in the first cycle after reset, so an access
+that starts then waits one cycle. Writes honour PSTRB byte by byte. PPROT is
+ignored. An address that no register uses reads as zero and ignores writes
+without an error.
+
+The registers that set the slice's behaviour are mode registers. You can
+write them only in the drained state. A mode write outside that state
+completes with PSLVERR and changes nothing. A write to CTRL is refused the
+same way when it would change BCAST_ALL, POISON_MODE or SCRUB_EN, but it can
+always change DRAIN_REQ. The error, counter and interrupt registers and
+DEGRADE_CLEAR can be written at any time.
+
+Drain handshake
+---------------
+
+Modes are changed as follows:
+
+1. Set CTRL.DRAIN_REQ. Ingress then stops taking requests from the mesh.
+   Requests already on the link wait in its FIFO.
+2. Poll STATUS until DRAINED is 1. DRAINED is 1 while DRAIN_REQ is set and
+   every unit reports idle in STATUS.IDLE. The tracker counts entries that
+   hold an expired watchdog as idle.
+3. Write the mode registers.
+4. Clear CTRL.DRAIN_REQ.
+
+Ingress is idle only when it owes no P-credit and holds no reserved entry.
+You should therefore stop the requesters, or let their retried requests
+complete, before you set DRAIN_REQ. P-credit grants pause while DRAIN_REQ is
+set, so a drain that starts with credits owed does not complete.
+
+Register map
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 22 10 56
+
+   * - Offset
+     - Name
+     - Mode
+     - Purpose
+   * - 0x000
+     - ID
+     - no
+     - Identification, read only
+   * - 0x004
+     - CTRL
+     - bits 3:1
+     - Drain request, broadcast, poison policy, scrubber
+   * - 0x008
+     - STATUS
+     - no
+     - Drained, initialization done, unit idle flags, read only
+   * - 0x00C
+     - DEGRADE_CLEAR
+     - no
+     - Clears every degraded snoop-filter set
+   * - 0x010
+     - RNF_BASE
+     - yes
+     - Node ID of caching requester 0
+   * - 0x014
+     - RNI_BASE
+     - yes
+     - Node ID of I/O requester 0
+   * - 0x018
+     - HASH_CTRL
+     - yes
+     - Slice-hash check
+   * - 0x01C
+     - DIRECT_CTRL
+     - yes
+     - DCT, DMT and DWT enables
+   * - 0x020
+     - STASH_EN
+     - yes
+     - Stash acceptance per caching requester
+   * - 0x024
+     - WDOG_LIMIT
+     - yes
+     - Transaction watchdog limit
+   * - 0x028
+     - SCRUB_INTERVAL
+     - yes
+     - Cycles between scrubber steps
+   * - 0x030
+     - CLASS_FLOOR
+     - yes
+     - Tracker floors of the four QoS classes
+   * - 0x034
+     - GROUP_POLICY
+     - yes
+     - SLC allocation policy of the four partition groups
+   * - 0x040 + 4g
+     - WAY_MASKg (g = 0 to 3)
+     - yes
+     - SLC and SF ways that group g may allocate
+   * - 0x050 + 4w
+     - GROUP_MAPw (w = 0 to 2)
+     - yes
+     - Partition group of each requester
+   * - 0x100 + 16n
+     - REGIONn_BASE_LO (n = 0 to 7)
+     - yes
+     - Region base, bits 31:12
+   * - 0x104 + 16n
+     - REGIONn_BASE_HI
+     - yes
+     - Region base, bits 47:32
+   * - 0x108 + 16n
+     - REGIONn_CTRL
+     - yes
+     - Region size, memory node and valid
+   * - 0x200 + 16s
+     - ERRs_STATUS (s = 0 to 10)
+     - no
+     - Error record status
+   * - 0x204 + 16s
+     - ERRs_ADDR_LO
+     - no
+     - Error address, bits 31:0, read only
+   * - 0x208 + 16s
+     - ERRs_ADDR_HI
+     - no
+     - Error address, bits 47:32, read only
+   * - 0x20C + 16s
+     - ERRs_INFO
+     - no
+     - Source-specific detail, read only
+   * - 0x300 + 4c
+     - CE_COUNTc (c = 0 to 4)
+     - no
+     - Corrected-error counter
+   * - 0x380
+     - IRQ_ENABLE
+     - no
+     - Interrupt enable per error source
+   * - 0x384
+     - IRQ_STATUS
+     - no
+     - Pending interrupt per error source, read only
+
+Fields
+------
+
+Access types are RO (read only), RW (read and write), W1C (write 1 to clear)
+and W1P (write 1 to pulse, reads as zero). Bits that are not listed read as
+zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 22 8 12 28
+
+   * - Register
+     - Bits
+     - Field
+     - Access
+     - Reset
+     - Description
+   * - ID
+     - 31:8
+     - PART
+     - RO
+     - 0x45484E
+     - Part code
+   * - ID
+     - 7:0
+     - REVISION
+     - RO
+     - 0x01
+     - Register map revision
+   * - CTRL
+     - 0
+     - DRAIN_REQ
+     - RW
+     - 0
+     - Requests the drained state
+   * - CTRL
+     - 1
+     - BCAST_ALL
+     - RW
+     - 0
+     - On an uncorrectable snoop-filter error, 1 degrades the whole filter
+       and 0 only the failing set
+   * - CTRL
+     - 2
+     - POISON_MODE
+     - RW
+     - 0
+     - Uncorrectable data is returned as 0 poisoned granules, or 1 a
+       whole poisoned and zeroed line; both carry RespErr DERR
+   * - CTRL
+     - 3
+     - SCRUB_EN
+     - RW
+     - 0
+     - Enables the SLC scrubber
+   * - STATUS
+     - 0
+     - DRAINED
+     - RO
+     - 0
+     - DRAIN_REQ is set and every unit is idle
+   * - STATUS
+     - 1
+     - INIT_DONE
+     - RO
+     - 0
+     - The array initialization after reset has ended
+   * - STATUS
+     - 23:16
+     - IDLE
+     - RO
+     - \-
+     - Idle flags: bit 23 ingress, 22 tracker, 21 tag pipe, 20 snoop
+       filter, 19 snoop engine, 18 data buffer, 17 memory interface, 16 SLC
+   * - DEGRADE_CLEAR
+     - 0
+     - CLEAR
+     - W1P
+     - 0
+     - Clears every degraded set; write it only after the caches are flushed
+   * - RNF_BASE
+     - 6:0
+     - BASE
+     - RW
+     - 0
+     - Caching requester k has node ID BASE + k (k = 0 to 31)
+   * - RNI_BASE
+     - 6:0
+     - BASE
+     - RW
+     - 32
+     - I/O requester j has node ID BASE + j (j = 0 to 15)
+   * - HASH_CTRL
+     - 0
+     - CHECK_EN
+     - RW
+     - 0
+     - Requests whose address hashes to another slice take the error flow
+   * - DIRECT_CTRL
+     - 0
+     - DCT_EN
+     - RW
+     - 0
+     - Enables direct cache transfer
+   * - DIRECT_CTRL
+     - 1
+     - DMT_EN
+     - RW
+     - 0
+     - Enables direct memory transfer
+   * - DIRECT_CTRL
+     - 2
+     - DWT_EN
+     - RW
+     - 0
+     - Enables direct write transfer
+   * - STASH_EN
+     - 31:0
+     - ACCEPT
+     - RW
+     - 0
+     - Bit k lets caching requester k be a stash target
+   * - WDOG_LIMIT
+     - 11:0
+     - LIMIT
+     - RW
+     - 0xFFF
+     - Watchdog limit in units of 256 cycles
+   * - SCRUB_INTERVAL
+     - 15:0
+     - INTERVAL
+     - RW
+     - 0
+     - Cycles between scrubber steps
+   * - CLASS_FLOOR
+     - 8c+6:8c
+     - FLOORc
+     - RW
+     - 0
+     - Tracker entries kept for QoS class c (c = 0 to 3)
+   * - GROUP_POLICY
+     - 2g+1:2g
+     - POLICYg
+     - RW
+     - 0
+     - SLC allocation of group g: 0 all, 1 victim only, 2 none; 3 must not
+       be written
+   * - WAY_MASKg
+     - 15:0
+     - WAYS
+     - RW
+     - 0xFFFF
+     - Bit i lets group g allocate way i
+   * - GROUP_MAPw
+     - 2k+1:2k
+     - GROUPk
+     - RW
+     - 0
+     - Group of requester index 16w + k
+   * - REGIONn_BASE_LO
+     - 31:12
+     - BASE
+     - RW
+     - 0
+     - Base address bits 31:12
+   * - REGIONn_BASE_HI
+     - 15:0
+     - BASE
+     - RW
+     - 0
+     - Base address bits 47:32
+   * - REGIONn_CTRL
+     - 5:0
+     - SIZE
+     - RW
+     - 12
+     - Region size as log2 of bytes; values outside 12 to 47 are stored as
+       the nearest limit
+   * - REGIONn_CTRL
+     - 14:8
+     - MEM_NID
+     - RW
+     - 0
+     - Node ID of the memory node behind the region
+   * - REGIONn_CTRL
+     - 31
+     - VALID
+     - RW
+     - 0
+     - Region is in use
+   * - ERRs_STATUS
+     - 0
+     - VALID
+     - W1C
+     - 0
+     - The record holds an error; writing 1 clears the whole status
+   * - ERRs_STATUS
+     - 2:1
+     - SEV
+     - RO
+     - 0
+     - Severity of the recorded error: 0 corrected, 1 uncorrected, 2 fatal
+   * - ERRs_STATUS
+     - 15:8
+     - OVERFLOW
+     - RO
+     - 0
+     - Errors from this source since the record was filled, saturating
+       at 255
+   * - ERRs_ADDR_LO
+     - 31:0
+     - ADDR
+     - RO
+     - 0
+     - Address of the recorded error, bits 31:0
+   * - ERRs_ADDR_HI
+     - 15:0
+     - ADDR
+     - RO
+     - 0
+     - Address of the recorded error, bits 47:32
+   * - ERRs_INFO
+     - 31:0
+     - INFO
+     - RO
+     - 0
+     - Detail of the recorded error
+   * - CE_COUNTc
+     - 15:0
+     - COUNT
+     - RW
+     - 0
+     - Corrected errors, saturating at 0xFFFF; any write clears it
+   * - IRQ_ENABLE
+     - 10:0
+     - ENABLE
+     - RW
+     - 0
+     - Bit s enables the interrupt of error source s
+   * - IRQ_STATUS
+     - 10:0
+     - PENDING
+     - RO
+     - 0
+     - Bit s is set while record s is valid with severity uncorrected or
+       fatal
+
+Address map
+-----------
+
+Each region is a naturally aligned window of 2^SIZE bytes. Base bits below
+SIZE are ignored, and the mask is derived in hardware from SIZE. When regions
+overlap, the lowest-numbered valid region that matches gives the memory
+node. A request that matches no valid region takes the error flow. All
+regions are invalid after reset, so software must set up the map before
+traffic starts.
+
+Error records
+-------------
+
+Each error source has one record. The first error fills VALID, SEV, the
+address and INFO. Later errors from the same source only count in OVERFLOW
+until software clears VALID. An error that arrives in the cycle of the clear
+fills the record again. The interrupt output is asserted while any record
+with severity uncorrected or fatal is valid and its IRQ_ENABLE bit is set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - s
+     - Source
+     - Reported errors
+   * - 0
+     - LINK
+     - Flit parity errors on inbound REQ, RSP and DAT
+   * - 1
+     - REQ
+     - Unmapped, misrouted and illegal requests
+   * - 2
+     - WDOG
+     - Expired tracker watchdogs
+   * - 3
+     - SF
+     - Snoop-filter entry errors
+   * - 4
+     - SLC_TAG
+     - SLC tag errors
+   * - 5
+     - SLC_DATA
+     - SLC data errors
+   * - 6
+     - DB
+     - Data-buffer errors
+   * - 7
+     - PLRU
+     - pLRU state errors
+   * - 8
+     - MEM
+     - Memory error responses
+   * - 9
+     - PROTO
+     - Protocol errors seen by the snoop engine
+   * - 10
+     - VB_WDOG
+     - Expired victim-buffer watchdogs
+
+Corrected-error counters are numbered 0 snoop filter, 1 SLC tag, 2 SLC
+data, 3 data buffer and 4 pLRU.
+
+A link record is fatal when a header chunk of any flit failed its parity
+check, because the flit was dropped. It is uncorrected when only data chunks
+of a DAT flit failed, because the flit was delivered with those granules
+poisoned. The address of a link record is the address field of a dropped
+REQ flit and zero otherwise. Errors on several channels in one cycle share
+one record.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - LINK INFO bits
+     - Content
+   * - 7:0
+     - Failing chunks of the REQ flit (bit i is chunk i, bits 63+64i:64i of
+       the flit)
+   * - 15:8
+     - Failing chunks of the RSP flit
+   * - 23:16
+     - Failing chunks of the DAT flit; chunks 0 to 3 are the data granules
+   * - 31:24
+     - TxnID of the DAT flit if it failed, else of the RSP flit if it failed,
+       else of the REQ flit
+
+A request record is uncorrected and holds the request address. It is
+written when the request takes its tracker entry, so a retried request is
+logged once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - REQ INFO bits
+     - Content
+   * - 7:0
+     - TxnID
+   * - 14:8
+     - Source node ID
+   * - 21:16
+     - Opcode
+   * - 25:24
+     - Cause: 1 unmapped, 2 misrouted, 3 illegal
