@@ -1,0 +1,465 @@
+// Slice testbench models and environment
+#pragma once
+
+#include <functional>
+#include <memory>
+
+#include "ehn_tb.h"
+
+namespace ehn {
+
+class Env;
+
+// Pseudo operations of the traffic generator
+constexpr int OP_STORE = 0x40;
+constexpr int OP_DROP = 0x41;
+
+// Knobs of one test
+struct Config {
+  uint64_t seed = 1;
+  int sf_sets = 4096;
+  int slc_sets = 2048;
+
+  uint32_t slice_nid = 100;
+  uint32_t mem_nid = 120;
+  uint32_t rnf_base = 4;
+  uint32_t rni_base = 40;
+  uint32_t slice_idx = 0;
+  uint64_t region_base = 0x40000000ull;
+  int region_log2 = 30;
+
+  int num_rnf = 8;
+  int num_rni = 2;
+  std::vector<uint64_t> footprint;  // line addresses
+
+  // Traffic
+  double issue_prob = 0.3;
+  int max_outstanding = 8;
+  int cache_lines = 12;
+  bool allow_uce = true;
+  bool allow_udp = false;
+  int comp_ack_delay_max = 6;
+  int wdata_delay_max = 6;
+  int snoop_delay_max = 4;
+  bool snoop_keep = false;  // prefer answers that keep the line
+  bool hold_while_retried = false;
+  std::map<int, int> rnf_weights;
+  std::map<int, int> rni_weights;
+  std::vector<int> class_of_rn;  // QoS class per requester (RN-F first, then RN-I), empty: 0
+
+  // Link partner
+  double in_flit_prob = 0.7;
+  int tx_credits_min = 1;
+  int tx_credits_max = 16;
+  int credit_delay_max = 8;
+
+  // Memory
+  int mem_lat_min = 40;
+  int mem_lat_max = 200;
+  double mem_split_comp_prob = 0.3;
+
+  // SRAM bit flips (0 = off)
+  uint32_t flip1_in = 0;
+  uint32_t flip2_in = 0;
+
+  // Registers
+  int floors[4] = {0, 0, 0, 0};
+  uint32_t wdog_limit = 0xfff;
+
+  // Checks
+  uint64_t watchdog_cycles = 20000;
+  uint64_t progress_every = 5000;
+  bool check_sf = true;
+  bool check_grant_bound = false;
+  int grant_bound = 48;
+  uint64_t grant_check_from = 0;  // cycle from which the bound is checked
+  bool rand_init = false;
+  bool allow_irq = false;
+};
+
+// One SRAM array: rows of width bits, random initial contents
+class SramArray {
+ public:
+  SramArray(std::string name, int rows, int width, Rng& rng);
+  Bits read(int row, Rng& rng, const Config& cfg);
+  void write(int row, const Bits& data);
+  const Bits& peek(int row) const { return rows_[row]; }
+  int rows() const { return (int)rows_.size(); }
+  int width() const { return width_; }
+  uint64_t reads = 0, writes = 0, flips1 = 0, flips2 = 0;
+  std::string name;
+
+ private:
+  int width_;
+  std::vector<Bits> rows_;
+};
+
+// Outbound flits queued by the models toward one inbound slice channel
+struct InLink {
+  std::deque<Bits> queue;
+  int credits = 0;
+  uint64_t sent = 0;
+  bool valid_next = false;
+  Bits flit_next;
+};
+
+// Credits the partner gives the slice on one outbound channel
+struct OutLink {
+  int total = 16;
+  int held_by_slice = 0;
+  int to_return = 0;
+  std::deque<uint64_t> return_at;
+  bool lcrdv_next = false;
+  uint64_t received = 0;
+};
+
+// A requester transaction
+struct Txn {
+  int id = 0;
+  int op = 0;
+  uint64_t line = 0;
+  uint64_t addr = 0;
+  bool exp_comp_ack = false;
+  int qos = 0;
+  int pcrd_type = 0;
+  bool with_credit = false;
+  bool expect_error = false;
+  bool waiting_credit = false;
+  uint64_t first_issue = 0;
+  uint64_t issue = 0;
+  uint64_t retry_cycle = 0;
+  uint64_t retry_grant_mark = 0;
+  int retries = 0;
+  // read side
+  LineData rdata;
+  bool beat_seen[2] = {false, false};
+  int rresp = -1;
+  int rerr = -1;
+  int dbid = -1;
+  // write side
+  LineData wdata;
+  uint64_t wmask = 0;
+  bool dbid_seen = false;
+  bool data_sent = false;
+  uint64_t data_send_at = 0;
+  bool comp_seen = false;
+  bool ack_pending = false;
+  uint64_t ack_at = 0;
+  int ack_dbid = 0;
+  uint32_t home = 0;
+  LineState state_at_issue = LS_I;
+  bool snooped = false;
+};
+
+struct CacheLine {
+  LineState state = LS_I;
+  LineData data;
+  uint64_t dirty_mask = 0;  // UDP bytes
+  uint64_t acquired = 0;
+  uint64_t dirtied = 0;
+};
+
+struct SnpAnswer {
+  bool data;
+  uint8_t resp;
+  LineState next;
+};
+
+std::vector<SnpAnswer> legal_snoop_answers(int op, LineState st, bool ret_to_src);
+
+// Caching (RN-F) or I/O (RN-I) requester
+class Requester {
+ public:
+  Requester(Env& env, int index, bool caching, uint32_t node_id, uint64_t seed);
+
+  void cycle();
+  void on_rsp(const RspFlit& f);
+  void on_dat(const DatFlit& f);
+  void on_snp(const SnpFlit& f);
+  void reset();
+
+  // Start one request; returns the TxnID or -1
+  int issue(int op, uint64_t line, bool exp_comp_ack, int qos_class, bool expect_error = false,
+            uint64_t addr_override = 0);
+  void store(uint64_t line, bool full);
+  bool busy(uint64_t line) const { return busy_lines_.count(line) != 0; }
+  int pending_op(uint64_t line) const;
+  int outstanding() const { return (int)txns_.size(); }
+  LineState state_of(uint64_t line) const;
+  const std::map<uint64_t, CacheLine>& cache() const { return cache_; }
+  std::map<uint64_t, CacheLine>& cache() { return cache_; }
+
+  int index;
+  bool caching;
+  uint32_t node_id;
+  bool random_traffic = false;
+  int qos_class = 0;
+  uint64_t completed = 0, retried = 0, snoops = 0, crossing_cb = 0, crossing_cu = 0;
+  uint64_t max_grant_wait = 0;
+  std::map<int, uint64_t> op_count;
+  // CompAcks and write data not yet delivered to the slice, by line
+  std::map<uint64_t, int> acks_in_flight;
+
+ private:
+  void random_request();
+  void finish(Txn& t);
+  void send_req(Txn& t);
+  void send_comp_ack(Txn& t);
+  void send_wdata(Txn& t);
+  void answer_snoop(const SnpFlit& f);
+  int pick_weighted(const std::vector<int>& ops);
+  int alloc_txn_id();
+  int pending_allocs() const;
+
+  Env& env_;
+  Rng rng_;
+  std::map<int, Txn> txns_;
+  std::set<uint64_t> busy_lines_;
+  std::map<uint64_t, CacheLine> cache_;
+  int credits_[4] = {0, 0, 0, 0};
+  uint64_t pair_mark_[4] = {0, 0, 0, 0};
+  uint64_t pair_cycle_[4] = {0, 0, 0, 0};
+  std::deque<int> credit_wait_[4];
+  struct Delayed {
+    uint64_t at;
+    int chan;
+    Bits flit;
+    uint64_t line;
+    bool is_ack;
+  };
+  std::deque<Delayed> delayed_;
+};
+
+// Memory node (SN-F)
+class Memory {
+ public:
+  Memory(Env& env, uint64_t seed);
+  void cycle();
+  void on_req(const ReqFlit& f);
+  void on_dat(const DatFlit& f);
+  void reset();
+  LineData& line(uint64_t l);
+  bool idle() const { return ops_.empty(); }
+  uint64_t reads = 0, writes = 0;
+
+ private:
+  struct Op {
+    bool write;
+    uint64_t line;
+    uint32_t txn_id;
+    uint32_t src;
+    int dbid;
+    uint64_t ready;
+    bool full;
+    int state;  // 0 waiting, 1 dbid sent, 2 data in, 3 comp pending
+    bool got[2];
+    bool comp_sent;
+    bool done_for_order;
+  };
+  Env& env_;
+  Rng rng_;
+  std::map<uint64_t, LineData> store_;
+  std::vector<Op> ops_;
+  std::set<int> dbids_;
+};
+
+// Transaction-level reference model
+class RefModel {
+ public:
+  explicit RefModel(Env& env);
+  void reset_from_memory();
+
+  // Golden line value
+  struct Snapshot {
+    uint64_t cycle;
+    LineData data;
+    uint64_t unknown;
+  };
+  struct Overlay {
+    LineData data;
+    uint64_t mask;
+  };
+  struct SnoopRec {
+    uint64_t cycle;
+    uint32_t txn;
+    int op;
+    int rn;
+    bool data;
+    uint8_t resp;
+  };
+  struct LineRef {
+    LineData base;
+    uint64_t unknown = 0;
+    std::vector<Overlay> overlays;
+    std::deque<Snapshot> history;
+    std::vector<SnoopRec> snoops;
+  };
+
+  void store(int rn, uint64_t line, const LineData& data, uint64_t mask);
+  void write_unique_data(uint64_t line, const LineData& data, uint64_t mask);
+  void close_overlays(uint64_t line);
+  void make_invalid_done(uint64_t line);
+  void snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp);
+
+  // Completion checks
+  void check_read(int rn, const Txn& t, const char* who);
+  void check_comp(int rn, const Txn& t, int resp);
+
+  // Per-cycle invariants
+  void check_invariants();
+  void final_check();
+
+  LineRef& ref(uint64_t line);
+  LineData current(uint64_t line);
+  uint64_t sf_checks = 0, grants = 0;
+
+ private:
+  void snapshot(uint64_t line);
+  bool sf_lists(uint64_t line, int rn, int* state, int* owner);
+  Env& env_;
+  std::map<uint64_t, LineRef> lines_;
+};
+
+// APB4 requester
+class Apb {
+ public:
+  struct Access {
+    bool write;
+    uint32_t addr;
+    uint32_t data;
+    uint32_t poll_mask;  // read: repeat until (rdata & mask) == data
+    bool expect_err;
+    bool once;  // read: compare once instead of polling
+  };
+  void push_write(uint32_t addr, uint32_t data, bool expect_err = false) {
+    queue.push_back({true, addr, data, 0, expect_err, false});
+  }
+  void push_poll(uint32_t addr, uint32_t mask, uint32_t value) {
+    queue.push_back({false, addr, value, mask, false, false});
+  }
+  void push_check(uint32_t addr, uint32_t mask, uint32_t value) {
+    queue.push_back({false, addr, value, mask, false, true});
+  }
+  bool idle() const { return queue.empty() && phase == 0; }
+  std::deque<Access> queue;
+  int phase = 0;  // 0 idle, 1 setup, 2 access
+  uint64_t polls = 0;
+};
+
+// Test program: called once per cycle, returns true when finished
+struct Test {
+  virtual ~Test() = default;
+  virtual void configure(Config& cfg) = 0;
+  virtual void start(Env&) {}
+  virtual bool step(Env& env) = 0;
+  virtual void report(Env&) {}
+  std::string name;
+};
+
+std::unique_ptr<Test> make_test(const std::string& name);
+std::vector<std::string> test_names();
+
+// Line data every model starts from
+LineData initial_line(uint64_t seed, uint64_t line);
+
+class Dut;
+
+class Env {
+ public:
+  explicit Env(Config cfg);
+  ~Env();
+
+  // Run the test to completion; returns 0 on PASS
+  int run(Test& test);
+
+  // Queue a flit toward the slice
+  void send(Chan ch, const Bits& payload);
+
+  // Reset the slice and every model for the given number of cycles
+  void request_reset(int cycles);
+
+  // Cycle helpers for tests
+  bool quiesced() const;
+  uint64_t idle_cycles() const { return idle_cycles_; }
+  void start_config();  // register programming through APB
+  bool config_done() const { return cfg_done_; }
+  bool in_reset() const { return reset_left_ > 0; }
+  bool req_credit_seen() const { return req_credit_seen_; }
+  uint64_t first_req_credit_cycle() const { return first_req_credit_; }
+  uint64_t req_sent_cycle(size_t i) const { return i < req_sent_cycles_.size() ? req_sent_cycles_[i] : 0; }
+
+  // SF observation
+  bool sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const;
+  bool vb_lists(uint64_t line, int rn) const;
+  int vb_live() const;
+
+  Requester* requester_by_node(uint32_t nid);
+  uint64_t line_addr(uint64_t line) const { return line << 6; }
+  bool mapped(uint64_t addr) const;
+  void note_progress() { last_progress_ = now; }
+  void count_grant() { grants_total++; }
+
+  Config cfg;
+  Rng rng;
+  uint64_t now = 0;
+  std::vector<std::unique_ptr<Requester>> rnf;
+  std::vector<std::unique_ptr<Requester>> rni;
+  std::vector<std::unique_ptr<Requester>> foreign;  // node IDs outside both ranges
+  std::unique_ptr<Memory> mem;
+  std::unique_ptr<RefModel> refm;
+  Apb apb;
+  uint64_t grants_total = 0;
+  uint64_t retry_acks = 0;
+  uint64_t sf_max_set_lines = 0;
+  std::map<std::string, uint64_t> counters;
+
+  // Arrays behind the macro ports
+  std::vector<std::unique_ptr<SramArray>> sf, slct, slcd, db;
+  std::unique_ptr<SramArray> sfp, slcp;
+
+ private:
+  void build_models();
+  void drive_inputs();
+  void sample_outputs();
+  void sram_cycle();
+  void link_cycle();
+  void apb_cycle();
+  void reset_models();
+  void progress_line();
+
+  std::unique_ptr<Dut> dut_;
+  InLink in_[CH_COUNT];
+  OutLink out_[CH_COUNT];
+  uint64_t last_progress_ = 0;
+  uint64_t idle_cycles_ = 0;
+  int reset_left_ = 0;
+  bool cfg_done_ = false;
+  bool cfg_started_ = false;
+  bool req_credit_seen_ = false;
+  uint64_t first_req_credit_ = 0;
+  std::vector<uint64_t> req_sent_cycles_;
+  // SRAM read pipelines
+  std::vector<Bits> sf_rdata_, slct_rdata_, slcd_rdata_, db_rdata_;
+  Bits sfp_rdata_, slcp_rdata_;
+  struct SlcdRead {
+    uint64_t at;
+    int bank;
+    Bits data;
+  };
+  std::deque<SlcdRead> slcd_pipe_;
+  std::vector<uint64_t> slcd_last_access_;
+  int reset_seen_ = 0;
+  uint32_t vb_valid_ = 0;
+  uint64_t vb_addr_[VB_ENTRIES] = {};
+  uint32_t vb_presence_[VB_ENTRIES] = {};
+};
+
+// Register programming from the register header
+void program_registers(Env& env);
+void program_drain(Env& env, bool on);
+void check_error_records(Env& env, uint32_t expect_valid);
+void check_request_record(Env& env, uint64_t addr, uint32_t src, uint32_t txn, uint32_t opcode, uint32_t cause);
+void refused_mode_write(Env& env);
+uint32_t err_source_req();
+
+}  // namespace ehn

@@ -1,0 +1,172 @@
+// Memory node model
+
+#include "ehn_tb_env.h"
+
+namespace ehn {
+
+LineData initial_line(uint64_t seed, uint64_t line) {
+  LineData d;
+  uint64_t x = seed * 0x9e3779b97f4a7c15ull ^ line * 0xbf58476d1ce4e5b9ull;
+  for (int i = 0; i < LINE_BYTES; i += 8) {
+    x ^= x >> 31;
+    x *= 0x94d049bb133111ebull;
+    x ^= x >> 29;
+    x += 0x2545f4914f6cdd1dull;
+    std::memcpy(d.b + i, &x, 8);
+  }
+  return d;
+}
+
+Memory::Memory(Env& env, uint64_t seed) : env_(env), rng_(seed) {}
+
+LineData& Memory::line(uint64_t l) {
+  auto it = store_.find(l);
+  if (it == store_.end()) it = store_.emplace(l, initial_line(env_.cfg.seed, l)).first;
+  return it->second;
+}
+
+void Memory::reset() {
+  ops_.clear();
+  dbids_.clear();
+}
+
+void Memory::on_req(const ReqFlit& f) {
+  const Config& cfg = env_.cfg;
+  uint64_t l = f.addr >> 6;
+  bool write = f.opcode == REQ_WRITE_NO_SNP_FULL || f.opcode == REQ_WRITE_NO_SNP_PTL;
+
+  if (f.tgt_id != cfg.mem_nid) fail("memory: REQ %s for node %u, the map gives %u", req_op_name(f.opcode), f.tgt_id, cfg.mem_nid);
+  if (f.src_id != cfg.slice_nid) fail("memory: REQ from node %u", f.src_id);
+  if (f.opcode != REQ_READ_NO_SNP && !write) {
+    fail("memory: REQ opcode %s is not a memory request", req_op_name(f.opcode));
+    return;
+  }
+  if (f.size != 6) fail("memory: %s size %u", req_op_name(f.opcode), f.size);
+  if (f.addr & 63) fail("memory: %s address %llx is not line aligned", req_op_name(f.opcode), (unsigned long long)f.addr);
+  if (!write && (f.txn_id >= 0x40 || !f.allow_retry || f.exp_comp_ack))
+    fail("memory: read txn %02x allow_retry %u exp_comp_ack %u", f.txn_id, f.allow_retry, f.exp_comp_ack);
+  if (write && (f.txn_id < 0x80 || f.txn_id > 0x8f)) fail("memory: write txn %02x outside the write slots", f.txn_id);
+  if (!env_.mapped(f.addr)) fail("memory: request to unmapped address %llx", (unsigned long long)f.addr);
+
+  for (auto& o : ops_) {
+    if (o.txn_id == f.txn_id && o.write == write && (!o.write || o.state < 2))
+      fail("memory: txn %02x reused while still in flight", f.txn_id);
+    if (o.line == l && !o.done_for_order)
+      fail("memory: %s to line %llx while an older %s to it has not completed", req_op_name(f.opcode),
+           (unsigned long long)l, o.write ? "write" : "read");
+  }
+
+  Op o{};
+  o.write = write;
+  o.line = l;
+  o.txn_id = f.txn_id;
+  o.src = f.src_id;
+  o.full = f.opcode == REQ_WRITE_NO_SNP_FULL;
+  o.state = 0;
+  o.dbid = -1;
+  if (write) {
+    int id = 0;
+    while (dbids_.count(id)) id++;
+    dbids_.insert(id);
+    o.dbid = id;
+    o.ready = env_.now + rng_.range(4, 40);
+    writes++;
+  } else {
+    o.ready = env_.now + rng_.range(cfg.mem_lat_min, cfg.mem_lat_max);
+    reads++;
+  }
+  ops_.push_back(o);
+  env_.note_progress();
+}
+
+void Memory::on_dat(const DatFlit& f) {
+  if (f.opcode != DAT_NON_COPY_BACK_WR_DATA) {
+    fail("memory: DAT %s", dat_op_name(f.opcode));
+    return;
+  }
+  for (size_t i = 0; i < ops_.size(); i++) {
+    Op& o = ops_[i];
+    if (!o.write || o.dbid != (int)f.txn_id || o.state < 1 || o.state >= 2) continue;
+    if (o.got[f.data_id]) fail("memory: write data beat %u twice for DBID %02x", f.data_id, f.txn_id);
+    if (o.full && f.be != 0xffffffffu) fail("memory: WriteNoSnpFull beat %u with byte enables %08x", f.data_id, f.be);
+    if (f.poison) fail("memory: write data with poison %x", f.poison);
+    for (size_t j = 0; j < i; j++)
+      if (ops_[j].write && ops_[j].line == o.line && ops_[j].state < 2)
+        fail("memory: write data for line %llx arrived before the data of an older write to it",
+             (unsigned long long)o.line);
+    LineData& m = line(o.line);
+    for (int b = 0; b < BEAT_BYTES; b++)
+      if (f.be >> b & 1) m.b[32 * f.data_id + b] = f.data[b];
+    o.got[f.data_id] = true;
+    if (o.got[0] && o.got[1]) {
+      o.state = 2;
+      o.ready = env_.now + rng_.range(1, 10);
+      dbids_.erase(o.dbid);
+    }
+    env_.note_progress();
+    return;
+  }
+  fail("memory: write data with TxnID %02x matches no write waiting for data", f.txn_id);
+}
+
+void Memory::cycle() {
+  for (size_t i = 0; i < ops_.size();) {
+    Op& o = ops_[i];
+    bool remove = false;
+    if (o.ready <= env_.now) {
+      if (!o.write) {
+        // Reads wait for the data of older writes to the line
+        bool blocked = false;
+        for (size_t j = 0; j < i; j++)
+          if (ops_[j].write && ops_[j].line == o.line && ops_[j].state < 2) blocked = true;
+        if (!blocked) {
+          LineData& m = line(o.line);
+          int first = (int)rng_.below(2);
+          for (int k = 0; k < 2; k++) {
+            int beat = k ^ first;
+            DatFlit d;
+            d.tgt_id = o.src;
+            d.src_id = env_.cfg.mem_nid;
+            d.txn_id = o.txn_id;
+            d.opcode = DAT_COMP_DATA;
+            d.resp = RESP_UC;
+            d.data_id = beat;
+            d.be = 0xffffffffu;
+            std::memcpy(d.data, m.b + 32 * beat, BEAT_BYTES);
+            env_.send(CH_DAT, d.pack());
+          }
+          remove = true;
+        }
+      } else if (o.state == 0) {
+        bool split = rng_.chance(env_.cfg.mem_split_comp_prob);
+        RspFlit r;
+        r.tgt_id = o.src;
+        r.src_id = env_.cfg.mem_nid;
+        r.txn_id = o.txn_id;
+        r.dbid = o.dbid;
+        r.opcode = split ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+        env_.send(CH_RSP, r.pack());
+        o.state = 1;
+        o.comp_sent = !split;
+        o.done_for_order = !split;
+      } else if (o.state == 2) {
+        if (!o.comp_sent) {
+          RspFlit r;
+          r.tgt_id = o.src;
+          r.src_id = env_.cfg.mem_nid;
+          r.txn_id = o.txn_id;
+          r.opcode = RSP_COMP;
+          env_.send(CH_RSP, r.pack());
+        }
+        remove = true;
+      }
+    }
+    if (remove) {
+      ops_.erase(ops_.begin() + i);
+    } else {
+      i++;
+    }
+  }
+}
+
+}  // namespace ehn

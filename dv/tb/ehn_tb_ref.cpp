@@ -1,0 +1,317 @@
+// Transaction-level reference model and scoreboard
+
+#include "ehn_tb_env.h"
+
+namespace ehn {
+
+RefModel::RefModel(Env& env) : env_(env) {}
+
+void RefModel::reset_from_memory() { lines_.clear(); }
+
+RefModel::LineRef& RefModel::ref(uint64_t line) {
+  auto it = lines_.find(line);
+  if (it == lines_.end()) {
+    LineRef r;
+    r.base = env_.mem->line(line);
+    r.history.push_back({env_.now, r.base, 0});
+    it = lines_.emplace(line, r).first;
+  }
+  return it->second;
+}
+
+LineData RefModel::current(uint64_t line) {
+  LineRef& r = ref(line);
+  LineData d = r.base;
+  for (auto& o : r.overlays)
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (o.mask >> i & 1) d.b[i] = o.data.b[i];
+  return d;
+}
+
+void RefModel::snapshot(uint64_t line) {
+  LineRef& r = ref(line);
+  uint64_t unknown = r.unknown;
+  for (auto& o : r.overlays) unknown &= ~o.mask;
+  r.history.push_back({env_.now, current(line), unknown});
+  while (r.history.size() > 2048) r.history.pop_front();
+}
+
+void RefModel::store(int rn, uint64_t line, const LineData& data, uint64_t mask) {
+  LineRef& r = ref(line);
+  for (int i = 0; i < LINE_BYTES; i++)
+    if (mask >> i & 1) r.base.b[i] = data.b[i];
+  r.unknown &= ~mask;
+  snapshot(line);
+  (void)rn;
+}
+
+void RefModel::write_unique_data(uint64_t line, const LineData& data, uint64_t mask) {
+  ref(line).overlays.push_back({data, mask});
+  snapshot(line);
+}
+
+void RefModel::close_overlays(uint64_t line) {
+  LineRef& r = ref(line);
+  if (r.overlays.empty()) return;
+  for (auto& o : r.overlays) {
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (o.mask >> i & 1) r.base.b[i] = o.data.b[i];
+    r.unknown &= ~o.mask;
+  }
+  r.overlays.clear();
+}
+
+void RefModel::make_invalid_done(uint64_t line) {
+  close_overlays(line);
+  ref(line).unknown = ~0ull;
+  snapshot(line);
+}
+
+void RefModel::snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp) {
+  LineRef& r = ref(line);
+  r.snoops.push_back({env_.now, txn, op, rn, data, resp});
+  if (r.snoops.size() > 256) r.snoops.erase(r.snoops.begin());
+}
+
+static bool equal_known(const LineData& a, const LineData& b, uint64_t unknown, int* first_diff) {
+  for (int i = 0; i < LINE_BYTES; i++) {
+    if (unknown >> i & 1) continue;
+    if (a.b[i] != b.b[i]) {
+      if (first_diff) *first_diff = i;
+      return false;
+    }
+  }
+  return true;
+}
+
+void RefModel::check_read(int rn, const Txn& t, const char* who) {
+  LineRef& r = ref(t.line);
+  int resp = t.rresp;
+  bool shared_read = t.op == REQ_READ_CLEAN || t.op == REQ_READ_SHARED || t.op == REQ_READ_NOT_SHARED_DIRTY;
+  bool grant = shared_read || t.op == REQ_READ_UNIQUE;
+
+  if (!grant) {
+    // ReadOnce and ReadNoSnp: resp I and data from the window of the request
+    if (resp != RESP_I) fail("%s %d: %s txn %02x line %llx granted %s, expected I", who, rn, req_op_name(t.op), t.id,
+                             (unsigned long long)t.line, resp_name(resp));
+    size_t n = r.history.size();
+    if (n == 0 || r.history.front().cycle > t.first_issue) {
+      if (n && r.history.front().cycle > t.first_issue && r.history.size() >= 2048)
+        fail("%s %d: history of line %llx too short for the read window", who, rn, (unsigned long long)t.line);
+    }
+    for (size_t i = 0; i < n; i++) {
+      const Snapshot& s = r.history[i];
+      bool live_at_start = i + 1 == n || r.history[i + 1].cycle >= t.first_issue;
+      if (!live_at_start) continue;
+      if (equal_known(s.data, t.rdata, s.unknown, nullptr)) return;
+    }
+    LineData cur = current(t.line);
+    int diff = -1;
+    equal_known(cur, t.rdata, r.unknown, &diff);
+    fail("%s %d: %s txn %02x line %llx (issued cycle %llu) returned data no write in its window matches; "
+         "byte %d is %02x, latest %02x\n  got    %s\n  latest %s",
+         who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, (unsigned long long)t.first_issue, diff,
+         diff >= 0 ? t.rdata.b[diff] : 0, diff >= 0 ? cur.b[diff] : 0, hex_line(t.rdata).c_str(),
+         hex_line(cur).c_str());
+    return;
+  }
+
+  // Snoop answers that belong to this transaction
+  bool pd = false, kept = false;
+  for (auto& s : r.snoops) {
+    if (s.txn != (uint32_t)t.dbid || s.cycle < t.first_issue) continue;
+    if (s.op != SNP_CLEAN && s.op != SNP_SHARED && s.op != SNP_NOT_SHARED_DIRTY && s.op != SNP_UNIQUE) continue;
+    if (s.data && (s.resp & RESP_PD)) pd = true;
+    if (s.data && !(s.resp & RESP_PD) && ((s.resp & 3) == RESP_SC || (s.resp & 3) == RESP_SD)) kept = true;
+  }
+
+  bool legal;
+  if (t.op == REQ_READ_CLEAN) {
+    legal = resp == RESP_UC || resp == RESP_SC;
+  } else if (shared_read) {
+    legal = resp == RESP_UC || resp == RESP_SC || resp == RESP_UD_PD;
+  } else {
+    legal = resp == RESP_UC || resp == RESP_UD_PD;
+  }
+  if (!legal) {
+    fail("%s %d: %s txn %02x line %llx granted %s, not a legal grant", who, rn, req_op_name(t.op), t.id,
+         (unsigned long long)t.line, resp_name(resp));
+  } else if (pd && resp != RESP_UD_PD) {
+    fail("%s %d: %s txn %02x line %llx: the owner passed dirty data (snoop txn %02x) but the grant is %s, not UD_PD",
+         who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, t.dbid, resp_name(resp));
+  } else if (!pd && resp == RESP_UD_PD) {
+    fail("%s %d: %s txn %02x line %llx granted UD_PD but no snoop of txn %02x passed dirty data", who, rn,
+         req_op_name(t.op), t.id, (unsigned long long)t.line, t.dbid);
+  } else if (kept && resp != RESP_SC) {
+    fail("%s %d: %s txn %02x line %llx: the owner kept a shared copy but the grant is %s, not SC", who, rn,
+         req_op_name(t.op), t.id, (unsigned long long)t.line, resp_name(resp));
+  }
+
+  // A unique grant needs every other cache to be without the line
+  if (resp == RESP_UC || resp == RESP_UD_PD) {
+    for (auto& other : env_.rnf) {
+      if (other->index == rn) continue;
+      LineState s = other->state_of(t.line);
+      if (s != LS_I)
+        fail("%s %d: %s txn %02x line %llx granted %s while RN-F %d holds it in %s", who, rn, req_op_name(t.op), t.id,
+             (unsigned long long)t.line, resp_name(resp), other->index, state_name(s));
+    }
+  }
+
+  // The data must be the latest value of the line
+  close_overlays(t.line);
+  int diff = -1;
+  if (!equal_known(r.base, t.rdata, r.unknown, &diff)) {
+    fail("%s %d: %s txn %02x line %llx granted %s with stale data: byte %d is %02x, latest %02x\n  got    %s\n  latest %s",
+         who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, resp_name(resp), diff, t.rdata.b[diff],
+         r.base.b[diff], hex_line(t.rdata).c_str(), hex_line(r.base).c_str());
+  }
+  if (r.unknown) {
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (r.unknown >> i & 1) r.base.b[i] = t.rdata.b[i];
+    r.unknown = 0;
+    snapshot(t.line);
+  }
+  r.snoops.clear();
+  grants++;
+}
+
+void RefModel::check_comp(int rn, const Txn& t, int resp) {
+  LineRef& r = ref(t.line);
+  int want = (t.op == REQ_CLEAN_UNIQUE || t.op == REQ_MAKE_UNIQUE) ? RESP_UC : RESP_I;
+  if (resp != want)
+    fail("RN %d: Comp for %s txn %02x line %llx has resp %s, expected %s", rn, req_op_name(t.op), t.id,
+         (unsigned long long)t.line, resp_name(resp), resp_name(want));
+  if (want == RESP_UC) {
+    for (auto& other : env_.rnf) {
+      if (other->index == rn) continue;
+      LineState s = other->state_of(t.line);
+      if (s != LS_I)
+        fail("RN-F %d: %s txn %02x line %llx completed while RN-F %d holds it in %s", rn, req_op_name(t.op), t.id,
+             (unsigned long long)t.line, other->index, state_name(s));
+    }
+    close_overlays(t.line);
+    r.snoops.clear();
+    grants++;
+  }
+  // Only a copy held since before the request must have been snooped, because the Comp of a
+  // request without CompAck can reach the requester after a later transaction has completed.
+  if (t.op == REQ_CLEAN_INVALID || t.op == REQ_MAKE_INVALID || t.op == REQ_CLEAN_SHARED) {
+    for (auto& other : env_.rnf) {
+      if (other->index == rn) continue;
+      auto it = other->cache().find(t.line);
+      if (it == other->cache().end() || it->second.acquired >= t.first_issue) continue;
+      LineState s = it->second.state;
+      bool bad = t.op == REQ_CLEAN_SHARED ? is_dirty(s) && it->second.dirtied < t.first_issue : s != LS_I;
+      if (bad)
+        fail("RN %d: %s txn %02x line %llx completed while RN-F %d still holds it in %s", rn, req_op_name(t.op),
+             t.id, (unsigned long long)t.line, other->index, state_name(s));
+    }
+  }
+  if (t.op == REQ_MAKE_INVALID) make_invalid_done(t.line);
+}
+
+bool RefModel::sf_lists(uint64_t line, int rn, int* state, int* owner) {
+  uint32_t presence = 0;
+  if (!env_.sf_lookup(line, &presence, state, owner)) return false;
+  return presence >> rn & 1;
+}
+
+void RefModel::check_invariants() {
+  struct Holder {
+    int rn;
+    LineState st;
+    const CacheLine* cl;
+  };
+  std::map<uint64_t, std::vector<Holder>> holders;
+  for (auto& r : env_.rnf)
+    for (auto& kv : r->cache())
+      if (kv.second.state != LS_I) holders[kv.first].push_back({r->index, kv.second.state, &kv.second});
+
+  for (auto& kv : holders) {
+    uint64_t line = kv.first;
+    auto& hs = kv.second;
+
+    // Single writer or multiple readers
+    int uniques = 0, sds = 0;
+    for (auto& h : hs) {
+      if (is_unique(h.st)) uniques++;
+      if (h.st == LS_SD) sds++;
+    }
+    if ((uniques && hs.size() > 1) || sds > 1) {
+      std::string s;
+      for (auto& h : hs) s += " RN-F" + std::to_string(h.rn) + ":" + state_name(h.st);
+      fail("line %llx breaks single writer or multiple readers:%s", (unsigned long long)line, s.c_str());
+      return;
+    }
+
+    // Every copy holds the latest value
+    LineRef& r = ref(line);
+    for (auto& h : hs) {
+      uint64_t valid = ~0ull;
+      if (h.st == LS_UCE) valid = 0;
+      if (h.st == LS_UDP) valid = h.cl->dirty_mask;
+      int diff = -1;
+      if (!equal_known(r.base, h.cl->data, r.unknown | ~valid, &diff)) {
+        fail("RN-F %d holds line %llx in %s with data that is not the latest: byte %d is %02x, latest %02x", h.rn,
+             (unsigned long long)line, state_name(h.st), diff, h.cl->data.b[diff], r.base.b[diff]);
+        return;
+      }
+    }
+
+    // Snoop-filter exactness over the rows and the victim buffer
+    // A line whose copy-back is under way leaves the snoop filter when the slice serves the request,
+    // before the requester sends its data, and its transaction keeps every other request to the line
+    // waiting, so exactness is not required of it.
+    if (!env_.cfg.check_sf) continue;
+    for (auto& h : hs) {
+      if (is_copy_back(env_.rnf[h.rn]->pending_op(line))) continue;
+      int st = 0, owner = 0;
+      sf_checks++;
+      bool in_row = sf_lists(line, h.rn, &st, &owner);
+      if (!in_row && !env_.vb_lists(line, h.rn)) {
+        uint64_t set = line & (env_.cfg.sf_sets - 1);
+        fail("RN-F %d holds line %llx in %s, but neither SF set %llu (bank %llu, row %llu) nor the victim buffer "
+             "lists it",
+             h.rn, (unsigned long long)line, state_name(h.st), (unsigned long long)set,
+             (unsigned long long)(set & 3), (unsigned long long)(set >> 2));
+        return;
+      }
+      if (!in_row) continue;
+      bool needs_owner = is_unique(h.st) || h.st == LS_SD;
+      if (needs_owner) {
+        bool ok = owner == h.rn && (st == SF_UNIQUE || (h.st == LS_SD && st == SF_OWNED));
+        if (!ok) {
+          fail("RN-F %d holds line %llx in %s, but the SF entry is state %d owner %d", h.rn, (unsigned long long)line,
+               state_name(h.st), st, owner);
+          return;
+        }
+      }
+    }
+  }
+}
+
+void RefModel::final_check() {
+  int bad = 0;
+  for (auto& kv : lines_) {
+    uint64_t line = kv.first;
+    close_overlays(line);
+    LineRef& r = kv.second;
+    uint64_t skip = r.unknown;
+    for (auto& rn : env_.rnf) {
+      auto it = rn->cache().find(line);
+      if (it == rn->cache().end()) continue;
+      if (it->second.state == LS_UD || it->second.state == LS_SD) skip = ~0ull;
+      if (it->second.state == LS_UDP) skip |= it->second.dirty_mask;
+    }
+    int diff = -1;
+    const LineData& m = env_.mem->line(line);
+    if (!equal_known(r.base, m, skip, &diff)) {
+      if (bad++ < 4)
+        fail("end of test: memory line %llx differs from the reference at byte %d (%02x, reference %02x)\n  memory    %s\n  reference %s",
+             (unsigned long long)line, diff, m.b[diff], r.base.b[diff], hex_line(m).c_str(), hex_line(r.base).c_str());
+    }
+  }
+}
+
+}  // namespace ehn
