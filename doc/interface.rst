@@ -1,0 +1,617 @@
+Elektrenai-HNF slice interface
+==============================
+
+The slice is the home node for the physical addresses that hash to it. It is the point of coherence and the
+point of serialization for those lines: at most one transaction per line is active at a time, and every
+decision about a line's state is taken in the tag pipe. Lines are 64 bytes and travel as two 32-byte beats.
+This page specifies what you see at the ports and registers, fully enough to verify the slice from.
+
+All types, field layouts and encodings named here are defined once in the package ``ehn_pkg``
+(``rtl/ehn_pkg.sv``). The reference documents are cited by title and section. The protocol is the house's own
+coherent hub protocol. It borrows node roles, channels, identifiers and acknowledgement rules from the AMBA 5
+CHI Architecture Specification, but its flit layouts and encodings differ, and the product claims no AMBA CHI
+compliance.
+
+The slice runs on one clock, ``i_clk`` (575 MHz target), with one synchronous active-low reset, ``i_rst_n``.
+The APB port uses the same clock. The mesh partner is reset together with the slice.
+
+Parameters
+----------
+
+============ ============ ============ ===============================================
+Parameter    Full build   Layout build Meaning
+============ ============ ============ ===============================================
+SLC_SETS     2048         256          system-cache sets (16 ways, 64-byte lines)
+SF_SETS      4096         512          snoop-filter sets (16 ways)
+============ ============ ============ ===============================================
+
+Everything else is fixed: 32 caching requesters (RN-F), 16 I/O requesters (RN-I or RN-D), 64 tracker
+entries, 8 victim-buffer entries, 64 data-buffer lines, 32 memory reads and 16 memory writes in flight, and
+16 link credits per channel.
+
+Ports
+-----
+
+================== ====== ============================================================================
+Port               Dir    Description
+================== ====== ============================================================================
+i_clk              in     clock
+i_rst_n            in     synchronous reset, active low
+i_node_id          in     the slice's own node ID (7 bits), strap
+i_slice_idx        in     the slice's index (4 bits) for the slice-hash check, strap
+i_rxreq_flitv      in     inbound REQ flit valid
+i_rxreq_flit       in     inbound REQ flit (``req_wire_t``)
+o_rxreq_lcrdv      out    REQ credit return, one credit per cycle high
+i_rxrsp_flitv      in     inbound RSP flit valid
+i_rxrsp_flit       in     inbound RSP flit (``rsp_wire_t``)
+o_rxrsp_lcrdv      out    RSP credit return
+i_rxdat_flitv      in     inbound DAT flit valid
+i_rxdat_flit       in     inbound DAT flit (``dat_wire_t``)
+o_rxdat_lcrdv      out    DAT credit return
+o_txreq_flitv      out    outbound REQ flit valid (to memory nodes)
+o_txreq_flit       out    outbound REQ flit
+i_txreq_lcrdv      in     REQ credit from the partner
+o_txrsp_flitv      out    outbound RSP flit valid
+o_txrsp_flit       out    outbound RSP flit
+i_txrsp_lcrdv      in     RSP credit from the partner
+o_txsnp_flitv      out    outbound SNP flit valid
+o_txsnp_flit       out    outbound SNP flit
+i_txsnp_lcrdv      in     SNP credit from the partner
+o_txdat_flitv      out    outbound DAT flit valid
+o_txdat_flit       out    outbound DAT flit
+i_txdat_lcrdv      in     DAT credit from the partner
+i_psel ... i_pprot in     APB4 requester side (12-bit byte address, 32-bit data)
+o_prdata           out    APB4 read data
+o_pready           out    APB4 ready
+o_pslverr          out    APB4 error
+o_err_irq          out    error interrupt, level
+o_sf_*, i_sf_rdata        SF RAM, 4 banks, single port, read data 1 cycle after the address
+o_sfp_*, i_sfp_rdata      SF pLRU RAM, one read and one write port, read data 1 cycle after the address
+o_slct_*, i_slct_rdata    SLC tag RAM, 4 banks, single port, 1-cycle read
+o_slcp_*, i_slcp_rdata    SLC pLRU RAM, one read and one write port, 1-cycle read
+o_slcd_*, i_slcd_rdata    SLC data RAM, 4 banks, single port, read data 2 cycles after the address
+o_db_*, i_db_rdata        data-buffer RAM, 2 beat banks, one read and one write port, 1-cycle read
+o_obs_vb_*         out    read-only observation of the live victim-buffer entries
+================== ====== ============================================================================
+
+The RAM ports are plain synchronous RAM ports: ``ce`` (or ``re``/``we`` on the two-port arrays) and the
+address are sampled at a rising edge, a write takes effect at that edge, and read data appears on the input
+one cycle later (two for the SLC data banks) and is held until the next read. On the two-port arrays a read of
+the row being written in the same cycle returns the old contents. The slice never reads and writes one bank of
+a single-port array in the same cycle. The array formats are given under `Arrays`_.
+
+Link layer
+----------
+
+Each of the seven channels is a credited link. A transmitter may send one flit per cycle while it holds a
+credit, and every flit uses up one credit. The receiver returns one credit per cycle at most, by holding its
+``lcrdv`` high for one cycle.
+
+- The slice grants 16 credits on each inbound channel, one per cycle after reset ends. REQ credits are granted
+  only after the array initialization walk has finished (see `Reset`_). The slice returns a credit each time
+  it takes a flit out of its receive buffer, or drops one.
+- Outbound, the slice sends only while it holds a credit from the partner. It starts with none after reset.
+  The partner may return up to 16 credits per channel.
+- Link RX and TX each add exactly one register. An inbound flit sampled in cycle 0 is decoded in cycle 1, and
+  an outbound flit leaves in the cycle after the unit presents it.
+
+Every flit carries one even parity bit per 64 bits of its payload. Chunk 0 covers payload bits 63:0, and so
+on, and the last chunk covers the remaining bits. Parity bit ``i`` makes the XOR of chunk ``i`` and itself
+zero. In a DAT flit the 256 data bits are the low four chunks, so each of them covers exactly one 64-bit
+granule.
+
+A parity error in a header chunk of any inbound flit drops the flit, returns its credit and logs a fatal link
+error. A parity error only in a data chunk of a DAT flit delivers the flit with that granule poisoned and logs
+an uncorrected link error. The slice generates parity on every outbound flit.
+
+Flits
+-----
+
+The field layouts are the packed structures ``req_flit_t``, ``rsp_flit_t``, ``snp_flit_t`` and ``dat_flit_t``
+of ``ehn_pkg``. The first field listed is the most significant. The wire types add the parity bits above the
+payload. The widths are 121 bits (REQ), 49 (RSP), 95 (SNP) and 349 (DAT).
+
+========================= ==================================================================================
+Field                     Meaning
+========================= ==================================================================================
+qos                       QoS value. The slice's QoS class is qos[3:2].
+tgt_id, src_id            target and source node IDs
+txn_id                    transaction ID chosen by the sender of the request or snoop
+return_nid, return_txn_id REQ to memory: where memory returns data for a direct transfer (later builds)
+stash_nid, stash_nid_valid REQ: stash target (later builds)
+opcode                    see the opcode tables
+size                      log2 of the access size in bytes; 6 for whole-line requests
+addr                      REQ: 48-bit physical address; SNP: address bits 47:3
+allow_retry               REQ: 1 for a first attempt, 0 for a request sent with a P-credit
+pcrd_type                 REQ, RSP: P-credit class (the QoS class)
+excl, lpid                REQ: exclusive access and logical processor ID (later builds)
+exp_comp_ack              REQ: the requester will send CompAck
+atomic_op                 REQ: operation of AtomicStore and AtomicLoad (later builds)
+resp_err                  OK 0, EXOK 1, DERR 2, NDERR 3
+resp                      bit 2 is PassDirty, bits 1:0 the state: I 0, SC 1, UC or UD 2, SD 3
+fwd_state                 RSP: state forwarded by a DCT snoop (later builds)
+dbid                      RSP, DAT: the data-buffer ID of the completer
+fwd_nid, fwd_txn_id       SNP: where a forwarding snoop sends data (later builds)
+ret_to_src                SNP: the snooped cache must return data to the slice if it holds the line
+do_not_go_to_sd           SNP: not used by the slice, always 0
+home_nid                  DAT: the slice's node ID in CompData
+data_id                   DAT: beat number, 0 for bytes 31:0 of the line, 1 for bytes 63:32
+poison                    DAT: one bit per 64-bit granule of the beat
+be                        DAT: byte enables of the beat
+data                      DAT: 256 data bits
+========================= ==================================================================================
+
+Request opcodes (6 bits):
+
+====== ======================== ====== ========================
+Code   Opcode                   Code   Opcode
+====== ======================== ====== ========================
+0x01   ReadNoSnp                0x0f   WriteUniquePtl
+0x02   ReadOnce                 0x10   WriteNoSnpFull
+0x03   ReadClean                0x11   WriteNoSnpPtl
+0x04   ReadShared               0x12   CleanShared
+0x05   ReadNotSharedDirty       0x13   CleanInvalid
+0x06   ReadUnique               0x14   MakeInvalid
+0x07   CleanUnique              0x15   WriteUniquePtlStash
+0x08   MakeUnique               0x16   WriteUniqueFullStash
+0x09   Evict                    0x17   StashOnceUnique
+0x0a   WriteBackFull            0x18   StashOnceShared
+0x0b   WriteBackPtl             0x19   AtomicStore
+0x0c   WriteCleanFull           0x1a   AtomicLoad
+0x0d   WriteEvictFull           0x1b   AtomicSwap
+0x0e   WriteUniqueFull          0x1c   AtomicCompare
+====== ======================== ====== ========================
+
+Response opcodes (4 bits): CompAck 0x1, Comp 0x2, CompDBIDResp 0x3, DBIDResp 0x4, RetryAck 0x5, PCrdGrant 0x6,
+ReadReceipt 0x7, SnpResp 0x8, SnpRespFwded 0x9, StashDone 0xa.
+
+Snoop opcodes (5 bits): SnpOnce 0x01, SnpClean 0x02, SnpShared 0x03, SnpNotSharedDirty 0x04, SnpUnique 0x05,
+SnpCleanShared 0x06, SnpCleanInvalid 0x07, SnpMakeInvalid 0x08, and the forwarding and stash snoops 0x09 to
+0x11 of ``snp_op_e`` (later builds).
+
+Data opcodes (4 bits): CompData 0x1, SnpRespData 0x2, SnpRespDataPtl 0x3, SnpRespDataFwded 0x4,
+CopyBackWrData 0x5, NonCopyBackWrData 0x6.
+
+Identifiers
+-----------
+
+Requesters are found by their node IDs. RN-F ``k`` (0 to 31) has node ID ``RNF_BASE + k``, and I/O requester
+``j`` (0 to 15) has ``RNI_BASE + j``. Both bases are registers. A request from any other node ID is illegal.
+
+The slice's own TxnIDs and DBIDs are 8 bits and name their owner:
+
+=============== ===================================================================
+Range           Owner
+=============== ===================================================================
+0x00 to 0x3f    tracker entry. Its DBIDs, the TxnIDs of its snoops and memory reads
+0x40 to 0x47    victim-buffer entry. The TxnIDs of its back-invalidation snoops
+0x80 to 0x8f    memory-interface write slot. The TxnIDs of posted memory writes
+=============== ===================================================================
+
+Every inbound RSP and DAT flit is routed by its TxnID alone. Write data carries the DBID given in the
+CompDBIDResp or DBIDResp. A snoop response carries the snoop's TxnID. CompAck carries, in its TxnID field, the
+DBID of the CompData or Comp that it answers. Memory data carries the TxnID of the memory read.
+
+A requester may have up to 256 requests outstanding, each with its own TxnID.
+
+Requests
+--------
+
+General rules
+~~~~~~~~~~~~~
+
+Every request is served coherently. ReadNoSnp is served as ReadOnce and WriteNoSnpFull and WriteNoSnpPtl as
+WriteUniqueFull and WriteUniquePtl, so the slice snoops wherever the snoop filter says a cache may hold the
+line. A requester that sends ReadNoSnp, ReadOnce, WriteUnique, WriteNoSnp, CleanInvalid or MakeInvalid must
+not hold the line in its own cache. Snoops never go to the requester of the transaction.
+
+A cache may drop a clean line (UC, UCE or SC to I) and may turn UC into UD on a store, both without telling
+the slice. The snoop filter may therefore list a cache that no longer holds the line, which is allowed.
+While a transaction's snoops are in flight, the snoop filter still lists the caches being snooped. Their
+entries are updated by the transaction's result pass, once every snoop response has arrived.
+
+CompAck follows the ``exp_comp_ack`` field. A requester sends CompAck exactly when its request had
+``exp_comp_ack = 1``, after it has received the completion (CompData, both beats, or Comp).
+
+======================================================== ===================================
+Requests                                                 exp_comp_ack
+======================================================== ===================================
+ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,   must be 1
+CleanUnique, MakeUnique
+ReadNoSnp, ReadOnce, WriteUnique*, WriteNoSnp*           0 or 1
+WriteBack*, WriteClean*, WriteEvict*, Evict,             must be 0
+CleanShared, CleanInvalid, MakeInvalid
+======================================================== ===================================
+
+A request that breaks this table is illegal.
+
+Whole-line requests have ``size = 6`` and an address aligned to 64 bytes. Partial writes (WriteUniquePtl,
+WriteNoSnpPtl, WriteBackPtl) carry their bytes in the data flits' byte enables. The slice ignores ``size`` and
+the low six address bits for line requests.
+
+Legal requests by role:
+
+- An RN-F may send every opcode of this page.
+- An RN-I or RN-D may send ReadNoSnp, ReadOnce, WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull,
+  WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid and (in later builds) the atomic and stash requests.
+
+In this build, exclusive requests (``excl = 1``), atomics and the stash requests are not yet served. They are
+completed through the error flow with NDERR and are listed as known issues. A request with an opcode that
+this page does not define is illegal and gets Comp with NDERR.
+
+Caches use the states I, SC, SD, UC, UCE and UD with the slice in this build. The partial dirty state UDP,
+and with it SnpRespDataPtl, is not yet supported, and a cache must not enter it.
+
+Snoop filter states
+~~~~~~~~~~~~~~~~~~~
+
+The snoop filter keeps, for every line that a cache may hold, a presence vector over the 32 RN-Fs and, where
+one exists, an owner.
+
+=============== ====================================================================================
+State           Meaning
+=============== ====================================================================================
+invalid         no cache holds the line
+shared          the listed caches hold the line in SC, and memory is up to date
+unique          one listed cache (the owner) holds the line in UC, UCE, UD or UDP and may hold it dirty
+owned-shared    the owner holds the line in SD, the other listed caches hold it in SC
+=============== ====================================================================================
+
+The slice takes data from memory only when no cache can hold the line dirty, or after the owner has been
+snooped and has returned no data.
+
+Snoops and legal responses
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The slice asks for data (``ret_to_src = 1``) only from the owner. A snooped cache that holds the line and was
+asked for data answers with SnpRespData and its final state. A cache that does not hold the line answers
+SnpResp with resp I. The slice accepts only the responses below. Each data response is two beats.
+
+================= ============================================================================================
+Snoop             Legal responses
+================= ============================================================================================
+SnpOnce           The owner keeps its state and its dirtiness: SnpRespData with resp UC, UD (sent as UC),
+                  SC or SD, never PassDirty. SnpResp I if it dropped a clean copy.
+SnpClean          A dirty owner keeps the line as SD: SnpRespData SD. A clean owner: SnpRespData SC or I.
+                  Never PassDirty.
+SnpShared,        As SnpClean, and a dirty owner may instead pass the dirty data and invalidate:
+SnpNotSharedDirty SnpRespData I_PD.
+SnpUnique         Every holder ends I. The owner returns SnpRespData I (clean) or I_PD (dirty). Others
+                  answer SnpResp I.
+SnpCleanInvalid   Every holder ends I. A dirty holder returns SnpRespData I_PD, others SnpResp I.
+SnpCleanShared    The owner keeps a clean copy: SnpRespData UC_PD or SC_PD when dirty (sent with resp
+                  UC or SC and PassDirty), SnpResp UC, SC or I when clean.
+SnpMakeInvalid    Every holder ends I and discards dirty data. SnpResp I only.
+================= ============================================================================================
+
+A response that is not in this table, or one from a node that was not snooped, is a protocol error. It is
+logged and dropped.
+
+Flows
+~~~~~
+
+Each flow below lists the messages in order. *Snoop* means one SNP flit to each target, in increasing RN-F
+index. The granted state is the resp field of CompData or Comp. In this build the system-level cache is not
+used: every lookup misses and nothing is allocated, so data comes from a cache or from memory.
+
+``ReadNoSnp``, ``ReadOnce``
+  With an owner listed, SnpOnce to the owner. If it returns data, CompData I from that data. Otherwise, or
+  with no owner listed, a memory read and CompData I from memory. CompAck if requested. An owner that answered
+  I is removed from the presence vector.
+
+``ReadClean``, ``ReadShared``, ``ReadNotSharedDirty``
+  Snoop-filter miss: a snoop-filter entry is allocated (see `Snoop-filter evictions`_), memory read,
+  CompData UC. Shared: the requester is added, memory read, CompData SC. Owner listed: a snoop to the
+  owner with ``ret_to_src = 1``. It is SnpClean for ReadClean and for any read of an owned-shared line, and
+  SnpShared or SnpNotSharedDirty for ReadShared or ReadNotSharedDirty of a unique line, so an owner can pass
+  dirty data only when it is the only holder. The result decides the grant:
+
+  ========================= ===================================================================
+  Owner's answer            Grant to the requester
+  ========================= ===================================================================
+  SnpRespData SC or SD      CompData SC from the snoop data
+  SnpRespData I             CompData UC if no other cache is listed, else SC
+  SnpRespData I_PD          CompData UD_PD (ReadShared and ReadNotSharedDirty only)
+  SnpResp I (no data)       memory read, then CompData UC if no other cache is listed, else SC
+  ========================= ===================================================================
+
+  The requester then sends CompAck.
+
+``ReadUnique``
+  Miss: allocate, memory read, CompData UC. Shared: SnpUnique to every other listed cache, and a memory
+  read at the same time, then CompData UC once both have finished. Owner listed: SnpUnique to every other
+  listed cache with ``ret_to_src = 1`` for the owner. Data I gives CompData UC from it, data I_PD gives
+  CompData UD_PD, and no data gives a memory read and CompData UC. The requester becomes the only holder.
+  CompAck follows.
+
+``CleanUnique``
+  SnpCleanInvalid to every other listed cache. Dirty data returned is written to memory. Then Comp UC, and
+  the requester becomes the only holder and owner, even if a crossing snoop has taken its copy in the
+  meantime. Such a requester holds the line in UCE, or drops it to I, and the snoop filter lists it either
+  way, which is allowed. CompAck follows.
+
+``MakeUnique``
+  SnpMakeInvalid to every other listed cache, then Comp UC. The requester becomes the only holder. CompAck
+  follows.
+
+``Evict``
+  The requester is removed from the presence vector (and as owner). Comp I. No snoop, no CompAck.
+
+``WriteBackFull``, ``WriteBackPtl``, ``WriteCleanFull``, ``WriteEvictFull``
+  CompDBIDResp with DBID = the tracker entry. The requester sends CopyBackWrData (two beats) whose resp is
+  the state it still holds: UD_PD or SD_PD for dirty data, UC or SC for clean data, I when a crossing snoop
+  has taken the line. If the requester was still listed when the request was served and the data carries
+  PassDirty, the data is written to memory (WriteBackPtl as a partial write under its byte enables).
+  Otherwise the data is dropped. WriteBack and WriteEvict remove the requester from the snoop filter.
+  WriteClean keeps it as a clean holder (an owner in SD becomes a sharer in SC, and the entry becomes
+  shared). In this build WriteEvictFull data is clean and always dropped.
+
+``WriteUniqueFull``, ``WriteNoSnpFull``
+  SnpMakeInvalid to every listed cache. CompDBIDResp. NonCopyBackWrData (two beats, byte enables all set),
+  written to memory as a full line. The snoop filter entry becomes invalid. CompAck if requested.
+
+``WriteUniquePtl``, ``WriteNoSnpPtl``
+  SnpCleanInvalid to every listed cache, with ``ret_to_src = 1`` for the owner. CompDBIDResp.
+  NonCopyBackWrData with byte enables. Dirty snoop data is merged under the requester's bytes (the
+  requester's bytes win, whatever the arrival order), and the result is written to memory with the byte
+  enables of every byte held (the union of the requester's bytes and the snoop data's). The entry becomes
+  invalid. CompAck if requested.
+
+``CleanShared``
+  With an owner listed, SnpCleanShared to the owner. Dirty data returned is written to memory, and the
+  owner stays listed as a clean holder. Comp I. The requester's own state is unchanged.
+
+``CleanInvalid``
+  SnpCleanInvalid to every other listed cache. Dirty data is written to memory. The entry becomes invalid.
+  Comp I.
+
+``MakeInvalid``
+  SnpMakeInvalid to every other listed cache. The entry becomes invalid. Comp I.
+
+Error flow
+~~~~~~~~~~
+
+A request with an unmapped address, a slice-hash mismatch (when the check is enabled), an illegal opcode or
+field, or an unknown source ID takes a tracker entry like any other request, but it does not touch the line
+and waits for no other request to the line.
+
+========================= ================================================================================
+Request                   Completion
+========================= ================================================================================
+reads                     CompData, both beats zero, resp I, RespErr NDERR
+writes                    CompDBIDResp with NDERR. The data flits are accepted and dropped
+dataless requests         Comp I with NDERR
+========================= ================================================================================
+
+CompAck is awaited when the request asked for it. The error is logged in the request error record.
+
+Retry and protocol credits
+--------------------------
+
+The tracker has 64 entries shared by four QoS classes. Each class ``c`` has a floor register ``FLOOR[c]``.
+Let ``occ[c]`` be the entries held by class ``c``, ``resv[c]`` the P-credits granted to class ``c`` and not yet
+used, ``free`` the entries neither held nor reserved, and ``need`` the sum over all classes of
+``max(0, FLOOR[c] - occ[c] - resv[c])``.
+
+- A request with ``allow_retry = 0`` uses a P-credit of its ``pcrd_type`` and is always accepted. Sending one
+  without a credit is a protocol error.
+- A request with ``allow_retry = 1`` of class ``k`` is accepted when ``free > 0`` and either
+  ``occ[k] + resv[k] < FLOOR[k]`` or ``free > need``. Otherwise the slice sends RetryAck with
+  ``pcrd_type = k`` and owes the requester one credit of class ``k``.
+- The slice queues each (requester, class) pair that is owed credits once, in order of arrival. Whenever an
+  entry may be given to a class by the rule above, the oldest queued pair of such a class gets PCrdGrant, the
+  entry is reserved for that class, and the pair goes back to the tail of the queue if it is owed more.
+- The requester then resends the request with ``allow_retry = 0`` and the granted ``pcrd_type``. It may use a
+  credit for any request of that class.
+
+With every class at or above its floor, as when the tracker is held full, a pair waits for at most the other
+pairs queued ahead of it. When each of 48 requesters is owed credits in one class, every retried request gets
+its credit within 48 grants.
+
+Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
+before any PCrdGrant that answers it.
+
+Ordering and conflicts
+----------------------
+
+========================================= ========================================================================
+Case                                      Outcome
+========================================= ========================================================================
+two requests to one line                  served one at a time, in the order the slice accepted them. The second
+                                          waits until the first has retired (after its CompAck if it has one), so
+                                          a snoop for the second is never sent before the first's CompAck
+requests to different lines               order free
+snoop crossing a copy-back from the       the copy-back waits behind the snooping transaction. The requester
+snooped requester                         answers the snoop from its current state, then sends its
+                                          CopyBackWrData with the state left (I if the snoop took the line), and
+                                          the slice drops data that is not dirty or whose requester is no longer
+                                          listed
+snoop crossing the requester's own        the CleanUnique waits behind the snooping transaction, then completes
+CleanUnique                               with Comp UC (see CleanUnique)
+back-invalidation crossing a write-back   the write-back waits until the victim entry has finished. The requester
+from the same requester                   answers SnpCleanInvalid with its dirty data (I_PD), which goes to
+                                          memory, and its later CopyBackWrData (resp I) is dropped
+full tracker                              RetryAck and P-credits, see `Retry and protocol credits`_
+full victim buffer, data buffer or        the request pass that needs the resource takes none of them and is
+memory queue                              replayed when the resource frees. The oldest waiting request gets the
+                                          first freed resource
+two exclusive stores to one line          later builds: served in order. The first passes if its monitor slot
+                                          holds the line, and clears every other slot holding it, so the second
+                                          fails
+memory operations to one line             in order: a read or write to a line waits until every older memory
+                                          operation to that line has completed, posted writes included
+========================================= ========================================================================
+
+Snoop-filter evictions
+----------------------
+
+A read by an RN-F that needs a snoop-filter entry allocates one in its set. When no way is invalid, the victim
+is chosen by pseudo-LRU among ways whose line has no live transaction. The victim moves to one of the 8
+victim-buffer entries, which sends SnpCleanInvalid (``ret_to_src = 0``) to every cache listed for it. Dirty
+data returned is written to memory. When the victim buffer, a data-buffer line or a memory slot is not free,
+the read is replayed later. A request to a line held in the victim buffer waits until that entry has
+finished.
+
+The snoop filter is exact outside degraded sets: every line that a cache holds is listed either in a
+snoop-filter row or in a live victim-buffer entry (``o_obs_vb_valid``, ``o_obs_vb_addr``,
+``o_obs_vb_presence``). The one exception is a cache whose copy-back for the line has been served (it has
+been sent CompDBIDResp, or will be) and whose CopyBackWrData has not yet arrived. Its copy is no longer
+listed, and the copy-back's transaction holds every other request to the line until the data arrives.
+
+Memory side
+-----------
+
+The slice sends ReadNoSnp and WriteNoSnpFull or WriteNoSnpPtl to the memory node that the address map gives
+for the address. Memory never retries and is flow-controlled by link credits only.
+
+- A read (size 6, ``allow_retry = 1``, ``exp_comp_ack = 0``) carries the TxnID of its tracker entry. Memory
+  answers with two CompData beats. Their RespErr and poison are passed to the requester unchanged (a beat with
+  a poisoned granule is never sent with RespErr OK; it is raised to DERR).
+- A write is posted. It carries a write-slot TxnID (0x80 to 0x8f). Memory answers with CompDBIDResp (or
+  DBIDResp and then Comp). The slice then sends NonCopyBackWrData with TxnID = that DBID, byte enables all set
+  for WriteNoSnpFull and the bytes held for WriteNoSnpPtl. Poison travels with the data.
+- Memory operations to one line are issued in the slice's order, and a new one waits until the older ones to
+  that line have completed (for a write, its Comp has arrived and its data has been sent). The write data of
+  two writes to one line therefore never overlap at the memory node. Operations to different lines are
+  unordered.
+
+Errors
+------
+
+==================================== ================================================================================
+Error                                Action
+==================================== ================================================================================
+single-bit error in any array        corrected in the path that read it, the row or line written back, counted
+double-bit error in data             the granule is poisoned, the beat is never sent with OK, the error is logged
+double-bit error in a snoop-filter   the entry is dropped, the set is marked degraded, and the error is logged.
+entry                                Snoops for a degraded set go to all 32 RN-Fs except the requester
+double-bit error in pLRU             the entry is reset and the error is logged
+link parity error                    see `Link layer`_
+unmapped, misrouted or illegal       error flow
+request
+memory error response or poison      passed through to the requester unchanged, and logged
+watchdog expiry                      the entry's address and state are logged and the interrupt is raised
+protocol error (unexpected response) logged and dropped
+==================================== ================================================================================
+
+The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
+granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
+zeroed and poisoned, with RespErr DERR on both beats. Both beats of a line are checked before the first is
+sent, so the first beat's RespErr already reflects an error in the second.
+
+Planned error handling
+~~~~~~~~~~~~~~~~~~~~~~
+
+The following rules are part of the specification and are not built yet.
+
+- A double-bit error in an SLC tag drops the clean lines of the set, keeps dirty lines with good tags, reports
+  the bad way as a possibly lost dirty line with its set, way and tag bits, and fences the set. A read in a
+  fenced set that misses the SLC returns its data poisoned with DERR, and a partial write there keeps its
+  unwritten granules poisoned. A fenced set never uses a direct memory transfer (DMT) for a read, nor a
+  direct write transfer (DWT) for a partial write, so that the data passes through the data buffer and is
+  poisoned there. When the fence table overflows, the whole SLC is fenced and the rule applies everywhere.
+- An expired watchdog entry completes its own requester with an error only if it still owes a completion and
+  no data can still reach the requester from elsewhere. Once a DMT read or a forwarding (DCT) snoop has been
+  sent, the entry does not complete the requester on expiry unless a response has shown that no data was
+  forwarded. It only logs, interrupts and stays allocated as an absorbing entry, so late messages still route
+  to it. Every other request to its line completes at once through the error flow, and every other line is
+  served.
+- A victim-buffer entry has its own watchdog. On expiry it logs and interrupts. In this build the entry then
+  stays allocated. The planned handling moves the line to an absorbing record that software can clear and
+  frees the buffer entry, and drain ignores that record.
+- A failed exclusive store sets its monitor slot to the line, so that a retry can pass unless another store
+  clears the slot first. This covers an exclusive load that hit in the requester's own cache and never reached
+  the slice.
+
+Reset
+-----
+
+``i_rst_n`` resets every control register, credit counter, tracker and victim entry, the degraded-set bits and
+the error records. The arrays are not reset. After reset the slice walks every snoop-filter row, SLC tag row
+and pLRU entry (the 4 banks of each tag array in parallel) and writes each as invalid. The walk takes
+``SF_SETS`` cycles, bounded by the pLRU arrays' single write port.
+
+- RSP and DAT credits are returned from the first cycle after reset ends.
+- REQ credits are returned only after the walk has finished, so no request is accepted before it. The first
+  request after the walk is served normally.
+- A reset in mid-traffic ends every transaction without a response. The partner is reset with the slice, so
+  no flit or credit from before the reset is valid afterwards.
+- No port accepts a transfer while the slice is in reset. The APB port answers an access in the first cycle
+  after reset.
+
+Registers
+---------
+
+.. include:: registers.rst
+
+Drain handshake
+~~~~~~~~~~~~~~~
+
+Mode registers change only in the drained state. You set the drain request. Ingress then stops taking new
+requests (they wait in the REQ receive buffer), and the slice reports drained when the tracker, victim buffer,
+memory interface, snoop engine and data buffer are idle. You then write the modes and clear the request. A
+mode register write outside the drained state is refused with PSLVERR and changes nothing.
+
+Arrays
+------
+
+Every array is protected by a Hsiao SECDED code over each word (``ehn_pkg::secded_check_w`` gives the check
+width). A word is stored as ``{check bits, data}``.
+
+================== ===================== ================================================ ==========================
+Array              Rows                  Row                                              Word
+================== ===================== ================================================ ==========================
+SF                 SF_SETS/4 per bank    16 ways, way 0 in the low bits                   ``sf_entry_t`` 72 + 8
+SF pLRU            SF_SETS               15-bit tree                                      15 + 6
+SLC tag            SLC_SETS/4 per bank   16 ways                                          ``slc_tag_entry_t`` 44 + 7
+SLC pLRU           SLC_SETS              15-bit tree                                      15 + 6
+SLC data           SLC_SETS*4 per bank   one line as 8 granules, granule 0 in the low bits 64 + 8 each
+data buffer        64 per bank           one beat as 4 granules, then ``db_meta_t``       64 + 8 each, 36 + 7
+================== ===================== ================================================ ==========================
+
+The set of a line is the low bits of its line address (address bits 47:6), the bank is set bits 1:0, and the
+row within the bank is the set shifted right by two. The tag is the line address shifted right by the set
+width. An SF entry lists every holder of the line in ``presence``, the owner included, and gives the owner's
+index in ``owner`` for the unique and owned-shared states.
+
+Measuring the targets
+---------------------
+
+================== ==================================================================================================
+Target             How it is measured
+================== ==================================================================================================
+latency            cycles from the cycle in which link RX samples the REQ flit (cycle 0) to the cycle in which the
+                   first outbound DAT flit (read hit) or SNP flit (one DCT snoop) is valid, on an idle slice
+throughput         32 RN-F models, 70 % reads and 30 % writes over an SLC-resident footprint and no snoops, outbound
+                   DAT beats per cycle over 20,000 cycles after warm-up
+fairness           with the tracker held full by 48 requesters, the number of PCrdGrants sent between a RetryAck
+                   and the PCrdGrant that answers it
+recovery           200,000 cycles with 1 in 1,000 SRAM reads flipping one bit and 1 in 20,000 flipping two. No
+                   wrong data marked clean, every single-bit error corrected, every double-bit error logged, no hang
+================== ==================================================================================================
+
+Unit interfaces
+---------------
+
+The units of the slice talk through the structures of ``ehn_pkg`` and the nets of ``ehn_top``. Every
+valid and ready pair holds valid and payload until ready. Events without a ready are taken in the cycle they
+are valid.
+
+The tag pipe takes one pass per cycle in six stages. S1 arbitrates (initialization, result, victim,
+maintenance, replay, request) and drives the read enables of the SF, SLC tag and pLRU arrays. In S2 the rows
+arrive and the tracker returns the way-lock masks of the set. In S3 the SF and SLC units return the decoded,
+corrected rows and the tag pipe compares tags. S4 decides. S5 dispatches commands to the snoop engine, the
+memory interface, the data buffer and the victim buffer. S6 writes the rows that changed or had a corrected
+bit, and returns the outcome (``pass_out_t``) to the tracker entry.
+
+A pass is held in S1 while an older pass in S2 to S6 is for the same SF or SLC set, and for one cycle when the
+S6 write takes the bank it needs. A pass that lacks a victim-buffer entry, data-buffer line or memory slot
+takes none of them and is replayed when the resource frees. The tracker raises ``o_resv`` for a resource while
+a replay waits for it, and the tag pipe then keeps that resource from new requests, so the oldest replay gets
+it first.
+
+The tracker executes the outcome: it sends DBIDResp or CompDBIDResp, waits for the events that the outcome
+names (snoop gather done, memory data, write data), and then asks for a result pass, asks the data buffer to
+send CompData, or sends Comp. It retires the entry once the completion has been sent and CompAck, if
+expected, has arrived, frees the entry's data-buffer line and way locks, and wakes the next entry of the
+line's chain.
