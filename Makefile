@@ -6,6 +6,7 @@ SHELL := bash
 MAKEFLAGS += --no-builtin-rules
 
 include tools/tools.mk
+-include tools/synth.mk
 
 BUILD := build
 VERILATOR ?= verilator
@@ -43,6 +44,7 @@ help:
 	@echo "make test   every test: $(TESTS)"
 	@echo "make elab   synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make model  protocol and tag-pipe models (outside CI)"
+	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
 	@echo "make clean  remove $(BUILD)/"
 
 # Lint, each tool on each build

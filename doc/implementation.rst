@@ -1,0 +1,148 @@
+Implementation
+==============
+
+The slice is synthesized at full size as one block, ``ehn_top``, with its default parameters (2,048 SLC sets
+and 4,096 snoop-filter sets). The SRAMs lie outside ``ehn_top`` behind its macro ports, so synthesis needs
+standard cells only and no macro models. Every unit that the top level instantiates stays a module of its own
+in the netlist, so cells are counted per unit, while paths are timed across the whole block. The reference
+flow is ASAP7 at one clock of 575 MHz.
+
+Running synthesis
+-----------------
+
+Run it from the top of the repository::
+
+   make synth
+
+The target reads the cell libraries from OpenROAD-flow-scripts. Set ``FLOW_HOME`` to its ``flow`` folder if it
+is not ``/opt/orfs/flow``. Synthesis runs with two threads and takes about two minutes and 1 GB of memory. The
+tool that runs it, and its version, are listed in ``tools/README.rst``.
+
+The target fails when synthesis fails, and when a report that it summarizes is missing or holds no figure. It
+removes ``build/synth`` first and writes these files there:
+
+=================== ==================================================================================
+File                Contents
+=================== ==================================================================================
+``summary.txt``     cells and area per unit, register count, worst and total negative setup slack, the
+                    number of failing endpoints, the five worst failing paths and the layout estimate
+``ehn_top.v``       the gate netlist, with one module per unit
+``cells.rpt``       cells of each library type, per unit and for the whole design
+``area.rpt``        total cell area
+``results.rpt``     cells, registers, area and slack in one list
+``paths.rpt``       the five worst failing paths in full, one per group of registers
+``endpoints.rpt``   every failing endpoint with its slack and start point, worst first
+``reset_paths.rpt`` the five worst paths from ``i_rst_n``
+``estimate.rpt``    the latest paths of each kind under the layout estimate
+``synth.log``       the log of the run
+=================== ==================================================================================
+
+Cell libraries
+--------------
+
+The netlist is mapped to the ASAP7 RVT cells at the slow corner (SS, 0.63 V, 100 °C), with the NLDM
+libraries that the ASAP7 platform of OpenROAD-flow-scripts lists as ``WC_NLDM_LIB_FILES``:
+
+- ``asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz``
+- ``asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz``
+- ``asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz``
+- ``asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib``
+- ``asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz``
+
+The cells that the platform keeps out of layouts (``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*`` and ``ICG*``)
+are not used. Every register keeps the polarity that the RTL gives it, so that the equivalence checker can
+pair each flip-flop of the netlist with its RTL register.
+
+Constraints
+-----------
+
+``syn/ehn_top.sdc`` serves synthesis and layout alike. It defines one clock, ``i_clk``, with a period of
+1,739 ps. Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries. Every input but the
+clock is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries 4 fF.
+
+Every port except the clock has its own maximum and minimum delay:
+
+===================================== ========= ========= ========= ========= ==========================================
+Ports                                 In max    In min    Out max   Out min   Basis
+===================================== ========= ========= ========= ========= ==========================================
+mesh flits, valids and credits        696       20        696       −10       a partner flop, 40% of the period each side
+``o_err_irq``, ``o_obs_vb_*``                             696       −10       as the mesh
+``i_rst_n``                           522       20                            30% for the reset synchronizer and route
+``i_node_id``, ``i_slice_idx``        696       20                            as the mesh (not timed, see below)
+APB                                   522       20        522       −10       30% each side, the rest for the read decode
+SRAM read data                        300       100                           218 ps macro clock-to-output and route
+SRAM address, enables and write data                      150       −50       50 ps macro setup and 50 ps hold
+===================================== ========= ========= ========= ========= ==========================================
+
+The constraints hold two exceptions:
+
+======================================================= ===================================================
+Exception                                               Reason
+======================================================= ===================================================
+false path from ``i_node_id`` and ``i_slice_idx``       the straps are tied at integration and never change
+                                                        while the clock runs
+two-cycle setup (one-cycle hold) from ``i_slcd_rdata``  the SLC data banks return read data two cycles after
+                                                        the address and hold it until the next read
+======================================================= ===================================================
+
+Synthesis leaves the reset tree unbuffered until placement, so before placement the paths from ``i_rst_n``
+show the delay of one unbuffered net that reaches every reset register. ``make synth`` therefore reports them apart, in
+``reset_paths.rpt``, and keeps them out of the worst slack and the path list. The router times them with
+the rest.
+
+Results
+-------
+
+These figures were measured by ``make synth``. The SLC is a bypass in the present RTL, so ``ehn_slc``
+maps to no cells. The top level's own cells are buffers between output ports that carry the same net (the
+four snoop-filter banks share their write data) and tie cells for the SLC array ports.
+
+============= ========= ===========
+Unit          Cells     Area (µm²)
+============= ========= ===========
+ehn_link      8,651     1,341.4
+ehn_ingress   29,926    4,151.3
+ehn_tracker   98,109    13,093.1
+ehn_tagpipe   18,622    2,837.3
+ehn_sf        37,811    5,335.3
+ehn_slc       0         0.0
+ehn_snoop     35,805    4,993.0
+ehn_databuf   25,086    3,522.3
+ehn_memif     25,966    3,551.4
+ehn_ras_csr   6,871     929.4
+top level     10,070    747.7
+**Total**     296,917   40,502.2
+============= ========= ===========
+
+=============================================== =================
+Measure at the slow corner                      Value
+=============================================== =================
+registers                                       56,652
+worst setup slack                               −155.3 ps
+total negative setup slack                      −21,669 ps
+failing endpoints                               325
+worst setup slack from ``i_rst_n``              +104.5 ps
+worst setup slack, layout estimate              +20 ps
+=============================================== =================
+
+The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
+fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
+tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
+
+The failing endpoints fall into five groups. Each row gives the worst path of its group:
+
+======== ======= ================================= ======================================= ===========
+Slack    Levels  Start                             End                                     Endpoints
+======== ======= ================================= ======================================= ===========
+−155.3   39      ``u_ingress`` ``head_r``          ``u_ingress`` ``owed_r``                267
+−136.8   16      ``i_paddr``                       ``u_ras_csr`` ``region_mask_r``         36
+−98.2    15      ``i_paddr``                       ``u_ras_csr`` ``region_size_r``         5
+−63.2    25      ``i_db_rdata``                    ``u_databuf`` ``pend_r``                13
+−15.4    32      ``u_link`` ``rxrsp_r``            ``u_snoop`` ``u_gather.count_r``        4
+======== ======= ================================= ======================================= ===========
+
+Levels count the cells between the start register or port and the end register. These paths are to be
+shortened in the RTL. The clock period and the port budgets stay as given.
+
+Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
+delays are checked after layout.

@@ -1,0 +1,64 @@
+# Slice top-level constraints
+
+# Times are in ps and loads in fF, the units of the ASAP7 libraries
+set clock_period 1739
+
+# Clock
+create_clock -name i_clk -period $clock_period [get_ports i_clk]
+
+# Port groups
+set mesh_inputs [get_ports {i_rxreq_flit* i_rxrsp_flit* i_rxdat_flit* i_tx*_lcrdv}]
+set mesh_outputs [get_ports {o_rx*_lcrdv o_txreq_flit* o_txrsp_flit* o_txsnp_flit* o_txdat_flit*}]
+set strap_inputs [get_ports {i_node_id* i_slice_idx*}]
+set apb_inputs [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
+set apb_outputs [get_ports {o_prdata* o_pready o_pslverr}]
+set status_outputs [get_ports {o_err_irq o_obs_vb_*}]
+set ram_inputs [get_ports {i_sf_rdata* i_sfp_rdata* i_slct_rdata* i_slcp_rdata* i_slcd_rdata* i_db_rdata*}]
+set ram_outputs [get_ports {o_sf_* o_sfp_* o_slct_* o_slcp_* o_slcd_* o_db_*}]
+
+# Mesh and status ports
+# Mesh partners are flops on the same clock, and each side of a link gets 40%
+# of the period. The minimum delays stand for a fast clock-to-output at the
+# inputs and the partner's hold time at the outputs.
+set_input_delay -clock i_clk -max [expr {0.40 * $clock_period}] $mesh_inputs
+set_input_delay -clock i_clk -min 20 $mesh_inputs
+set_output_delay -clock i_clk -max [expr {0.40 * $clock_period}] $mesh_outputs
+set_output_delay -clock i_clk -min -10 $mesh_outputs
+set_output_delay -clock i_clk -max [expr {0.40 * $clock_period}] $status_outputs
+set_output_delay -clock i_clk -min -10 $status_outputs
+
+# Reset and straps
+set_input_delay -clock i_clk -max [expr {0.30 * $clock_period}] [get_ports i_rst_n]
+set_input_delay -clock i_clk -min 20 [get_ports i_rst_n]
+set_input_delay -clock i_clk -max [expr {0.40 * $clock_period}] $strap_inputs
+set_input_delay -clock i_clk -min 20 $strap_inputs
+
+# APB
+# The read data is decoded from the address in the access phase, so the
+# bridge gets 30% at each end and the decode keeps the rest.
+set_input_delay -clock i_clk -max [expr {0.30 * $clock_period}] $apb_inputs
+set_input_delay -clock i_clk -min 20 $apb_inputs
+set_output_delay -clock i_clk -max [expr {0.30 * $clock_period}] $apb_outputs
+set_output_delay -clock i_clk -min -10 $apb_outputs
+
+# SRAM macro ports
+# Read data leaves a macro 218 ps after its clock at the slow corner, plus the
+# route, and no sooner than 100 ps at the fast one. A macro pin needs 50 ps of
+# setup and 50 ps of hold.
+set_input_delay -clock i_clk -max 300 $ram_inputs
+set_input_delay -clock i_clk -min 100 $ram_inputs
+set_output_delay -clock i_clk -max 150 $ram_outputs
+set_output_delay -clock i_clk -min -50 $ram_outputs
+
+# Drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
+set_load 4 [all_outputs]
+
+# Exceptions
+# The straps are tied at integration and never change while the clock runs.
+set_false_path -from $strap_inputs
+
+# The SLC data banks return read data two cycles after the address and hold
+# it until the next read, so the capture is two edges after the launch.
+set_multicycle_path 2 -setup -from [get_ports i_slcd_rdata*]
+set_multicycle_path 1 -hold -from [get_ports i_slcd_rdata*]
