@@ -65,12 +65,13 @@ o_prdata           out    APB4 read data
 o_pready           out    APB4 ready
 o_pslverr          out    APB4 error
 o_err_irq          out    error interrupt, level
-o_sf_*, i_sf_rdata        SF RAM, 4 banks, single port, read data 1 cycle after the address
-o_sfp_*, i_sfp_rdata      SF pLRU RAM, one read and one write port, read data 1 cycle after the address
-o_slct_*, i_slct_rdata    SLC tag RAM, 4 banks, single port, 1-cycle read
-o_slcp_*, i_slcp_rdata    SLC pLRU RAM, one read and one write port, 1-cycle read
-o_slcd_*, i_slcd_rdata    SLC data RAM, 4 banks, single port, read data 2 cycles after the address
-o_db_*, i_db_rdata        data-buffer RAM, 2 beat banks, one read and one write port, 1-cycle read
+o_sf_*             out    SF RAM, 4 banks, single port, read data (i_sf_rdata) 1 cycle after the address
+o_sfp_*            out    SF pLRU RAM, one read and one write port, read data (i_sfp_rdata) after 1 cycle
+o_slct_*           out    SLC tag RAM, 4 banks, single port, read data (i_slct_rdata) after 1 cycle
+o_slcp_*           out    SLC pLRU RAM, one read and one write port, read data (i_slcp_rdata) after 1 cycle
+o_slcd_*           out    SLC data RAM, 4 banks, single port, read data (i_slcd_rdata) after 2 cycles
+o_db_*             out    data-buffer RAM, 2 beat banks, one read and one write port, read data (i_db_rdata)
+                          after 1 cycle
 o_obs_vb_*         out    read-only observation of the live victim-buffer entries
 ================== ====== ============================================================================
 
@@ -111,35 +112,35 @@ The field layouts are the packed structures ``req_flit_t``, ``rsp_flit_t``, ``sn
 of ``ehn_pkg``. The first field listed is the most significant. The wire types add the parity bits above the
 payload. The widths are 121 bits (REQ), 49 (RSP), 95 (SNP) and 349 (DAT).
 
-========================= ==================================================================================
-Field                     Meaning
-========================= ==================================================================================
-qos                       QoS value. The slice's QoS class is qos[3:2].
-tgt_id, src_id            target and source node IDs
-txn_id                    transaction ID chosen by the sender of the request or snoop
-return_nid, return_txn_id REQ to memory: where memory returns data for a direct transfer (later builds)
-stash_nid, stash_nid_valid REQ: stash target (later builds)
-opcode                    see the opcode tables
-size                      log2 of the access size in bytes; 6 for whole-line requests
-addr                      REQ: 48-bit physical address; SNP: address bits 47:3
-allow_retry               REQ: 1 for a first attempt, 0 for a request sent with a P-credit
-pcrd_type                 REQ, RSP: P-credit class (the QoS class)
-excl, lpid                REQ: exclusive access and logical processor ID (later builds)
-exp_comp_ack              REQ: the requester will send CompAck
-atomic_op                 REQ: operation of AtomicStore and AtomicLoad (later builds)
-resp_err                  OK 0, EXOK 1, DERR 2, NDERR 3
-resp                      bit 2 is PassDirty, bits 1:0 the state: I 0, SC 1, UC or UD 2, SD 3
-fwd_state                 RSP: state forwarded by a DCT snoop (later builds)
-dbid                      RSP, DAT: the data-buffer ID of the completer
-fwd_nid, fwd_txn_id       SNP: where a forwarding snoop sends data (later builds)
-ret_to_src                SNP: the snooped cache must return data to the slice if it holds the line
-do_not_go_to_sd           SNP: not used by the slice, always 0
-home_nid                  DAT: the slice's node ID in CompData
-data_id                   DAT: beat number, 0 for bytes 31:0 of the line, 1 for bytes 63:32
-poison                    DAT: one bit per 64-bit granule of the beat
-be                        DAT: byte enables of the beat
-data                      DAT: 256 data bits
-========================= ==================================================================================
+=========================== ==================================================================================
+Field                       Meaning
+=========================== ==================================================================================
+qos                         QoS value. The slice's QoS class is qos[3:2].
+tgt_id, src_id              target and source node IDs
+txn_id                      transaction ID chosen by the sender of the request or snoop
+return_nid, return_txn_id   REQ to memory: where memory returns data for a direct transfer (later builds)
+stash_nid, stash_nid_valid  REQ: stash target (later builds)
+opcode                      see the opcode tables
+size                        log2 of the access size in bytes; 6 for whole-line requests
+addr                        REQ: 48-bit physical address; SNP: address bits 47:3
+allow_retry                 REQ: 1 for a first attempt, 0 for a request sent with a P-credit
+pcrd_type                   REQ, RSP: P-credit class (the QoS class)
+excl, lpid                  REQ: exclusive access and logical processor ID (later builds)
+exp_comp_ack                REQ: the requester will send CompAck
+atomic_op                   REQ: operation of AtomicStore and AtomicLoad (later builds)
+resp_err                    OK 0, EXOK 1, DERR 2, NDERR 3
+resp                        bit 2 is PassDirty, bits 1:0 the state: I 0, SC 1, UC or UD 2, SD 3
+fwd_state                   RSP: state forwarded by a DCT snoop (later builds)
+dbid                        RSP, DAT: the data-buffer ID of the completer
+fwd_nid, fwd_txn_id         SNP: where a forwarding snoop sends data (later builds)
+ret_to_src                  SNP: the snooped cache must return data to the slice if it holds the line
+do_not_go_to_sd             SNP: not used by the slice, always 0
+home_nid                    DAT: the slice's node ID in CompData
+data_id                     DAT: beat number, 0 for bytes 31:0 of the line, 1 for bytes 63:32
+poison                      DAT: one bit per 64-bit granule of the beat
+be                          DAT: byte enables of the beat
+data                        DAT: 256 data bits
+=========================== ==================================================================================
 
 Request opcodes (6 bits):
 
@@ -259,6 +260,21 @@ owned-shared    the owner holds the line in SD, the other listed caches hold it 
 
 The slice takes data from memory only when no cache can hold the line dirty, or after the owner has been
 snooped and has returned no data.
+
+Degraded sets and broadcast
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A set whose snoop-filter entry was lost to a double-bit error is degraded (see `Errors`_). In a degraded set,
+and everywhere while whole-filter broadcast is selected, the slice does not trust the snoop filter for the
+line. Every flow that would snoop a listed holder, read memory or complete without a snoop instead snoops all
+32 RN-Fs except the requester, with ``ret_to_src = 1`` to every target wherever the flow needs data. It reads
+memory only after the gather has returned no data, never in parallel with the snoops. Because at most one cache
+can hold the line dirty, every data response carries the same value, and the slice uses the first. The entry is
+then rebuilt from the responses. Evict and the copy-backs in a degraded set follow the data flit's own state: a
+copy-back whose data carries PassDirty is written to memory even when its requester is not listed.
+
+The snoop filter is not exact in a degraded set. Degraded sets stay degraded until reset, or until you clear
+them through the register block after flushing the caches.
 
 Snoops and legal responses
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -484,7 +500,7 @@ Error                                Action
 single-bit error in any array        corrected in the path that read it, the row or line written back, counted
 double-bit error in data             the granule is poisoned, the beat is never sent with OK, the error is logged
 double-bit error in a snoop-filter   the entry is dropped, the set is marked degraded, and the error is logged.
-entry                                Snoops for a degraded set go to all 32 RN-Fs except the requester
+entry                                See `Degraded sets and broadcast`_
 double-bit error in pLRU             the entry is reset and the error is logged
 link parity error                    see `Link layer`_
 unmapped, misrouted or illegal       error flow
@@ -565,7 +581,7 @@ SF                 SF_SETS/4 per bank    16 ways, way 0 in the low bits         
 SF pLRU            SF_SETS               15-bit tree                                      15 + 6
 SLC tag            SLC_SETS/4 per bank   16 ways                                          ``slc_tag_entry_t`` 44 + 7
 SLC pLRU           SLC_SETS              15-bit tree                                      15 + 6
-SLC data           SLC_SETS*4 per bank   one line as 8 granules, granule 0 in the low bits 64 + 8 each
+SLC data           SLC_SETS*4 per bank   one line as 8 granules, granule 0 lowest          64 + 8 each
 data buffer        64 per bank           one beat as 4 granules, then ``db_meta_t``       64 + 8 each, 36 + 7
 ================== ===================== ================================================ ==========================
 
