@@ -224,6 +224,7 @@ module ehn_top
   logic [4:0] memwr_free;
   logic memrd_freed;
   logic memwr_freed;
+  logic mem_handoff;
 
   // Data buffer
   logic [DB_LINE_W:0] db_free_count;
@@ -603,7 +604,9 @@ module ehn_top
     .o_idle         (idle_snoop)
   );
 
-  // Shared data buffer
+  // Shared data buffer. A posted memory write takes over its line.
+  assign mem_handoff = mem_valid && mem.write;
+
   ehn_databuf u_databuf (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
@@ -621,7 +624,7 @@ module ehn_top
     .i_trk_free_line  (trk_free_line),
     .i_vb_free_valid  (vb_free_valid),
     .i_vb_free_line   (vb_free_line),
-    .i_handoff_valid  (mem_valid && mem.write),
+    .i_handoff_valid  (mem_handoff),
     .i_handoff_line   (mem.line),
     .o_freed          (db_freed),
     .i_tsend_valid    (tsend_valid),
