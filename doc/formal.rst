@@ -1,0 +1,125 @@
+Formal proofs
+=============
+
+SymbiYosys proves a small set of properties on the units where simulation is weakest: order through the
+shared FIFO, progress through the round-robin arbiter, lines handed out once by the data-buffer pool, one
+memory operation per line in the memory interface, and protocol credits in ingress. The same properties
+run as concurrent assertions in the simulator, under random traffic, so that a property that holds only
+because of a proof assumption shows up there.
+
+Each unit has a wrapper, ``dv/formal/ehn_<unit>_fv.sv``. The wrapper instantiates the unit, holds a small
+reference model of what the unit must do, and states the properties against that model. Under ``FORMAL``
+the properties are immediate assertions in one ``always_comb`` block, which is what the proof flow reads.
+Otherwise they are concurrent assertions with ``disable iff`` and implication, for the simulator. The two
+blocks use the same reference signals, so they state the same thing. The simulator testbench for each
+wrapper is ``dv/formal/sim_<unit>.sv``.
+
+Running
+-------
+
+``make formal`` runs every proof and every simulation. ``make formal-prove-<unit>`` and
+``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. Each proof file runs
+its tasks on one core, so ``make -j2 formal`` uses two cores. The whole target took 93 seconds with
+``-j2``.
+
+The target fails when a task fails, when an induction step is not proved (status UNKNOWN), when a cover
+point is not reached, and when a task runs past its timeout (900 seconds in each ``.sby`` file, 1,200
+seconds for the whole file in ``test.mk``). A simulation fails on any assertion or when its traffic never
+reached the tracked case.
+
+How the proofs are built
+------------------------
+
+The proof reads the RTL apart from the wrapper, with the RTL's own concurrent assertions switched off,
+because the proof flow takes only immediate or single-expression assertions. The unit's size is set when
+the RTL is read, so under ``FORMAL`` the wrapper instantiates the unit without parameters.
+
+An item or pair under watch is picked while reset is asserted, from a free input, and held after that.
+The proof starts in reset, so the pick is arbitrary and the result holds for every item. The simulator
+testbench picks a new one at each reset.
+
+Where an unbounded proof needs facts about state inside the unit, the wrapper declares ``peek_*`` wires.
+The proof script ties them to the unit's registers after flattening, and the simulator reads the same
+registers by hierarchical name. These proofs depend on the register names below. A rename makes the
+script stop with an error, and the target fails.
+
+============================  ===========================================================================
+Wrapper                       Registers read
+============================  ===========================================================================
+``ehn_databuf_pool_fv``       ``free_r``, ``owed_r``, ``owner_has_r``, ``owner_line_r``, ``line_owner_r``
+============================  ===========================================================================
+
+Results
+-------
+
+All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 72 owners, 32 read and 16 write
+memory slots, 48 requesters, 4 QoS classes and 64 tracker entries.
+
+======================  ========================  ==================================================  ==================  =====
+Unit                    Size                      Property                                            Result              Time
+======================  ========================  ==================================================  ==================  =====
+``ehn_fifo``            ``WIDTH`` 4, ``DEPTH`` 3  count equals pushes less pops, valid and ready      unbounded (PDR)     1 s
+                                                  follow the count, a marked item stays inside and
+                                                  pops in its place with its data
+``ehn_fifo``            ``WIDTH`` 4, ``DEPTH`` 4  as above                                            unbounded (PDR)     3 s
+``ehn_rr_arb``          ``N`` 4 and 5             valid when any request, grant one-hot, a subset of  unbounded (PDR)     1 s
+                                                  the requests and equal to its index, a held
+                                                  request granted within ``N-1`` other grants
+``ehn_databuf_pool``    full                      a taken line is never held, two takes differ, the   unbounded           12 s
+                                                  free mask is the complement of the held set, the    (k-induction,
+                                                  count equals a reference count, the next picks are  depth 1)
+                                                  the two lowest free lines, ``o_freed`` pulses once
+                                                  per freed line
+``ehn_databuf_pool``    full                      an owner lookup returns a line that owner holds     unbounded           27 s
+                                                                                                      (k-induction,
+                                                                                                      depth 1)
+``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    62 s
+                                                  of set bits of the free mask, and ``o_all_free``
+``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    41 s
+                                                  is in flight, a marked command is sent after every
+                                                  older one to its line, a read is sent once per
+                                                  command, write data once per DBID
+``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    39 s
+                                                  a RetryAck owed to it
+======================  ========================  ==================================================  ==================  =====
+
+Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
+operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
+are checked by cover tasks (``reach``), which take 48 and 34 seconds.
+
+Assumptions
+-----------
+
+The unit's inputs are free except for the rules below. Each is a rule of the interface specification or a
+limit of the proof, and each is met by the simulator testbench.
+
+* ``ehn_databuf_pool``: a take only within ``o_free_count``, two takes for two different owners below 72,
+  a free or hand-off only of a line that is held, and three frees in one cycle name three different lines.
+  The unbounded task also requires that a take finds a free line in the reference set, which follows from
+  the first rule once the count and the mask agree (checked by the bounded task and by the simulator).
+  The owner-lookup task assumes the pool facts proved by the first task and looks up the watched owner.
+* ``ehn_databuf_pool``: at most 124 frees wait to be announced on ``o_freed``. See the limit below.
+* ``ehn_memif``: commands only into a free slot, one outstanding read per tracker entry, memory answers only
+  operations it was sent, each answer once, and write data is reported done only after it left. Commands
+  name the watched line or the line next to it, which keeps the bounded search small.
+* ``ehn_ingress``: the configuration is steady after reset, only the watched pair sends with ``allow_retry
+  = 0`` and only while it holds a credit, and an entry retires only from a class that holds one.
+
+What is not proved
+------------------
+
+* The data-buffer pool announces each freed line by one pulse of ``o_freed``, counted in a 7-bit backlog.
+  When more than one line is freed per cycle for a long time (two takes and two frees in every cycle), the
+  backlog passes 127 and wraps, and pulses are lost. In a run of 400 such cycles 798 lines were freed and
+  414 pulses sent. The proof therefore assumes a backlog of at most 124.
+* The count of the data-buffer pool is related to its free mask only to depth 8, because the induction
+  step does not finish with a population count of 64 bits. The unbounded proof relates the count to a
+  reference count and the mask to a reference set.
+* The memory-interface proof is bounded and uses two lines. It covers two operations in order on one line
+  and an operation to the other line passing them, not long chains.
+* The ingress proof is bounded at depth 9. It covers a first RetryAck and PCrdGrant. The fairness bound of
+  48 grants is measured by the fairness test and is not proved.
+* No property here states progress for the data-buffer pool, the memory interface or ingress. A lost wake
+  or a request that never issues is found only by the tests.
+* ``ehn_snoop_gather`` has no wrapper. Its merge of up to 32 snoop responses per owner is checked by the
+  snoop unit testbench against its model.

@@ -1,0 +1,179 @@
+// Ingress protocol-credit properties
+
+module ehn_ingress_fv
+  import ehn_pkg::*;
+(
+    input  logic         i_clk,
+    input  logic         i_rst_n,
+    input  cfg_t         i_cfg,
+    input  logic         i_drain_req,
+    input  logic         i_req_valid,
+    input  req_flit_t    i_req,
+    input  logic         i_retire_valid,
+    input  qos_class_t   i_retire_class,
+    input  logic         i_rsp_ready,
+    input  node_id_t     i_watch_node,
+    input  qos_class_t   i_watch_class,
+    output logic         o_req_ready,
+    output logic         o_alloc_valid,
+    output trk_alloc_t   o_alloc,
+    output logic         o_rsp_valid,
+    output ingress_rsp_t o_rsp,
+    output logic [8:0]   o_owed
+);
+
+  localparam int OWED_W = 9;
+  localparam int OCC_W = TRK_ID_W + 2;
+
+  logic req_ready;
+  logic alloc_valid;
+  trk_alloc_t alloc;
+  logic rsp_valid;
+  ingress_rsp_t rsp;
+
+  ehn_ingress u_dut (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_node_id     (NODE_ID_W'(0)),
+      .i_slice_idx   (4'd0),
+      .i_drain_req   (i_drain_req),
+      .i_req_valid   (i_req_valid),
+      .i_req         (i_req),
+      .o_req_ready   (req_ready),
+      .o_alloc_valid (alloc_valid),
+      .o_alloc       (alloc),
+      .i_retire_valid(i_retire_valid),
+      .i_retire_class(i_retire_class),
+      .o_rsp_valid   (rsp_valid),
+      .o_rsp         (rsp),
+      .i_rsp_ready   (i_rsp_ready),
+      .o_err_valid   (),
+      .o_err         (),
+      .o_idle        ()
+  );
+
+  assign o_req_ready = req_ready;
+  assign o_alloc_valid = alloc_valid;
+  assign o_alloc = alloc;
+  assign o_rsp_valid = rsp_valid;
+  assign o_rsp = rsp;
+
+  // Watched (requester, class) pair, set in reset
+  node_id_t watch_node_r;
+  qos_class_t watch_class_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watch_node_r  <= i_watch_node;
+      watch_class_r <= i_watch_class;
+    end
+  end
+
+  // RetryAcks sent to the pair, less the PCrdGrants sent to it
+  logic rsp_sent;
+  logic retry_sent;
+  logic grant_sent;
+  logic [OWED_W-1:0] owed_r;
+
+  assign rsp_sent = rsp_valid && i_rsp_ready;
+  assign retry_sent = rsp_sent && (rsp.opcode == RSP_RETRY_ACK) && (rsp.tgt_id == watch_node_r) &&
+      (rsp.pcrd_type == watch_class_r);
+  assign grant_sent = rsp_sent && (rsp.opcode == RSP_PCRD_GRANT) && (rsp.tgt_id == watch_node_r) &&
+      (rsp.pcrd_type == watch_class_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      owed_r <= '0;
+    end else begin
+      owed_r <= owed_r + OWED_W'(retry_sent) - OWED_W'(grant_sent);
+    end
+  end
+
+  assign o_owed = owed_r;
+
+  // Credits the pair holds, and entries held per class
+  logic [OWED_W-1:0] credits_r;
+  logic credit_used;
+  logic [QOS_CLASSES-1:0][OCC_W-1:0] held_r;
+  logic req_taken;
+
+  assign req_taken = i_req_valid && req_ready;
+  assign credit_used = req_taken && !i_req.allow_retry && (i_req.src_id == watch_node_r) &&
+      (i_req.pcrd_type == watch_class_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credits_r <= '0;
+      held_r <= '0;
+    end else begin
+      credits_r <= credits_r + OWED_W'(grant_sent) - OWED_W'(credit_used);
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        held_r[c] <= held_r[c] + OCC_W'(alloc_valid && alloc.qos_class == qos_class_t'(c)) -
+            OCC_W'(i_retire_valid && i_retire_class == qos_class_t'(c));
+      end
+    end
+  end
+
+  logic grant_owed;
+
+  assign grant_owed = !grant_sent || owed_r != '0;
+
+`ifdef FORMAL
+  // Start in reset
+  logic started_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    started_r <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started_r) begin
+      assume (!i_rst_n);
+    end
+  end
+
+  // Configuration holds still after reset, as modes change only after a drain
+  cfg_t cfg_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cfg_r <= i_cfg;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n) begin
+      assume (i_cfg == cfg_r);
+    end
+  end
+
+  // Only the watched pair sends without retry, and only with a credit in hand;
+  // entries retire only in classes that hold one
+  always_comb begin
+    assume (!i_req_valid || i_req.allow_retry ||
+            (i_req.src_id == watch_node_r && i_req.pcrd_type == watch_class_r && credits_r != '0));
+    assume (!i_retire_valid || held_r[i_retire_class] != '0);
+  end
+
+  // Properties as immediate assertions
+  always_comb begin
+    if (i_rst_n) begin
+      f_grant_owed : assert (grant_owed);
+    end
+  end
+
+  // Reach a grant to the watched pair
+  always_comb begin
+    if (i_rst_n) begin
+      c_grant : cover (grant_sent);
+    end
+  end
+`else
+  // Properties
+  a_grant_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_sent |-> owed_r != '0)
+  else $error("PCrdGrant to node %0h class %0d without a RetryAck owed", watch_node_r, watch_class_r);
+`endif
+
+endmodule

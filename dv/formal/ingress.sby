@@ -1,0 +1,24 @@
+[tasks]
+bounded
+reach
+
+[options]
+bounded: mode bmc
+bounded: depth 9
+reach: mode cover
+reach: depth 16
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_ingress.sv --top ehn_ingress
+read_slang -DFORMAL ehn_pkg.sv ehn_ingress_fv.sv --top ehn_ingress_fv
+prep -top ehn_ingress_fv
+
+[files]
+../../rtl/ehn_pkg.sv
+../../rtl/ehn_fifo.sv
+../../rtl/ehn_ingress.sv
+ehn_ingress_fv.sv

@@ -1,0 +1,25 @@
+[tasks]
+bounded
+reach
+
+[options]
+bounded: mode bmc
+bounded: depth 7
+reach: mode cover
+reach: depth 7
+timeout 900
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_memif.sv --top ehn_memif
+read_slang -DFORMAL ehn_pkg.sv ehn_memif_fv.sv --top ehn_memif_fv
+prep -top ehn_memif_fv
+
+[files]
+../../rtl/ehn_pkg.sv
+../../rtl/ehn_fifo.sv
+../../rtl/ehn_rr_arb.sv
+../../rtl/ehn_memif.sv
+ehn_memif_fv.sv

@@ -1,0 +1,3 @@
+rtl/ehn_fifo.sv
+dv/formal/ehn_fifo_fv.sv
+dv/formal/sim_fifo.sv

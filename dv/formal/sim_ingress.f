@@ -1,0 +1,5 @@
+rtl/ehn_pkg.sv
+rtl/ehn_fifo.sv
+rtl/ehn_ingress.sv
+dv/formal/ehn_ingress_fv.sv
+dv/formal/sim_ingress.sv

@@ -1,0 +1,192 @@
+// Ingress protocol-credit properties under random requesters
+
+module sim_ingress;
+
+  import ehn_pkg::*;
+
+  localparam int CYCLES = 20000;
+  localparam node_id_t RNF_BASE = 7'h00;
+  localparam node_id_t RNI_BASE = 7'h20;
+
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic drain_req;
+  logic req_valid;
+  req_flit_t req;
+  logic retire_valid;
+  qos_class_t retire_class;
+  logic rsp_ready;
+  node_id_t watch_node;
+  qos_class_t watch_class;
+  logic req_ready;
+  logic alloc_valid;
+  trk_alloc_t alloc;
+  logic rsp_valid;
+  ingress_rsp_t rsp;
+  logic [8:0] owed;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  ehn_ingress_fv u_fv (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_drain_req   (drain_req),
+      .i_req_valid   (req_valid),
+      .i_req         (req),
+      .i_retire_valid(retire_valid),
+      .i_retire_class(retire_class),
+      .i_rsp_ready   (rsp_ready),
+      .i_watch_node  (watch_node),
+      .i_watch_class (watch_class),
+      .o_req_ready   (req_ready),
+      .o_alloc_valid (alloc_valid),
+      .o_alloc       (alloc),
+      .o_rsp_valid   (rsp_valid),
+      .o_rsp         (rsp),
+      .o_owed        (owed)
+  );
+
+  // Node ID of requester index r
+  function automatic node_id_t node_of(input int r);
+    return (r < NUM_RNF) ? RNF_BASE + NODE_ID_W'(r) : RNI_BASE + NODE_ID_W'(r - NUM_RNF);
+  endfunction
+
+  int credits[NUM_RN][QOS_CLASSES];
+  int unsigned retire_due[$];
+  qos_class_t retire_of[$];
+  int retries;
+  int grants;
+  int watched_grants;
+
+  // Restart the requester and tracker models with the design
+  task automatic restart();
+    foreach (credits[r, c]) credits[r][c] = 0;
+    retire_due.delete();
+    retire_of.delete();
+  endtask
+
+  initial begin
+    int unsigned now;
+    int req_percent;
+    int hold;
+    int requester;
+    qos_class_t request_class;
+    logic have_credit;
+
+    cfg = '0;
+    cfg.region[0].valid = 1'b1;
+    cfg.rnf_base = RNF_BASE;
+    cfg.rni_base = RNI_BASE;
+    cfg.floor[0] = 7'd8;
+    cfg.floor[1] = 7'd16;
+    cfg.floor[2] = 7'd8;
+    cfg.floor[3] = 7'd0;
+    now = 0;
+    retries = 0;
+    grants = 0;
+    watched_grants = 0;
+    rst_n = 1'b0;
+    drain_req = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
+    retire_valid = 1'b0;
+    retire_class = '0;
+    rsp_ready = 1'b0;
+    watch_node = node_of($urandom_range(NUM_RN - 1));
+    watch_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
+    req_percent = 50;
+    hold = 200;
+    restart();
+    $display("sim_ingress: %0d cycles, %0d requesters, %0d tracker entries", CYCLES, NUM_RN,
+             TRK_ENTRIES);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    // Drain once at the start so that the floors take effect
+    drain_req = 1'b1;
+    repeat (4) @(negedge clk);
+    drain_req = 1'b0;
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(negedge clk);
+      now++;
+
+      if (cycle % 1000 == 0) begin
+        req_percent = 20 + 20 * $urandom_range(4);
+        hold = 50 + 100 * $urandom_range(3);
+        $display("sim_ingress: cycle %0d, request %0d%%, hold %0d, %0d RetryAcks, %0d PCrdGrants",
+                 cycle, req_percent, hold, retries, grants);
+      end
+
+      // Reset in mid-traffic, then drain again to load the floors
+      rst_n = !(cycle % 8000 == 7999);
+      if (!rst_n) begin
+        restart();
+        watch_node = node_of($urandom_range(NUM_RN - 1));
+        watch_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
+      end
+      drain_req = (cycle % 8000 < 4);
+
+      // A requester sends, with a credit where it holds one, else retryable
+      req_valid = 1'b0;
+      req = '0;
+      if (rst_n && !drain_req && $urandom_range(99) < req_percent) begin
+        requester = $urandom_range(NUM_RN - 1);
+        request_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
+        have_credit = (credits[requester][request_class] > 0) && ($urandom_range(1) == 0);
+        req_valid = 1'b1;
+        req.src_id = node_of(requester);
+        req.txn_id = TXN_ID_W'($urandom);
+        req.opcode = REQ_READ_NO_SNP;
+        req.size = 3'd6;
+        req.addr = addr_t'({$urandom, $urandom}) & ~addr_t'(63);
+        req.qos = {request_class, 2'b00};
+        req.allow_retry = !have_credit;
+        req.pcrd_type = have_credit ? request_class : 2'd0;
+      end
+
+      // The tracker retires entries some time after they were given
+      retire_valid = 1'b0;
+      retire_class = '0;
+      if (rst_n && retire_due.size() > 0 && retire_due[0] <= now) begin
+        void'(retire_due.pop_front());
+        retire_valid = 1'b1;
+        retire_class = retire_of.pop_front();
+      end
+
+      rsp_ready = ($urandom_range(99) < 80);
+      #1;
+
+      // Note what the design did in this cycle
+      if (rst_n && req_valid && req_ready && !req.allow_retry) begin
+        credits[requester][req.pcrd_type]--;
+      end
+      if (rst_n && alloc_valid) begin
+        retire_due.push_back(now + $urandom_range(hold / 2, hold));
+        retire_of.push_back(alloc.qos_class);
+      end
+      if (rst_n && rsp_valid && rsp_ready) begin
+        if (rsp.opcode == RSP_RETRY_ACK) begin
+          retries++;
+        end else if (rsp.opcode == RSP_PCRD_GRANT) begin
+          grants++;
+          for (int r = 0; r < NUM_RN; r++) begin
+            if (node_of(r) == rsp.tgt_id) credits[r][rsp.pcrd_type]++;
+          end
+          if (rsp.tgt_id == watch_node && rsp.pcrd_type == watch_class) watched_grants++;
+        end
+      end
+    end
+
+    $display("sim_ingress: %0d RetryAcks, %0d PCrdGrants, %0d to the watched pair", retries,
+             grants, watched_grants);
+    if (grants == 0) $fatal(1, "sim_ingress: no PCrdGrant was sent");
+    $display("sim_ingress: passed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,31 @@
+# Formal proofs, and the same properties in simulation
+
+SBY ?= sby
+FORMAL_DIR := dv/formal
+FORMAL_BUILD := $(BUILD)/formal
+FORMAL_UNITS := fifo rr_arb databuf_pool memif ingress
+
+# Hard limit for one proof file, in seconds; each .sby sets its own timeout too
+FORMAL_TIMEOUT ?= 1200
+
+FORMAL_PROVE := $(FORMAL_UNITS:%=formal-prove-%)
+FORMAL_SIM := $(FORMAL_UNITS:%=formal-sim-%)
+
+.PHONY: formal $(FORMAL_PROVE) $(FORMAL_SIM)
+
+formal: $(FORMAL_PROVE) $(FORMAL_SIM)
+	@echo "formal: $(words $(FORMAL_PROVE)) proof files and $(words $(FORMAL_SIM)) simulations passed"
+
+# Run every task of one proof file on one core. SymbiYosys exits non-zero on a
+# failed, undecided or timed-out task.
+$(FORMAL_PROVE): formal-prove-%:
+	@mkdir -p $(FORMAL_BUILD)
+	@echo "$@: $(FORMAL_DIR)/$*.sby"
+	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby \
+	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 || { tail -n 30 $(abspath $(FORMAL_BUILD))/$*.log; exit 1; }
+	@grep -h "DONE\|summary: Elapsed clock" $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'
+
+$(FORMAL_SIM): formal-sim-%:
+	@mkdir -p $(FORMAL_BUILD)/sim_$*
+	@echo "$@: simulator, seed $(SEED)"
+	$(SIM_RUN) -f $(FORMAL_DIR)/sim_$*.f --top sim_$* --seed $(SEED) 2>&1 | tee $(FORMAL_BUILD)/sim_$*/sim.log
