@@ -427,9 +427,23 @@ package ehn_pkg;
     resp_err_e resp_err;
   } wdata_result_t;
 
-  // Opaque flow context: written by the tag pipe in an outcome, stored by
-  // the tracker and returned with the entry's next pass
-  typedef logic [7:0] flow_ctx_t;
+  // Flow context: written by the tag pipe in an outcome, stored by the
+  // tracker and returned with the entry's next pass. The tracker never reads it.
+  typedef enum logic [1:0] {
+    CTX_FIRST       = 2'd0,
+    CTX_SNOOP       = 2'd1,
+    CTX_WDATA       = 2'd2,
+    CTX_SNOOP_WDATA = 2'd3
+  } ctx_phase_e;
+
+  typedef struct packed {
+    logic [1:0] reserved;
+    logic untrusted;  // SF entry not trusted when the flow started
+    logic mem_rd;     // memory read sent together with the snoop
+    logic snp_all;    // the snoop went to every possible holder
+    logic listed;     // copy-back data may be written to memory
+    ctx_phase_e phase;
+  } flow_ctx_t;
 
   // Tracker to tag pipe: one pass
   typedef struct packed {
@@ -492,6 +506,7 @@ package ehn_pkg;
     snp_op_e opcode;
     rnf_vec_t targets;
     logic ret_valid;
+    logic ret_all;
     rnf_idx_t ret_rn;
     node_id_t fwd_nid;
     txn_id_t fwd_txn_id;

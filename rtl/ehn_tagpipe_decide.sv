@@ -3,16 +3,20 @@
 module ehn_tagpipe_decide
   import ehn_pkg::*;
 (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_valid,
     input pass_req_t i_pass,
     input logic i_hit,
     input sf_entry_t i_entry,
-    input logic i_bcast,
+    input logic i_untrusted,
     input logic [SF_TAG_W-1:0] i_tag,
     output logic o_need_line,
     output logic o_snp_valid,
     output snp_op_e o_snp_op,
     output rnf_vec_t o_snp_targets,
     output logic o_snp_ret_valid,
+    output logic o_snp_ret_all,
     output rnf_idx_t o_snp_ret_rn,
     output logic o_mem_rd,
     output logic o_mem_wr,
@@ -32,18 +36,9 @@ module ehn_tagpipe_decide
     output flow_ctx_t o_ctx
 );
 
-  // Flow context: phase in the low bits, facts kept between passes above
-  localparam int CTX_PHASE_W = 2;
-  localparam logic [CTX_PHASE_W-1:0] PHASE_FIRST = 2'd0;
-  localparam logic [CTX_PHASE_W-1:0] PHASE_SNOOP = 2'd1;
-  localparam logic [CTX_PHASE_W-1:0] PHASE_WDATA = 2'd2;
-  localparam logic [CTX_PHASE_W-1:0] PHASE_SNOOP_WDATA = 2'd3;
-  localparam int CTX_LISTED = 2;
-  localparam int CTX_SNP_ALL = 3;
-  localparam int CTX_MEM_RD = 4;
-
-  logic [CTX_PHASE_W-1:0] phase;
+  flow_ctx_t ctx;
   logic first;
+  logic blind;
   rnf_vec_t req_bit;
   rnf_vec_t presence;
   rnf_vec_t owner_bit;
@@ -51,13 +46,20 @@ module ehn_tagpipe_decide
   rnf_vec_t all_others;
   rnf_vec_t after;
   rnf_vec_t after_others;
+  rnf_vec_t owner_targets;
+  rnf_vec_t holder_targets;
   logic has_owner;
   logic owner_other;
   logic listed;
-  logic snp_all;
+  logic snoop_owner;
+  logic snoop_holders;
+  logic alone;
   logic data_dirty;
   logic data_invalid;
+  rnf_idx_t first_holder;
+  logic several;
   sf_entry_t current;
+  sf_entry_t rebuilt;
   sf_entry_t next_entry;
 
   // Build an entry from a presence vector and an optional owner
@@ -78,15 +80,43 @@ module ehn_tagpipe_decide
     return entry;
   endfunction
 
+  // Lowest set bit, as an index
+  function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
+    rnf_idx_t index;
+    index = '0;
+    for (int i = NUM_RNF - 1; i >= 0; i--) begin
+      if (vec[i]) index = rnf_idx_t'(i);
+    end
+    return index;
+  endfunction
+
+  // More than one bit set, as a tree of (any, more) pairs
+  function automatic logic more_than_one(input rnf_vec_t vec);
+    logic [NUM_RNF-1:0] any;
+    logic [NUM_RNF-1:0] more;
+    any  = vec;
+    more = '0;
+    for (int span = 1; span < NUM_RNF; span = span * 2) begin
+      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
+        more[i] = more[i] || more[i+span] || (any[i] && any[i+span]);
+        any[i]  = any[i] || any[i+span];
+      end
+    end
+    return more[0];
+  endfunction
+
   // Fields of the pass that the table does not read
   logic unused_pass;
-  assign unused_pass = ^i_pass;
+  assign unused_pass = ^{i_pass, i_clk, i_rst_n, i_valid};
 
   // Look at the line
   always_comb begin
     current = i_hit ? i_entry : '0;
-    phase = i_pass.ctx[CTX_PHASE_W-1:0];
-    first = (phase == PHASE_FIRST);
+    ctx = i_pass.ctx;
+    first = (ctx.phase == CTX_FIRST);
+
+    // Trust no entry in a degraded set, under broadcast, or in a flow that began so
+    blind = i_untrusted || ctx.untrusted;
     req_bit = i_pass.is_rnf ? (rnf_vec_t'(1) << i_pass.rn[RNF_IDX_W-1:0]) : '0;
     presence = current.presence;
     has_owner = i_hit && (current.state == SF_UNIQUE || current.state == SF_OWNED);
@@ -95,17 +125,44 @@ module ehn_tagpipe_decide
     others = presence & ~req_bit;
     all_others = ~req_bit;
     listed = (presence & req_bit) != '0;
-    snp_all = i_pass.ctx[CTX_SNP_ALL];
+
+    // Pick snoop targets; a blind flow snoops every other RN-F
+    snoop_owner = blind || owner_other;
+    snoop_holders = blind || (others != '0);
+    owner_targets = blind ? all_others : owner_bit;
+    holder_targets = blind ? all_others : others;
 
     // Holders left after the snoop of the previous pass
-    if (snp_all) begin
+    if (ctx.snp_all) begin
       after = (presence & req_bit) | i_pass.snp.kept;
     end else begin
       after = (presence & ~owner_bit) | (i_pass.snp.kept & owner_bit);
     end
     after_others = after & ~req_bit;
-    data_dirty   = i_pass.snp_valid && i_pass.snp.got_data && i_pass.snp.data_pd;
+
+    // Assume other holders when the row lost the line after a snoop of the owner alone,
+    // because it no longer shows the sharers
+    alone = (after_others == '0) && !(i_untrusted && !ctx.snp_all);
+    data_dirty = i_pass.snp_valid && i_pass.snp.got_data && i_pass.snp.data_pd;
     data_invalid = (i_pass.snp.data_resp[1:0] == RESP_I[1:0]);
+
+    // Rebuild an entry from the responses. A requester that owns the line keeps it, and a
+    // lone holder may hold it unique, so it becomes the owner.
+    first_holder = first_rnf(after);
+    several = more_than_one(after);
+    if (has_owner && !owner_other) begin
+      rebuilt = shape(after, 1'b1, current.owner, i_tag);
+    end else if (i_pass.snp.sd_kept) begin
+      rebuilt = shape(after, 1'b1, i_pass.snp.sd_owner, i_tag);
+    end else begin
+      rebuilt = '0;
+      if (after != '0) begin
+        rebuilt.tag = i_tag;
+        rebuilt.presence = after;
+        rebuilt.state = several ? SF_SHARED : SF_UNIQUE;
+        rebuilt.owner = several ? '0 : first_holder;
+      end
+    end
   end
 
   // Decide
@@ -115,7 +172,8 @@ module ehn_tagpipe_decide
     o_snp_op = SNP_NOP;
     o_snp_targets = '0;
     o_snp_ret_valid = 1'b0;
-    o_snp_ret_rn = '0;
+    o_snp_ret_all = 1'b0;
+    o_snp_ret_rn = current.owner;
     o_mem_rd = 1'b0;
     o_mem_wr = 1'b0;
     o_mem_full = 1'b1;
@@ -129,7 +187,7 @@ module ehn_tagpipe_decide
     o_then_comp = 1'b0;
     o_resp = RESP_I;
     o_resp_err = (!first && i_pass.snp_valid) ? i_pass.snp.resp_err : RESP_ERR_OK;
-    o_ctx = i_pass.ctx;
+    o_ctx = ctx;
     next_entry = current;
 
     case (i_pass.opcode)
@@ -138,22 +196,25 @@ module ehn_tagpipe_decide
       REQ_READ_NO_SNP, REQ_READ_ONCE: begin
         o_need_line = 1'b1;
         if (first) begin
-          if (owner_other) begin
+          if (snoop_owner) begin
             o_snp_valid = 1'b1;
             o_snp_op = SNP_ONCE;
-            o_snp_targets = i_bcast ? all_others : owner_bit;
+            o_snp_targets = owner_targets;
             o_snp_ret_valid = 1'b1;
-            o_snp_ret_rn = current.owner;
+            o_snp_ret_all = blind;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
-            o_ctx = {3'd0, 1'b0, i_bcast, 1'b0, PHASE_SNOOP};
+            o_ctx = '0;
+            o_ctx.phase = CTX_SNOOP;
+            o_ctx.snp_all = blind;
+            o_ctx.untrusted = blind;
           end else begin
             o_mem_rd = 1'b1;
             o_exp_mem = 1'b1;
             o_then_compdata = 1'b1;
           end
         end else begin
-          next_entry = shape(after, has_owner, current.owner, i_tag);
+          next_entry = blind ? rebuilt : shape(after, has_owner, current.owner, i_tag);
           o_then_compdata = 1'b1;
           if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
             o_mem_rd  = 1'b1;
@@ -166,21 +227,25 @@ module ehn_tagpipe_decide
       REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY: begin
         o_need_line = 1'b1;
         if (first) begin
-          if (owner_other) begin
+          if (snoop_owner) begin
             o_snp_valid = 1'b1;
-            if (current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
+            // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
+            if (blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
               o_snp_op = SNP_CLEAN;
             end else if (i_pass.opcode == REQ_READ_SHARED) begin
               o_snp_op = SNP_SHARED;
             end else begin
               o_snp_op = SNP_NOT_SHARED_DIRTY;
             end
-            o_snp_targets = i_bcast ? all_others : owner_bit;
+            o_snp_targets = owner_targets;
             o_snp_ret_valid = 1'b1;
-            o_snp_ret_rn = current.owner;
+            o_snp_ret_all = blind;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
-            o_ctx = {3'd0, 1'b0, i_bcast, 1'b0, PHASE_SNOOP};
+            o_ctx = '0;
+            o_ctx.phase = CTX_SNOOP;
+            o_ctx.snp_all = blind;
+            o_ctx.untrusted = blind;
           end else begin
             o_mem_rd = 1'b1;
             o_exp_mem = 1'b1;
@@ -199,7 +264,7 @@ module ehn_tagpipe_decide
           o_then_compdata = 1'b1;
           if (data_dirty) begin
             // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
-            o_resp = (after_others == '0) ? RESP_UD_PD : RESP_SD_PD;
+            o_resp = alone ? RESP_UD_PD : RESP_SD_PD;
             next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
           end else begin
             if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
@@ -209,7 +274,7 @@ module ehn_tagpipe_decide
             if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
               o_resp = RESP_SC;
               next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_tag);
-            end else if (after_others == '0 && (data_invalid || !i_pass.snp.got_data)) begin
+            end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
               o_resp = RESP_UC;
               next_entry = shape(req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
             end else begin
@@ -220,21 +285,25 @@ module ehn_tagpipe_decide
         end
       end
 
-      // Read for a unique copy
+      // Read for a unique copy; memory is read with the snoop only when the sharers are known
       REQ_READ_UNIQUE: begin
         o_need_line = 1'b1;
         if (first) begin
-          if (others != '0) begin
+          if (snoop_holders) begin
             o_snp_valid = 1'b1;
             o_snp_op = SNP_UNIQUE;
-            o_snp_targets = i_bcast ? all_others : others;
-            o_snp_ret_valid = owner_other;
-            o_snp_ret_rn = current.owner;
+            o_snp_targets = holder_targets;
+            o_snp_ret_valid = snoop_owner;
+            o_snp_ret_all = blind;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
-            o_mem_rd = !owner_other;
-            o_exp_mem = !owner_other;
-            o_ctx = {3'd0, !owner_other, 1'b1, 1'b0, PHASE_SNOOP};
+            o_mem_rd = !snoop_owner;
+            o_exp_mem = !snoop_owner;
+            o_ctx = '0;
+            o_ctx.phase = CTX_SNOOP;
+            o_ctx.snp_all = 1'b1;
+            o_ctx.mem_rd = !snoop_owner;
+            o_ctx.untrusted = blind;
           end else begin
             o_mem_rd = 1'b1;
             o_exp_mem = 1'b1;
@@ -248,7 +317,7 @@ module ehn_tagpipe_decide
           o_then_compdata = 1'b1;
           o_resp = data_dirty ? RESP_UD_PD : RESP_UC;
           next_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
-          if (!i_pass.ctx[CTX_MEM_RD] && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
+          if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
             o_mem_rd  = 1'b1;
             o_exp_mem = 1'b1;
           end
@@ -257,14 +326,17 @@ module ehn_tagpipe_decide
 
       // Upgrades
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
-        if (first && others != '0) begin
+        if (first && snoop_holders) begin
           o_need_line = (i_pass.opcode == REQ_CLEAN_UNIQUE);
           o_snp_valid = 1'b1;
           o_snp_op = (i_pass.opcode == REQ_CLEAN_UNIQUE) ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
-          o_snp_targets = i_bcast ? all_others : others;
+          o_snp_targets = holder_targets;
           o_exp_snoop = 1'b1;
           o_then_result = 1'b1;
-          o_ctx = {3'd0, 1'b0, 1'b1, 1'b0, PHASE_SNOOP};
+          o_ctx = '0;
+          o_ctx.phase = CTX_SNOOP;
+          o_ctx.snp_all = 1'b1;
+          o_ctx.untrusted = blind;
         end else begin
           o_then_comp = 1'b1;
           o_resp = RESP_UC;
@@ -282,14 +354,17 @@ module ehn_tagpipe_decide
         next_entry  = shape(others, owner_other, current.owner, i_tag);
       end
 
-      // Copy-backs
+      // Copy-backs; without a trusted entry the data flit's own state decides
       REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
         o_need_line = 1'b1;
         if (first) begin
           o_send_dbid = 1'b1;
           o_exp_wdata = 1'b1;
           o_then_result = 1'b1;
-          o_ctx = {3'd0, 1'b0, 1'b0, listed || i_bcast, PHASE_WDATA};
+          o_ctx = '0;
+          o_ctx.phase = CTX_WDATA;
+          o_ctx.listed = listed || blind;
+          o_ctx.untrusted = blind;
           if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
             if (has_owner && !owner_other && current.state == SF_OWNED) begin
               next_entry = shape(presence, 1'b0, '0, i_tag);
@@ -298,7 +373,7 @@ module ehn_tagpipe_decide
             next_entry = shape(others, owner_other, current.owner, i_tag);
           end
         end else begin
-          o_mem_wr   = i_pass.ctx[CTX_LISTED] && i_pass.wdata_valid && i_pass.wdata.resp[2];
+          o_mem_wr   = (ctx.listed || blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
           o_mem_full = (i_pass.opcode != REQ_WRITE_BACK_PTL);
         end
       end
@@ -313,17 +388,20 @@ module ehn_tagpipe_decide
           o_send_dbid = 1'b1;
           o_exp_wdata = 1'b1;
           o_then_result = 1'b1;
-          o_ctx = {3'd0, 1'b0, 1'b0, 1'b0, PHASE_WDATA};
-          if (others != '0) begin
+          o_ctx = '0;
+          o_ctx.phase = CTX_WDATA;
+          if (snoop_holders) begin
             o_snp_valid = 1'b1;
             o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-            o_snp_targets = i_bcast ? all_others : others;
+            o_snp_targets = holder_targets;
             o_exp_snoop = 1'b1;
-            o_ctx = {3'd0, 1'b0, 1'b1, 1'b0, PHASE_SNOOP_WDATA};
+            o_ctx.phase = CTX_SNOOP_WDATA;
+            o_ctx.snp_all = 1'b1;
+            o_ctx.untrusted = blind;
           end
         end else begin
           o_mem_wr = 1'b1;
-          if (phase == PHASE_SNOOP_WDATA) begin
+          if (ctx.phase == CTX_SNOOP_WDATA) begin
             next_entry = shape(i_pass.snp.kept, 1'b0, '0, i_tag);
           end else begin
             next_entry = shape(others, 1'b0, '0, i_tag);
@@ -333,33 +411,40 @@ module ehn_tagpipe_decide
 
       // Clean to memory, copies kept
       REQ_CLEAN_SHARED: begin
-        if (first && owner_other) begin
+        if (first && snoop_owner) begin
           o_need_line = 1'b1;
           o_snp_valid = 1'b1;
           o_snp_op = SNP_CLEAN_SHARED;
-          o_snp_targets = i_bcast ? all_others : owner_bit;
+          o_snp_targets = owner_targets;
           o_exp_snoop = 1'b1;
           o_then_result = 1'b1;
-          o_ctx = {3'd0, 1'b0, i_bcast, 1'b0, PHASE_SNOOP};
+          o_ctx = '0;
+          o_ctx.phase = CTX_SNOOP;
+          o_ctx.snp_all = blind;
+          o_ctx.untrusted = blind;
         end else begin
           o_then_comp = 1'b1;
           if (!first) begin
-            o_mem_wr   = data_dirty;
-            next_entry = shape(after, current.state == SF_UNIQUE, current.owner, i_tag);
+            o_mem_wr = data_dirty;
+            next_entry = blind ? rebuilt :
+                shape(after, current.state == SF_UNIQUE, current.owner, i_tag);
           end
         end
       end
 
       // Clean or drop every copy
       REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
-        if (first && others != '0) begin
+        if (first && snoop_holders) begin
           o_need_line = (i_pass.opcode == REQ_CLEAN_INVALID);
           o_snp_valid = 1'b1;
           o_snp_op = (i_pass.opcode == REQ_CLEAN_INVALID) ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
-          o_snp_targets = i_bcast ? all_others : others;
+          o_snp_targets = holder_targets;
           o_exp_snoop = 1'b1;
           o_then_result = 1'b1;
-          o_ctx = {3'd0, 1'b0, 1'b1, 1'b0, PHASE_SNOOP};
+          o_ctx = '0;
+          o_ctx.phase = CTX_SNOOP;
+          o_ctx.snp_all = 1'b1;
+          o_ctx.untrusted = blind;
         end else begin
           o_then_comp = 1'b1;
           o_mem_wr = !first && data_dirty && (i_pass.opcode == REQ_CLEAN_INVALID);
@@ -377,5 +462,78 @@ module ehn_tagpipe_decide
     o_entry = next_entry;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);
   end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_no_self_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_snp_valid |-> (o_snp_targets & req_bit) == '0 &&
+                   o_snp_targets != '0)
+  else $error("snoop to the requester or to no one");
+
+  a_blind_snoops_all :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && blind && o_snp_valid |-> o_snp_targets == all_others)
+  else $error("snoop in an untrusted set missed a requester");
+
+  a_blind_read_snoops :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && blind && first && is_read(
+      i_pass.opcode
+  ) |-> o_snp_valid && !o_mem_rd)
+  else $error("read in an untrusted set went to memory without a snoop");
+
+  a_no_parallel_read_blind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && blind && o_snp_valid |-> !o_mem_rd)
+  else $error("memory read in parallel with a broadcast snoop");
+
+  a_ret_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_snp_ret_valid && !o_snp_ret_all |->
+                   o_snp_valid && o_snp_targets[o_snp_ret_rn])
+  else $error("RetToSrc to a requester that is not snooped");
+
+  a_ret_all_blind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_snp_ret_all |-> o_snp_ret_valid && blind)
+  else $error("RetToSrc to every target outside an untrusted set");
+
+  a_events_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> o_exp_snoop == o_snp_valid && o_exp_mem == o_mem_rd)
+  else $error("expected events differ from the commands");
+
+  a_one_memory_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !(o_mem_rd && o_mem_wr))
+  else $error("memory read and write from one pass");
+
+  a_one_final_action :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(
+      {o_then_result, o_then_compdata, o_then_comp}
+  ))
+  else $error("more than one final action");
+
+  a_result_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_then_result |-> (o_exp_snoop || o_exp_wdata) &&
+                   o_ctx.phase != CTX_FIRST)
+  else $error("result pass asked for with nothing to wait for");
+
+  a_dbid_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_send_dbid |-> first && o_exp_wdata)
+  else $error("DBID sent outside the request pass");
+
+  a_entry_shape :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> (o_entry.state == SF_INVALID) == (o_entry.presence == '0) &&
+                   (o_entry.state != SF_UNIQUE ||
+                    o_entry.presence == (rnf_vec_t'(1) << o_entry.owner)) &&
+                   (o_entry.state != SF_OWNED ||
+                    (o_entry.presence[o_entry.owner] &&
+                     o_entry.presence != (rnf_vec_t'(1) << o_entry.owner))))
+  else $error("SF entry with an inconsistent owner or presence");
+`endif
 
 endmodule

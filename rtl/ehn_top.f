@@ -1,5 +1,6 @@
 rtl/ehn_pkg.sv
 rtl/ehn_secded_pkg.sv
+rtl/ehn_tagpipe_pkg.sv
 rtl/ehn_fifo.sv
 rtl/ehn_rr_arb.sv
 rtl/ehn_secded_enc.sv
@@ -10,6 +11,8 @@ rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 rtl/ehn_tagpipe_plru.sv
 rtl/ehn_tagpipe_decide.sv
+rtl/ehn_tagpipe_s4.sv
+rtl/ehn_tagpipe_dispatch.sv
 rtl/ehn_tagpipe.sv
 rtl/ehn_sf_vb.sv
 rtl/ehn_sf.sv

@@ -593,6 +593,7 @@ module tb_tagpipe;
     rnf_vec_t presence;
     int owner;
     bit bcast;
+    bit bcast_all;
     // Result pass after the request pass
     bit result;
     bit snp_valid;
@@ -603,6 +604,7 @@ module tb_tagpipe;
     snp_op_e x_snp;
     rnf_vec_t x_targets;
     bit x_ret;
+    bit x_ret_all;
     int x_ret_rn;
     bit x_rd;
     bit x_wr;
@@ -633,6 +635,7 @@ module tb_tagpipe;
     c.presence = presence;
     c.owner = owner;
     c.bcast = 1'b0;
+    c.bcast_all = 1'b0;
     c.result = 1'b0;
     c.snp_valid = 1'b0;
     c.snp = '0;
@@ -641,6 +644,7 @@ module tb_tagpipe;
     c.x_snp = SNP_NOP;
     c.x_targets = '0;
     c.x_ret = 1'b0;
+    c.x_ret_all = 1'b0;
     c.x_ret_rn = 0;
     c.x_rd = 1'b0;
     c.x_wr = 1'b0;
@@ -691,6 +695,16 @@ module tb_tagpipe;
     c.x_targets = targets;
     c.x_ret = ret;
     c.x_ret_rn = ret_rn;
+    c.x_exp_snoop = 1'b1;
+    c.x_then = THEN_RESULT;
+  endfunction
+
+  // Snoop every other RN-F, asking all of them for data where the flow needs it
+  function automatic void snoop_every(ref case_t c, input snp_op_e op, input bit ret);
+    c.x_snp = op;
+    c.x_targets = c.is_rnf ? ~bit_of(c.rn) : '1;
+    c.x_ret = ret;
+    c.x_ret_all = ret;
     c.x_exp_snoop = 1'b1;
     c.x_then = THEN_RESULT;
   endfunction
@@ -782,7 +796,7 @@ module tb_tagpipe;
     cases.push_back(c);
     c = new_case("ReadShared unique, degraded set", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
     c.bcast = 1;
-    snoop(c, SNP_SHARED, ~r, 1, OWN);
+    snoop_every(c, SNP_CLEAN, 1);
     c.x_line = 1;
     cases.push_back(c);
     c = new_case("ReadShared unique, data SC", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
@@ -1042,6 +1056,222 @@ module tb_tagpipe;
     cases.push_back(c);
   endtask
 
+  // Flows in a degraded set, where the SF entry is not trusted. Every flow that would snoop a
+  // holder, read memory or complete without a snoop snoops every other RN-F, reads memory only
+  // after a gather without data, and rebuilds the entry from the responses. Evict and the
+  // copy-backs follow the data flit's own state. Each case runs again under whole-filter broadcast.
+  task automatic build_blind_cases();
+    case_t c;
+    case_t blind[$];
+    rnf_vec_t r;
+    rnf_vec_t o;
+    rnf_vec_t s1;
+    rnf_vec_t s2;
+    r = bit_of(REQ);
+    o = bit_of(OWN);
+    s1 = bit_of(SH1);
+    s2 = bit_of(SH2);
+
+    // ReadOnce and ReadNoSnp
+    c = new_case("ReadOnce miss", REQ_READ_ONCE, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    snoop_every(c, SNP_ONCE, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadNoSnp shared", REQ_READ_NO_SNP, SF_SHARED, s1 | s2, 0);
+    c.is_rnf = 1'b0;
+    snoop_every(c, SNP_ONCE, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadOnce result, lone holder keeps UC", REQ_READ_ONCE, SF_SHARED, s1, 0);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_UC, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, o, OWN);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, no data", REQ_READ_ONCE, SF_SHARED, s1, 0);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    blind.push_back(c);
+
+    // ReadClean, ReadShared, ReadNotSharedDirty
+    c = new_case("ReadShared miss", REQ_READ_SHARED, SF_INVALID, '0, 0);
+    snoop_every(c, SNP_CLEAN, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadClean shared", REQ_READ_CLEAN, SF_SHARED, s1 | s2, 0);
+    snoop_every(c, SNP_CLEAN, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadNotSharedDirty unique", REQ_READ_NOT_SHARED_DIRTY, SF_UNIQUE, o, OWN);
+    snoop_every(c, SNP_CLEAN, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadShared result, sharer keeps SC", REQ_READ_SHARED, SF_INVALID, '0, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(s1, 1, 0, RESP_SC, SH1);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1 | r, 0);
+    blind.push_back(c);
+    c = new_case("ReadShared result, owner keeps SD", REQ_READ_SHARED, SF_UNIQUE, s2, SH2);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o | s1, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    sf_after(c, SF_OWNED, o | s1 | r, OWN);
+    blind.push_back(c);
+    c = new_case("ReadClean result, no holder", REQ_READ_CLEAN, SF_SHARED, s1, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    blind.push_back(c);
+
+    // ReadUnique: no memory read in parallel with the snoop
+    c = new_case("ReadUnique miss", REQ_READ_UNIQUE, SF_INVALID, '0, 0);
+    snoop_every(c, SNP_UNIQUE, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadUnique shared", REQ_READ_UNIQUE, SF_SHARED, r | s1 | s2, 0);
+    snoop_every(c, SNP_UNIQUE, 1);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("ReadUnique result, dirty data", REQ_READ_UNIQUE, SF_INVALID, '0, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UD_PD;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    blind.push_back(c);
+    c = new_case("ReadUnique result, no data", REQ_READ_UNIQUE, SF_SHARED, s1, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UC;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    blind.push_back(c);
+
+    // CleanUnique and MakeUnique
+    c = new_case("CleanUnique sole sharer", REQ_CLEAN_UNIQUE, SF_SHARED, r, 0);
+    snoop_every(c, SNP_CLEAN_INVALID, 0);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("MakeUnique miss", REQ_MAKE_UNIQUE, SF_INVALID, '0, 0);
+    snoop_every(c, SNP_MAKE_INVALID, 0);
+    blind.push_back(c);
+    c = new_case("CleanUnique result, dirty data", REQ_CLEAN_UNIQUE, SF_SHARED, r, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_wr = 1;
+    c.x_then = THEN_COMP;
+    c.x_resp = RESP_UC;
+    sf_after(c, SF_UNIQUE, r, REQ);
+    blind.push_back(c);
+
+    // Evict and copy-backs
+    c = new_case("Evict sharer", REQ_EVICT, SF_SHARED, r | s1, 0);
+    c.x_then = THEN_COMP;
+    sf_after(c, SF_SHARED, s1, 0);
+    blind.push_back(c);
+    c = new_case("WriteBackFull not listed, dirty data", REQ_WRITE_BACK_FULL, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_UD_PD;
+    c.x_wr = 1;
+    blind.push_back(c);
+    c = new_case("WriteBackPtl not listed, clean data", REQ_WRITE_BACK_PTL, SF_INVALID, '0, 0);
+    c.result = 1;
+    c.wdata_valid = 1;
+    c.wresp = RESP_UC;
+    c.x_line = 1;
+    blind.push_back(c);
+
+    // WriteUnique and WriteNoSnp
+    c = new_case("WriteUniqueFull miss", REQ_WRITE_UNIQUE_FULL, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    snoop_every(c, SNP_MAKE_INVALID, 0);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("WriteNoSnpPtl miss", REQ_WRITE_NO_SNP_PTL, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    snoop_every(c, SNP_CLEAN_INVALID, 0);
+    c.x_dbid = 1;
+    c.x_exp_wdata = 1;
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("WriteUniquePtl result", REQ_WRITE_UNIQUE_PTL, SF_INVALID, '0, 0);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.wdata_valid = 1;
+    c.x_wr = 1;
+    c.x_full = 0;
+    blind.push_back(c);
+
+    // Cache maintenance
+    c = new_case("CleanShared miss", REQ_CLEAN_SHARED, SF_INVALID, '0, 0);
+    snoop_every(c, SNP_CLEAN_SHARED, 0);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("CleanShared result, lone dirty holder", REQ_CLEAN_SHARED, SF_SHARED, s1, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 1, RESP_UD_PD, OWN);
+    c.x_wr = 1;
+    c.x_then = THEN_COMP;
+    sf_after(c, SF_UNIQUE, o, OWN);
+    blind.push_back(c);
+    c = new_case("CleanInvalid miss", REQ_CLEAN_INVALID, SF_INVALID, '0, 0);
+    snoop_every(c, SNP_CLEAN_INVALID, 0);
+    c.x_line = 1;
+    blind.push_back(c);
+    c = new_case("MakeInvalid shared", REQ_MAKE_INVALID, SF_SHARED, s1, 0);
+    snoop_every(c, SNP_MAKE_INVALID, 0);
+    blind.push_back(c);
+
+    foreach (blind[i]) begin
+      c = blind[i];
+      c.name = {c.name, ", degraded set"};
+      c.bcast = 1'b1;
+      cases.push_back(c);
+      c = blind[i];
+      c.name = {c.name, ", broadcast"};
+      c.bcast_all = 1'b1;
+      cases.push_back(c);
+    end
+  endtask
+
   // Run one case: a request pass, and a result pass where the case has one
   task automatic run_case(input int idx, input case_t c);
     int set;
@@ -1058,6 +1288,7 @@ module tb_tagpipe;
     addr = line_at(set, 100 + idx);
     refill_resources();
     degraded_set[set] = c.bcast;
+    cfg.bcast_all = c.bcast_all;
     place(set, way, entry_of(c.state, c.presence, c.owner, addr));
     p = mk_pass(PASS_REQUEST, idx % TRK_ENTRIES, c.op, addr, c.rn, c.is_rnf);
     run(2, p, result);
@@ -1087,8 +1318,8 @@ module tb_tagpipe;
         expect_true(snp_q[0].targets == c.x_targets, $sformatf(
                     "%s: targets %h, expected %h", c.name, snp_q[0].targets, c.x_targets));
         expect_true(
-            snp_q[0].ret_valid == c.x_ret &&
-                    (!c.x_ret || snp_q[0].ret_rn == rnf_idx_t'(c.x_ret_rn)),
+            snp_q[0].ret_valid == c.x_ret && snp_q[0].ret_all == c.x_ret_all &&
+                    (!c.x_ret || c.x_ret_all || snp_q[0].ret_rn == rnf_idx_t'(c.x_ret_rn)),
             {c.name, ": RetToSrc target"});
         expect_true(snp_q[0].owner == owner_t'(p.trk) && snp_q[0].addr == addr, {
                     c.name, ": snoop owner and address"});
@@ -1166,6 +1397,7 @@ module tb_tagpipe;
                   c.name, ": hit way locked"});
     end
     degraded_set[set] = 1'b0;
+    cfg.bcast_all = 1'b0;
   endtask
 
   // Directed hazard tests
@@ -1185,7 +1417,7 @@ module tb_tagpipe;
     @(negedge clk);
     pres_valid = 1'b1;
     pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
-    pres.ctx = 8'h01;
+    pres.ctx.phase = CTX_SNOOP;
     pres.has_line = 1'b1;
     pres.snp_valid = 1'b1;
     preq_valid = 1'b1;
@@ -1206,7 +1438,7 @@ module tb_tagpipe;
     @(negedge clk);
     pres_valid = 1'b1;
     pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
-    pres.ctx = 8'h01;
+    pres.ctx.phase = CTX_SNOOP;
     pres.has_line = 1'b1;
     preq_valid = 1'b1;
     preq = mk_pass(PASS_REQUEST, 2, REQ_READ_ONCE, line_at(101, 2), 0, 0);
@@ -1222,7 +1454,7 @@ module tb_tagpipe;
     @(negedge clk);
     pres_valid = 1'b1;
     pres = mk_pass(PASS_RESULT, 1, REQ_READ_ONCE, a, 0, 0);
-    pres.ctx = 8'h01;
+    pres.ctx.phase = CTX_SNOOP;
     pres.has_line = 1'b1;
     preq_valid = 1'b1;
     preq = mk_pass(PASS_REQUEST, 2, REQ_READ_ONCE, line_at(100 + SLC_SETS, 2), 0, 0);
@@ -1363,7 +1595,7 @@ module tb_tagpipe;
     expect_true(result.replay && result.lack == 4'b0110, $sformatf(
                 "lack %b, expected 0110", result.lack));
     expect_true(take_q.size() == 0 && mem_q.size() == 0, "replay takes nothing");
-    expect_true(result.ctx == 8'h00, "replay keeps its context");
+    expect_true(result.ctx == flow_ctx_t'(0), "replay keeps its context");
 
     refill_resources();
     resv[LACK_DB] = 1'b1;
@@ -1398,7 +1630,8 @@ module tb_tagpipe;
     begin
       pass_req_t p;
       p = mk_pass(PASS_RESULT, 13, REQ_WRITE_BACK_FULL, a, REQ, 1);
-      p.ctx = 8'h06;
+      p.ctx.phase = CTX_WDATA;
+      p.ctx.listed = 1'b1;
       p.has_line = 1'b1;
       p.line = 6'd7;
       p.wdata_valid = 1'b1;
@@ -1407,6 +1640,76 @@ module tb_tagpipe;
       expect_true(result.replay && result.lack == 4'b1000 && result.has_line && result.line == 6'd7,
                   "result pass waits for a write slot and keeps its line");
     end
+  endtask
+
+  // Saturated write slots: the first freed slot goes to a waiting victim pass, not to a
+  // replay that reaches S4 while the victim pass waits or is on its way
+  task automatic test_victim_write_slot();
+    line_addr_t victim_line;
+    line_addr_t replay_line;
+    pass_req_t p;
+    int replay_taken;
+    int victim_taken;
+    int waited;
+    $display("tb_tagpipe: victim pass and saturated write slots");
+    refill_resources();
+    clear_logs();
+    wr_slots = 0;
+    victim_line = line_at(450 - SF_SETS / 2, 7);
+    replay_line = line_at(451 - SF_SETS / 2, 7);
+    place(451 - SF_SETS / 2, 0, '0);
+    for (int i = 0; i < 3; i++) place(460 - SF_SETS / 2 + i, 0, '0);
+    vb_live[3] = 1'b1;
+    vb_line_addr[3] = victim_line;
+    @(negedge clk);
+    vpass_valid = 1'b1;
+    vpass = '{vb: 3, addr: victim_line, got_data: 1'b1, data_pd: 1'b1, line: 6'd21};
+
+    // Reads keep S2 to S4 busy, then a write that already waited for a slot comes back
+    for (int i = 0; i < 3; i++) begin
+      offer(2, mk_pass(PASS_REQUEST, 51 + i, REQ_READ_ONCE, line_at(460 - SF_SETS / 2 + i, 7), 0, 0
+            ));
+    end
+    p = mk_pass(PASS_REPLAY, 50, REQ_WRITE_UNIQUE_FULL, replay_line, 0, 0);
+    p.ctx.phase = CTX_WDATA;
+    p.has_line = 1'b1;
+    p.line = 6'd20;
+    p.wdata_valid = 1'b1;
+    p.lacked = 4'b1000;
+    offer(2, p);
+    replay_taken = accept_q[accept_q.size()-1].cycle;
+    expect_true(vpass_valid && accept_q.size() == 4, "victim pass waits while no slot is free");
+
+    // One slot frees while the replay is in S2
+    wr_slots = 1;
+    victim_taken = -1;
+    waited = 0;
+    while (waited < TIMEOUT && (victim_taken < 0 || out_q.size() < 4)) begin
+      @(negedge clk);
+      waited++;
+      foreach (accept_q[i]) begin
+        if (accept_q[i].port == 1 && victim_taken < 0) begin
+          victim_taken = accept_q[i].cycle;
+          vpass_valid  = 1'b0;
+        end
+      end
+    end
+    repeat (8) @(negedge clk);
+    expect_true(victim_taken >= 0, "victim pass taken once a slot frees");
+    expect_true(victim_taken < 0 || victim_taken - replay_taken <= 2, $sformatf(
+                "victim pass taken %0d cycles after the replay, expected while it is in S2 or S3",
+                victim_taken - replay_taken
+                ));
+    expect_true(
+        mem_q.size() == 4 && mem_q[3].write && mem_q[3].full && mem_q[3].addr == victim_line &&
+                mem_q[3].line == 6'd21,
+        "the freed slot carries the victim's write");
+    expect_true(
+        out_q.size() == 4 && out_q[3].trk == trk_id_t'(50) && out_q[3].replay &&
+                    out_q[3].lack == 4'b1000 && !out_q[3].line_handed,
+        "replay waits again for a write slot");
+    expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(3), "victim pass done");
+    vb_live[3] = 1'b0;
   endtask
 
   // Arbitration: result, then victim, then request
@@ -1419,7 +1722,7 @@ module tb_tagpipe;
     @(negedge clk);
     pres_valid = 1'b1;
     pres = mk_pass(PASS_RESULT, 20, REQ_READ_ONCE, line_at(420 - SF_SETS / 2, 1), 0, 0);
-    pres.ctx = 8'h01;
+    pres.ctx.phase = CTX_SNOOP;
     pres.has_line = 1'b1;
     preq_valid = 1'b1;
     preq = mk_pass(PASS_REPLAY, 21, REQ_READ_ONCE, line_at(421 - SF_SETS / 2, 1), 0, 0);
@@ -1458,11 +1761,41 @@ module tb_tagpipe;
     place(int'(a[SF_SET_W-1:0]), 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
     inj_double[a[SF_SET_W-1:0]] = way_mask_t'(1 << 2);
     degrade_count = 0;
-    run(2, mk_pass(PASS_REQUEST, 30, REQ_READ_SHARED, a, REQ, 1), result);
-    expect_true(snp_q.size() == 0 && mem_q.size() == 1 && result.resp == RESP_UC,
-                "way with a double-bit error is invalid");
-    expect_true(degrade_count == 1, "set marked degraded");
-    expect_true(sfw_set_q.size() == 1, "row rewritten");
+    begin
+      pass_req_t p;
+      sf_entry_t got;
+      p = mk_pass(PASS_REQUEST, 30, REQ_READ_UNIQUE, a, REQ, 1);
+      run(2, p, result);
+
+      // The owner is unknown once its way is lost: snoop everyone else, read nothing yet
+      expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_UNIQUE && snp_q[0].targets == ~bit_of(
+                  REQ) && snp_q[0].ret_valid && snp_q[0].ret_all,
+                  "lost way: SnpUnique to every other RN-F, all asked for data");
+      expect_true(mem_q.size() == 0 && result.then_result && result.exp_snoop && !result.exp_mem,
+                  "lost way: no memory read alongside the snoop");
+      expect_true(degrade_count == 1, "set marked degraded");
+      expect_true(sfw_set_q.size() == 1 && sfw_row_q[0][2].state == SF_INVALID,
+                  "row rewritten without the lost way");
+
+      // The old owner answers with dirty data, which the requester gets as UD_PD
+      p.kind = PASS_RESULT;
+      p.ctx = result.ctx;
+      p.has_line = result.has_line;
+      p.line = result.line;
+      p.snp_valid = 1'b1;
+      p.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+      run(0, p, result);
+      expect_true(mem_q.size() == 0 && result.then_compdata && result.resp == RESP_UD_PD,
+                  "lost way: CompData UD_PD from the owner's data, no memory read");
+      got = '0;
+      if (sfw_row_q.size() == 1) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (sfw_row_q[0][w].state != SF_INVALID) got = sfw_row_q[0][w];
+        end
+      end
+      expect_true(got.state == SF_UNIQUE && got.presence == bit_of(REQ
+                  ) && got.owner == rnf_idx_t'(REQ), "lost way: entry rebuilt with the requester");
+    end
     degraded_set[a[SF_SET_W-1:0]] = 1'b0;
 
     // pLRU single-bit error on a miss, which leaves the tree alone
@@ -1860,6 +2193,9 @@ module tb_tagpipe;
       for (int w = 0; w < WAYS; w++) sf_mem[rand_set_pool[s]][w] = '0;
       lock_tab[rand_set_pool[s]] = '0;
     end
+
+    // One set of the pool is degraded, so its flows broadcast
+    degraded_set[rand_set_pool[RAND_SETS-1]] = 1'b1;
     foreach (rent[e]) begin
       rent[e].state = ENT_FREE;
       rent[e].lock_valid = 1'b0;
@@ -1926,6 +2262,7 @@ module tb_tagpipe;
                   "entry %0d: %0d snoops expected, %0d sent", t, snoops_expected[t], snoops_seen[t]
                   ));
     end
+    degraded_set[rand_set_pool[RAND_SETS-1]] = 1'b0;
     $display("tb_tagpipe: random traffic done, %0d outcomes, %0d retired", rand_outcomes,
              rand_retired);
     expect_true(rand_retired > 200, "random traffic made progress");
@@ -1997,6 +2334,7 @@ module tb_tagpipe;
 
     // Decision table
     build_cases();
+    build_blind_cases();
     $display("tb_tagpipe: %0d decision cases", cases.size());
     foreach (cases[i]) begin
       $display("tb_tagpipe: case %0d, %s", i, cases[i].name);
@@ -2008,6 +2346,7 @@ module tb_tagpipe;
     test_way_locks();
     test_vb_compare();
     test_replay();
+    test_victim_write_slot();
     test_arbitration();
     test_errors();
     test_snoop_queue();

@@ -1,0 +1,287 @@
+// Tag-pipe dispatch and write stages
+
+module ehn_tagpipe_dispatch
+  import ehn_pkg::*;
+  import ehn_tagpipe_pkg::*;
+#(
+    parameter  int SLC_SETS     = SLC_SETS_FULL,
+    parameter  int SF_SETS      = SF_SETS_FULL,
+    parameter  int SNPQ_DEPTH   = 8,
+    localparam int SLC_SET_W    = $clog2(SLC_SETS),
+    localparam int SF_SET_W     = $clog2(SF_SETS),
+    localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Decision from S4 and the passes in S5 and S6
+    input logic i_s4_valid,
+    input act_t i_act,
+    input upd_t i_upd,
+    input logic i_s5_valid,
+    input stage_t i_s5,
+    input logic i_s6_valid,
+    input logic i_s6_trk,
+    input line_addr_t i_s6_addr,
+    input vb_id_t i_s6_vb,
+
+    // Initialization walk of the pLRU arrays
+    input logic i_init_busy,
+    input logic [SF_SET_W-1:0] i_init_sf_set,
+    input logic i_init_slc_valid,
+    input logic [SLC_SET_W-1:0] i_init_slc_set,
+
+    // What S5 takes, for the S4 check
+    output logic [1:0] o_s5_take_count,
+    output logic o_s5_vb_alloc,
+    output logic o_s5_mem_rd,
+    output logic o_s5_mem_wr,
+    output logic [SNPQ_COUNT_W-1:0] o_snpq_count,
+    output logic o_snpq_valid,
+
+    // Outcome and victim passes
+    output logic o_out_valid,
+    output pass_out_t o_out,
+    output logic o_vb_done_valid,
+    output vb_id_t o_vb_done_idx,
+
+    // Commands
+    output logic o_snp_valid,
+    output snp_cmd_t o_snp,
+    input logic i_snp_ready,
+    output logic o_mem_valid,
+    output mem_cmd_t o_mem,
+    input db_line_t [1:0] i_db_take_line,
+    output logic [1:0] o_db_take_valid,
+    output owner_t [1:0] o_db_take_owner,
+    input logic [VB_ENTRIES-1:0] i_vb_valid,
+    input vb_id_t i_vb_alloc_idx,
+    output logic o_vb_alloc_valid,
+    output vb_alloc_t o_vb_alloc,
+
+    // Array writes
+    output logic o_sf_wr_valid,
+    output logic [SF_SET_W-1:0] o_sf_wr_set,
+    output sf_entry_t [WAYS-1:0] o_sf_wr_row,
+    output logic o_sf_degrade_valid,
+    output logic [SF_SET_W-1:0] o_sf_degrade_set,
+    output logic o_sfp_we,
+    output logic [SF_SET_W-1:0] o_sfp_waddr,
+    output logic [PLRU_ROW_W-1:0] o_sfp_wdata,
+    output logic o_slcp_we,
+    output logic [SLC_SET_W-1:0] o_slcp_waddr,
+    output logic [PLRU_ROW_W-1:0] o_slcp_wdata,
+
+    // Errors
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic [CE_SOURCES-1:0] o_ce
+);
+
+  localparam int SNP_W = $bits(snp_cmd_t);
+  localparam logic [3:0] INFO_SF_PLRU = 4'h1;
+  localparam logic [3:0] INFO_SLC_PLRU = 4'h2;
+
+  act_t s5_act_r;
+  upd_t s5_upd_r;
+  pass_out_t s6_out_r;
+  upd_t s6_upd_r;
+  logic s5_takes_entry;
+  logic s5_takes_victim;
+  db_line_t s5_entry_line;
+  db_line_t s5_victim_line;
+  logic s5_snp_valid;
+  logic snpq_push;
+  logic snpq_pop;
+  logic snpq_ready;
+  logic [SNP_W-1:0] snpq_data;
+  pass_out_t s6_out;
+  logic [PLRU_W-1:0] sfp_tree;
+  logic [PLRU_W-1:0] slcp_tree;
+
+  // Fields that the earlier stages use
+  logic unused_fields;
+  assign unused_fields = ^{i_s5.trk, i_s5.arrays, i_s5.may_write, i_s5.vb};
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s5_act_r <= '0;
+      s5_upd_r <= '0;
+    end else begin
+      s5_act_r <= i_s4_valid ? i_act : '0;
+      s5_upd_r <= i_s4_valid ? i_upd : '0;
+    end
+  end
+
+  // S5 dispatch
+
+  assign s5_takes_entry = i_s5_valid && s5_act_r.take_entry;
+  assign s5_takes_victim = i_s5_valid && s5_act_r.take_victim;
+  assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim);
+  assign o_s5_vb_alloc = s5_takes_victim;
+  assign o_s5_mem_rd = i_s5_valid && s5_act_r.mem_rd;
+  assign o_s5_mem_wr = i_s5_valid && s5_act_r.mem_wr;
+  assign s5_entry_line = i_s5.pass.has_line ? i_s5.pass.line : i_db_take_line[0];
+  assign s5_victim_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
+
+  // Take data-buffer lines, the entry's first
+  assign o_db_take_valid[0] = s5_takes_entry || s5_takes_victim;
+  assign o_db_take_owner[0] = s5_takes_entry ? owner_t'(i_s5.pass.trk) :
+                                               owner_t'(TRK_ENTRIES) + owner_t'(i_vb_alloc_idx);
+  assign o_db_take_valid[1] = s5_takes_entry && s5_takes_victim;
+  assign o_db_take_owner[1] = owner_t'(TRK_ENTRIES) + owner_t'(i_vb_alloc_idx);
+
+  // Move the SF victim into the victim buffer
+  assign o_vb_alloc_valid = s5_takes_victim;
+  always_comb begin
+    o_vb_alloc = s5_act_r.victim;
+    o_vb_alloc.line = s5_victim_line;
+  end
+
+  // Send the memory command
+  assign o_mem_valid = o_s5_mem_rd || o_s5_mem_wr;
+  assign o_mem.write = s5_act_r.mem_wr;
+  assign o_mem.full = s5_act_r.mem_full;
+  assign o_mem.trk = i_s5.pass.trk;
+  assign o_mem.addr = i_s5.pass.addr;
+  assign o_mem.line = s5_entry_line;
+
+  // Send the snoop command, straight through when the queue is empty
+  assign s5_snp_valid = i_s5_valid && s5_act_r.snp_valid;
+  assign snpq_push = s5_snp_valid && (o_snpq_valid || !i_snp_ready);
+  assign snpq_pop = o_snpq_valid && i_snp_ready;
+
+  ehn_fifo #(
+      .WIDTH(SNP_W),
+      .DEPTH(SNPQ_DEPTH)
+  ) u_snpq (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(snpq_push),
+      .o_push_ready(snpq_ready),
+      .i_push_data (s5_act_r.snp),
+      .o_pop_valid (o_snpq_valid),
+      .i_pop_ready (snpq_pop),
+      .o_pop_data  (snpq_data),
+      .o_count     (o_snpq_count)
+  );
+
+  assign o_snp_valid = o_snpq_valid || s5_snp_valid;
+  assign o_snp = o_snpq_valid ? snp_cmd_t'(snpq_data) : s5_act_r.snp;
+
+  // Record the lines taken for S6
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_out_r <= '0;
+      s6_upd_r <= '0;
+    end else begin
+      s6_out_r <= s5_act_r.out;
+      if (i_s5_valid && s5_act_r.go) begin
+        s6_out_r.has_line <= (i_s5.pass.has_line || s5_takes_entry) && !s5_act_r.mem_wr;
+        s6_out_r.line <= s5_entry_line;
+      end
+      s6_upd_r <= i_s5_valid ? s5_upd_r : '0;
+    end
+  end
+
+  // S6 write
+
+  // A vb_wait whose victim entry left meanwhile would never be woken, so it is replayed at once
+  always_comb begin
+    s6_out = s6_out_r;
+    if (s6_out_r.vb_wait && !i_vb_valid[s6_out_r.vb_idx]) begin
+      s6_out.vb_wait = 1'b0;
+      s6_out.replay = 1'b1;
+      s6_out.lack = '0;
+    end
+  end
+
+  assign o_out_valid = i_s6_valid && i_s6_trk;
+  assign o_out = s6_out;
+
+  assign o_vb_done_valid = i_s6_valid && !i_s6_trk;
+  assign o_vb_done_idx = i_s6_vb;
+
+  assign o_sf_wr_valid = i_s6_valid && s6_upd_r.sf_wr;
+  assign o_sf_wr_set = i_s6_addr[SF_SET_W-1:0];
+  assign o_sf_wr_row = s6_upd_r.sf_row;
+  assign o_sf_degrade_valid = i_s6_valid && s6_upd_r.degrade;
+  assign o_sf_degrade_set = i_s6_addr[SF_SET_W-1:0];
+
+  // Write the pLRU entries, or the zero tree during the walk
+  assign sfp_tree = i_init_busy ? '0 : s6_upd_r.sfp_tree;
+  assign slcp_tree = i_init_busy ? '0 : s6_upd_r.slcp_tree;
+
+  ehn_secded_enc #(
+      .DATA_W(PLRU_W)
+  ) u_sfp_enc (
+      .i_data (sfp_tree),
+      .o_check(o_sfp_wdata[PLRU_ROW_W-1:PLRU_W])
+  );
+
+  assign o_sfp_wdata[PLRU_W-1:0] = sfp_tree;
+  assign o_sfp_we = i_init_busy || (i_s6_valid && s6_upd_r.sfp_wr);
+  assign o_sfp_waddr = i_init_busy ? i_init_sf_set : i_s6_addr[SF_SET_W-1:0];
+
+  ehn_secded_enc #(
+      .DATA_W(PLRU_W)
+  ) u_slcp_enc (
+      .i_data (slcp_tree),
+      .o_check(o_slcp_wdata[PLRU_ROW_W-1:PLRU_W])
+  );
+
+  assign o_slcp_wdata[PLRU_W-1:0] = slcp_tree;
+  assign o_slcp_we = i_init_slc_valid || (i_s6_valid && s6_upd_r.slcp_wr);
+  assign o_slcp_waddr = i_init_busy ? i_init_slc_set : i_s6_addr[SLC_SET_W-1:0];
+
+  // Report pLRU errors
+  always_comb begin
+    o_err_valid = i_s6_valid && (s6_upd_r.sfp_double || s6_upd_r.slcp_double);
+    o_err.sev = ERR_SEV_UNCORR;
+    o_err.addr = addr_t'({i_s6_addr, LINE_OFF_W'(0)});
+    o_err.info = '0;
+    o_err.info[31:28] = s6_upd_r.sfp_double ? INFO_SF_PLRU : INFO_SLC_PLRU;
+    o_err.info[SF_SET_W-1:0] = s6_upd_r.sfp_double ? i_s6_addr[SF_SET_W-1:0] :
+                                                     SF_SET_W'(i_s6_addr[SLC_SET_W-1:0]);
+  end
+
+  always_comb begin
+    o_ce = '0;
+    o_ce[CE_PLRU] = i_s6_valid && s6_upd_r.plru_ce;
+  end
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_snp_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_snp_valid && !i_snp_ready |=> o_snp_valid && $stable(
+      o_snp
+  ))
+  else $error("snoop command dropped or changed before it was taken");
+
+  a_snpq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) snpq_push |-> snpq_ready)
+  else $error("snoop queue overflow");
+
+  a_db_take_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_db_take_valid[1] |-> o_db_take_valid[0]);
+
+  a_out_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_out_valid |-> $onehot0(
+      {o_out.vb_wait, o_out.replay}
+  ))
+  else $error("outcome both cancelled and replayed");
+
+  a_mem_one_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s5_mem_rd && o_s5_mem_wr))
+  else $error("memory read and write in one cycle");
+
+  a_no_write_in_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_init_busy |-> !i_s6_valid && !i_s5_valid)
+  else $error("pass in the pipe during the initialization walk");
+`endif
+
+endmodule

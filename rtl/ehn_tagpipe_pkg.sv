@@ -1,0 +1,104 @@
+// Tag-pipe stage types
+
+package ehn_tagpipe_pkg;
+
+  import ehn_pkg::*;
+
+  // One pass as it moves down the pipe. Victim passes fill kind, addr and line.
+  typedef struct packed {
+    logic trk;
+    logic arrays;
+    logic may_write;  // may take a write slot at S4 ahead of a waiting victim pass
+    pass_req_t pass;
+    vb_id_t vb;
+  } stage_t;
+
+  // Lookup result registered into S4
+  typedef struct packed {
+    sf_entry_t [WAYS-1:0] row;
+    way_mask_t hit;
+    logic hit_any;
+    way_t hit_way;
+    sf_entry_t entry;
+    way_mask_t live;
+    way_mask_t lock;
+    logic sf_single;
+    logic sf_double;
+    logic degraded;
+    way_mask_t slc_hit;
+    logic [PLRU_W-1:0] sfp_tree;
+    logic sfp_single;
+    logic sfp_double;
+    logic [PLRU_W-1:0] slcp_tree;
+    logic slcp_single;
+    logic slcp_double;
+    logic [VB_ENTRIES-1:0] vb_match;
+  } look_t;
+
+  // Decision taken in S4, acted on in S5 and S6
+  typedef struct packed {
+    logic go;
+    logic snp_valid;
+    snp_cmd_t snp;
+    logic mem_rd;
+    logic mem_wr;
+    logic mem_full;
+    logic take_entry;
+    logic take_victim;
+    vb_alloc_t victim;
+    pass_out_t out;
+  } act_t;
+
+  // Array updates written in S6
+  typedef struct packed {
+    logic sf_wr;
+    sf_entry_t [WAYS-1:0] sf_row;
+    logic degrade;
+    logic sfp_wr;
+    logic [PLRU_W-1:0] sfp_tree;
+    logic sfp_double;
+    logic slcp_wr;
+    logic [PLRU_W-1:0] slcp_tree;
+    logic slcp_double;
+    logic plru_ce;
+  } upd_t;
+
+  // Lowest set bit of a way mask
+  function automatic way_t first_way(input way_mask_t mask);
+    way_t way;
+    way = '0;
+    for (int w = WAYS - 1; w >= 0; w--) begin
+      if (mask[w]) way = way_t'(w);
+    end
+    return way;
+  endfunction
+
+  // Lowest live victim entry of a match mask
+  function automatic vb_id_t first_vb(input logic [VB_ENTRIES-1:0] mask);
+    vb_id_t idx;
+    idx = '0;
+    for (int v = VB_ENTRIES - 1; v >= 0; v--) begin
+      if (mask[v]) idx = vb_id_t'(v);
+    end
+    return idx;
+  endfunction
+
+  // Ones in the victim-buffer free mask
+  function automatic logic [VB_ID_W:0] count_free(input logic [VB_ENTRIES-1:0] live);
+    logic [VB_ID_W:0] count;
+    count = '0;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      count = count + (VB_ID_W + 1)'(!live[v]);
+    end
+    return count;
+  endfunction
+
+  // A result pass that may end in a memory write: write data, or dirty snoop data
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic result_may_write(input pass_req_t pass);
+    return (pass.kind == PASS_RESULT) && (pass.ctx.phase != CTX_FIRST) &&
+        (has_wdata(pass.opcode) || (pass.snp_valid && pass.snp.got_data && pass.snp.data_pd));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endpackage
