@@ -742,6 +742,7 @@ module ehn_tracker
         .i_wdata_en     (wdata_en[gi]),
         .i_wdata_res    ({i_dat_evt.resp, i_dat_evt.resp_err}),
         .i_ack_en       (ack_en[gi]),
+        .i_ack_src      (i_rsp.src_id),
         .i_res_wake     (res_wake[gi]),
         .i_res_freed    (freed),
         .i_vb_valid     (i_vb_valid),

@@ -33,6 +33,7 @@ module ehn_tracker_entry
     input logic i_wdata_en,
     input wdata_result_t i_wdata_res,
     input logic i_ack_en,
+    input node_id_t i_ack_src,
 
     // Resources and victim buffer
     input logic [3:0] i_res_wake,
@@ -159,6 +160,7 @@ module ehn_tracker_entry
 
   logic effective;
   logic satisfied;
+  logic ack_ok;
   logic run_then;
   logic live;
 
@@ -169,6 +171,9 @@ module ehn_tracker_entry
       (!exp_wdata_r || ev_wdata_r);
   assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
+
+  // Take CompAck only from the requester of an entry that asked for one
+  assign ack_ok = i_ack_en && live && exp_ack_r && (i_ack_src == src_id_r);
 
   // Store the request
   always_ff @(posedge i_clk) begin
@@ -420,7 +425,7 @@ module ehn_tracker_entry
             then_r <= THEN_NONE;
           end
         end
-        if (i_ack_en) begin
+        if (ack_ok) begin
           ack_got_r <= 1'b1;
         end
 
@@ -614,7 +619,8 @@ module ehn_tracker_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
 
   a_ack_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_en |-> live && exp_ack_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_en |-> ack_ok && !ack_got_r)
+  else $error("CompAck for an entry that expects none, a second one, or one from another node");
 
   a_tail_or_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));

@@ -1167,10 +1167,12 @@ module tb_tracker;
       update_done(id);
     end
     if (rsp_valid && rsp.opcode == RSP_COMP_ACK) begin
-      n_ack++;
       id = trk_owner[rsp.txn_id];
-      reqs[id].ack_sent = 1'b1;
-      update_done(id);
+      if (id >= 0 && reqs[id].need_ack && rsp.src_id == reqs[id].a.src_id) begin
+        n_ack++;
+        reqs[id].ack_sent = 1'b1;
+        update_done(id);
+      end
     end
     if (db_freed) begin
       while (db_returning.size() > 0) begin
@@ -1696,6 +1698,49 @@ module tb_tracker;
     cfg.wdog_limit <= 12'hfff;
   endtask
 
+  // A CompAck from another node, or for an entry that expects none, is dropped
+  task automatic test_stray_ack();
+    int a;
+    int b;
+    int retired;
+    trk_alloc_t req;
+    rsp_flit_t f;
+    phase_name = "stray CompAck";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    a = add(9, REQ_READ_SHARED, PLAN_MEM, cyc);
+    reqs[a].ack_manual = 1'b1;
+    req = make_req(10, REQ_READ_ONCE, REQ_ERR_NONE);
+    req.exp_comp_ack = 1'b0;
+    b = queue_req(req, cyc);
+    reqs[b].plan = PLAN_MEM;
+    reqs[b].stall_mem = 1'b1;
+    while (!reqs[a].cdata_done || reqs[b].trk < 0) step();
+    run(5);
+
+    // The entries' own assertions flag these, so they are off while the strays go in
+    $assertoff(0, tb_tracker.u_dut);
+    retired = 0;
+    for (int c = 0; c < 4; c++) retired += retires_by_class[c];
+    f = '0;
+    f.opcode = RSP_COMP_ACK;
+    f.tgt_id = HOME_ID;
+    f.src_id = reqs[a].a.src_id ^ node_id_t'(1);
+    f.txn_id = txn_id_t'(reqs[a].trk);
+    rsp_q.push_back('{due: cyc + 1, flit: f});
+    f.src_id = reqs[b].a.src_id;
+    f.txn_id = txn_id_t'(reqs[b].trk);
+    rsp_q.push_back('{due: cyc + 3, flit: f});
+    run(30);
+    $asserton(0, tb_tracker.u_dut);
+    for (int c = 0; c < 4; c++) retired -= retires_by_class[c];
+    expect_true(retired == 0 && !reqs[a].done, "stray CompAcks retired no entry");
+
+    // The real CompAck still completes the read
+    send_ack(a, cyc + 1);
+    drain("stray CompAcks ignored");
+  endtask
+
   // Random traffic over few lines with every model knob moving
   task automatic test_random(input int count);
     int id;
@@ -1841,6 +1886,7 @@ module tb_tracker;
     test_error();
     test_rsp_merge();
     test_watchdog();
+    test_stray_ack();
     test_random(1500);
 
     $display(
