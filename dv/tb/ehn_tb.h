@@ -419,6 +419,22 @@ struct LineData {
 
 std::string hex_line(const LineData& d);
 
+// Byte mask of the granules set in a poison mask (one bit per 8 bytes)
+inline uint64_t granule_bytes(uint32_t poison) {
+  uint64_t m = 0;
+  for (int g = 0; g < 8; g++)
+    if (poison >> g & 1) m |= 0xffull << (8 * g);
+  return m;
+}
+
+// Poison bits of the granules that hold at least one enabled byte
+inline uint32_t granules_touched(uint64_t byte_mask) {
+  uint32_t p = 0;
+  for (int g = 0; g < 8; g++)
+    if (byte_mask >> (8 * g) & 0xff) p |= 1u << g;
+  return p;
+}
+
 // Channels of the mesh port
 enum Chan { CH_REQ, CH_RSP, CH_SNP, CH_DAT, CH_COUNT };
 const char* chan_name(int ch);

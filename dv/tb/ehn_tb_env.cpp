@@ -2,6 +2,7 @@
 
 #include "ehn_tb_env.h"
 
+#include <cstdlib>
 #include <type_traits>
 
 #include "Vehn_top.h"
@@ -10,6 +11,11 @@
 namespace ehn {
 
 Log g_log;
+
+std::map<std::string, TestMaker>& test_registry() {
+  static std::map<std::string, TestMaker> registry;
+  return registry;
+}
 
 void fail(const char* fmt, ...) {
   if (g_log.failed) return;
@@ -140,7 +146,13 @@ class Dut {
     }
     top = std::make_unique<Vehn_top>(&ctx);
   }
-  ~Dut() { top->final(); }
+  ~Dut() {
+    top->final();
+#if VM_COVERAGE
+    // Write line and branch counts where the coverage run asks for them
+    if (const char* file = getenv("EHN_COVERAGE_FILE")) ctx.coveragep()->write(file);
+#endif
+  }
   VerilatedContext ctx;
   std::unique_ptr<Vehn_top> top;
 };
@@ -157,16 +169,25 @@ SramArray::SramArray(std::string n, int rows, int width, Rng& rng) : name(std::m
 Bits SramArray::read(int row, Rng& rng, const Config& cfg) {
   reads++;
   Bits b = rows_[row];
+  if (!flips_on) return b;
   if (cfg.flip2_in && rng.one_in(cfg.flip2_in)) {
     int a = (int)rng.below(width_), c;
-    do c = (int)rng.below(width_);
+    int lo = 0, n = width_;
+    for (auto& w : words)
+      if (a >= w.first && a < w.first + w.second) {
+        lo = w.first;
+        n = w.second;
+      }
+    do c = lo + (int)rng.below(n);
     while (c == a);
     b.flip(a);
     b.flip(c);
     flips2++;
+    if (on_flip) on_flip(row, 2);
   } else if (cfg.flip1_in && rng.one_in(cfg.flip1_in)) {
     b.flip((int)rng.below(width_));
     flips1++;
+    if (on_flip) on_flip(row, 1);
   }
   return b;
 }
@@ -174,6 +195,7 @@ Bits SramArray::read(int row, Rng& rng, const Config& cfg) {
 void SramArray::write(int row, const Bits& data) {
   writes++;
   rows_[row] = data;
+  if (on_write) on_write(row, rows_[row]);
 }
 
 Env::Env(Config c) : cfg(std::move(c)), rng(cfg.seed) {
@@ -215,7 +237,12 @@ void Env::build_models() {
   for (int ch = 0; ch < CH_COUNT; ch++) out_[ch].total = rng.range(cfg.tx_credits_min, cfg.tx_credits_max);
 }
 
-void Env::send(Chan ch, const Bits& payload) { in_[ch].queue.push_back(payload); }
+void Env::send(Chan ch, const Bits& payload, uint32_t par_xor) {
+  in_[ch].queue.push_back(payload);
+  in_[ch].par_xor.push_back(par_xor);
+}
+
+bool Env::irq() const { return dut_->top->o_err_irq; }
 
 bool Env::mapped(uint64_t addr) const {
   uint64_t mask = ~((1ull << cfg.region_log2) - 1) & ((1ull << ADDR_W) - 1);
@@ -315,9 +342,14 @@ void Env::drive_inputs() {
   t.i_rxreq_flitv = in_[CH_REQ].valid_next;
   t.i_rxrsp_flitv = in_[CH_RSP].valid_next;
   t.i_rxdat_flitv = in_[CH_DAT].valid_next;
-  if (in_[CH_REQ].valid_next) bits_to_port(to_wire(in_[CH_REQ].flit_next, REQ_FLIT_W), t.i_rxreq_flit);
-  if (in_[CH_RSP].valid_next) bits_to_port(to_wire(in_[CH_RSP].flit_next, RSP_FLIT_W), t.i_rxrsp_flit);
-  if (in_[CH_DAT].valid_next) bits_to_port(to_wire(in_[CH_DAT].flit_next, DAT_FLIT_W), t.i_rxdat_flit);
+  auto wire = [&](Chan ch, int width) {
+    Bits w = to_wire(in_[ch].flit_next, width);
+    w.set(width, par_width(width), w.get(width, par_width(width)) ^ in_[ch].par_xor_next);
+    return w;
+  };
+  if (in_[CH_REQ].valid_next) bits_to_port(wire(CH_REQ, REQ_FLIT_W), t.i_rxreq_flit);
+  if (in_[CH_RSP].valid_next) bits_to_port(wire(CH_RSP, RSP_FLIT_W), t.i_rxrsp_flit);
+  if (in_[CH_DAT].valid_next) bits_to_port(wire(CH_DAT, DAT_FLIT_W), t.i_rxdat_flit);
 
   // Credits to the slice
   t.i_txreq_lcrdv = out_[CH_REQ].lcrdv_next;
@@ -333,7 +365,7 @@ void Env::drive_inputs() {
     t.i_pwrite = a.write;
     t.i_paddr = a.addr;
     t.i_pwdata = a.write ? a.data : 0;
-    t.i_pstrb = a.write ? 0xf : 0;
+    t.i_pstrb = a.write ? a.strb : 0;
     t.i_pprot = 0;
   } else {
     t.i_psel = 0;
@@ -584,6 +616,9 @@ void Env::link_cycle() {
     if (il.credits > 0 && !il.queue.empty() && (rng.chance(cfg.in_flit_prob) || (ch == CH_REQ && il.sent == 0))) {
       il.flit_next = il.queue.front();
       il.queue.pop_front();
+      il.par_xor_next = il.par_xor.front();
+      il.par_xor.pop_front();
+      if (corrupt_in) il.par_xor_next ^= corrupt_in((Chan)ch, il.flit_next);
       il.credits--;
       il.valid_next = true;
       il.sent++;
@@ -626,6 +661,7 @@ void Env::apb_cycle() {
         fail("APB write of %08x to %03x: PSLVERR %d, expected %d", a.data, a.addr, t.o_pslverr, a.expect_err);
       apb.queue.pop_front();
     } else if (a.poll_mask == 0) {
+      if (a.dest) *a.dest = t.o_prdata;
       apb.queue.pop_front();
     } else if (a.once) {
       if (t.o_pslverr) fail("APB read of %03x: PSLVERR", a.addr);
@@ -674,6 +710,7 @@ void Env::progress_line() {
 int Env::run(Test& test) {
   Vehn_top& t = *dut_->top;
   g_log.test = test.name;
+  test_ = &test;
   note("seed %llu, %d RN-F, %d RN-I, %zu footprint lines, SF sets %d", (unsigned long long)cfg.seed, cfg.num_rnf,
        cfg.num_rni, cfg.footprint.size(), cfg.sf_sets);
   for (uint64_t l : cfg.footprint) refm->ref(l);

@@ -62,6 +62,10 @@ struct Config {
   uint32_t flip1_in = 0;
   uint32_t flip2_in = 0;
 
+  // Error paths: requesters take RespErr and poison on reads, memory keeps poisoned write data
+  bool accept_data_errors = false;
+  bool mem_accept_poison = false;
+
   // Registers
   int floors[4] = {0, 0, 0, 0};
   uint32_t wdog_limit = 0xfff;
@@ -84,10 +88,16 @@ class SramArray {
   Bits read(int row, Rng& rng, const Config& cfg);
   void write(int row, const Bits& data);
   const Bits& peek(int row) const { return rows_[row]; }
+  void upset(int row, int bit) { rows_[row].flip(bit); }
   int rows() const { return (int)rows_.size(); }
   int width() const { return width_; }
   uint64_t reads = 0, writes = 0, flips1 = 0, flips2 = 0;
   std::string name;
+  bool flips_on = true;
+  // Protected words of a row as (low bit, width), so that a double flip stays in one word
+  std::vector<std::pair<int, int>> words;
+  std::function<void(int row, int bits)> on_flip;
+  std::function<void(int row, Bits& data)> on_write;
 
  private:
   int width_;
@@ -97,10 +107,12 @@ class SramArray {
 // Outbound flits queued by the models toward one inbound slice channel
 struct InLink {
   std::deque<Bits> queue;
+  std::deque<uint32_t> par_xor;
   int credits = 0;
   uint64_t sent = 0;
   bool valid_next = false;
   Bits flit_next;
+  uint32_t par_xor_next = 0;
 };
 
 // Credits the partner gives the slice on one outbound channel
@@ -135,10 +147,13 @@ struct Txn {
   bool beat_seen[2] = {false, false};
   int rresp = -1;
   int rerr = -1;
+  int rerr_beat[2] = {-1, -1};
+  uint8_t rpoison = 0;  // one bit per granule of the line
   int dbid = -1;
   // write side
   LineData wdata;
   uint64_t wmask = 0;
+  uint8_t wpoison = 0;
   bool dbid_seen = false;
   bool data_sent = false;
   uint64_t data_send_at = 0;
@@ -154,6 +169,7 @@ struct Txn {
 struct CacheLine {
   LineState state = LS_I;
   LineData data;
+  uint8_t poison = 0;
   uint64_t dirty_mask = 0;  // UDP bytes
   uint64_t acquired = 0;
   uint64_t dirtied = 0;
@@ -182,6 +198,8 @@ class Requester {
   int issue(int op, uint64_t line, bool exp_comp_ack, int qos_class, bool expect_error = false,
             uint64_t addr_override = 0);
   void store(uint64_t line, bool full);
+  void set_write_poison(int txn_id, uint8_t poison);
+  const Txn* txn(int txn_id) const;
   bool busy(uint64_t line) const { return busy_lines_.count(line) != 0; }
   int pending_op(uint64_t line) const;
   int outstanding() const { return (int)txns_.size(); }
@@ -194,6 +212,7 @@ class Requester {
   uint32_t node_id;
   bool random_traffic = false;
   int qos_class = 0;
+  int max_outstanding = -1;  // -1: the configuration's
   uint64_t completed = 0, retried = 0, snoops = 0, crossing_cb = 0, crossing_cu = 0;
   uint64_t max_grant_wait = 0;
   std::map<int, uint64_t> op_count;
@@ -239,8 +258,12 @@ class Memory {
   void on_dat(const DatFlit& f);
   void reset();
   LineData& line(uint64_t l);
+  uint8_t& poison(uint64_t l) { return poison_[l]; }
   bool idle() const { return ops_.empty(); }
-  uint64_t reads = 0, writes = 0;
+  uint64_t reads = 0, writes = 0, poisoned_writes = 0;
+  // Test hooks: a read is answered only once read_gate allows it, and on_read may change its two beats
+  std::function<bool(uint64_t line, uint32_t txn)> read_gate;
+  std::function<void(uint64_t line, uint32_t txn, DatFlit* beats)> on_read;
 
  private:
   struct Op {
@@ -259,6 +282,7 @@ class Memory {
   Env& env_;
   Rng rng_;
   std::map<uint64_t, LineData> store_;
+  std::map<uint64_t, uint8_t> poison_;
   std::vector<Op> ops_;
   std::set<int> dbids_;
 };
@@ -330,6 +354,8 @@ class Apb {
     uint32_t poll_mask;  // read: repeat until (rdata & mask) == data
     bool expect_err;
     bool once;  // read: compare once instead of polling
+    uint32_t* dest = nullptr;  // read: where the data goes
+    uint32_t strb = 0xf;
   };
   void push_write(uint32_t addr, uint32_t data, bool expect_err = false) {
     queue.push_back({true, addr, data, 0, expect_err, false});
@@ -339,6 +365,10 @@ class Apb {
   }
   void push_check(uint32_t addr, uint32_t mask, uint32_t value) {
     queue.push_back({false, addr, value, mask, false, true});
+  }
+  void push_read(uint32_t addr, uint32_t* dest) { queue.push_back({false, addr, 0, 0, false, false, dest}); }
+  void push_write_strb(uint32_t addr, uint32_t data, uint32_t strb, bool expect_err = false) {
+    queue.push_back({true, addr, data, 0, expect_err, false, nullptr, strb});
   }
   bool idle() const { return queue.empty() && phase == 0; }
   std::deque<Access> queue;
@@ -353,11 +383,20 @@ struct Test {
   virtual void start(Env&) {}
   virtual bool step(Env& env) = 0;
   virtual void report(Env&) {}
+  // Called when a read completes at a requester, after the models' own checks
+  virtual void read_done(Env&, Requester&, const Txn&) {}
   std::string name;
 };
 
 std::unique_ptr<Test> make_test(const std::string& name);
 std::vector<std::string> test_names();
+
+// Tests that other files add to the list
+using TestMaker = std::function<std::unique_ptr<Test>()>;
+std::map<std::string, TestMaker>& test_registry();
+struct TestRegistration {
+  TestRegistration(const std::string& name, TestMaker make) { test_registry()[name] = std::move(make); }
+};
 
 // Line data every model starts from
 LineData initial_line(uint64_t seed, uint64_t line);
@@ -372,8 +411,8 @@ class Env {
   // Run the test to completion; returns 0 on PASS
   int run(Test& test);
 
-  // Queue a flit toward the slice
-  void send(Chan ch, const Bits& payload);
+  // Queue a flit toward the slice, with parity bits to invert on the wire
+  void send(Chan ch, const Bits& payload, uint32_t par_xor = 0);
 
   // Reset the slice and every model for the given number of cycles
   void request_reset(int cycles);
@@ -396,6 +435,10 @@ class Env {
   Requester* requester_by_node(uint32_t nid);
   uint64_t line_addr(uint64_t line) const { return line << 6; }
   bool mapped(uint64_t addr) const;
+  bool irq() const;
+  uint64_t out_flits(int ch) const { return out_[ch].received; }
+  size_t in_queued(int ch) const { return in_[ch].queue.size(); }
+  Test* test() const { return test_; }
   void note_progress() { last_progress_ = now; }
   void count_grant() { grants_total++; }
 
@@ -412,6 +455,10 @@ class Env {
   uint64_t retry_acks = 0;
   uint64_t sf_max_set_lines = 0;
   std::map<std::string, uint64_t> counters;
+  // SF sets left out of the exactness check (sets that may be degraded)
+  std::set<uint64_t> sf_exempt_sets;
+  // Parity bits to invert on a flit that a model sends toward the slice
+  std::function<uint32_t(Chan ch, const Bits& payload)> corrupt_in;
 
   // Arrays behind the macro ports
   std::vector<std::unique_ptr<SramArray>> sf, slct, slcd, db;
@@ -428,6 +475,7 @@ class Env {
   void progress_line();
 
   std::unique_ptr<Dut> dut_;
+  Test* test_ = nullptr;
   InLink in_[CH_COUNT];
   OutLink out_[CH_COUNT];
   uint64_t last_progress_ = 0;

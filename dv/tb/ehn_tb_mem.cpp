@@ -89,7 +89,7 @@ void Memory::on_dat(const DatFlit& f) {
     if (!o.write || o.dbid != (int)f.txn_id || o.state < 1 || o.state >= 2) continue;
     if (o.got[f.data_id]) fail("memory: write data beat %u twice for DBID %02x", f.data_id, f.txn_id);
     if (o.full && f.be != 0xffffffffu) fail("memory: WriteNoSnpFull beat %u with byte enables %08x", f.data_id, f.be);
-    if (f.poison) fail("memory: write data with poison %x", f.poison);
+    if (f.poison && !env_.cfg.mem_accept_poison) fail("memory: write data with poison %x", f.poison);
     for (size_t j = 0; j < i; j++)
       if (ops_[j].write && ops_[j].line == o.line && ops_[j].state < 2)
         fail("memory: write data for line %llx arrived before the data of an older write to it",
@@ -97,6 +97,18 @@ void Memory::on_dat(const DatFlit& f) {
     LineData& m = line(o.line);
     for (int b = 0; b < BEAT_BYTES; b++)
       if (f.be >> b & 1) m.b[32 * f.data_id + b] = f.data[b];
+
+    // A granule written whole without poison is clean again, a poisoned one stays poisoned
+    uint8_t& p = poison(o.line);
+    for (int g = 0; g < 4; g++) {
+      int bit = 4 * f.data_id + g;
+      if (f.poison >> g & 1) {
+        p |= 1 << bit;
+      } else if ((f.be >> (8 * g) & 0xff) == 0xff) {
+        p &= ~(1 << bit);
+      }
+    }
+    if (f.poison) poisoned_writes++;
     o.got[f.data_id] = true;
     if (o.got[0] && o.got[1]) {
       o.state = 2;
@@ -119,22 +131,26 @@ void Memory::cycle() {
         bool blocked = false;
         for (size_t j = 0; j < i; j++)
           if (ops_[j].write && ops_[j].line == o.line && ops_[j].state < 2) blocked = true;
+        if (!blocked && read_gate && !read_gate(o.line, o.txn_id)) blocked = true;
         if (!blocked) {
           LineData& m = line(o.line);
-          int first = (int)rng_.below(2);
-          for (int k = 0; k < 2; k++) {
-            int beat = k ^ first;
-            DatFlit d;
-            d.tgt_id = o.src;
-            d.src_id = env_.cfg.mem_nid;
-            d.txn_id = o.txn_id;
-            d.opcode = DAT_COMP_DATA;
-            d.resp = RESP_UC;
-            d.data_id = beat;
-            d.be = 0xffffffffu;
-            std::memcpy(d.data, m.b + 32 * beat, BEAT_BYTES);
-            env_.send(CH_DAT, d.pack());
+          uint8_t p = poison(o.line);
+          DatFlit d[2];
+          for (int beat = 0; beat < 2; beat++) {
+            d[beat].tgt_id = o.src;
+            d[beat].src_id = env_.cfg.mem_nid;
+            d[beat].txn_id = o.txn_id;
+            d[beat].opcode = DAT_COMP_DATA;
+            d[beat].resp = RESP_UC;
+            d[beat].resp_err = p ? ERR_DERR : ERR_OK;
+            d[beat].data_id = beat;
+            d[beat].poison = p >> (4 * beat) & 0xf;
+            d[beat].be = 0xffffffffu;
+            std::memcpy(d[beat].data, m.b + 32 * beat, BEAT_BYTES);
           }
+          if (on_read) on_read(o.line, o.txn_id, d);
+          int first = (int)rng_.below(2);
+          for (int k = 0; k < 2; k++) env_.send(CH_DAT, d[k ^ first].pack());
           remove = true;
         }
       } else if (o.state == 0) {

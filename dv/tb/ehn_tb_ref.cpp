@@ -87,6 +87,7 @@ static bool equal_known(const LineData& a, const LineData& b, uint64_t unknown, 
 void RefModel::check_read(int rn, const Txn& t, const char* who) {
   LineRef& r = ref(t.line);
   int resp = t.rresp;
+  uint64_t poisoned = granule_bytes(t.rpoison);
   bool shared_read = t.op == REQ_READ_CLEAN || t.op == REQ_READ_SHARED || t.op == REQ_READ_NOT_SHARED_DIRTY;
   bool grant = shared_read || t.op == REQ_READ_UNIQUE;
 
@@ -103,11 +104,11 @@ void RefModel::check_read(int rn, const Txn& t, const char* who) {
       const Snapshot& s = r.history[i];
       bool live_at_start = i + 1 == n || r.history[i + 1].cycle >= t.first_issue;
       if (!live_at_start) continue;
-      if (equal_known(s.data, t.rdata, s.unknown, nullptr)) return;
+      if (equal_known(s.data, t.rdata, s.unknown | poisoned, nullptr)) return;
     }
     LineData cur = current(t.line);
     int diff = -1;
-    equal_known(cur, t.rdata, r.unknown, &diff);
+    equal_known(cur, t.rdata, r.unknown | poisoned, &diff);
     fail("%s %d: %s txn %02x line %llx (issued cycle %llu) returned data no write in its window matches; "
          "byte %d is %02x, latest %02x\n  got    %s\n  latest %s",
          who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, (unsigned long long)t.first_issue, diff,
@@ -161,15 +162,15 @@ void RefModel::check_read(int rn, const Txn& t, const char* who) {
   // The data must be the latest value of the line
   close_overlays(t.line);
   int diff = -1;
-  if (!equal_known(r.base, t.rdata, r.unknown, &diff)) {
+  if (!equal_known(r.base, t.rdata, r.unknown | poisoned, &diff)) {
     fail("%s %d: %s txn %02x line %llx granted %s with stale data: byte %d is %02x, latest %02x\n  got    %s\n  latest %s",
          who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, resp_name(resp), diff, t.rdata.b[diff],
          r.base.b[diff], hex_line(t.rdata).c_str(), hex_line(r.base).c_str());
   }
-  if (r.unknown) {
+  if (r.unknown & ~poisoned) {
     for (int i = 0; i < LINE_BYTES; i++)
-      if (r.unknown >> i & 1) r.base.b[i] = t.rdata.b[i];
-    r.unknown = 0;
+      if ((r.unknown & ~poisoned) >> i & 1) r.base.b[i] = t.rdata.b[i];
+    r.unknown &= poisoned;
     snapshot(t.line);
   }
   r.snoops.clear();
@@ -251,6 +252,7 @@ void RefModel::check_invariants() {
       uint64_t valid = ~0ull;
       if (h.st == LS_UCE) valid = 0;
       if (h.st == LS_UDP) valid = h.cl->dirty_mask;
+      valid &= ~granule_bytes(h.cl->poison);
       int diff = -1;
       if (!equal_known(r.base, h.cl->data, r.unknown | ~valid, &diff)) {
         fail("RN-F %d holds line %llx in %s with data that is not the latest: byte %d is %02x, latest %02x", h.rn,
@@ -263,7 +265,7 @@ void RefModel::check_invariants() {
     // A line whose copy-back is under way leaves the snoop filter when the slice serves the request,
     // before the requester sends its data, and its transaction keeps every other request to the line
     // waiting, so exactness is not required of it.
-    if (!env_.cfg.check_sf) continue;
+    if (!env_.cfg.check_sf || env_.sf_exempt_sets.count(line & (env_.cfg.sf_sets - 1))) continue;
     for (auto& h : hs) {
       if (is_copy_back(env_.rnf[h.rn]->pending_op(line))) continue;
       int st = 0, owner = 0;
@@ -297,7 +299,7 @@ void RefModel::final_check() {
     uint64_t line = kv.first;
     close_overlays(line);
     LineRef& r = kv.second;
-    uint64_t skip = r.unknown;
+    uint64_t skip = r.unknown | granule_bytes(env_.mem->poison(line));
     for (auto& rn : env_.rnf) {
       auto it = rn->cache().find(line);
       if (it == rn->cache().end()) continue;

@@ -214,6 +214,20 @@ void Requester::send_comp_ack(Txn& t) {
   acks_in_flight[t.line]++;
 }
 
+void Requester::set_write_poison(int txn_id, uint8_t poison) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end() || it->second.data_sent) {
+    fail("RN %u: no write txn %02x waiting to send data", node_id, txn_id);
+    return;
+  }
+  it->second.wpoison = poison;
+}
+
+const Txn* Requester::txn(int txn_id) const {
+  auto it = txns_.find(txn_id);
+  return it == txns_.end() ? nullptr : &it->second;
+}
+
 int Requester::pending_op(uint64_t line) const {
   for (auto& kv : txns_)
     if (kv.second.line == line) return kv.second.op;
@@ -247,6 +261,8 @@ void Requester::store(uint64_t line, bool full) {
     if (mask >> i & 1) nd.b[i] = (uint8_t)rng_.next();
   c.data = nd;
   c.dirtied = env_.now;
+  for (int g = 0; g < 8; g++)
+    if ((mask >> (8 * g) & 0xff) == 0xff) c.poison &= ~(1u << g);
   if (c.state == LS_UC || c.state == LS_UD) {
     c.state = LS_UD;
   } else if (c.state == LS_UCE || c.state == LS_UDP) {
@@ -391,7 +407,7 @@ void Requester::cycle() {
   for (int id : ready) send_wdata(txns_[id]);
 
   if (!random_traffic) return;
-  if (outstanding() >= env_.cfg.max_outstanding) return;
+  if (outstanding() >= (max_outstanding >= 0 ? max_outstanding : env_.cfg.max_outstanding)) return;
   if (env_.cfg.hold_while_retried) {
     for (int c = 0; c < 4; c++)
       if (!credit_wait_[c].empty()) return;
@@ -404,6 +420,7 @@ void Requester::send_wdata(Txn& t) {
   uint8_t resp = RESP_I;
   uint64_t mask = ~0ull;
   LineData data;
+  uint32_t poison = 0;
   int opcode = DAT_NON_COPY_BACK_WR_DATA;
 
   if (is_copy_back(t.op)) {
@@ -425,7 +442,10 @@ void Requester::send_wdata(Txn& t) {
     } else if (st == LS_UDP) {
       mask = it->second.dirty_mask;
     }
-    if (it != cache_.end()) data = it->second.data;
+    if (it != cache_.end()) {
+      data = it->second.data;
+      poison = it->second.poison & granules_touched(mask);
+    }
     if (!caching)
       for (int i = 0; i < LINE_BYTES; i++) data.b[i] = (uint8_t)rng_.next();
 
@@ -441,6 +461,7 @@ void Requester::send_wdata(Txn& t) {
   } else {
     data = t.wdata;
     mask = t.wmask;
+    poison = t.wpoison & granules_touched(mask);
     if (!t.expect_error) env_.refm->write_unique_data(t.line, data, mask);
   }
 
@@ -454,6 +475,7 @@ void Requester::send_wdata(Txn& t) {
     f.opcode = opcode;
     f.resp = resp;
     f.data_id = beat;
+    f.poison = poison >> (4 * beat) & 0xf;
     f.be = (uint32_t)(mask >> (32 * beat));
     for (int i = 0; i < BEAT_BYTES; i++) f.data[i] = (f.be >> i & 1) ? data.b[32 * beat + i] : 0;
     env_.send(CH_DAT, f.pack());
@@ -615,7 +637,8 @@ void Requester::on_dat(const DatFlit& f) {
     fail("RN %u: CompData beat %u twice for txn %02x", node_id, f.data_id, t.id);
     return;
   }
-  if (t.rresp >= 0 && ((int)f.resp != t.rresp || (int)f.dbid != t.dbid || (int)f.resp_err != t.rerr))
+  bool err_differs = (int)f.resp_err != t.rerr && !env_.cfg.accept_data_errors;
+  if (t.rresp >= 0 && ((int)f.resp != t.rresp || (int)f.dbid != t.dbid || err_differs))
     fail("RN %u: CompData beats of txn %02x differ (resp %s/%s dbid %02x/%02x err %u/%d)", node_id, t.id,
          resp_name(f.resp), resp_name(t.rresp), f.dbid, t.dbid, f.resp_err, t.rerr);
   if (f.poison && f.resp_err == ERR_OK)
@@ -624,7 +647,9 @@ void Requester::on_dat(const DatFlit& f) {
   t.beat_seen[f.data_id] = true;
   t.rresp = f.resp;
   t.dbid = f.dbid;
-  t.rerr = f.resp_err;
+  t.rerr = std::max(t.rerr, (int)f.resp_err);
+  t.rerr_beat[f.data_id] = f.resp_err;
+  t.rpoison |= f.poison << (4 * f.data_id);
   t.home = f.src_id;
   std::memcpy(t.rdata.b + 32 * f.data_id, f.data, BEAT_BYTES);
   if (!(t.beat_seen[0] && t.beat_seen[1])) return;
@@ -639,7 +664,7 @@ void Requester::on_dat(const DatFlit& f) {
       fail("RN %u: error-flow CompData for %s txn %02x: RespErr %d resp %s data %s", node_id, req_op_name(t.op),
            t.id, t.rerr, resp_name(t.rresp), hex_line(t.rdata).c_str());
   } else {
-    if (t.rerr != ERR_OK) {
+    if (t.rerr != ERR_OK && !env_.cfg.accept_data_errors) {
       fail("RN %u: CompData for %s txn %02x line %llx has RespErr %d", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line, t.rerr);
     }
@@ -647,6 +672,7 @@ void Requester::on_dat(const DatFlit& f) {
     if (caching && t.op != REQ_READ_ONCE && t.op != REQ_READ_NO_SNP) {
       CacheLine& cl = cache_[t.line];
       cl.data = t.rdata;
+      cl.poison = t.rpoison;
       cl.dirty_mask = 0;
       cl.acquired = env_.now;
       cl.dirtied = env_.now;
@@ -659,6 +685,7 @@ void Requester::on_dat(const DatFlit& f) {
       }
     }
   }
+  if (env_.test()) env_.test()->read_done(env_, *this, t);
   if (t.exp_comp_ack) send_comp_ack(t);
   finish(t);
 }
@@ -703,10 +730,12 @@ void Requester::answer_snoop(const SnpFlit& f) {
   SnpAnswer a = answers[env_.cfg.snoop_keep ? 0 : rng_.below((uint32_t)answers.size())];
   LineData data;
   uint64_t mask = ~0ull;
+  uint32_t poison = 0;
   auto it = cache_.find(line);
   if (it != cache_.end()) {
     data = it->second.data;
     if (st == LS_UDP) mask = it->second.dirty_mask;
+    poison = it->second.poison & granules_touched(mask);
     if (a.next == LS_I) {
       cache_.erase(it);
     } else {
@@ -729,6 +758,7 @@ void Requester::answer_snoop(const SnpFlit& f) {
       d.opcode = st == LS_UDP ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA;
       d.resp = a.resp;
       d.data_id = beat;
+      d.poison = poison >> (4 * beat) & 0xf;
       d.be = (uint32_t)(mask >> (32 * beat));
       for (int i = 0; i < BEAT_BYTES; i++) d.data[i] = (d.be >> i & 1) ? data.b[32 * beat + i] : 0;
       delayed_.push_back({at, CH_DAT, d.pack(), line, false});

@@ -469,7 +469,10 @@ struct ErrorTest : RandomTest {
 };
 
 std::vector<std::string> test_names() {
-  return {"random", "hot", "retry-one-class", "retry-classes", "sf-thrash", "bi-wb", "snp-cu", "reset", "rand-init", "errors"};
+  std::vector<std::string> names = {"random", "hot", "retry-one-class", "retry-classes", "sf-thrash",
+                                    "bi-wb", "snp-cu", "reset", "rand-init", "errors"};
+  for (auto& kv : test_registry()) names.push_back(kv.first);
+  return names;
 }
 
 std::unique_ptr<Test> make_test(const std::string& name) {
@@ -484,6 +487,7 @@ std::unique_ptr<Test> make_test(const std::string& name) {
   if (name == "reset") t = std::make_unique<ResetTest>();
   if (name == "rand-init") t = std::make_unique<RandInitTest>();
   if (name == "errors") t = std::make_unique<ErrorTest>();
+  if (!t && test_registry().count(name)) t = test_registry()[name]();
   if (t) t->name = name;
   return t;
 }

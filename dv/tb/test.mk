@@ -23,6 +23,19 @@ TOP_SEED_reset := 51
 TOP_SEED_rand-init := 52
 TOP_SEED_errors := 61
 
+# Error paths
+TOP_TESTS += mem-errors link-parity sram-flips error-mode watchdog drain credit-fairness-floors sf-degrade \
+  registers
+TOP_SEED_mem-errors := 71
+TOP_SEED_link-parity := 72
+TOP_SEED_sram-flips := 73
+TOP_SEED_error-mode := 74
+TOP_SEED_watchdog := 75
+TOP_SEED_drain := 76
+TOP_SEED_credit-fairness-floors := 77
+TOP_SEED_sf-degrade := 78
+TOP_SEED_registers := 79
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
@@ -43,3 +56,5 @@ $(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
 	@mkdir -p $(BUILD)/test-top-$*
 	@echo "test-top-$*: seed $(TOP_SEED_$*)"
 	$(TB_BIN) --test $* --seed $(TOP_SEED_$*) 2>&1 | tee $(BUILD)/test-top-$*/run.log
+
+include $(TB_DIR)/coverage.mk
