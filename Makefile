@@ -45,6 +45,8 @@ help:
 	@echo "make elab   synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
 	@echo "make model  protocol and tag-pipe models (outside CI)"
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
+	@echo "make formal proofs of the shared modules, pool, memif order and ingress credits"
+	@echo "make coverage  line and branch coverage of the top-level tests, in build/coverage"
 	@echo "make clean  remove $(BUILD)/"
 
 # Lint, each tool on each build
