@@ -547,13 +547,15 @@ the error records. The arrays are not reset. After reset the slice walks every s
 and pLRU entry (the 4 banks of each tag array in parallel) and writes each as invalid. The walk takes
 ``SF_SETS`` cycles, bounded by the pLRU arrays' single write port.
 
-- RSP and DAT credits are returned from the first cycle after reset ends.
+- RSP and DAT credits are returned from the second cycle after reset ends, one per cycle (the credit
+  outputs are registered).
 - REQ credits are returned only after the walk has finished, so no request is accepted before it. The first
   request after the walk is served normally.
 - A reset in mid-traffic ends every transaction without a response. The partner is reset with the slice, so
   no flit or credit from before the reset is valid afterwards.
-- No port accepts a transfer while the slice is in reset. The APB port answers an access in the first cycle
-  after reset.
+- No port accepts a transfer while the slice is in reset. PREADY is low during reset and in the first cycle
+  after it, so an APB access may start (its setup phase) in that first cycle and completes in its access
+  phase.
 
 Registers
 ---------

@@ -1,0 +1,118 @@
+Design review
+=============
+
+The architecture was reviewed before any RTL was written. The reviewers worked concrete cases through the plan
+(operations that meet on the same state, full queues, errors and resets in mid-operation) and recomputed its
+budgets. A second reading of the plan added five more cases. Each row below gives the failing case, its
+severity, the fix, and the test or run that covers it. Where that test does not exist yet, the row says so.
+
+Findings
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 35 35
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1. A DMT read under a memory-interface TxnID lets memory free the ID, so the requester's CompAck is
+       routed to the wrong owner and the tracker entry never retires.
+     - high
+     - A memory request made for a tracker entry carries the entry's own ID. Ordering per line is kept by
+       address, whatever the ID.
+     - Memory reads carry the entry ID in this build (``test-top-random``). DMT is not built yet, so the test
+       with DMT reads and reused memory IDs does not exist yet.
+   * - R2. Replays that outrank victim passes starve a full victim buffer, and a victim pass that matches its
+       own entry waits for itself.
+     - high
+     - Victim and maintenance passes rank above replays. A victim pass skips its own entry in the compare. A
+       replay waits for the resource it lacked, and the oldest replay has the first claim on it.
+     - ``test-tagpipe`` (arbitration order, victim pass against its own entry, reservation rule) and
+       ``test-tracker`` (oldest-first wake-up). ``test-top-sf-thrash`` at the top level.
+   * - R3. While a back-invalidation is in flight, the victim's holders are listed in no SF row, so an
+       exactness check of the rows alone fails on a correct design.
+     - medium
+     - Exactness is defined over the SF rows together with the live victim-buffer entries, which the
+       testbench reads through the observation port.
+     - The exactness invariant of the top-level harness, through every SF eviction of ``test-top-sf-thrash``.
+   * - R4. A double-bit error in the tag of a line that is dirty only in the SLC loses the line, and a later
+       read returns stale memory data with OK.
+     - high
+     - The set is fenced. A read that misses in a fenced set returns poisoned data with DERR, and a partial
+       write keeps its unwritten granules poisoned, until software clears the fence.
+     - Not built yet (the SLC is bypassed in this build). No test exists yet.
+   * - R5. A double-bit error found by a bank access after S6 (a partial-write merge, a read hit, the
+       scrubber) cannot set the line's poison bits.
+     - high
+     - A maintenance pass sets the poison bits after the fact. An entry that touches SLC data retires only
+       after its bank access has reported back. The scrubber steps are maintenance passes.
+     - Not built yet. No test exists yet.
+   * - R6. An expired watchdog entry keeps its line, so every later request to that line chains behind it
+       until the tracker fills and drain never completes.
+     - high
+     - The expired entry completes its requester with an error where it safely can, then stays as an
+       absorbing entry. Other requests to the line complete through the error flow. Drain counts absorbing
+       entries as idle.
+     - Not built yet. In this build the watchdog only logs. No test exists yet.
+   * - R7. Grants by class priority let a lone requester in a class at its floor wait about 100 grants.
+     - high
+     - Floors only gate new requests. Grants go to the oldest queued (requester, class) pair whose class may
+       take the free entry (see case 4 below).
+     - ``test-top-retry-one-class`` and ``test-top-retry-classes`` (the fairness bound).
+   * - R8. In error mode, beat 0 leaves with OK before a double-bit error in beat 1 is found.
+     - medium
+     - Both beats are read together and checked before beat 0 is sent.
+     - ``test-top-error-mode``: a double-bit error in beat 1 only, in poison mode and in error mode.
+   * - R9. Writing full rows on every pass takes the bank port so often that the pipe saturates below the
+       throughput target.
+     - high
+     - S6 writes a row only when the pass changed it or corrected a bit in it.
+     - ``test-tagpipe`` checks that unchanged rows are not written. The throughput measurement needs the SLC
+       and has not been run.
+   * - R10. The layout build is well past 40,000 cells.
+     - high
+     - ``make pnr`` takes the layout build unit by unit from one configuration and one SDC.
+     - Not run yet.
+   * - 1. After a DMT read or forwarding snoop, a watchdog error completion lets late data reach the requester
+       under a reused TxnID as good data.
+     - high
+     - On expiry the slice completes the requester only when no data can still reach it from elsewhere.
+       Otherwise it only logs, interrupts and absorbs. Written into the specification.
+     - Not built yet (no DMT, DCT or error completion on expiry). No test exists yet.
+   * - 2. A DMT read or partial DWT write in a fenced set bypasses the data buffer, so stale memory data is
+       returned or left unpoisoned.
+     - high
+     - DMT reads and partial DWT writes are not used in a fenced set, or anywhere while the whole SLC is
+       fenced. Written into the specification.
+     - Not built yet. No test exists yet.
+   * - 3. An exclusive load that hits in the requester's own cache never sets the monitor slot, so every
+       exclusive store fails.
+     - high
+     - A failed exclusive store sets its slot to the line. Written into the specification.
+     - Not built yet (exclusives complete through the error flow in this build). No test exists yet.
+   * - 4. A single round-robin over requesters, skipped by class floors, starves 46 requesters when class-0
+       and class-1 entries retire alternately.
+     - high
+     - Each (requester, class) pair owed credits is queued once in arrival order. A grant goes to the oldest
+       pair whose class may take the entry, and the pair is requeued if it is owed more.
+     - Built in ingress. No requester starves: ``test-top-retry-classes`` and
+       ``test-top-credit-fairness-floors``. The latter fails its 48-grant bound and is a known issue: with
+       floors 32, 32, 0 and 0 and alternating retirements, every class-1 retirement is reserved for the one
+       class-1 requester, so a class-0 request waits for about 100 grants, and no grant order can do better.
+   * - 5. A victim-buffer entry whose snoop response is lost waits forever, so drain never completes and the
+       buffer can fill for good.
+     - high
+     - Victim entries have a watchdog that logs and interrupts on expiry.
+     - Partly built. The watchdog logs, but the entry stays allocated (the absorbing record that frees the
+       slot is not built). Open, and listed as a known issue. No test exists yet.
+
+Checked and found sound
+-----------------------
+
+The reviewers also worked the following cases through the plan and found no fault: a back-invalidation
+crossing a write-back from the same requester, a snoop crossing that requester's CleanUnique, two exclusive
+stores to one line, a refused stash while the line is dirty in a third cache, the idle latency tables, and
+the logic depth of the tracker compare, the S3 check and compare, the pLRU choice under masks and the snoop
+pick.
