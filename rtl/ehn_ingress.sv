@@ -120,6 +120,8 @@ module ehn_ingress
   need_t need_sum;
   logic [CLASSES-1:0] below;
   logic [CLASSES-1:0] may_take;
+  logic [CLASSES-1:0] may_take_r;
+  logic [CLASSES-1:0] may_take_nxt;
   logic [CLASSES-1:0] up;
   logic [CLASSES-1:0] down;
   logic up_valid;
@@ -129,6 +131,8 @@ module ehn_ingress
 
   // Owed credits and class queues
   owed_t [NUM_RN-1:0][CLASSES-1:0] owed_r;
+  logic [NUM_RN-1:0][CLASSES-1:0] owed_inc;
+  logic [NUM_RN-1:0][CLASSES-1:0] owed_dec;
   logic retry_first;
   logic [CLASSES-1:0] grant_more;
   logic [CLASSES-1:0] head_valid_r;
@@ -136,6 +140,7 @@ module ehn_ingress
   logic [CLASSES-1:0] queue_push;
   pair_t queue_push_data;
   logic [CLASSES-1:0] head_pop;
+  logic [CLASSES-1:0] head_load;
   logic [CLASSES-1:0] fifo_push;
   logic [CLASSES-1:0] fifo_push_ready;
   logic [CLASSES-1:0] fifo_valid;
@@ -147,6 +152,10 @@ module ehn_ingress
   stamp_t stamp_r;
   logic [CLASSES-1:0] eligible;
   logic [CLASSES-1:0][CLASSES-1:0] older;
+  logic [CLASSES-1:0][CLASSES-1:0] older_r;
+  logic [CLASSES-1:0][CLASSES-1:0] older_nxt;
+  pair_t [CLASSES-1:0] fifo_head;
+  stamp_t [CLASSES-1:0] load_stamp;
   logic [CLASSES-1:0] oldest;
   qos_class_t grant_class;
   rn_idx_t grant_rn;
@@ -173,11 +182,21 @@ module ehn_ingress
     return margin[MARGIN_W-1] ? '0 : need_t'(unsigned'(margin));
   endfunction
 
-  // Compare arrival stamps across the counter wrap
+  // Compare arrival stamps across the counter wrap, as the sign of their
+  // difference. The borrow into the top bit comes from a tree of less and
+  // equal terms, because synthesis builds the subtraction as a ripple chain.
   function automatic logic stamp_before(input stamp_t first, input stamp_t second);
-    stamp_t diff;
-    diff = first - second;
-    return diff[STAMP_W-1];
+    logic [STAMP_W-2:0] less;
+    logic [STAMP_W-2:0] same;
+    less = ~first[STAMP_W-2:0] & second[STAMP_W-2:0];
+    same = ~(first[STAMP_W-2:0] ^ second[STAMP_W-2:0]);
+    for (int span = 1; span < STAMP_W - 1; span = span * 2) begin
+      for (int i = 0; i + span < STAMP_W - 1; i = i + 2 * span) begin
+        less[i] = less[i+span] || (same[i+span] && less[i]);
+        same[i] = same[i+span] && same[i];
+      end
+    end
+    return first[STAMP_W-1] ^ second[STAMP_W-1] ^ less[0];
   endfunction
 
   // Decode the source ID
@@ -281,7 +300,8 @@ module ehn_ingress
     end
   end
 
-  // Decide which classes may take a free entry
+  // Decide which classes may take a free entry. The decision is registered
+  // from the next counts, which keeps the compares off the grant path.
   always_comb begin
     need_sum = '0;
     for (int c = 0; c < CLASSES; c++) begin
@@ -292,7 +312,50 @@ module ehn_ingress
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       below[c] = (margin_r[c] > margin_t'(0));
-      may_take[c] = (free_r != '0) && (below[c] || (need_t'(free_r) > need_r));
+      may_take_nxt[c] = (free_nxt != '0) &&
+          ((margin_nxt[c] > margin_t'(0)) || (need_t'(free_nxt) > need_nxt));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      may_take_r <= '1;
+    end else begin
+      may_take_r <= may_take_nxt;
+    end
+  end
+
+  assign may_take = may_take_r;
+
+  // Keep the age order of the class heads in a register. Every stamp compare
+  // is made before the grant is known, which then only selects the result.
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      fifo_head[c]  = pair_t'(fifo_data[c]);
+      load_stamp[c] = fifo_valid[c] ? fifo_head[c].stamp : stamp_r;
+    end
+    for (int i = 0; i < CLASSES; i++) begin
+      for (int j = 0; j < CLASSES; j++) begin
+        if (i == j) begin
+          older_nxt[i][j] = 1'b0;
+        end else if (head_load[i] && head_load[j]) begin
+          older_nxt[i][j] = stamp_before(load_stamp[i], load_stamp[j]);
+        end else if (head_load[i]) begin
+          older_nxt[i][j] = stamp_before(load_stamp[i], head_r[j].stamp);
+        end else if (head_load[j]) begin
+          older_nxt[i][j] = stamp_before(head_r[i].stamp, load_stamp[j]);
+        end else begin
+          older_nxt[i][j] = older_r[i][j];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      older_r <= '0;
+    end else begin
+      older_r <= older_nxt;
     end
   end
 
@@ -300,7 +363,7 @@ module ehn_ingress
   always_comb begin
     for (int i = 0; i < CLASSES; i++) begin
       for (int j = 0; j < CLASSES; j++) begin
-        older[i][j] = (i == j) || stamp_before(head_r[i].stamp, head_r[j].stamp);
+        older[i][j] = (i == j) || older_r[i][j];
       end
     end
     eligible = head_valid_r & may_take;
@@ -429,15 +492,30 @@ module ehn_ingress
     end
   end
 
+  // Give every counter its own adder, so the grant pick drives only the enables
+  always_comb begin
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        owed_inc[r][c] = retry_fire && (dec_r.alloc.rn == rn_idx_t'(r)) &&
+            (req_class == qos_class_t'(c)) && (owed_r[r][c] != OWED_MAX);
+        owed_dec[r][c] = grant_fire && (grant_rn == rn_idx_t'(r)) &&
+            (grant_class == qos_class_t'(c));
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       owed_r <= '0;
     end else begin
-      if (retry_fire && (owed_r[dec_r.alloc.rn][req_class] != OWED_MAX)) begin
-        owed_r[dec_r.alloc.rn][req_class] <= owed_r[dec_r.alloc.rn][req_class] + 1'b1;
-      end
-      if (grant_fire) begin
-        owed_r[grant_rn][grant_class] <= owed_r[grant_rn][grant_class] - 1'b1;
+      for (int r = 0; r < NUM_RN; r++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          if (owed_dec[r][c]) begin
+            owed_r[r][c] <= owed_r[r][c] - 1'b1;
+          end else if (owed_inc[r][c]) begin
+            owed_r[r][c] <= owed_r[r][c] + 1'b1;
+          end
+        end
       end
     end
   end
@@ -468,11 +546,9 @@ module ehn_ingress
 
   // Class queues, each with its head in a register
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
-    logic head_load;
-
-    assign head_load = !head_valid_r[c] || head_pop[c];
-    assign fifo_pop[c] = fifo_valid[c] && head_load;
-    assign fifo_push[c] = queue_push[c] && !(head_load && !fifo_valid[c]);
+    assign head_load[c] = !head_valid_r[c] || head_pop[c];
+    assign fifo_pop[c]  = fifo_valid[c] && head_load[c];
+    assign fifo_push[c] = queue_push[c] && !(head_load[c] && !fifo_valid[c]);
 
     ehn_fifo #(
         .WIDTH(PAIR_W),
@@ -492,13 +568,13 @@ module ehn_ingress
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         head_valid_r[c] <= 1'b0;
-      end else if (head_load) begin
+      end else if (head_load[c]) begin
         head_valid_r[c] <= fifo_valid[c] || queue_push[c];
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (head_load) begin
+      if (head_load[c]) begin
         head_r[c] <= fifo_valid[c] ? pair_t'(fifo_data[c]) : queue_push_data;
       end
     end
@@ -591,6 +667,11 @@ module ehn_ingress
                    + 32'(resv_r[0]) + 32'(resv_r[1]) + 32'(resv_r[2]) + 32'(resv_r[3])
                    == TRK_ENTRIES);
 
+  a_may_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   may_take_r == ((free_r == '0) ? '0 :
+                                  (below | {CLASSES{need_t'(free_r) > need_r}})));
+
   a_need_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !resync |-> need_r == need_sum);
 
@@ -613,6 +694,17 @@ module ehn_ingress
     a_stamp_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      head_valid_r[c] |-> (stamp_r - head_r[c].stamp) < stamp_t'(1 << (STAMP_W - 1)));
+
+    for (genvar d = 0; d < CLASSES; d++) begin : g_age
+      if (d != c) begin : g_pair
+        a_age_order :
+        assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                         head_valid_r[c] && head_valid_r[d] |->
+                         older_r[c][d] == stamp_before(
+            head_r[c].stamp, head_r[d].stamp
+        ));
+      end
+    end
   end
 
 endmodule
