@@ -68,6 +68,11 @@ module ehn_ras_csr
 
   // APB access
   logic ready_r;
+  logic [APB_AW-1:0] addr_r;
+  logic [31:0] wdata_r;
+  logic [3:0] strb_r;
+  logic mode_sel_r;
+  region_size_t write_size_r;
   logic access;
   logic write;
   logic [31:0] wmask;
@@ -82,6 +87,7 @@ module ehn_ras_csr
   logic [31:0] base_lo_wr;
   // verilator lint_on UNUSEDSIGNAL
   logic [2:0] region_idx;
+  logic [2:0] wr_region;
   logic [3:0] err_idx;
 
   // Control and mode registers
@@ -109,6 +115,7 @@ module ehn_ras_csr
   logic [MAP_REGIONS-1:0][ADDR_W-1:BASE_LSB] region_base_r;
   region_size_t [MAP_REGIONS-1:0] region_size_r;
   addr_t [MAP_REGIONS-1:0] region_mask_r;
+  addr_t [MAP_REGIONS-1:0] size_masks;
   node_id_t [MAP_REGIONS-1:0] region_nid_r;
 
   // Error records and counters
@@ -144,6 +151,22 @@ module ehn_ras_csr
     return size;
   endfunction
 
+  // Registers that only change in the drained state, by address
+  function automatic logic mode_reg(input logic [APB_AW-1:0] addr);
+    if (addr inside {ADDR_RNF_BASE, ADDR_RNI_BASE, ADDR_HASH_CTRL, ADDR_DIRECT_CTRL, ADDR_STASH_EN,
+                     ADDR_WDOG_LIMIT, ADDR_SCRUB_INTERVAL, ADDR_CLASS_FLOOR, ADDR_GROUP_POLICY}) begin
+      return 1'b1;
+    end
+    if (addr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
+      return 1'b1;
+    end
+    if ((addr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) && (addr[3:2] < 2'(MAP_WORDS))) begin
+      return 1'b1;
+    end
+    return (addr[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) && (addr[7:4] < 4'(MAP_REGIONS)) &&
+        (addr[3:2] != 2'd3);
+  endfunction
+
   // Hold PREADY low through reset and the cycle after it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -153,8 +176,24 @@ module ehn_ras_csr
     end
   end
 
+  // Take the address, write data and strobes in the setup phase, as they hold
+  // until the access ends, and decode them there. This keeps the input delays
+  // of the APB port off the write enables.
+  always_ff @(posedge i_clk) begin
+    if (!i_penable) begin
+      addr_r <= i_paddr;
+      wdata_r <= i_pwdata;
+      strb_r <= i_pstrb;
+      mode_sel_r <= mode_reg(i_paddr);
+      write_size_r <= clamp_size(i_pwdata[5:0]);
+    end
+  end
+
   assign access = i_psel && i_penable && ready_r;
   assign write = access && i_pwrite;
+  assign wr_region = addr_r[6:4];
+
+  // Read data is decoded from PADDR in the access phase
   assign word_lo = i_paddr[5:2];
   assign word_hi = i_paddr[7:4];
   assign region_idx = i_paddr[6:4];
@@ -162,7 +201,7 @@ module ehn_ras_csr
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
-      wmask[8*b+:8] = {8{i_pstrb[b]}};
+      wmask[8*b+:8] = {8{strb_r[b]}};
     end
   end
 
@@ -170,26 +209,11 @@ module ehn_ras_csr
 
   // Find writes that would change a mode register
   always_comb begin
-    mode_addr = 1'b0;
-    if (i_paddr inside {ADDR_RNF_BASE, ADDR_RNI_BASE, ADDR_HASH_CTRL, ADDR_DIRECT_CTRL,
-                        ADDR_STASH_EN, ADDR_WDOG_LIMIT, ADDR_SCRUB_INTERVAL, ADDR_CLASS_FLOOR,
-                        ADDR_GROUP_POLICY}) begin
-      mode_addr = 1'b1;
-    end
-    if (i_paddr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
-      mode_addr = 1'b1;
-    end
-    if ((i_paddr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) && (i_paddr[3:2] < 2'(MAP_WORDS))) begin
-      mode_addr = 1'b1;
-    end
-    if ((i_paddr[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) &&
-        (i_paddr[7:4] < 4'(MAP_REGIONS)) && (i_paddr[3:2] != 2'd3)) begin
-      mode_addr = 1'b1;
-    end
+    mode_addr = mode_sel_r;
 
     // A CTRL write may always change the drain request, and its mode bits only when drained
-    if ((i_paddr == ADDR_CTRL) &&
-        (((i_pwdata[CTRL_SCRUB_EN:CTRL_BCAST_ALL] ^ {scrub_en_r, poison_err_r, bcast_all_r}) &
+    if ((addr_r == ADDR_CTRL) &&
+        (((wdata_r[CTRL_SCRUB_EN:CTRL_BCAST_ALL] ^ {scrub_en_r, poison_err_r, bcast_all_r}) &
           wmask[CTRL_SCRUB_EN:CTRL_BCAST_ALL]) != '0)) begin
       mode_addr = 1'b1;
     end
@@ -207,12 +231,12 @@ module ehn_ras_csr
       scrub_en_r <= 1'b0;
       degrade_clear_r <= 1'b0;
     end else begin
-      degrade_clear_r <= wr_ok && (i_paddr == ADDR_DEGRADE_CLEAR) && i_pstrb[0] && i_pwdata[0];
-      if (wr_ok && (i_paddr == ADDR_CTRL) && i_pstrb[0]) begin
-        drain_r <= i_pwdata[CTRL_DRAIN];
-        bcast_all_r <= i_pwdata[CTRL_BCAST_ALL];
-        poison_err_r <= i_pwdata[CTRL_POISON_ERR];
-        scrub_en_r <= i_pwdata[CTRL_SCRUB_EN];
+      degrade_clear_r <= wr_ok && (addr_r == ADDR_DEGRADE_CLEAR) && strb_r[0] && wdata_r[0];
+      if (wr_ok && (addr_r == ADDR_CTRL) && strb_r[0]) begin
+        drain_r <= wdata_r[CTRL_DRAIN];
+        bcast_all_r <= wdata_r[CTRL_BCAST_ALL];
+        poison_err_r <= wdata_r[CTRL_POISON_ERR];
+        scrub_en_r <= wdata_r[CTRL_SCRUB_EN];
       end
     end
   end
@@ -234,44 +258,44 @@ module ehn_ras_csr
       way_mask_r <= '1;
       group_of_r <= '0;
     end else if (wr_ok) begin
-      case (i_paddr)
-        ADDR_RNF_BASE: rnf_base_r <= node_id_t'(merge(32'(rnf_base_r), i_pwdata, wmask));
-        ADDR_RNI_BASE: rni_base_r <= node_id_t'(merge(32'(rni_base_r), i_pwdata, wmask));
-        ADDR_HASH_CTRL: hash_check_en_r <= i_pstrb[0] ? i_pwdata[0] : hash_check_en_r;
+      case (addr_r)
+        ADDR_RNF_BASE: rnf_base_r <= node_id_t'(merge(32'(rnf_base_r), wdata_r, wmask));
+        ADDR_RNI_BASE: rni_base_r <= node_id_t'(merge(32'(rni_base_r), wdata_r, wmask));
+        ADDR_HASH_CTRL: hash_check_en_r <= strb_r[0] ? wdata_r[0] : hash_check_en_r;
         ADDR_DIRECT_CTRL: begin
-          if (i_pstrb[0]) begin
-            dct_en_r <= i_pwdata[0];
-            dmt_en_r <= i_pwdata[1];
-            dwt_en_r <= i_pwdata[2];
+          if (strb_r[0]) begin
+            dct_en_r <= wdata_r[0];
+            dmt_en_r <= wdata_r[1];
+            dwt_en_r <= wdata_r[2];
           end
         end
-        ADDR_STASH_EN: stash_en_r <= merge(stash_en_r, i_pwdata, wmask);
-        ADDR_WDOG_LIMIT: wdog_limit_r <= 12'(merge(32'(wdog_limit_r), i_pwdata, wmask));
-        ADDR_SCRUB_INTERVAL: scrub_interval_r <= 16'(merge(32'(scrub_interval_r), i_pwdata, wmask));
+        ADDR_STASH_EN: stash_en_r <= merge(stash_en_r, wdata_r, wmask);
+        ADDR_WDOG_LIMIT: wdog_limit_r <= 12'(merge(32'(wdog_limit_r), wdata_r, wmask));
+        ADDR_SCRUB_INTERVAL: scrub_interval_r <= 16'(merge(32'(scrub_interval_r), wdata_r, wmask));
         ADDR_CLASS_FLOOR: begin
           for (int c = 0; c < QOS_CLASSES; c++) begin
-            if (i_pstrb[c]) begin
-              floor_r[c] <= i_pwdata[8*c+:TRK_ID_W+1];
+            if (strb_r[c]) begin
+              floor_r[c] <= wdata_r[8*c+:TRK_ID_W+1];
             end
           end
         end
         ADDR_GROUP_POLICY: begin
-          if (i_pstrb[0]) begin
+          if (strb_r[0]) begin
             for (int g = 0; g < GROUPS; g++) begin
-              policy_r[g] <= alloc_policy_e'(i_pwdata[2*g+:2]);
+              policy_r[g] <= alloc_policy_e'(wdata_r[2*g+:2]);
             end
           end
         end
         default: begin
-          if (i_paddr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
-            way_mask_r[i_paddr[3:2]] <=
-                way_mask_t'(merge(32'(way_mask_r[i_paddr[3:2]]), i_pwdata, wmask));
+          if (addr_r[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
+            way_mask_r[addr_r[3:2]] <=
+                way_mask_t'(merge(32'(way_mask_r[addr_r[3:2]]), wdata_r, wmask));
           end
-          if ((i_paddr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) &&
-              (i_paddr[3:2] < 2'(MAP_WORDS))) begin
+          if ((addr_r[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) &&
+              (addr_r[3:2] < 2'(MAP_WORDS))) begin
             for (int k = 0; k < 16; k++) begin
-              if (i_pstrb[k/4]) begin
-                group_of_r[16*i_paddr[3:2]+k] <= i_pwdata[GROUP_MAP_W*k+:GROUP_MAP_W];
+              if (strb_r[k/4]) begin
+                group_of_r[16*addr_r[3:2]+k] <= wdata_r[GROUP_MAP_W*k+:GROUP_MAP_W];
               end
             end
           end
@@ -281,35 +305,31 @@ module ehn_ras_csr
   end
 
   // Address-map regions
-  assign base_lo_wr = merge(
-      {region_base_r[region_idx][31:BASE_LSB], BASE_LSB'(0)}, i_pwdata, wmask
-  );
+  assign base_lo_wr = merge({region_base_r[wr_region][31:BASE_LSB], BASE_LSB'(0)}, wdata_r, wmask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       region_valid_r <= '0;
       region_base_r  <= '0;
       region_size_r  <= {MAP_REGIONS{region_size_t'(REGION_SIZE_MIN)}};
-      region_mask_r  <= {MAP_REGIONS{size_mask(region_size_t'(REGION_SIZE_MIN))}};
       region_nid_r   <= '0;
-    end else if (wr_ok && (i_paddr[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) &&
-                 (i_paddr[7:4] < 4'(MAP_REGIONS))) begin
-      case (i_paddr[3:2])
-        2'd0: region_base_r[region_idx][31:BASE_LSB] <= base_lo_wr[31:BASE_LSB];
+    end else if (wr_ok && (addr_r[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) &&
+                 (addr_r[7:4] < 4'(MAP_REGIONS))) begin
+      case (addr_r[3:2])
+        2'd0: region_base_r[wr_region][31:BASE_LSB] <= base_lo_wr[31:BASE_LSB];
         2'd1: begin
-          region_base_r[region_idx][ADDR_W-1:32] <=
-              16'(merge(32'(region_base_r[region_idx][ADDR_W-1:32]), i_pwdata, wmask));
+          region_base_r[wr_region][ADDR_W-1:32] <=
+              16'(merge(32'(region_base_r[wr_region][ADDR_W-1:32]), wdata_r, wmask));
         end
         2'd2: begin
-          if (i_pstrb[0]) begin
-            region_size_r[region_idx] <= clamp_size(i_pwdata[5:0]);
-            region_mask_r[region_idx] <= size_mask(clamp_size(i_pwdata[5:0]));
+          if (strb_r[0]) begin
+            region_size_r[wr_region] <= write_size_r;
           end
-          if (i_pstrb[1]) begin
-            region_nid_r[region_idx] <= i_pwdata[8+:NODE_ID_W];
+          if (strb_r[1]) begin
+            region_nid_r[wr_region] <= wdata_r[8+:NODE_ID_W];
           end
-          if (i_pstrb[3]) begin
-            region_valid_r[region_idx] <= i_pwdata[31];
+          if (strb_r[3]) begin
+            region_valid_r[wr_region] <= wdata_r[31];
           end
         end
         default: begin
@@ -318,11 +338,26 @@ module ehn_ras_csr
     end
   end
 
+  // Derive each mask from the stored size a cycle after the size is written,
+  // which keeps the wide mask off the APB write enables
+  always_comb begin
+    for (int r = 0; r < MAP_REGIONS; r++) begin
+      size_masks[r] = size_mask(region_size_r[r]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      region_mask_r <= {MAP_REGIONS{size_mask(region_size_t'(REGION_SIZE_MIN))}};
+    end else begin
+      region_mask_r <= size_masks;
+    end
+  end
+
   // Error records keep the first error and count the rest
   always_comb begin
     for (int s = 0; s < ERR_SOURCES; s++) begin
-      rec_clear[s] = write && (i_paddr == (ADDR_ERR + APB_AW'(16 * s))) && i_pstrb[0] &&
-          i_pwdata[0];
+      rec_clear[s] = write && (addr_r == (ADDR_ERR + APB_AW'(16 * s))) && strb_r[0] && wdata_r[0];
     end
   end
 
@@ -360,7 +395,7 @@ module ehn_ras_csr
       ce_count_r <= '0;
     end else begin
       for (int c = 0; c < CE_SOURCES; c++) begin
-        if (write && (i_paddr == (ADDR_CE_COUNT + APB_AW'(4 * c))) && (i_pstrb != '0)) begin
+        if (write && (addr_r == (ADDR_CE_COUNT + APB_AW'(4 * c))) && (strb_r != '0)) begin
           ce_count_r[c] <= CE_W'(i_ce[c]);
         end else if (i_ce[c] && (ce_count_r[c] != '1)) begin
           ce_count_r[c] <= ce_count_r[c] + 1'b1;
@@ -373,8 +408,8 @@ module ehn_ras_csr
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       irq_enable_r <= '0;
-    end else if (write && (i_paddr == ADDR_IRQ_ENABLE)) begin
-      irq_enable_r <= ERR_SOURCES'(merge(32'(irq_enable_r), i_pwdata, wmask));
+    end else if (write && (addr_r == ADDR_IRQ_ENABLE)) begin
+      irq_enable_r <= ERR_SOURCES'(merge(32'(irq_enable_r), wdata_r, wmask));
     end
   end
 
@@ -494,7 +529,16 @@ module ehn_ras_csr
 
   // Assertions
   a_mode_write_drained :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !drained |=> $stable(o_cfg));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !drained && $stable(
+      region_size_r
+  ) |=> $stable(
+      o_cfg
+  ));
+
+  a_mask_follows_size :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      region_size_r
+  ) |-> region_mask_r == size_masks);
 
   a_error_only_on_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> write);
@@ -502,9 +546,15 @@ module ehn_ras_csr
   a_ready_stays :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> o_pready);
 
+  a_setup_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable |-> i_paddr == addr_r &&
+                   (!i_pwrite || (i_pwdata == wdata_r && i_pstrb == strb_r)))
+  else $error("APB address or write data changed between the setup and access phases");
+
   a_degrade_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   write && i_paddr == ADDR_DEGRADE_CLEAR && i_pwdata[0] && i_pstrb[0] |=>
+                   write && addr_r == ADDR_DEGRADE_CLEAR && wdata_r[0] && strb_r[0] |=>
                    o_degrade_clear);
 
 endmodule
