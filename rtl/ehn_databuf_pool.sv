@@ -36,6 +36,12 @@ module ehn_databuf_pool
   localparam int FREES = 3;
   localparam logic [DB_LINE_W:0] ALL_LINES = (DB_LINE_W + 1)'(DB_LINES);
 
+  // A line that may be offered next
+  typedef struct packed {
+    logic valid;
+    db_line_t line;
+  } cand_t;
+
   // Prefix OR, where bit i is set when any bit at or below i is set
   function automatic logic [DB_LINES-1:0] prefix_or(input logic [DB_LINES-1:0] value);
     logic [DB_LINES-1:0] result;
@@ -51,6 +57,55 @@ module ehn_databuf_pool
     result = '0;
     for (int i = 0; i < DB_LINES; i++) begin
       result = result | ({DB_LINE_W{onehot[i]}} & DB_LINE_W'(i));
+    end
+    return result;
+  endfunction
+
+  // The two lowest set bits, as candidate lines
+  function automatic cand_t [1:0] lowest_two(input logic [DB_LINES-1:0] lines);
+    logic [DB_LINES-1:0] first;
+    logic [DB_LINES-1:0] rest;
+    logic [DB_LINES-1:0] second;
+    cand_t [1:0] result;
+    first = lines & ~(prefix_or(lines) << 1);
+    rest = lines & ~first;
+    second = rest & ~(prefix_or(rest) << 1);
+    result[0] = '{valid: (lines != '0), line: encode(first)};
+    result[1] = '{valid: (rest != '0), line: encode(second)};
+    return result;
+  endfunction
+
+  // The lower of two candidates, a valid one first
+  function automatic cand_t lower(input cand_t first, input cand_t second);
+    return (first.valid && (!second.valid || (first.line < second.line))) ? first : second;
+  endfunction
+
+  // The two lowest of the lines freed in one cycle, which are distinct. An
+  // invalid line counts as above every valid one.
+  function automatic cand_t [1:0] lowest_freed(input cand_t [FREES-1:0] lines);
+    logic [FREES-1:0][DB_LINE_W:0] key;
+    cand_t [1:0] result;
+    for (int f = 0; f < FREES; f++) begin
+      key[f] = {!lines[f].valid, lines[f].line};
+    end
+    if ((key[0] < key[1]) && (key[0] < key[2])) begin
+      result = {lower(lines[1], lines[2]), lines[0]};
+    end else if (key[1] < key[2]) begin
+      result = {lower(lines[0], lines[2]), lines[1]};
+    end else begin
+      result = {lower(lines[0], lines[1]), lines[2]};
+    end
+    return result;
+  endfunction
+
+  // The two lowest lines of two sets that share none, each given by its
+  // two lowest lines in order
+  function automatic cand_t [1:0] merge_two(input cand_t [1:0] left, input cand_t [1:0] right);
+    cand_t [1:0] result;
+    if (left[0].valid && (!right[0].valid || (left[0].line < right[0].line))) begin
+      result = {lower(left[1], right[0]), left[0]};
+    end else begin
+      result = {lower(left[0], right[1]), right[0]};
     end
     return result;
   endfunction
@@ -74,9 +129,12 @@ module ehn_databuf_pool
   owner_t [FREES-1:0] free_owner;
   logic [DB_LINES-1:0] take_mask;
   logic [DB_LINES-1:0] free_mask;
-  logic [DB_LINES-1:0] first_oh;
-  logic [DB_LINES-1:0] rest;
-  logic [DB_LINES-1:0] second_oh;
+  logic [DB_LINES-1:0] beyond_mask;
+  cand_t [1:0] beyond;
+  cand_t [1:0] held;
+  cand_t [FREES-1:0] freed;
+  cand_t [1:0] freed_low;
+  cand_t [2:0][1:0] pick;
   logic [OWNERS-1:0] owner_clear;
 
   assign free_valid = {i_rel_valid, i_vb_free_valid, i_trk_free_valid};
@@ -110,12 +168,34 @@ module ehn_databuf_pool
     end
   end
 
-  // Pick the two lowest free lines for the next cycle
-  assign first_oh = free_nxt & ~(prefix_or(free_nxt) << 1);
-  assign rest = free_nxt & ~first_oh;
-  assign second_oh = rest & ~(prefix_or(rest) << 1);
-  assign take_line_nxt[0] = encode(first_oh);
-  assign take_line_nxt[1] = encode(second_oh);
+  // Pick the two lowest free lines for the next cycle. The search runs on
+  // registers only, over the free lines above the two offered now. The lines
+  // freed now are merged in by compares, once for each number of lines taken
+  // now, and the takes from the tag pipe only select the result.
+  always_comb begin
+    beyond_mask = free_r & ~(DB_LINES'(1) << take_line_r[0]) & ~(DB_LINES'(1) << take_line_r[1]);
+    beyond = lowest_two(beyond_mask);
+    held[0] = '{valid: (free_r != '0), line: take_line_r[0]};
+    held[1] = '{
+        valid: ((free_r & ~(DB_LINES'(1) << take_line_r[0])) != '0),
+        line: take_line_r[1]
+    };
+    for (int f = 0; f < FREES; f++) begin
+      freed[f] = '{valid: free_valid[f], line: free_line[f]};
+    end
+    freed_low = lowest_freed(freed);
+    pick[0]   = merge_two(held, freed_low);
+    pick[1]   = merge_two({beyond[0], held[1]}, freed_low);
+    pick[2]   = merge_two(beyond, freed_low);
+    for (int k = 0; k < 2; k++) begin
+      take_line_nxt[k] = pick[0][k].valid ? pick[0][k].line : '0;
+      if (i_take_valid[1]) begin
+        take_line_nxt[k] = pick[2][k].valid ? pick[2][k].line : '0;
+      end else if (i_take_valid[0]) begin
+        take_line_nxt[k] = pick[1][k].valid ? pick[1][k].line : '0;
+      end
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,18 +229,24 @@ module ehn_databuf_pool
 
   // Drop the owner link of a freed or handed-off line unless the owner has
   // moved on. A handed-off line stays taken until the memory write sends it,
-  // and the owner may be reused before then.
+  // and the owner may be reused before then. Every owner compares its own
+  // line with the freed one, in parallel with the lookup of the line's
+  // owner, rather than after it.
   always_comb begin
     owner_clear = '0;
-    if (i_handoff_valid && (32'(line_owner_r[i_handoff_line]) < OWNERS) &&
-        (owner_line_r[line_owner_r[i_handoff_line]] == i_handoff_line)) begin
-      owner_clear[line_owner_r[i_handoff_line]] = 1'b1;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (i_handoff_valid && (32'(line_owner_r[i_handoff_line]) < OWNERS) &&
+          (line_owner_r[i_handoff_line] == OWNER_W'(o)) &&
+          (owner_line_r[o] == i_handoff_line)) begin
+        owner_clear[o] = 1'b1;
+      end
     end
     for (int f = 0; f < FREES; f++) begin
       free_owner[f] = line_owner_r[free_line[f]];
-      if (free_valid[f] && (32'(free_owner[f]) < OWNERS) &&
-          (owner_line_r[free_owner[f]] == free_line[f])) begin
-        owner_clear[free_owner[f]] = 1'b1;
+      for (int o = 0; o < OWNERS; o++) begin
+        if (free_valid[f] && (free_owner[f] == OWNER_W'(o)) && (owner_line_r[o] == free_line[f])) begin
+          owner_clear[o] = 1'b1;
+        end
       end
     end
   end

@@ -56,6 +56,7 @@ module ehn_databuf_tx
 
   typedef struct packed {
     logic [GRANS_PER_BEAT-1:0] poison;
+    logic be_all;
     logic [BE_W-1:0] be;
     logic [DATA_W-1:0] data;
   } beat_t;
@@ -69,8 +70,7 @@ module ehn_databuf_tx
     dat_op_e opcode;
     resp_t resp;
     logic [1:0] base_err;
-    logic line_bad;
-    logic any_poison;
+    logic [1:0][GRANS_PER_BEAT-1:0] bad;
     txn_id_t dbid;
     beat_t [1:0] beat;
   } slot_t;
@@ -177,7 +177,6 @@ module ehn_databuf_tx
   logic [1:0] present;
   logic [1:0][GRANS_PER_BEAT-1:0] bad;
   logic [1:0] meta_bad;
-  logic line_bad;
   logic any_single;
   logic [1:0] base_err;
   slot_t fill;
@@ -188,7 +187,6 @@ module ehn_databuf_tx
       bad[b] = present[b] ? (dec_double[b] | {GRANS_PER_BEAT{dec_meta_double[b]}}) : '0;
       meta_bad[b] = present[b] && dec_meta_double[b];
     end
-    line_bad = (bad != '0);
     any_single = (present[0] && ((dec_single[0] != '0) || dec_meta_single[0])) ||
         (present[1] && ((dec_single[1] != '0) || dec_meta_single[1]));
 
@@ -202,12 +200,14 @@ module ehn_databuf_tx
     for (int b = 0; b < 2; b++) begin
       fill.beat[b].data   = present[b] ? dec_data[b] : '0;
       fill.beat[b].poison = present[b] ? (bad[b] | (meta_bad[b] ? '1 : dec_meta[b].poison)) : '0;
+
+      // A bad meta word sets every byte enable on the way out, which keeps
+      // its wide fan-out off the RAM read path
+      fill.beat[b].be_all = meta_bad[b];
       if (!rd_send_r.use_line_be || rd_send_r.zero) begin
         fill.beat[b].be = '1;
       end else if (!present[b]) begin
         fill.beat[b].be = '0;
-      end else if (meta_bad[b]) begin
-        fill.beat[b].be = '1;
       end else begin
         fill.beat[b].be = dec_meta[b].be;
       end
@@ -218,41 +218,81 @@ module ehn_databuf_tx
     if (!rd_send_r.zero && (rd_line_err_r > base_err)) begin
       base_err = rd_line_err_r;
     end
-    fill.base_err   = base_err;
-    fill.line_bad   = line_bad;
-    fill.any_poison = (fill.beat[0].poison != '0) || (fill.beat[1].poison != '0);
+    fill.base_err = base_err;
+    fill.bad = bad;
+  end
+
+  // Register the check results and report errors from them a cycle after the
+  // read, which keeps the error record off the RAM read path
+  logic check_valid_r;
+  logic check_ce_r;
+  logic [1:0][GRANS_PER_BEAT-1:0] check_double_r;
+  logic [1:0] check_meta_bad_r;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] check_syndrome_r;
+  logic [1:0][DB_META_CHK_W-1:0] check_meta_syndrome_r;
+  db_line_t check_line_r;
+  owner_t check_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= 1'b0;
+      check_ce_r <= 1'b0;
+    end else begin
+      check_valid_r <= rd_valid_r;
+      check_ce_r <= rd_valid_r && any_single;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_r) begin
+      for (int b = 0; b < 2; b++) begin
+        check_double_r[b] <= present[b] ? dec_double[b] : '0;
+      end
+      check_meta_bad_r <= meta_bad;
+      check_syndrome_r <= dec_syndrome;
+      check_meta_syndrome_r <= dec_meta_syndrome;
+      check_line_r <= rd_send_r.line;
+      check_tag_r <= rd_send_r.tag;
+    end
   end
 
   // Report an uncorrectable error in either beat
+  logic [1:0][GRANS_PER_BEAT-1:0] check_bad;
   logic [7:0] send_syndrome;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      check_bad[b] = check_double_r[b] | {GRANS_PER_BEAT{check_meta_bad_r[b]}};
+    end
+  end
 
   always_comb begin
     send_syndrome = '0;
     for (int b = 1; b >= 0; b--) begin
-      if (meta_bad[b]) begin
-        send_syndrome = 8'(dec_meta_syndrome[b]);
+      if (check_meta_bad_r[b]) begin
+        send_syndrome = 8'(check_meta_syndrome_r[b]);
       end
       for (int g = GRANS_PER_BEAT - 1; g >= 0; g--) begin
-        if (present[b] && dec_double[b][g]) begin
-          send_syndrome = 8'(dec_syndrome[b][g]);
+        if (check_double_r[b][g]) begin
+          send_syndrome = 8'(check_syndrome_r[b][g]);
         end
       end
     end
   end
 
-  assign o_err_valid = rd_valid_r && line_bad;
+  assign o_err_valid = check_valid_r && (check_bad != '0);
 
   always_comb begin
     o_err = '0;
     o_err.sev = ERR_SEV_UNCORR;
     o_err.info[31:30] = KIND_SEND;
-    o_err.info[29:24] = rd_send_r.line;
-    o_err.info[23:16] = {bad[1], bad[0]};
-    o_err.info[15:8] = 8'(rd_send_r.tag);
+    o_err.info[29:24] = check_line_r;
+    o_err.info[23:16] = {check_bad[1], check_bad[0]};
+    o_err.info[15:8] = 8'(check_tag_r);
     o_err.info[7:0] = send_syndrome;
   end
 
-  assign o_ce = rd_valid_r && any_single;
+  assign o_ce = check_ce_r;
 
   // Slot queue and beat sequencing
   logic  head_slot;
@@ -308,12 +348,14 @@ module ehn_databuf_tx
   assign o_txdat_valid = (count_r != 2'd0);
 
   logic error_mode;
+  logic any_poison;
   logic [1:0] out_err;
 
   always_comb begin
-    error_mode = i_poison_mode_err && head.line_bad;
+    error_mode = i_poison_mode_err && (head.bad != '0);
+    any_poison = (head.beat[0].poison != '0) || (head.beat[1].poison != '0);
     out_err = head.base_err;
-    if ((head.any_poison || error_mode) && !out_err[1]) begin
+    if ((any_poison || error_mode) && !out_err[1]) begin
       out_err = RESP_ERR_DERR;
     end
     o_txdat = '0;
@@ -327,7 +369,7 @@ module ehn_databuf_tx
     o_txdat.dbid = head.dbid;
     o_txdat.data_id = beat_r;
     o_txdat.poison = error_mode ? '1 : head.beat[beat_r].poison;
-    o_txdat.be = head.beat[beat_r].be;
+    o_txdat.be = head.beat[beat_r].be | {BE_W{head.beat[beat_r].be_all}};
     o_txdat.data = error_mode ? '0 : head.beat[beat_r].data;
   end
 

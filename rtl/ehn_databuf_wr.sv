@@ -103,6 +103,7 @@ module ehn_databuf_wr
     logic is_wr;
     logic hit_last;
     logic hit_older;
+    logic from_ram;
     owner_t owner;
     db_line_t line;
     logic beat;
@@ -115,6 +116,8 @@ module ehn_databuf_wr
     beat_data_t data;
     logic old_meta_bad;
     gran_mask_t old_bad;
+    logic old_single;
+    logic [7:0] old_syndrome;
     gran_mask_t old_poison;
     be_t old_be;
     beat_data_t old_data;
@@ -303,7 +306,6 @@ module ehn_databuf_wr
   logic hit_last;
   logic hit_older;
   logic from_ram;
-  logic merge_double;
   logic [7:0] merge_syndrome;
 
   assign hit_last  = c_valid_r && c_r.write && (c_r.line == b_r.line) && (c_r.beat == b_r.beat);
@@ -317,6 +319,7 @@ module ehn_databuf_wr
     c_nxt.is_wr = b_r.is_wr;
     c_nxt.hit_last = hit_last;
     c_nxt.hit_older = hit_older;
+    c_nxt.from_ram = from_ram;
     c_nxt.owner = b_r.owner;
     c_nxt.line = b_r.line;
     c_nxt.beat = b_r.beat;
@@ -329,14 +332,16 @@ module ehn_databuf_wr
     c_nxt.data = b_r.data;
     c_nxt.old_meta_bad = dec_meta_double;
     c_nxt.old_bad = dec_double;
+    c_nxt.old_single = (dec_single != '0) || dec_meta_single;
+    c_nxt.old_syndrome = merge_syndrome;
     c_nxt.old_poison = dec_meta.poison;
     c_nxt.old_be = dec_meta.be;
     c_nxt.old_data = dec_data;
   end
 
-  // Report errors found in the old row
+  // Pick the syndrome to report. The report itself is made a cycle later,
+  // from the stage C register, to keep it off the RAM read path.
   always_comb begin
-    merge_double   = from_ram && ((dec_double != '0) || dec_meta_double);
     merge_syndrome = 8'(dec_meta_syndrome);
     for (int g = GRANS_PER_BEAT - 1; g >= 0; g--) begin
       if (dec_double[g]) begin
@@ -345,20 +350,23 @@ module ehn_databuf_wr
     end
   end
 
-  assign o_merge_err_valid = b_valid_r && merge_double;
+  // Report errors found in the old row
+  gran_mask_t old_row_bad;
+
+  assign old_row_bad = c_r.old_bad | {GRANS_PER_BEAT{c_r.old_meta_bad}};
+  assign o_merge_err_valid = c_valid_r && c_r.from_ram && (old_row_bad != '0);
 
   always_comb begin
     o_merge_err = '0;
     o_merge_err.sev = ERR_SEV_UNCORR;
     o_merge_err.info[31:30] = KIND_MERGE;
-    o_merge_err.info[29:24] = b_r.line;
-    o_merge_err.info[23:16] = b_r.beat ? {(dec_double | {GRANS_PER_BEAT{dec_meta_double}}), 4'b0} :
-        {4'b0, (dec_double | {GRANS_PER_BEAT{dec_meta_double}})};
-    o_merge_err.info[15:8] = 8'(b_r.owner);
-    o_merge_err.info[7:0] = merge_syndrome;
+    o_merge_err.info[29:24] = c_r.line;
+    o_merge_err.info[23:16] = c_r.beat ? {old_row_bad, 4'b0} : {4'b0, old_row_bad};
+    o_merge_err.info[15:8] = 8'(c_r.owner);
+    o_merge_err.info[7:0] = c_r.old_syndrome;
   end
 
-  assign o_ce = b_valid_r && from_ram && ((dec_single != '0) || dec_meta_single);
+  assign o_ce = c_valid_r && c_r.from_ram && c_r.old_single;
 
   // Take the newest copy of the old row (stage D)
   beat_data_t old_data;
