@@ -55,6 +55,12 @@ module ehn_snoop
   logic [PORTS-1:0][COUNT_W-1:0] queue_count;
   logic unused_queue_count;
   logic unused_cfg;
+  logic unused_rsp_fields;
+
+  // Gathers to open
+  logic [PORTS-1:0] open_valid_r;
+  owner_t [PORTS-1:0] open_owner_r;
+  rnf_vec_t [PORTS-1:0] open_targets_r;
 
   // Issue
   logic hold_r;
@@ -74,6 +80,7 @@ module ehn_snoop
 
   // Errors
   logic rsp_err;
+  rsp_flit_t rsp_err_flit;
   logic dat_err;
   logic gather_busy;
   logic rsp_err_r;
@@ -107,6 +114,7 @@ module ehn_snoop
 
   assign unused_queue_count = ^queue_count;
   assign unused_cfg = ^i_cfg;
+  assign unused_rsp_fields = ^rsp_err_flit;
 
   // Take nothing while in reset
   assign o_pipe_ready = push_ready[PORT_PIPE] && i_rst_n;
@@ -158,7 +166,7 @@ module ehn_snoop
     o_txsnp.fwd_txn_id = cur.fwd_txn_id;
     o_txsnp.opcode = cur.opcode;
     o_txsnp.addr = {cur.addr, 3'b000};
-    o_txsnp.ret_to_src = cur.ret_valid && (cur.ret_rn == target);
+    o_txsnp.ret_to_src = cur.ret_valid && (cur.ret_all || cur.ret_rn == target);
     o_txsnp.do_not_go_to_sd = cur.do_not_go_to_sd;
   end
 
@@ -187,16 +195,36 @@ module ehn_snoop
     end
   end
 
-  // Response gather, opened when a command is queued
+  // Open the gather a cycle after the command is queued, from registers, to
+  // keep the target count off the command ports. The first snoop leaves the
+  // queue a cycle after the push at the earliest.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_valid_r <= '0;
+    end else begin
+      open_valid_r <= push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (push[p]) begin
+        open_owner_r[p]   <= in_cmd[p].owner;
+        open_targets_r[p] <= in_cmd[p].targets;
+      end
+    end
+  end
+
+  // Response gather
   ehn_snoop_gather #(
       .PORTS(PORTS)
   ) u_gather (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_rnf_base     (i_cfg.rnf_base),
-      .i_open_valid   (push),
-      .i_open_owner   ({in_cmd[1].owner, in_cmd[0].owner}),
-      .i_open_targets ({in_cmd[1].targets, in_cmd[0].targets}),
+      .i_open_valid   (open_valid_r),
+      .i_open_owner   (open_owner_r),
+      .i_open_targets (open_targets_r),
       .i_rsp_valid    (i_rsp_valid),
       .i_rsp          (i_rsp),
       .i_dat_evt_valid(i_dat_evt_valid),
@@ -204,6 +232,7 @@ module ehn_snoop
       .o_done_valid   (o_done_valid),
       .o_done         (o_done),
       .o_rsp_err      (rsp_err),
+      .o_rsp_err_flit (rsp_err_flit),
       .o_dat_err      (dat_err),
       .o_busy         (gather_busy)
   );
@@ -222,7 +251,14 @@ module ehn_snoop
   always_ff @(posedge i_clk) begin
     if (rsp_err) begin
       rsp_info_r <= {
-        4'h1, i_rsp.opcode, 1'b0, i_rsp.src_id, i_rsp.txn_id, 3'b0, i_rsp.resp_err, i_rsp.resp
+        4'h1,
+        rsp_err_flit.opcode,
+        1'b0,
+        rsp_err_flit.src_id,
+        rsp_err_flit.txn_id,
+        3'b0,
+        rsp_err_flit.resp_err,
+        rsp_err_flit.resp
       };
     end
     if (dat_err && !(dat_err_r && rsp_err_r)) begin
@@ -284,6 +320,15 @@ module ehn_snoop
 
   a_sent_clear_when_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !hold_r |-> sent_r == '0);
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_open_checks
+    for (genvar q = 0; q < PORTS; q++) begin : g_pending
+      a_open_pending :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       push[p] && open_valid_r[q] |-> in_cmd[p].owner != open_owner_r[q])
+      else $error("snoop command for an owner whose gather is about to open");
+    end
+  end
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -18,6 +18,7 @@ module ehn_snoop_gather
     output logic o_done_valid,
     output snp_done_t o_done,
     output logic o_rsp_err,
+    output rsp_flit_t o_rsp_err_flit,
     output logic o_dat_err,
     output logic o_busy
 );
@@ -94,6 +95,11 @@ module ehn_snoop_gather
   node_id_t rsp_offset;
   logic rsp_from_rnf;
   rnf_idx_t rsp_src;
+  logic rsp_snoop_r;
+  rsp_flit_t rsp_r;
+  owner_mask_t rsp_owner_r;
+  rnf_idx_t rsp_src_r;
+  rnf_vec_t rsp_src_bit_r;
   logic [1:0] rsp_state;
   logic dat_snoop;
   logic [1:0] dat_state;
@@ -126,7 +132,30 @@ module ehn_snoop_gather
   assign rsp_offset = i_rsp.src_id - i_rnf_base;
   assign rsp_from_rnf = (rsp_offset < NODE_ID_W'(NUM_RNF));
   assign rsp_src = RNF_IDX_W'(rsp_offset);
-  assign rsp_state = i_rsp.resp[1:0];
+
+  // Register the decoded response, so the match against every gather starts
+  // from flops. The owner and the responder are kept one-hot, and the owner
+  // must be live both when the response arrives and when it is counted.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_snoop_r <= 1'b0;
+    end else begin
+      rsp_snoop_r <= rsp_snoop;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rsp_snoop) begin
+      rsp_r <= i_rsp;
+      for (int o = 0; o < OWNERS; o++) begin
+        rsp_owner_r[o] <= rsp_from_rnf && (i_rsp.txn_id == TXN_ID_W'(o)) && live[o];
+      end
+      rsp_src_r <= rsp_src;
+      rsp_src_bit_r <= rnf_vec_t'(1) << rsp_src;
+    end
+  end
+
+  assign rsp_state = rsp_r.resp[1:0];
   assign dat_snoop = i_dat_evt_valid &&
                      (i_dat_evt.opcode == DAT_SNP_RESP_DATA || i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
   assign dat_state = i_dat_evt.resp[1:0];
@@ -138,15 +167,16 @@ module ehn_snoop_gather
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       live[o] = open_r[o] && !complete_r[o];
-      rsp_hit[o] = rsp_snoop && i_rsp.txn_id == TXN_ID_W'(o) && live[o] && rsp_from_rnf &&
-                   pending_r[o][rsp_src];
+      rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
+                   ((pending_r[o] & rsp_src_bit_r) != '0);
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] &&
                         (!i_dat_evt.last || count_r[o] != count_t'(rsp_hit[o]));
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
     end
   end
 
-  assign o_rsp_err = rsp_snoop && !(|rsp_hit);
+  assign o_rsp_err = rsp_snoop_r && !(|rsp_hit);
+  assign o_rsp_err_flit = rsp_r;
   assign o_dat_err = dat_snoop && !(|dat_beat_hit);
 
   // Pick one completed gather per cycle, round-robin, through an AND-OR mux
@@ -210,15 +240,15 @@ module ehn_snoop_gather
     for (int o = 0; o < OWNERS; o++) begin
       // Snoop response without data
       if (rsp_hit[o]) begin
-        pending_nxt[o][rsp_src] = 1'b0;
+        pending_nxt[o] = pending_r[o] & ~rsp_src_bit_r;
         if (rsp_state != RESP_I[1:0]) begin
-          kept_nxt[o][rsp_src] = 1'b1;
+          kept_nxt[o] = kept_r[o] | rsp_src_bit_r;
         end
         if (rsp_state == RESP_SD[1:0]) begin
           sd_kept_nxt[o]  = 1'b1;
-          sd_owner_nxt[o] = rsp_src;
+          sd_owner_nxt[o] = rsp_src_r;
         end
-        resp_err_nxt[o] = worst(resp_err_nxt[o], i_rsp.resp_err);
+        resp_err_nxt[o] = worst(resp_err_nxt[o], rsp_r.resp_err);
       end
 
       // Snoop data, counted on its second beat
@@ -317,7 +347,7 @@ module ehn_snoop_gather
 
   assign o_done_valid = done_valid_r;
   assign o_done = done_r;
-  assign o_busy = (|open_r) || done_valid_r;
+  assign o_busy = (|open_r) || done_valid_r || rsp_snoop_r;
 
   // Assertions
   for (genvar p = 0; p < PORTS; p++) begin : g_open_checks
