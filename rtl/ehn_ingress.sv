@@ -402,8 +402,11 @@ module ehn_ingress
   // the floors would block the credited requests queued behind it for good.
   assign new_alloc = dec_valid_r && !resync && !credit_ok &&
       (no_retry ? (free_r != '0) : (!owed_may_take && may_take[req_class]));
-  assign retry_fire = dec_valid_r && !resync && !credit_ok && !no_retry && !owed_may_take &&
-      !may_take[req_class] && slot_free;
+  // Grants stop during a drain, so a request that would wait for them is retried
+  // instead, and the drain can complete with credits still owed
+  assign retry_fire = dec_valid_r && !resync && !credit_ok && !no_retry && slot_free &&
+      (i_drain_req ? (owed_may_take || !may_take[req_class]) :
+                     (!owed_may_take && !may_take[req_class]));
   assign dec_done = credit_alloc || new_alloc || retry_fire;
 
   always_comb begin
@@ -632,8 +635,8 @@ module ehn_ingress
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
 
-  assign o_idle = !dec_valid_r && !rsp_valid_r && !err_valid_r && (head_valid_r == '0) &&
-      (resv_r == '0);
+  // Owed credits and reservations survive a drain
+  assign o_idle = !dec_valid_r && !rsp_valid_r && !err_valid_r;
 
   // Assertions
   logic rsp_stall;
