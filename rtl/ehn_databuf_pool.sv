@@ -118,7 +118,8 @@ module ehn_databuf_pool
   db_line_t [1:0] take_line_nxt;
   logic freed_r;
   logic [DB_LINE_W:0] owed_r;
-  logic [DB_LINE_W:0] owed_total;
+  logic [DB_LINE_W+1:0] owed_total;
+  logic [DB_LINE_W:0] owed_sat;
 
   logic [OWNERS-1:0] owner_has_r;
   db_line_t [OWNERS-1:0] owner_line_r;
@@ -209,17 +210,19 @@ module ehn_databuf_pool
       free_r <= free_nxt;
       count_r <= count_nxt;
       take_line_r <= take_line_nxt;
-      freed_r <= (owed_total != '0);
-      owed_r <= owed_total - (DB_LINE_W + 1)'(owed_total != '0);
+      freed_r <= (owed_sat != '0);
+      owed_r <= owed_sat - (DB_LINE_W + 1)'(owed_sat != '0);
     end
   end
 
-  // Pulse once per freed line, since up to three may free in one cycle
+  // Pulse once per freed line, since up to three may free in one cycle. The
+  // backlog saturates rather than wraps, so pulses never stop while it is owed.
   always_comb begin
-    owed_total = owed_r;
+    owed_total = (DB_LINE_W + 2)'(owed_r);
     for (int f = 0; f < FREES; f++) begin
-      owed_total = owed_total + (DB_LINE_W + 1)'(free_valid[f]);
+      owed_total = owed_total + (DB_LINE_W + 2)'(free_valid[f]);
     end
+    owed_sat = owed_total[DB_LINE_W+1] ? '1 : owed_total[DB_LINE_W:0];
   end
 
   assign o_free_count = count_r;

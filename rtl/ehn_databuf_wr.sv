@@ -151,7 +151,14 @@ module ehn_databuf_wr
   logic [DB_LINES-1:0][1:0] any_r;
   logic [DB_LINES-1:0][1:0] all_r;
   logic [DB_LINES-1:0][1:0] err_r;
-  logic [OWNERS-1:0][1:0] beat_odd_r;
+  // Beat parity per owner and message class, so that memory data, snoop data
+  // and write data to one owner may interleave
+  localparam int CLASS_SNOOP = 0;
+  localparam int CLASS_WRITE = 1;
+  localparam int CLASS_MEMORY = 2;
+  localparam int MSG_CLASSES = 3;
+
+  logic [OWNERS-1:0][MSG_CLASSES-1:0] beat_odd_r;
 
   // Route by TxnID and find the owner's line (stage A)
   assign o_look_owner = (i_dat.txn_id < OWNER_LIMIT) ? OWNER_W'(i_dat.txn_id) : '0;
@@ -181,12 +188,12 @@ module ehn_databuf_wr
   // Choose a direct write, a merge or no write (stage B)
   logic b_is_wr;
   logic b_is_ptl;
-  be_t  b_mask;
+  be_t b_mask;
   logic b_old_any;
   logic b_old_all;
   logic b_keep;
   logic b_noop;
-  logic b_class;
+  logic [1:0] b_class;
 
   always_comb begin
     b_is_wr = a_r.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA};
@@ -196,7 +203,8 @@ module ehn_databuf_wr
     b_old_all = all_r[a_r.line][a_r.beat];
     b_keep = a_r.route && a_r.has;
     b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
-    b_class = b_is_wr;
+    b_class = b_is_wr ? 2'(CLASS_WRITE) :
+        (a_r.opcode == DAT_COMP_DATA) ? 2'(CLASS_MEMORY) : 2'(CLASS_SNOOP);
 
     b_nxt.keep = b_keep;
     b_nxt.write = !b_noop;
