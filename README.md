@@ -1,0 +1,120 @@
+# Elektrenai-HNF
+
+Elektrenai-HNF is one coherent home-node slice of a 32-core server mesh, written in SystemVerilog. The slice is
+the point of coherence and serialization for the addresses that hash to it. It tracks every line that the 32
+caching requesters may hold in an exact snoop filter, serves 64 transactions at a time over a 256-bit data
+path, and protects every array with SECDED.
+
+```
+ mesh in                                                          mesh out
+ REQ --> link RX --> ingress --> tracker <------> tag pipe <--> snoop filter (victim buffer)
+ RSP --> link RX --> tracker, snoop engine, memif    |  ^    <--> SLC (bypassed in this build)
+ DAT --> link RX --> data buffer <-------------------+  |         |
+                        |                               |         v
+                        |                            snoop engine -----------> link TX --> SNP
+                        |                            memif ------------------> link TX --> REQ
+                        |                            tracker (RetryAck, Comp) > link TX --> RSP
+                        +-------------------------------------------------> link TX --> DAT
+ APB --> registers --> configuration of every unit; error records --> o_err_irq
+```
+
+## Features
+
+- Credited link on seven channels with 16 credits each, even parity per 64 bits, and link error capture.
+- Request decode, address map with eight regions, slice-hash check, and an error completion (NDERR) for
+  unmapped, misrouted and illegal requests.
+- Four QoS classes with tracker floors, RetryAck and P-credit grants to the oldest waiting
+  (requester, class) pair.
+- 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay and a per-entry watchdog that
+  logs on expiry.
+- Six-stage tag pipe with the same-set hold, the bank-port stall (rows written only when they change), way
+  locks, the victim-buffer compare, replay and pseudo-LRU victim choice.
+- Snoop filter of 4,096 sets by 16 ways with an exact 32-bit presence vector and owner, SECDED per way,
+  an 8-entry victim buffer for back-invalidation, and degraded sets (after a double-bit error) in which
+  every request snoops all caching requesters.
+- Snoop engine with multicast issue at one flit per cycle and response gather for 72 owners.
+- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage and both beats
+  checked before the first is sent.
+- Memory interface with 32 reads and 16 writes in flight, ordered per line, with memory errors and poison
+  passed through.
+- APB4 registers with the drain handshake, error records, corrected-error counters and the error interrupt.
+  The register map for software is in `sw/ehn_regs.h`.
+
+The flows served are ReadNoSnp, ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,
+CleanUnique, MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull,
+WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid and MakeInvalid.
+
+## Documents
+
+- `doc/interface.rst`: the specification of everything seen at the ports and registers.
+- `doc/registers.rst`: the register map.
+- `doc/design_review.rst`: the findings of the architecture review and what covers each.
+- `doc/implementation.rst`: synthesis, constraints and results.
+- `doc/mutants.rst`: the planted-fault runs.
+- `tools/README.rst`: which tool runs each step, and its version.
+
+## Building and testing
+
+The test command, which CI runs through `.ci/run`, is:
+
+```
+make lint test elab formal
+```
+
+| Target | What it does |
+| --- | --- |
+| `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` |
+| `make test` | unit testbenches, the top-level tests and the mutant runs |
+| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order and ingress credits (in CI) |
+| `make coverage` | line and branch coverage of the top-level tests (outside CI) |
+| `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+
+The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
+sets and 4,096 snoop-filter sets. The layout build, used for place and route, has 256 and 512 from the same
+RTL (`-GSLC_SETS=256 -GSF_SETS=512`).
+
+## Measured results
+
+| Figure | Value | Target | Measured by |
+| --- | --- | --- | --- |
+| cells, full build | 306,089 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −233.7 ps | ≥ 0 | `make synth` |
+| line coverage, top-level tests | 98.9 % | 90 % | `make coverage` |
+| branch coverage, top-level tests | 96.6 % | 90 % | `make coverage` |
+| grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
+| grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
+
+The latency, throughput and recovery targets need the system-level cache and have not been measured.
+
+## Known issues
+
+Each line gives the issue and its reason.
+
+- The system-level cache is not built. Every lookup misses and nothing is allocated, so the read-hit
+  latency, throughput and recovery targets are not measured.
+- DCT, DMT and DWT are not built. All data passes through the slice.
+- Exclusive requests, atomics and the stash requests are not built. They complete through the error flow with
+  NDERR.
+- The partial dirty state UDP and SnpRespDataPtl are not supported. Caches must not use UDP with this slice.
+- On watchdog expiry the tracker only logs and interrupts. The error completion and the absorbing entry of the
+  specification are not built.
+- A victim-buffer entry whose snoop response is lost logs on its watchdog but stays allocated, so drain
+  cannot complete and the buffer can fill. The absorbing record that frees the slot is not built.
+- `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
+  retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
+  waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
+- Under whole-filter broadcast, when several caches return data, the rebuilt entry may name a sharer as the
+  owner, because data responses do not carry their source through the data buffer.
+- Double-bit errors found in the data buffer are logged with address 0, because the buffer does not keep the
+  line address.
+- A CompAck from the wrong node, or for an entry that expects none, is ignored but not logged.
+- Setup timing misses 1,739 ps at the slow corner by 233.7 ps (`make synth`), on tag-pipe S4 to S5 paths,
+  the memif issue path, the snoop gather and the data-buffer pool.
+- The register block's branch coverage is 79.4 %, below the 90 % target (`make coverage`). Coverage does not
+  yet run in CI.
+- Mutants that survive their tests: M03 (data-buffer merge check), M11 (memif error address), M15 and M16
+  (victim-buffer index and freed pulse), M29 (tracker response merge) and M32 (ingress recount). The
+  mutants of the data buffer, memif, snoop filter, tracker and ingress therefore do not yet run in CI.
+- The Murphi models of the protocol and the tag pipe are not yet part of the repository.
+- Place and route (`make pnr`) is not yet part of the flow.
