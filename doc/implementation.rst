@@ -100,46 +100,48 @@ four snoop-filter banks share their write data) and tie cells for the SLC array 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      8,651     1,341.4
-ehn_ingress   29,926    4,151.3
-ehn_tracker   98,109    13,093.1
-ehn_tagpipe   18,622    2,837.3
-ehn_sf        37,811    5,335.3
+ehn_link      8,905     1,338.0
+ehn_ingress   34,471    4,531.9
+ehn_tracker   97,846    13,177.8
+ehn_tagpipe   20,667    3,010.3
+ehn_sf        37,815    5,347.4
 ehn_slc       0         0.0
-ehn_snoop     35,805    4,993.0
-ehn_databuf   25,086    3,522.3
-ehn_memif     25,966    3,551.4
-ehn_ras_csr   6,871     929.4
-top level     10,070    747.7
-**Total**     296,917   40,502.2
+ehn_snoop     35,724    5,013.9
+ehn_databuf   27,285    3,791.8
+ehn_memif     25,819    3,571.4
+ehn_ras_csr   7,462     1,022.3
+top level     10,095    750.1
+**Total**     306,089   41,555.0
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       56,652
-worst setup slack                               −155.3 ps
-total negative setup slack                      −21,669 ps
-failing endpoints                               325
-worst setup slack from ``i_rst_n``              +104.5 ps
-worst setup slack, layout estimate              +20 ps
+registers                                       57,336
+worst setup slack                               −233.7 ps
+total negative setup slack                      −156,087 ps
+failing endpoints                               1,340
+worst setup slack from ``i_rst_n``              +52.5 ps
+worst setup slack, layout estimate              +7 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
+Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
+slack of another by up to about 100 ps between runs.
 
-The failing endpoints fall into five groups. Each row gives the worst path of its group:
+The failing endpoints fall into these groups. Each row gives the worst path of its group:
 
-======== ======= ================================= ======================================= ===========
-Slack    Levels  Start                             End                                     Endpoints
-======== ======= ================================= ======================================= ===========
-−155.3   39      ``u_ingress`` ``head_r``          ``u_ingress`` ``owed_r``                267
-−136.8   16      ``i_paddr``                       ``u_ras_csr`` ``region_mask_r``         36
-−98.2    15      ``i_paddr``                       ``u_ras_csr`` ``region_size_r``         5
-−63.2    25      ``i_db_rdata``                    ``u_databuf`` ``pend_r``                13
-−15.4    32      ``u_link`` ``rxrsp_r``            ``u_snoop`` ``u_gather.count_r``        4
-======== ======= ================================= ======================================= ===========
+======== ======= ===================================== =========================================
+Slack    Levels  Start                                 End
+======== ======= ===================================== =========================================
+−233.7   28      ``u_tagpipe`` ``s4_r``                ``u_tagpipe`` ``u_dispatch.s5_upd_r``
+−114.4   26      ``u_memif`` ``dep_r``                 ``u_memif`` ``req_r``
+−92.3    27      ``u_tagpipe`` ``s4_r``                ``u_tagpipe`` ``u_dispatch.s5_act_r``
+−83.7    21      ``u_snoop`` ``u_gather.complete_r``   ``u_snoop`` ``u_gather.done_r``
+−79.3    19      ``u_databuf`` ``u_pool.take_line_r``  ``u_databuf`` ``u_pool.owner_has_r``
+======== ======= ===================================== =========================================
 
 Levels count the cells between the start register or port and the end register. These paths are to be
 shortened in the RTL. The clock period and the port budgets stay as given.
