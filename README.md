@@ -51,6 +51,8 @@ WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, Cle
 - `doc/design_review.rst`: the findings of the architecture review and what covers each.
 - `doc/implementation.rst`: synthesis, constraints and results.
 - `doc/mutants.rst`: the planted-fault runs.
+- `doc/test_plan.rst`: the tests and the cases planned for parts not yet built.
+- `doc/formal.rst`: what the proofs cover.
 - `tools/README.rst`: which tool runs each step, and its version.
 
 ## Building and testing
