@@ -1,0 +1,320 @@
+Protocol and tag-pipe models
+============================
+
+Two Murphi models check the slice before its RTL is relied on. The message model
+(``dv/murphi/ehn_protocol.m``) runs the coherence protocol between three caching requesters and
+the home. The pipe model (``dv/murphi/ehn_pipe.m``) runs the tag pipe cycle by cycle against a
+tiny snoop filter. Both are checked by rumur. ``make model`` builds and runs them from
+``dv/murphi/test.mk``, outside CI.
+
+Running the models
+------------------
+
+You need the ``rumur`` package (``apt-get install rumur``). The target generates each checker
+with one thread, compiles it with ``-O2 -mcx16`` and runs it under a limit of 300 seconds. It
+fails when rumur reports any error (a violated invariant or assertion, an unexpected message, a
+deadlock, or a cover that is never reached) or when a checker is still running at the limit.
+Logs and traces are written to ``build/murphi/``. Run one model with ``make model-ehn_protocol``
+or ``make model-ehn_pipe``.
+
+The times below were measured on a shared machine under load. The message model runs close to
+the limit, so a slower or busier machine can push it past 300 seconds. The constants at the top
+of each model set its size.
+
+.. list-table:: Results of ``make model`` (one core)
+   :header-rows: 1
+
+   * - Model
+     - Size
+     - States
+     - Time
+     - Result
+   * - ehn_protocol
+     - 3 RN-F, 2 lines, SF of 1 way, 1 victim entry, 1 tracker entry, one request outstanding
+     - 2,307,186
+     - 275 s
+     - no error, every cover reached
+   * - ehn_pipe
+     - S1 to S6, 2 sets of 2 ways, 1 bank, 3 tracker entries, 1 victim entry, 2 buffer lines
+     - 3,355,742
+     - 176 s
+     - no error, every cover reached
+
+Message model
+-------------
+
+The home holds a snoop filter with exact presence and an owner mark, memory, a tracker with
+RetryAck and P-credit grants, and a victim buffer. A new request to a line with a live entry or a
+live victim entry sleeps until that entry retires, and an entry retires only after the last
+message of its flow (CompAck included), so a snoop never leaves before the previous CompAck of
+its line. The request pass, the result pass and the stash result pass are atomic steps.
+
+Requesters issue ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
+WriteCleanFull, ReadOnce, WriteUniqueFull, WriteUniqueFullStash and StashOnceShared. Caches hold
+I, SC, SD, UC and UD. UCE and UDP are folded. A CleanUnique whose copy was lost meanwhile leaves
+the line in UCE, which the cache writes whole (UD), and a MakeUnique requester always writes the
+whole line. Dropping a UCE line instead would match a silent drop of a clean line. A UC line may
+become UD or I without a request. A stash target may accept or refuse, within the rules below.
+
+Each message class has one place per node, or per node and line, which is all that the protocol
+ever needs in flight. The places are delivered in any order, so no channel is ordered. Posting
+into a busy place is an error, which checks that bound. Every message that its receiver does not
+expect in its current state ends the run with an error.
+
+Data are tracked by freshness. A write marks every other copy of the line stale (caches, memory,
+messages and tracker data), and write data on its way to the home is the newer value. This is
+stronger than a small set of data values because it cannot alias.
+
+Invariants:
+
+- single writer or multiple readers, and at most one SD copy
+- every valid cache copy is fresh, and every CompData is fresh when it leaves the home or a
+  forwarding owner (a ReadOnce served from a snoop answer is checked at that answer)
+- memory is fresh unless a dirty copy exists (in a cache, a message or a tracker entry) or a
+  full-line write owns the line
+- every valid copy is listed by the snoop filter or by a live victim entry (exactness)
+- outside a live entry of the line, every UC, UD or SD copy is the snoop filter owner
+- memory is never written with stale data by a copy-back or a back-invalidation
+
+Deadlock freedom is checked by rumur's deadlock check. A liveness property (a quiescent state is
+reachable from every state) was part of the model at first, but rumur's proof of it did not
+finish within the limit even for the configuration below, so the model leaves it out. Progress
+rests on the argument of the architecture. Inbound responses and data are always consumed, every
+entry waits only for messages that its own earlier messages caused, and a granted P-credit
+reserves an entry.
+
+Covers show that the run reaches a retried request, a PCrdGrant that arrives before its RetryAck,
+a back-invalidation of a dirty holder, a copy-back crossed by a snoop that took the line, a snoop
+crossing its holder's CleanUnique, DCT forwarding, a stash data pull, and a refused
+StashOnceShared while a third cache holds the line dirty.
+
+What the message model leaves out
+---------------------------------
+
+The configuration that ``make model`` runs is cut down to finish within the limit. With two
+requests outstanding at once the state space passed 15 million states without finishing, so the
+run lets one requester have a request outstanding at a time. The constants ``ACTIVE_LIMIT`` and
+``TRACKER_COUNT`` at the top of the model set these sizes if you want a longer run. Tracker entries
+still outlive their requester (CompAck, copy-back data and snoop answers are still to come), so
+RetryAck, P-credit grants and requests that sleep behind a victim entry do occur. The run also
+leaves out:
+
+- two transactions at the home at once (the tracker has one entry), so chains of sleeping
+  entries are not formed
+- requests other than ReadShared on the second line, whose role is to force snoop filter
+  victims (clean, and dirty after a silent UC to UD write)
+- stash requests to the second line
+- ReadUnique and MakeUnique from SC (an SC holder upgrades with CleanUnique)
+- silent drops of SC lines (UC lines are still dropped silently, so the filter does
+  over-approximate)
+- a clean UC owner that gives up its copy on SnpShared or SnpSharedFwd (it keeps SC, while a UD
+  owner may still keep SD or pass dirty and invalidate)
+- the liveness property (see above)
+- the SLC, error paths, degraded sets, QoS classes and their floors, exclusives, atomics, DMT and
+  DWT, ReadClean, ReadNotSharedDirty, CleanShared, CleanInvalid, MakeInvalid, partial writes,
+  WriteEvictFull and RN-I requesters.
+
+Memory is an array that a write updates at once. This stands for the memory interface's per-line
+order, in which a later read of a line waits for every earlier write of it. The DCT enable is a
+choice at each request pass, which covers both register settings.
+
+Pipe model
+----------
+
+Each step of the model is one clock edge. S1 arbitrates by the fixed order (initialization,
+result, victim, maintenance, replay, request), compares the line with the victim buffer, and
+holds its pass while an older pass of the same set is in S2 to S6 or while S6 writes the same
+bank. S2 takes the way-lock mask of its set. S4 decides from the state at the start of the cycle:
+a hit, a free way, or a victim chosen among the ways that were unlocked at S2, and it claims every
+resource at once or replays the pass. S6 writes a row only when the pass changed it, moves the
+victim into the victim buffer, and takes the way lock for the entry, which drops it when it
+retires. A victim pass frees its victim entry and data-buffer line at S6, and a victim pass does
+not compare against its own entry.
+
+All four lines map to set 0, so that three tracker entries can lock both ways and a fourth line
+can need a victim while the victim buffer is full. Set 1 takes the initialization pass and the
+scrub passes. The four banks collapse to one, so that a row write in one set stalls an S1 pass of
+the other set (with one bank per set the same-set hold covers every bank conflict and the stall
+would never be seen). Arrays are not reset, so any read before the initialization walk fails the
+run. At most one outside event happens each cycle: a request arrives, a snoop gather completes, an
+entry retires, a back-invalidation completes, or the scrubber asks for a step.
+
+Checks:
+
+- no lost update: a row is written only from a read made after its last write
+- no way allocated twice, and a line sits in at most one way
+- no victim is taken from a locked way or from a line whose entry has passed its request pass
+- a line is never in the filter and the victim buffer at once
+- every way lock covers its entry's line
+- data-buffer lines are conserved
+- no pass reaches S4 on a line in the victim buffer, and no result pass meets the victim buffer
+- every pass leaves and every entry retires (a quiescent state is reachable from every state).
+
+Covers show a replay for each missing resource (data-buffer line, victim entry, unlocked way), a
+first claim on a freed data-buffer line, a request waiting for a victim entry, a victim pass
+beside a request pass, a same-set hold behind a row write, a bank-port stall of the other set and
+a scrub pass beside a request pass.
+
+What the pipe model leaves out
+------------------------------
+
+The SLC tag and data arrays, pLRU (the victim is the first unlocked way), SECDED, degraded sets,
+the memory queue as a resource, the tracker's chains (a request arrives only for a line without
+a live entry), request passes that hit and change the row (the result pass writes the final
+state), and a second victim entry. Snoop gathers, retirement and back-invalidations take any
+number of cycles.
+
+Decisions
+---------
+
+These rules are not in the protocol notes and were needed for the models to pass. The
+specification must carry them.
+
+#. A copy-back requester stays listed in the snoop filter until its data has arrived. The result
+   pass of the data updates the row, and "still listed" is judged there. The line is locked in
+   between, so this gives the same outcome as judging at the request pass.
+#. After WriteCleanFull the requester keeps the owner mark unless other holders are listed. Only
+   an SD owner becomes a plain sharer.
+#. CompData for ReadUnique leaves only after every snoop answer has been gathered. The memory
+   read may still be issued in parallel with the snoops. Comp for CleanUnique and MakeUnique
+   likewise waits for every answer.
+#. On SnpShared, SnpNotSharedDirty and SnpSharedFwd only a UD owner may pass dirty data and
+   invalidate. An SD owner keeps SD. The home reports dirty data passed while other holders are
+   listed as a protocol error.
+#. ReadUnique uses DCT only when the owner is the only other listed holder. Otherwise the owner
+   is snooped with RetToSrc and the home sends the data.
+#. DCT forwarding states: SnpSharedFwd leaves a UD owner in SD (forwarding SC) or in I
+   (forwarding UD_PD), a UC owner in SC (forwarding SC) or in I (forwarding UC), and an SD owner
+   in SD (forwarding SC). SnpUniqueFwd forwards UC or UD_PD and leaves I. SnpOnceFwd forwards
+   CompData_I and leaves the owner's state unchanged. The home updates the filter from
+   SnpRespFwded and retires after SnpRespFwded and CompAck.
+#. A requester keeps a PCrdGrant that arrives before its RetryAck and uses it once the RetryAck
+   has arrived. The mesh does not order the two.
+#. A stash target that holds the line, or has its own request to the line outstanding, declines
+   the data pull.
+#. WriteUniqueFullStash: other holders get SnpMakeInvalid, and after the data has arrived the
+   target gets SnpUniqueStash. A data pull gets CompData_UD_PD (memory is not written) and makes
+   the target the sole owner, and its CompAck retires the entry. A refusal writes the line to
+   memory.
+#. StashOnceShared: Comp goes to the requester at the request pass. An owner other than the
+   target is first snooped with SnpShared, and dirty data that it passes is written to memory.
+   The target then gets SnpStashShared. A data pull gets CompData_SC, or CompData_UC when no
+   other holder is listed. The filter entry for the target is taken at the request pass (with a
+   victim if needed) and released on refusal.
+#. A ReadOnce served from an owner that keeps its copy is ordered at the owner's snoop answer.
+   The owner may write the line again before the CompData reaches the requester, so the
+   scoreboard must accept the value of that answer.
+#. WriteCleanFull data is a snapshot. The requester may write the line again before the home
+   writes memory, so memory can hold older data while a dirty owner exists.
+#. A read request from a node that the filter lists as a holder drops that listing first,
+   because the requester reads from I and the listing is stale.
+#. The filter's owner mark means "may be dirty". An SD owner whose sharers have all gone keeps
+   the mark, since the filter cannot tell SD from UD.
+#. In the pipe, S4 decides from the resources and locks at the start of its cycle, so a unit
+   freed at S6 is seen one cycle later. The victim-buffer compare is made in S1, and a cancelled
+   pass leaves its entry waiting for the victim entry. A freed data-buffer line or victim entry
+   is held for the oldest replaying entry that lacks it, and every entry that lacks it is woken.
+   An entry that lacks an unlocked way replays when a lock of its set drops. A victim takes a
+   data-buffer line of its own.
+
+Counterexamples
+---------------
+
+Each counterexample below was found by the models and is fixed by the rule named.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trace
+     - Rule
+   * - Copy-back exactness window
+     - A takes X by MakeUnique (UD) and sends WriteBackFull. The request pass removes A from the
+       filter while CompDBIDResp is in flight and A still holds X in UD.
+     - Decision 1
+   * - Credit before RetryAck
+     - With two tracker entries, a ReadShared is retried behind a ReadOnce and another read. The
+       ReadOnce retires at its request pass, and the PCrdGrant that its entry frees overtakes the
+       RetryAck.
+     - Decision 7
+   * - WriteCleanFull drops the owner
+     - A takes X by MakeUnique, sends WriteCleanFull and ends UC. The filter marks A a plain
+       holder, although UC may turn UD without a request, so a later ReadShared would be served
+       from stale memory.
+     - Decision 2
+   * - Stash pulled over a pending read
+     - C's ReadUnique X is on its way when C pulls WriteUniqueFullStash data for X and becomes
+       UD. The home then takes C's listing as stale and answers the ReadUnique from stale memory.
+     - Decision 8
+   * - ReadUnique data before the sharers are gone
+     - A and B hold X in SC. C's ReadUnique gets CompData_UC at once and C writes X while B still
+       holds SC.
+     - Decision 3
+   * - SD owner passes dirty
+     - A is SD with B in SC. C's ReadShared snoops A, which answers SnpRespData_I_PD (or forwards
+       UD_PD with DCT), and C becomes UD while B holds SC.
+     - Decision 4
+   * - DCT ReadUnique with sharers
+     - A is SD with B in SC. C's ReadUnique sends SnpUniqueFwd to A, which forwards UD_PD to C
+       before B has answered its SnpUnique.
+     - Decision 5
+
+Two traces showed checks that were too strict rather than faults in the protocol. A ReadOnce
+served by SnpOnce returned data that the owner had since written again, and a WriteCleanFull wrote
+memory after its requester had written the line again. Decisions 11 and 12 record the order that
+the scoreboard must accept.
+
+Cases for the top-level harness
+-------------------------------
+
+Each counterexample is a directed test of the top-level harness. The same cases are listed, one a
+line, in ``dv/tests/cases/murphi_cases.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Stimulus
+     - Expected
+   * - copyback_listed_until_data
+     - A takes X by ReadUnique and writes it, then sends WriteBackFull X. The harness holds A's
+       CopyBackWrData 50 cycles after CompDBIDResp while B's ReadShared X waits in the chain.
+     - The filter row lists A as owner until the data arrives, the exactness checker never
+       fires, memory receives A's data, and B then gets CompData_UC with A's data.
+   * - pcrdgrant_before_retryack
+     - The tracker is held full and B's request is retried. The mesh model delivers the
+       PCrdGrant for B ahead of the RetryAck.
+     - B resends with AllowRetry 0 after the RetryAck, the request is accepted and completes,
+       and no protocol error is logged.
+   * - writeclean_keeps_owner
+     - A takes X by ReadUnique and writes it, sends WriteCleanFull X (A ends UC), then writes X
+       again without a request. B sends ReadShared X.
+     - The slice snoops A for B, B's CompData carries A's second value, and memory is not used
+       for B.
+   * - readonce_snapshot
+     - A holds X in UD with DCT disabled. An I/O requester sends ReadOnce X. A answers SnpOnce
+       with data, keeps UD and writes X before the CompData arrives.
+     - The requester receives the value of A's answer, the scoreboard orders the ReadOnce at
+       that answer, and A keeps the newer value.
+   * - stash_declined_with_own_request
+     - C sends ReadUnique X and the mesh model holds it. A sends WriteUniqueFullStash X with
+       target C.
+     - C answers SnpUniqueStash without a data pull, the slice writes A's data to memory, and
+       C's ReadUnique, once delivered, returns A's data.
+   * - readunique_waits_for_sharers
+     - A and B hold X in SC. C sends ReadUnique X, and the harness delays B's SnpResp_I by 100
+       cycles.
+     - No CompData flit for C leaves before B's SnpResp_I has been received. C then gets
+       CompData_UC.
+   * - sd_owner_keeps_sd
+     - A takes X in UD, B reads X (A keeps SD), then C sends ReadShared X, once with DCT
+       disabled and once enabled.
+     - A answers SnpRespData_SD, or forwards CompData_SC and keeps SD. C ends SC and the filter
+       lists A as owner with B and C. An SnpRespData_I_PD answer from an SD owner is logged as a
+       protocol error.
+   * - dct_readunique_sole_holder
+     - DCT is enabled. A holds X alone in UD and C sends ReadUnique X. The test is repeated with A
+       in SD and B in SC.
+     - In the first case the slice sends SnpUniqueFwd to A and retires after SnpRespFwded and
+       CompAck. In the second it sends SnpUnique with RetToSrc to A and SnpUnique to B, no
+       forwarding snoop, and CompData_UD_PD only after both answers.
