@@ -43,6 +43,7 @@ help:
 	@echo "make lint   Verilator and slang on the full and layout builds of $(TOP)"
 	@echo "make test   every test: $(TESTS)"
 	@echo "make elab   synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make model  protocol and tag-pipe models (outside CI)"
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
 	@echo "make formal proofs of the shared modules, pool, memif order and ingress credits"
 	@echo "make coverage  line and branch coverage of the top-level tests, in build/coverage"

@@ -53,6 +53,7 @@ WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, Cle
 - `doc/mutants.rst`: the planted-fault runs.
 - `doc/test_plan.rst`: the tests and the cases planned for parts not yet built.
 - `doc/formal.rst`: what the proofs cover.
+- `doc/models.rst`: the Murphi models, what they leave out and what they found.
 - `tools/README.rst`: which tool runs each step, and its version.
 
 ## Building and testing
@@ -70,6 +71,7 @@ make lint test elab formal
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
 | `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order and ingress credits (in CI) |
 | `make coverage` | line and branch coverage of the top-level tests (outside CI) |
+| `make model` | the Murphi models of the protocol and the tag pipe (outside CI, needs rumur) |
 | `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
 
 The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
@@ -118,5 +120,7 @@ Each line gives the issue and its reason.
 - Mutants that survive their tests: M03 (data-buffer merge check), M11 (memif error address), M15 and M16
   (victim-buffer index and freed pulse), M29 (tracker response merge) and M32 (ingress recount). The
   mutants of the data buffer, memif, snoop filter, tracker and ingress therefore do not yet run in CI.
-- The Murphi models of the protocol and the tag pipe are not yet part of the repository.
+- The protocol model fits the five-minute limit only with one outstanding request (275 s, `make model`).
+  Its decisions and counterexamples are in `doc/models.rst`. They are not all carried into
+  `doc/interface.rst` yet, and its eight cases (`dv/tests/cases/murphi_cases.txt`) are not yet directed tests.
 - Place and route (`make pnr`) is not yet part of the flow.
