@@ -384,6 +384,34 @@ used: every lookup misses and nothing is allocated, so data comes from a cache o
 ``MakeInvalid``
   SnpMakeInvalid to every other listed cache. The entry becomes invalid. Comp I.
 
+Rules settled by the protocol model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Murphi model of the protocol (``doc/models.rst``) needed the rules below. They hold for the flows above.
+
+- A copy-back's requester leaves the snoop filter when the request is served, while the line stays locked until
+  its data arrives (see `Snoop-filter evictions`_ for the exactness exception). The model keeps the requester
+  listed until the data arrives instead. Both give the same outcome, because no other request to the line is
+  served in between.
+- After WriteCleanFull the requester keeps the owner mark unless other caches are listed. Only an SD owner
+  with sharers becomes a plain sharer.
+- CompData for ReadUnique, and Comp for CleanUnique and MakeUnique, leave only after every snoop response has
+  arrived. A memory read may run in parallel with the snoops where the flows above say so.
+- Only a cache that is the only holder may pass dirty data on SnpShared or SnpNotSharedDirty. An SD owner with
+  sharers is snooped with SnpClean and keeps SD.
+- A requester that receives PCrdGrant before the RetryAck it answers keeps the credit and uses it once the
+  RetryAck has arrived.
+- A ReadOnce served from an owner that keeps its copy is ordered at the owner's snoop response. The owner may
+  write the line again before the CompData reaches the requester.
+- WriteCleanFull data is a snapshot. The requester may write the line again before memory is written, so
+  memory can be older than a dirty owner's copy.
+- A read from a cache that the snoop filter lists as a holder drops that listing first, because the
+  requester reads from I and the listing is stale.
+- The owner mark means that the owner may hold the line dirty. An SD owner whose sharers have all gone keeps
+  the mark, because the snoop filter cannot tell SD from UD.
+
+The model's rules for DCT and stash are recorded in ``doc/models.rst`` and apply when those flows are built.
+
 Error flow
 ~~~~~~~~~~
 
