@@ -121,6 +121,5 @@ Each line gives the issue and its reason.
   (victim-buffer index and freed pulse), M29 (tracker response merge) and M32 (ingress recount). The
   mutants of the data buffer, memif, snoop filter, tracker and ingress therefore do not yet run in CI.
 - The protocol model fits the five-minute limit only with one outstanding request (275 s, `make model`).
-  Its decisions and counterexamples are in `doc/models.rst`. They are not all carried into
-  `doc/interface.rst` yet, and its eight cases (`dv/tests/cases/murphi_cases.txt`) are not yet directed tests.
+  Its eight cases (`dv/tests/cases/murphi_cases.txt`) are not yet directed tests of the top-level harness.
 - Place and route (`make pnr`) is not yet part of the flow.
