@@ -146,25 +146,41 @@ module ehn_tagpipe
   logic [SNPQ_COUNT_W-1:0] snpq_count;
   logic snpq_valid;
 
+  // S2
+  logic [PLRU_W-1:0] s2_sfp_tree;
+  logic s2_sfp_single;
+  logic s2_sfp_double;
+  logic [PLRU_W-1:0] s2_slcp_tree;
+  logic s2_slcp_single;
+  logic s2_slcp_double;
+  logic [PLRU_CHK_W-1:0] unused_sfp_syndrome;
+  logic [PLRU_CHK_W-1:0] unused_slcp_syndrome;
+
   // S3
   way_mask_t s3_lock_sf_r;
   way_mask_t s3_lock_slc_r;
-  logic [PLRU_ROW_W-1:0] s3_sfp_word_r;
-  logic [PLRU_ROW_W-1:0] s3_slcp_word_r;
-  logic [PLRU_W-1:0] s3_sfp_tree;
-  logic s3_sfp_single;
-  logic s3_sfp_double;
-  logic [PLRU_W-1:0] s3_slcp_tree;
-  logic s3_slcp_single;
-  logic s3_slcp_double;
-  logic [PLRU_CHK_W-1:0] unused_sfp_syndrome;
-  logic [PLRU_CHK_W-1:0] unused_slcp_syndrome;
+  logic [PLRU_W-1:0] s3_sfp_tree_r;
+  logic s3_sfp_single_r;
+  logic s3_sfp_double_r;
+  logic [PLRU_W-1:0] s3_slcp_tree_r;
+  logic s3_slcp_single_r;
+  logic s3_slcp_double_r;
+  logic [PLRU_W-1:0] s3_sfp_base;
   way_mask_t s3_sf_hit;
   way_mask_t s3_sf_live;
+  way_mask_t s3_sf_valid;
+  way_mask_t s3_sf_held;
+  way_mask_t s3_sf_others;
+  way_mask_t s3_sf_owner_other;
   way_mask_t s3_slc_hit;
   logic [VB_ENTRIES-1:0] s3_vb_match;
   sf_entry_t [WAYS-1:0] s3_sf_row;
   sf_entry_t s3_entry;
+  logic s3_free_valid;
+  logic s3_victim_valid;
+  way_t s3_victim_way;
+  logic [PLRU_W-1:0] unused_s3_tree;
+  rnf_vec_t s3_req_bit;
   look_t s3_look;
 
   // S4 to S6
@@ -361,43 +377,52 @@ module ehn_tagpipe
   assign o_lock_sf_set  = s2_r.pass.addr[SF_SET_W-1:0];
   assign o_lock_slc_set = s2_r.pass.addr[SLC_SET_W-1:0];
 
-  always_ff @(posedge i_clk) begin
-    s3_lock_sf_r   <= i_lock_sf_mask;
-    s3_lock_slc_r  <= i_lock_slc_mask;
-    s3_sfp_word_r  <= i_sfp_rdata;
-    s3_slcp_word_r <= i_slcp_rdata;
-  end
-
-  // S3 check
-
-  // Correct both pLRU entries
+  // Correct both pLRU entries as they arrive
   ehn_secded_dec #(
       .DATA_W(PLRU_W)
   ) u_sfp_dec (
-      .i_data    (s3_sfp_word_r[PLRU_W-1:0]),
-      .i_check   (s3_sfp_word_r[PLRU_ROW_W-1:PLRU_W]),
-      .o_data    (s3_sfp_tree),
-      .o_single  (s3_sfp_single),
-      .o_double  (s3_sfp_double),
+      .i_data    (i_sfp_rdata[PLRU_W-1:0]),
+      .i_check   (i_sfp_rdata[PLRU_ROW_W-1:PLRU_W]),
+      .o_data    (s2_sfp_tree),
+      .o_single  (s2_sfp_single),
+      .o_double  (s2_sfp_double),
       .o_syndrome(unused_sfp_syndrome)
   );
 
   ehn_secded_dec #(
       .DATA_W(PLRU_W)
   ) u_slcp_dec (
-      .i_data    (s3_slcp_word_r[PLRU_W-1:0]),
-      .i_check   (s3_slcp_word_r[PLRU_ROW_W-1:PLRU_W]),
-      .o_data    (s3_slcp_tree),
-      .o_single  (s3_slcp_single),
-      .o_double  (s3_slcp_double),
+      .i_data    (i_slcp_rdata[PLRU_W-1:0]),
+      .i_check   (i_slcp_rdata[PLRU_ROW_W-1:PLRU_W]),
+      .o_data    (s2_slcp_tree),
+      .o_single  (s2_slcp_single),
+      .o_double  (s2_slcp_double),
       .o_syndrome(unused_slcp_syndrome)
   );
+
+  always_ff @(posedge i_clk) begin
+    s3_lock_sf_r <= i_lock_sf_mask;
+    s3_lock_slc_r <= i_lock_slc_mask;
+    s3_sfp_tree_r <= s2_sfp_tree;
+    s3_sfp_single_r <= s2_sfp_single;
+    s3_sfp_double_r <= s2_sfp_double;
+    s3_slcp_tree_r <= s2_slcp_tree;
+    s3_slcp_single_r <= s2_slcp_single;
+    s3_slcp_double_r <= s2_slcp_double;
+  end
+
+  // S3 check
 
   // Compare tags; a way with a double-bit error counts as invalid
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
       s3_sf_row[w] = i_sf_double[w] ? '0 : i_sf_row[w];
       s3_sf_live[w] = (i_sf_row[w].state != SF_INVALID) && !i_sf_double[w];
+      s3_sf_valid[w] = (i_sf_row[w].state != SF_INVALID);
+      s3_sf_held[w] = (i_sf_row[w].presence != '0);
+      s3_sf_others[w] = (i_sf_row[w].presence & ~s3_req_bit) != '0;
+      s3_sf_owner_other[w] = (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED) &&
+          !s3_req_bit[i_sf_row[w].owner];
       s3_sf_hit[w] = s3_sf_live[w] &&
                      (i_sf_row[w].tag == SF_TAG_W'(s3_r.pass.addr[LINE_ADDR_W-1:SF_SET_W]));
       s3_slc_hit[w] = i_slc_row[w].valid && !i_slc_double[w] &&
@@ -421,26 +446,57 @@ module ehn_tagpipe
     end
   end
 
+  // Pick the ways a miss could take, so that S4 only has to choose. A pLRU entry
+  // lost to a double-bit error starts again from the zero tree. The victim is
+  // picked without the SF error flags, which are late, because a way with a
+  // double-bit error is free and the victim is then not used.
+  assign s3_sfp_base   = s3_sfp_double_r ? '0 : s3_sfp_tree_r;
+  assign s3_free_valid = (s3_sf_live != '1);
+
+  ehn_tagpipe_plru u_sf_victim (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (s3_valid_r && s3_r.trk),
+      .i_tree        (s3_sfp_base),
+      .i_cand        (s3_sf_valid & ~s3_lock_sf_r),
+      .o_victim_valid(s3_victim_valid),
+      .o_victim      (s3_victim_way),
+      .i_touch_valid (1'b0),
+      .i_touch_way   ('0),
+      .o_tree        (unused_s3_tree)
+  );
+
+  assign s3_req_bit = s3_r.pass.is_rnf ? (rnf_vec_t'(1) << s3_r.pass.rn[RNF_IDX_W-1:0]) : '0;
+
   always_comb begin
     s3_look = '0;
     s3_look.row = s3_sf_row;
-    s3_look.hit = s3_sf_hit;
     s3_look.hit_any = |s3_sf_hit;
     s3_look.hit_way = first_way(s3_sf_hit);
     s3_look.entry = s3_entry;
     s3_look.live = s3_sf_live;
     s3_look.lock = s3_lock_sf_r;
+    s3_look.held = s3_sf_held;
+    s3_look.free_valid = s3_free_valid;
+    s3_look.free_way = first_way(~s3_sf_live);
+    s3_look.victim_valid = s3_victim_valid;
+    s3_look.victim_way = s3_victim_way;
     s3_look.sf_single = |i_sf_single;
     s3_look.sf_double = |i_sf_double;
     s3_look.degraded = i_sf_degraded;
     s3_look.slc_hit = s3_slc_hit;
-    s3_look.sfp_tree = s3_sfp_tree;
-    s3_look.sfp_single = s3_sfp_single;
-    s3_look.sfp_double = s3_sfp_double;
-    s3_look.slcp_tree = s3_slcp_tree;
-    s3_look.slcp_single = s3_slcp_single;
-    s3_look.slcp_double = s3_slcp_double;
+    s3_look.sfp_tree = s3_sfp_base;
+    s3_look.sfp_single = s3_sfp_single_r;
+    s3_look.sfp_double = s3_sfp_double_r;
+    s3_look.slcp_tree = s3_slcp_tree_r;
+    s3_look.slcp_single = s3_slcp_single_r;
+    s3_look.slcp_double = s3_slcp_double_r;
     s3_look.vb_match = s3_vb_match;
+    s3_look.req_bit = s3_req_bit;
+
+    // Give S4 the facts about the other holders, worked out for every way beside the compare
+    s3_look.others_any = (s3_sf_hit & s3_sf_others) != '0;
+    s3_look.owner_other = (s3_sf_hit & s3_sf_owner_other) != '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -546,8 +602,7 @@ module ehn_tagpipe
   // Inputs this build does not use
   logic unused_inputs;
   assign unused_inputs = ^{s3_lock_slc_r, i_slc_single, i_slc_dcmd_ready, i_slc_ddone_valid,
-                           i_slc_ddone, i_vb_avail, s4_slc_hit, unused_sfp_syndrome,
-                           unused_slcp_syndrome, i_cfg};
+                           i_slc_ddone, i_vb_avail, s4_slc_hit, i_cfg};
 
   // Assertions
 
@@ -588,7 +643,7 @@ module ehn_tagpipe
   else $error("more than one pass taken in a cycle");
 
   a_sf_hit_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s4_valid_r |-> $onehot0(s4_look_r.hit))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s3_valid_r |-> $onehot0(s3_sf_hit))
   else $error("line found in more than one SF way");
 
   a_bank_free :

@@ -11,6 +11,9 @@ module ehn_tagpipe_decide
     input sf_entry_t i_entry,
     input logic i_untrusted,
     input logic [SF_TAG_W-1:0] i_tag,
+    input rnf_vec_t i_req_bit,
+    input logic i_others_any,
+    input logic i_owner_other,
     output logic o_need_line,
     output logic o_snp_valid,
     output snp_op_e o_snp_op,
@@ -59,6 +62,7 @@ module ehn_tagpipe_decide
   rnf_idx_t first_holder;
   logic several;
   sf_entry_t current;
+  sf_entry_t sole;
   sf_entry_t rebuilt;
   sf_entry_t next_entry;
 
@@ -109,26 +113,36 @@ module ehn_tagpipe_decide
   logic unused_pass;
   assign unused_pass = ^{i_pass, i_clk, i_rst_n, i_valid};
 
-  // Look at the line
+  // Look at the line; the entry is all zero on a miss
   always_comb begin
-    current = i_hit ? i_entry : '0;
+    current = i_entry;
     ctx = i_pass.ctx;
     first = (ctx.phase == CTX_FIRST);
 
     // Trust no entry in a degraded set, under broadcast, or in a flow that began so
     blind = i_untrusted || ctx.untrusted;
-    req_bit = i_pass.is_rnf ? (rnf_vec_t'(1) << i_pass.rn[RNF_IDX_W-1:0]) : '0;
+    req_bit = i_req_bit;
+
+    // Take the requester as the only holder, in the unique state
+    sole = '0;
+    if (i_pass.is_rnf) begin
+      sole.state = SF_UNIQUE;
+      sole.tag = i_tag;
+      sole.presence = req_bit;
+      sole.owner = i_pass.rn[RNF_IDX_W-1:0];
+    end
+
     presence = current.presence;
-    has_owner = i_hit && (current.state == SF_UNIQUE || current.state == SF_OWNED);
+    has_owner = (current.state == SF_UNIQUE || current.state == SF_OWNED);
     owner_bit = has_owner ? (rnf_vec_t'(1) << current.owner) : '0;
-    owner_other = has_owner && ((owner_bit & ~req_bit) != '0);
+    owner_other = i_owner_other;
     others = presence & ~req_bit;
     all_others = ~req_bit;
     listed = (presence & req_bit) != '0;
 
     // Pick snoop targets; a blind flow snoops every other RN-F
     snoop_owner = blind || owner_other;
-    snoop_holders = blind || (others != '0);
+    snoop_holders = blind || i_others_any;
     owner_targets = blind ? all_others : owner_bit;
     holder_targets = blind ? all_others : others;
 
@@ -250,13 +264,13 @@ module ehn_tagpipe_decide
             o_mem_rd = 1'b1;
             o_exp_mem = 1'b1;
             o_then_compdata = 1'b1;
-            if (others != '0) begin
+            if (i_others_any) begin
               o_resp = RESP_SC;
               next_entry = shape(presence | req_bit, 1'b0, '0, i_tag);
             end else begin
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
-                next_entry = shape(req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+                next_entry = sole;
               end
             end
           end
@@ -276,7 +290,7 @@ module ehn_tagpipe_decide
               next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_tag);
             end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
               o_resp = RESP_UC;
-              next_entry = shape(req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+              next_entry = sole;
             end else begin
               o_resp = RESP_SC;
               next_entry = shape(after | req_bit, 1'b0, '0, i_tag);
@@ -310,7 +324,7 @@ module ehn_tagpipe_decide
             o_then_compdata = 1'b1;
             o_resp = RESP_UC;
             if (i_pass.is_rnf) begin
-              next_entry = shape(req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+              next_entry = sole;
             end
           end
         end else begin
@@ -524,6 +538,16 @@ module ehn_tagpipe_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && o_send_dbid |-> first && o_exp_wdata)
   else $error("DBID sent outside the request pass");
+
+  a_line_facts :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_others_any == (others != '0) &&
+                   i_owner_other == (has_owner && (owner_bit & ~req_bit) != '0))
+  else $error("line facts from S3 differ from the entry");
+
+  a_miss_no_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_hit |-> i_entry == '0)
+  else $error("entry given with a miss");
 
   a_entry_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -84,8 +84,12 @@ module ehn_tagpipe_dispatch
 
   act_t s5_act_r;
   upd_t s5_upd_r;
+  wr_t s5_wr;
+  way_mask_t s5_ways;
+  logic s5_touch;
+  sf_entry_t s5_replaced;
   pass_out_t s6_out_r;
-  upd_t s6_upd_r;
+  wr_t s6_upd_r;
   logic s5_takes_entry;
   logic s5_takes_victim;
   db_line_t s5_entry_line;
@@ -98,10 +102,13 @@ module ehn_tagpipe_dispatch
   pass_out_t s6_out;
   logic [PLRU_W-1:0] sfp_tree;
   logic [PLRU_W-1:0] slcp_tree;
+  logic [PLRU_W-1:0] s5_sfp_tree;
+  logic unused_victim_valid;
+  way_t unused_victim;
 
   // Fields that the earlier stages use
   logic unused_fields;
-  assign unused_fields = ^{i_s5.trk, i_s5.arrays, i_s5.may_write, i_s5.vb};
+  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -115,12 +122,13 @@ module ehn_tagpipe_dispatch
 
   // S5 dispatch
 
-  assign s5_takes_entry = i_s5_valid && s5_act_r.take_entry;
-  assign s5_takes_victim = i_s5_valid && s5_act_r.take_victim;
+  // Act on a tracker pass only if it goes; a victim pass always writes memory
+  assign s5_takes_entry = i_s5_valid && s5_act_r.go && s5_act_r.take_entry;
+  assign s5_takes_victim = i_s5_valid && s5_act_r.go && s5_act_r.take_victim;
   assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim);
   assign o_s5_vb_alloc = s5_takes_victim;
-  assign o_s5_mem_rd = i_s5_valid && s5_act_r.mem_rd;
-  assign o_s5_mem_wr = i_s5_valid && s5_act_r.mem_wr;
+  assign o_s5_mem_rd = i_s5_valid && s5_act_r.go && s5_act_r.mem_rd;
+  assign o_s5_mem_wr = i_s5_valid && s5_act_r.mem_wr && (s5_act_r.go || !i_s5.trk);
   assign s5_entry_line = i_s5.pass.has_line ? i_s5.pass.line : i_db_take_line[0];
   assign s5_victim_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
 
@@ -147,7 +155,7 @@ module ehn_tagpipe_dispatch
   assign o_mem.line = s5_entry_line;
 
   // Send the snoop command, straight through when the queue is empty
-  assign s5_snp_valid = i_s5_valid && s5_act_r.snp_valid;
+  assign s5_snp_valid = i_s5_valid && s5_act_r.go && s5_act_r.snp_valid;
   assign snpq_push = s5_snp_valid && (o_snpq_valid || !i_snp_ready);
   assign snpq_pop = o_snpq_valid && i_snp_ready;
 
@@ -169,18 +177,58 @@ module ehn_tagpipe_dispatch
   assign o_snp_valid = o_snpq_valid || s5_snp_valid;
   assign o_snp = o_snpq_valid ? snp_cmd_t'(snpq_data) : s5_act_r.snp;
 
+  // Build the rows that S6 writes. The row changes when the new entry differs from
+  // the way it replaces, which holds the current entry on a hit and an invalid entry
+  // or another line on an allocation.
+  assign s5_ways = s5_act_r.go ? s5_upd_r.sf_ways : '0;
+  assign s5_touch = s5_act_r.go && s5_upd_r.sfp_touch;
+
+  always_comb begin
+    s5_replaced = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      s5_replaced = s5_replaced | (s5_upd_r.sf_row[w] & {SF_ENTRY_W{s5_ways[w]}});
+    end
+    s5_wr = '0;
+    s5_wr.sf_wr = s5_upd_r.sf_fix || ((s5_ways != '0) && (s5_upd_r.sf_entry != s5_replaced));
+    for (int w = 0; w < WAYS; w++) begin
+      s5_wr.sf_row[w] = s5_ways[w] ? s5_upd_r.sf_entry : s5_upd_r.sf_row[w];
+    end
+    s5_wr.degrade = s5_upd_r.degrade;
+    s5_wr.sfp_wr = s5_upd_r.sfp_fix || s5_touch;
+    s5_wr.sfp_tree = s5_sfp_tree;
+    s5_wr.sfp_double = s5_upd_r.sfp_double;
+    s5_wr.slcp_wr = s5_upd_r.slcp_wr;
+    s5_wr.slcp_tree = s5_upd_r.slcp_tree;
+    s5_wr.slcp_double = s5_upd_r.slcp_double;
+    s5_wr.plru_ce = s5_upd_r.plru_ce;
+  end
+
+  // Turn the SF pLRU tree away from the way the pass used
+  ehn_tagpipe_plru u_sf_touch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_s5_valid),
+      .i_tree        (s5_upd_r.sfp_tree),
+      .i_cand        ('0),
+      .o_victim_valid(unused_victim_valid),
+      .o_victim      (unused_victim),
+      .i_touch_valid (s5_touch),
+      .i_touch_way   (s5_upd_r.sfp_way),
+      .o_tree        (s5_sfp_tree)
+  );
+
   // Record the lines taken for S6
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s6_out_r <= '0;
       s6_upd_r <= '0;
     end else begin
-      s6_out_r <= s5_act_r.out;
+      s6_out_r <= s5_act_r.go ? s5_act_r.taken : s5_act_r.out;
       if (i_s5_valid && s5_act_r.go) begin
         s6_out_r.has_line <= (i_s5.pass.has_line || s5_takes_entry) && !s5_act_r.mem_wr;
         s6_out_r.line <= s5_entry_line;
       end
-      s6_upd_r <= i_s5_valid ? s5_upd_r : '0;
+      s6_upd_r <= i_s5_valid ? s5_wr : '0;
     end
   end
 
@@ -273,6 +321,12 @@ module ehn_tagpipe_dispatch
       {o_out.vb_wait, o_out.replay}
   ))
   else $error("outcome both cancelled and replayed");
+
+  a_replay_takes_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_s5_valid && i_s5.trk && !s5_act_r.go |-> !s5_snp_valid && !o_mem_valid &&
+                   !o_db_take_valid[0] && !o_vb_alloc_valid)
+  else $error("pass that did not go took a resource");
 
   a_mem_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s5_mem_rd && o_s5_mem_wr))

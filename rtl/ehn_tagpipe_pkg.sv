@@ -16,23 +16,30 @@ package ehn_tagpipe_pkg;
   // Lookup result registered into S4
   typedef struct packed {
     sf_entry_t [WAYS-1:0] row;
-    way_mask_t hit;
     logic hit_any;
     way_t hit_way;
     sf_entry_t entry;
     way_mask_t live;
     way_mask_t lock;
+    way_mask_t held;  // ways that list a holder, errors not checked
+    logic free_valid;
+    way_t free_way;
+    logic victim_valid;
+    way_t victim_way;
     logic sf_single;
     logic sf_double;
     logic degraded;
     way_mask_t slc_hit;
-    logic [PLRU_W-1:0] sfp_tree;
+    logic [PLRU_W-1:0] sfp_tree;  // reset to zero after a double-bit error
     logic sfp_single;
     logic sfp_double;
     logic [PLRU_W-1:0] slcp_tree;
     logic slcp_single;
     logic slcp_double;
     logic [VB_ENTRIES-1:0] vb_match;
+    rnf_vec_t req_bit;  // the requester's presence bit, zero for an I/O requester
+    logic others_any;  // the entry lists a holder other than the requester
+    logic owner_other;  // the entry has an owner other than the requester
   } look_t;
 
   // Decision taken in S4, acted on in S5 and S6
@@ -46,10 +53,29 @@ package ehn_tagpipe_pkg;
     logic take_entry;
     logic take_victim;
     vb_alloc_t victim;
-    pass_out_t out;
+    pass_out_t out;  // outcome of a pass cancelled or replayed
+    pass_out_t taken;  // outcome of a pass that goes
   } act_t;
 
-  // Array updates written in S6
+  // Array updates decided in S4 and built into rows in S5
+  typedef struct packed {
+    logic sf_fix;
+    way_mask_t sf_ways;
+    sf_entry_t sf_entry;
+    sf_entry_t [WAYS-1:0] sf_row;
+    logic degrade;
+    logic sfp_fix;
+    logic sfp_touch;
+    way_t sfp_way;
+    logic [PLRU_W-1:0] sfp_tree;
+    logic sfp_double;
+    logic slcp_wr;
+    logic [PLRU_W-1:0] slcp_tree;
+    logic slcp_double;
+    logic plru_ce;
+  } upd_t;
+
+  // Array writes made in S6
   typedef struct packed {
     logic sf_wr;
     sf_entry_t [WAYS-1:0] sf_row;
@@ -61,7 +87,7 @@ package ehn_tagpipe_pkg;
     logic [PLRU_W-1:0] slcp_tree;
     logic slcp_double;
     logic plru_ce;
-  } upd_t;
+  } wr_t;
 
   // Lowest set bit of a way mask
   function automatic way_t first_way(input way_mask_t mask);

@@ -54,18 +54,12 @@ module ehn_tagpipe_s4
   resp_t dec_resp;
   resp_err_e dec_resp_err;
   flow_ctx_t dec_ctx;
-  logic free_valid;
-  way_t free_way;
-  logic victim_valid;
-  way_t victim_way;
-  logic [PLRU_W-1:0] sfp_base;
-  logic [PLRU_W-1:0] sfp_next;
-  logic touch_valid;
+  logic touch_any;
   way_t touch_way;
   logic alloc;
-  logic alloc_ok;
   way_t alloc_way;
-  sf_entry_t victim;
+  logic alloc_ok;
+  logic victim_held;
   logic victim_move;
   logic is_request;
   logic claimed;
@@ -73,7 +67,10 @@ module ehn_tagpipe_s4
   logic [DB_LINE_W:0] db_left;
   logic [VB_ID_W:0] vb_left;
   logic [3:0] lack;
+  logic [1:0][3:0] lack_by_move;
+  logic [3:0] lack_alloc;
   logic [3:0] need;
+  logic blocked;
   logic vb_wait;
   logic replay;
   logic go;
@@ -98,6 +95,9 @@ module ehn_tagpipe_s4
       .i_entry        (i_look.entry),
       .i_untrusted    (untrusted),
       .i_tag          (tag),
+      .i_req_bit      (i_look.req_bit),
+      .i_others_any   (i_look.others_any),
+      .i_owner_other  (i_look.owner_other),
       .o_need_line    (dec_need_line),
       .o_snp_valid    (dec_snp_valid),
       .o_snp_op       (dec_snp_op),
@@ -123,59 +123,47 @@ module ehn_tagpipe_s4
       .o_ctx          (dec_ctx)
   );
 
-  // Pick a victim among unlocked ways; a reset pLRU entry starts from zero
-  assign sfp_base = i_look.sfp_double ? '0 : i_look.sfp_tree;
-
-  ehn_tagpipe_plru u_sf_plru (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_valid       (trk),
-      .i_tree        (sfp_base),
-      .i_cand        (i_look.live & ~i_look.lock),
-      .o_victim_valid(victim_valid),
-      .o_victim      (victim_way),
-      .i_touch_valid (touch_valid),
-      .i_touch_way   (touch_way),
-      .o_tree        (sfp_next)
-  );
-
-  assign free_valid = (i_look.live != '1);
-  assign free_way   = first_way(~i_look.live);
-
-  // Check resources and way locks
+  // Check resources and way locks. The lack is worked out both with and without a
+  // victim move, and the late allocation decision only picks one of them.
   always_comb begin
+    alloc_way = i_look.free_valid ? i_look.free_way : i_look.victim_way;
+    alloc_ok = i_look.free_valid || i_look.victim_valid;
+    victim_held = !i_look.free_valid && i_look.victim_valid && i_look.held[i_look.victim_way];
     alloc = !i_look.hit_any && (dec_entry.state != SF_INVALID);
-    alloc_way = free_valid ? free_way : victim_way;
-    alloc_ok = free_valid || victim_valid;
-    victim = i_look.row[victim_way];
-    victim_move = alloc && !free_valid && victim_valid && (victim.presence != '0);
+    victim_move = alloc && victim_held;
     is_request = (i_stage.pass.kind == PASS_REQUEST);
 
     // Requests and replays leave a write slot to a victim pass that waits or is under way
     claimed = (i_stage.pass.kind != PASS_RESULT) && i_victim_wr_claim;
 
     // Resources the pass needs, against what is left after the pass in S5
-    lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(victim_move);
-    need = '0;
-    need[LACK_VB] = victim_move;
-    need[LACK_DB] = (lines != '0);
-    need[LACK_MEMRD] = dec_mem_rd;
-    need[LACK_MEMWR] = dec_mem_wr;
     db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
     vb_left = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
-    lack = '0;
-    lack[LACK_VB] = need[LACK_VB] && (vb_left == '0);
-    lack[LACK_DB] = need[LACK_DB] && (db_left < (DB_LINE_W + 1)'(lines));
-    lack[LACK_MEMRD] = need[LACK_MEMRD] && (i_memrd_free <= 6'(i_s5_mem_rd));
-    lack[LACK_MEMWR] = need[LACK_MEMWR] && ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
-    if (is_request) begin
-      lack = lack | (need & i_resv);
+    for (int move = 0; move < 2; move++) begin
+      lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(move);
+      need = '0;
+      need[LACK_VB] = (move != 0);
+      need[LACK_DB] = (lines != '0);
+      need[LACK_MEMRD] = dec_mem_rd;
+      need[LACK_MEMWR] = dec_mem_wr;
+      lack_by_move[move] = '0;
+      lack_by_move[move][LACK_VB] = need[LACK_VB] && (vb_left == '0);
+      lack_by_move[move][LACK_DB] = need[LACK_DB] && (db_left < (DB_LINE_W + 1)'(lines));
+      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && (i_memrd_free <= 6'(i_s5_mem_rd));
+      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] &&
+          ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
+      if (is_request) begin
+        lack_by_move[move] = lack_by_move[move] | (need & i_resv);
+      end
     end
+    lack_alloc = lack_by_move[victim_held];
+    lack = alloc ? lack_alloc : lack_by_move[0];
 
     vb_wait = trk && (i_look.vb_match != '0);
-    replay = trk && !vb_wait && ((lack != '0) || (alloc && !alloc_ok));
+    blocked = alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0);
+    replay = trk && !vb_wait && blocked;
     go = trk && !vb_wait && !replay;
-    touch_valid = go && (i_look.hit_any || alloc);
+    touch_any = i_look.hit_any || alloc;
     touch_way = i_look.hit_any ? i_look.hit_way : alloc_way;
   end
 
@@ -184,8 +172,8 @@ module ehn_tagpipe_s4
     o_act = '0;
     o_act.go = go;
 
-    // Commands for S5
-    o_act.snp_valid = go && dec_snp_valid;
+    // Commands for S5, which sends those of a tracker pass only if the pass goes
+    o_act.snp_valid = dec_snp_valid;
     o_act.snp.owner = owner_t'(i_stage.pass.trk);
     o_act.snp.addr = i_stage.pass.addr;
     o_act.snp.opcode = dec_snp_op;
@@ -193,57 +181,59 @@ module ehn_tagpipe_s4
     o_act.snp.ret_valid = dec_snp_ret_valid;
     o_act.snp.ret_all = dec_snp_ret_all;
     o_act.snp.ret_rn = dec_snp_ret_rn;
-    o_act.mem_rd = go && dec_mem_rd;
-    o_act.mem_wr = (go && dec_mem_wr) || (i_valid && !i_stage.trk);
+    o_act.mem_rd = dec_mem_rd;
+    o_act.mem_wr = dec_mem_wr || !i_stage.trk;
     o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
-    o_act.take_entry = go && dec_need_line && !i_stage.pass.has_line;
-    o_act.take_victim = go && victim_move;
-    o_act.victim.addr = line_addr_t'({victim.tag, i_stage.pass.addr[SF_SET_W-1:0]});
-    o_act.victim.presence = victim.presence;
-    o_act.victim.owner = victim.owner;
-    o_act.victim.state = victim.state;
+    o_act.take_entry = dec_need_line && !i_stage.pass.has_line;
+    o_act.take_victim = victim_move;
+    o_act.victim.addr = line_addr_t'({
+      i_look.row[i_look.victim_way].tag, i_stage.pass.addr[SF_SET_W-1:0]
+    });
+    o_act.victim.presence = i_look.row[i_look.victim_way].presence;
+    o_act.victim.owner = i_look.row[i_look.victim_way].owner;
+    o_act.victim.state = i_look.row[i_look.victim_way].state;
 
-    // Outcome for the tracker
+    // Outcome for the tracker, and the one that S5 sends instead if the pass goes
     o_act.out.kind = i_stage.pass.kind;
     o_act.out.trk = i_stage.pass.trk;
+    o_act.out.has_line = i_stage.pass.has_line;
+    o_act.out.line = i_stage.pass.line;
+    o_act.out.ctx = i_stage.pass.ctx;
+    o_act.taken = o_act.out;
     o_act.out.vb_wait = vb_wait;
     o_act.out.vb_idx = first_vb(i_look.vb_match);
     o_act.out.replay = replay;
     o_act.out.lack = replay ? lack : '0;
-    o_act.out.has_line = i_stage.pass.has_line;
-    o_act.out.line = i_stage.pass.line;
-    o_act.out.ctx = i_stage.pass.ctx;
-    if (go) begin
-      o_act.out.exp_snoop = dec_exp_snoop;
-      o_act.out.exp_mem = dec_exp_mem;
-      o_act.out.exp_wdata = dec_exp_wdata;
-      o_act.out.send_dbid = dec_send_dbid;
-      o_act.out.dbid_op = dec_dbid_op;
-      o_act.out.then_result = dec_then_result;
-      o_act.out.then_compdata = dec_then_compdata;
-      o_act.out.then_comp = dec_then_comp;
-      o_act.out.resp = dec_resp;
-      o_act.out.resp_err = dec_resp_err;
-      o_act.out.ctx = dec_ctx;
-      o_act.out.line_handed = dec_mem_wr;
-      o_act.out.sf_lock = i_look.hit_any || alloc;
-      o_act.out.sf_way = i_look.hit_any ? i_look.hit_way : alloc_way;
-    end
+    o_act.taken.exp_snoop = dec_exp_snoop;
+    o_act.taken.exp_mem = dec_exp_mem;
+    o_act.taken.exp_wdata = dec_exp_wdata;
+    o_act.taken.send_dbid = dec_send_dbid;
+    o_act.taken.dbid_op = dec_dbid_op;
+    o_act.taken.then_result = dec_then_result;
+    o_act.taken.then_compdata = dec_then_compdata;
+    o_act.taken.then_comp = dec_then_comp;
+    o_act.taken.resp = dec_resp;
+    o_act.taken.resp_err = dec_resp_err;
+    o_act.taken.ctx = dec_ctx;
+    o_act.taken.line_handed = dec_mem_wr;
+    o_act.taken.sf_lock = i_look.hit_any || alloc;
+    o_act.taken.sf_way = touch_way;
 
-    // Row and pLRU updates
+    // Row and pLRU updates, built into rows in S5 where the way takes the new entry
+    // only if the pass goes
     o_upd = '0;
-    o_upd.sf_row = i_look.row;
-    // An unchanged hit way may take its own value again, which keeps the row compare off this path
+    o_upd.sf_fix = trk && (i_look.sf_single || i_look.sf_double);
     for (int w = 0; w < WAYS; w++) begin
-      if (go && (i_look.hit_any ? i_look.hit[w] : (alloc && alloc_way == way_t'(w)))) begin
-        o_upd.sf_row[w] = dec_entry;
-      end
+      o_upd.sf_ways[w] = touch_any && (touch_way == way_t'(w));
     end
-    o_upd.sf_wr = trk && ((go && dec_entry_wr) || i_look.sf_single || i_look.sf_double);
+    o_upd.sf_entry = dec_entry;
+    o_upd.sf_row = i_look.row;
     o_upd.degrade = trk && i_look.sf_double;
-    o_upd.sfp_tree = sfp_next;
+    o_upd.sfp_tree = i_look.sfp_tree;
+    o_upd.sfp_touch = touch_any;
+    o_upd.sfp_way = touch_way;
     o_upd.sfp_double = trk && i_look.sfp_double;
-    o_upd.sfp_wr = trk && (touch_valid || i_look.sfp_single || i_look.sfp_double);
+    o_upd.sfp_fix = trk && (i_look.sfp_single || i_look.sfp_double);
     o_upd.slcp_tree = i_look.slcp_double ? '0 : i_look.slcp_tree;
     o_upd.slcp_double = trk && i_look.slcp_double;
     o_upd.slcp_wr = trk && (i_look.slcp_single || i_look.slcp_double);
@@ -257,24 +247,31 @@ module ehn_tagpipe_s4
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trk |-> $onehot({vb_wait, replay, go}))
   else $error("pass not exactly one of cancelled, replayed or taken");
 
-  a_replay_takes_nothing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   trk && !go |-> !o_act.snp_valid && !o_act.mem_rd && !o_act.mem_wr &&
-                   !o_act.take_entry && !o_act.take_victim)
-  else $error("pass that did not go took a resource");
-
   a_claim_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) trk && claimed |-> !o_act.mem_wr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) go && claimed |-> !o_act.mem_wr)
   else $error("request or replay took a write slot claimed by a victim pass");
 
   a_victim_unlocked :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_act.take_victim |-> !i_look.lock[victim_way] && i_look.live[victim_way])
+                   go && o_act.take_victim |-> !i_look.lock[i_look.victim_way] &&
+                   i_look.live[i_look.victim_way])
   else $error("locked or empty way moved to the victim buffer");
+
+  a_alloc_way_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && alloc |-> !i_look.live[alloc_way] ||
+                   (!i_look.lock[alloc_way] && !i_look.free_valid))
+  else $error("allocation into a locked way while an invalid way was left");
+
+  // S5 finds a row change by comparing the new entry with the way it replaces
+  a_change_in_way :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go |-> dec_entry_wr == (touch_any && dec_entry != i_look.row[touch_way]))
+  else $error("entry change differs from the compare with the replaced way");
 
   a_double_degrades :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   trk && i_look.sf_double |-> o_upd.sf_wr && o_upd.degrade)
+                   trk && i_look.sf_double |-> o_upd.sf_fix && o_upd.degrade)
   else $error("double-bit error in the SF row not written back and degraded");
 `endif
 
