@@ -61,6 +61,8 @@ module ehn_sf
 
   localparam int BANK_W = $clog2(TAG_BANKS);
 
+  localparam ehn_secded_pkg::columns_t SF_COLUMNS = ehn_secded_pkg::columns(SF_ENTRY_W, SF_CHK_W);
+
   typedef logic [SF_CHK_W-1:0] sf_check_t;
   typedef logic [WAYS-1:0][SF_WAY_W-1:0] sf_word_row_t;
 
@@ -74,14 +76,19 @@ module ehn_sf
   logic valid_s3_r;
   logic [SF_SET_W-1:0] set_s3_r;
   sf_word_row_t words_s3_r;
+  sf_check_t [WAYS-1:0] syndrome_s3_r;
   logic degraded_s3_r;
   logic degraded_s2;
+
+  sf_word_row_t words_s2;
+  sf_check_t [WAYS-1:0] syndrome_s2;
+  logic [WAYS-1:0][SF_ENTRY_W-1:0] flip;
+  way_mask_t single;
+  way_mask_t double;
 
   logic [SF_SETS-1:0] degraded_r;
   logic [SF_SETS-1:0] degraded_nxt;
 
-  way_mask_t single;
-  way_mask_t double;
   way_t first_double;
 
   logic [11:0] set_info;
@@ -163,8 +170,24 @@ module ehn_sf
     end
   end
 
-  // Register the raw row at the end of S2. It is held until the next read, so a pass
-  // held in S3 keeps its row.
+  // Compute the syndrome of every way in S2, and leave the bit flip to S3
+  assign words_s2 = i_ram_rdata[bank_s2];
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_check
+    sf_check_t check;
+
+    ehn_secded_enc #(
+        .DATA_W(SF_ENTRY_W)
+    ) u_enc (
+        .i_data (words_s2[way][SF_ENTRY_W-1:0]),
+        .o_check(check)
+    );
+
+    assign syndrome_s2[way] = check ^ words_s2[way][SF_WAY_W-1:SF_ENTRY_W];
+  end
+
+  // Register the raw row and its syndromes at the end of S2. They are held until
+  // the next read, so a pass held in S3 keeps its row.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_s3_r <= 1'b0;
@@ -176,25 +199,22 @@ module ehn_sf
   always_ff @(posedge i_clk) begin
     if (rd_valid_s2_r) begin
       set_s3_r <= set_s2_r;
-      words_s3_r <= i_ram_rdata[bank_s2];
+      words_s3_r <= words_s2;
+      syndrome_s3_r <= syndrome_s2;
       degraded_s3_r <= degraded_s2;
     end
   end
 
-  // Decode and correct every way in S3
-  for (genvar way = 0; way < WAYS; way++) begin : g_decode
-    sf_check_t unused_syndrome;
-
-    ehn_secded_dec #(
-        .DATA_W(SF_ENTRY_W)
-    ) u_dec (
-        .i_data    (words_s3_r[way][SF_ENTRY_W-1:0]),
-        .i_check   (words_s3_r[way][SF_WAY_W-1:SF_ENTRY_W]),
-        .o_data    (o_row[way]),
-        .o_single  (single[way]),
-        .o_double  (double[way]),
-        .o_syndrome(unused_syndrome)
-    );
+  // Locate, classify and correct every way in S3
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      for (int bit_idx = 0; bit_idx < SF_ENTRY_W; bit_idx++) begin
+        flip[way][bit_idx] = (syndrome_s3_r[way] == SF_COLUMNS[bit_idx][SF_CHK_W-1:0]);
+      end
+      o_row[way]  = words_s3_r[way][SF_ENTRY_W-1:0] ^ flip[way];
+      single[way] = $onehot(syndrome_s3_r[way]) || (flip[way] != '0);
+      double[way] = (syndrome_s3_r[way] != '0) && !single[way];
+    end
   end
 
   assign o_single   = single;
