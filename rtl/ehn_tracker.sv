@@ -93,7 +93,7 @@ module ehn_tracker
   way_t slc_way[N];
   err_rpt_t wdog_err[N];
 
-  // Grant indices that only the retire pick needs
+  // Grant indices of the arbiters, which the tracker does not use
   trk_id_t unused_req_idx;
   trk_id_t unused_res_idx;
   trk_id_t unused_rsp_idx;
@@ -577,8 +577,10 @@ module ehn_tracker
   assign o_send = send_r;
 
   // Retire one entry per cycle
-  logic retire_any;
-  trk_id_t retire_id;
+  entry_vec_t retire_pick;
+  entry_vec_t retire_sel_r;
+  logic retire_any_r;
+  trk_id_t retire_id_r;
   logic retired_r;
   trk_id_t retired_id_r;
   logic retire_valid_r;
@@ -586,31 +588,40 @@ module ehn_tracker
   logic free_valid_r;
   db_line_t free_line_r;
 
-  ehn_rr_arb #(
-      .N(N)
-  ) u_retire_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (retire_ready),
-      .i_advance  (1'b1),
-      .o_valid    (retire_any),
-      .o_grant    (retire_sel),
-      .o_grant_idx(retire_id)
-  );
+  // Pick the oldest entry ready to retire and retire it a cycle later, so that no
+  // path runs from one entry's state through the pick to another's. A picked entry
+  // stays ready until it retires, and it is kept out of the next pick.
+  assign retire_pick = oldest(retire_ready & ~retire_sel_r, elder);
 
-  // The entry is freed in the cycle it is picked. Its chain link, class and line
-  // stay in its registers until it is written again, so the wake-up and the
-  // reports use them one cycle later, off the arbiter path.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retired_r <= 1'b0;
+      retire_sel_r <= '0;
+      retire_any_r <= 1'b0;
     end else begin
-      retired_r <= retire_any;
+      retire_sel_r <= retire_pick;
+      retire_any_r <= (retire_pick != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    retired_id_r <= retire_id;
+    retire_id_r <= encode(retire_pick);
+  end
+
+  assign retire_sel = retire_sel_r;
+
+  // The entry is freed in the cycle it retires. Its chain link, class and line
+  // stay in its registers until it is written again, so the wake-up and the
+  // reports use them one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      retired_r <= 1'b0;
+    end else begin
+      retired_r <= retire_any_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    retired_id_r <= retire_id_r;
   end
 
   // Wake the next entry of the retired entry's line

@@ -535,8 +535,9 @@ module ehn_tracker_entry
     o_pass.lacked = (kind_r == PASS_REPLAY) ? lacked_r : '0;
   end
 
-  // Response to the requester; DBIDResp goes ahead of Comp
-  assign o_rsp_want = (dbid_pend_r || comp_pend_r) && live;
+  // Response to the requester; DBIDResp goes ahead of Comp. A pending response or
+  // send keeps the entry live, so the wants come straight from their registers.
+  assign o_rsp_want = dbid_pend_r || comp_pend_r;
   always_comb begin
     o_rsp = '0;
     o_rsp.qos = qos_r;
@@ -555,7 +556,7 @@ module ehn_tracker_entry
   end
 
   // CompData send from the entry's line, zeros in the error flow
-  assign o_send_want = cdata_pend_r && live;
+  assign o_send_want = cdata_pend_r;
   always_comb begin
     o_send = '0;
     o_send.tag = owner_t'(SELF);
@@ -624,6 +625,11 @@ module ehn_tracker_entry
 
   a_tail_or_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));
+
+  a_pending_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dbid_pend_r || comp_pend_r || cdata_pend_r |-> live)
+  else $error("response or send pending in a free entry");
 
   a_wake_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN);
