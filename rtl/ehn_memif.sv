@@ -60,6 +60,16 @@ module ehn_memif
     return result;
   endfunction
 
+  // Slots that may be sent: taken, not yet sent, and behind no older operation
+  function automatic slot_vec_t ready_of(input slot_vec_t busy, input slot_vec_t issued,
+                                         input slot_vec_t [SLOTS-1:0] dep);
+    slot_vec_t ready;
+    for (int s = 0; s < SLOTS; s++) begin
+      ready[s] = busy[s] && !issued[s] && (dep[s] == '0);
+    end
+    return ready;
+  endfunction
+
   // Slot state (reads in 0 to 31, writes in 32 to 47)
   slot_vec_t busy_r;
   slot_vec_t issued_r;
@@ -98,7 +108,7 @@ module ehn_memif
   logic [RD_SLOTS-1:0] rd_done;
   logic rd_evt;
   logic [1:0] rd_worst;
-  rd_slot_t rd_done_slot;
+  line_addr_t rd_addr;
 
   assign rd_evt = i_dat_evt_valid && (i_dat_evt.opcode == DAT_COMP_DATA) &&
       (i_dat_evt.owner < OWNER_W'(TRK_ENTRIES));
@@ -107,9 +117,15 @@ module ehn_memif
     for (int r = 0; r < RD_SLOTS; r++) begin
       rd_match[r] = rd_evt && busy_r[r] && issued_r[r] && (rd_trk_r[r] == i_dat_evt.owner[TRK_ID_W-1:0]);
     end
-    rd_done = i_dat_evt.last ? rd_match : '0;
-    rd_done_slot = rd_slot_t'(lowest(SLOTS'(rd_match)));
-    rd_worst = rd_err_r[rd_done_slot];
+    rd_done  = i_dat_evt.last ? rd_match : '0;
+
+    // Select the matching slot's fields with the one-hot match
+    rd_worst = '0;
+    rd_addr  = '0;
+    for (int r = 0; r < RD_SLOTS; r++) begin
+      rd_worst = rd_worst | (rd_err_r[r] & {2{rd_match[r]}});
+      rd_addr  = rd_addr | (addr_r[r] & {LINE_ADDR_W{rd_match[r]}});
+    end
     if (i_dat_evt.resp_err > rd_worst) begin
       rd_worst = i_dat_evt.resp_err;
     end
@@ -163,20 +179,15 @@ module ehn_memif
     end
   end
 
-  // Pick the next operation to issue on REQ
-  slot_vec_t issue_ready;
+  // Pick the next operation to issue on REQ. The ready vector is registered from
+  // the next slot state, so the dependency check stays off the arbiter path.
+  slot_vec_t issue_ready_r;
   logic issue_any;
   slot_vec_t issue_grant;
   logic [SLOT_W-1:0] issue_idx;
   logic req_valid_r;
   req_flit_t req_r;
   logic req_load;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      issue_ready[s] = busy_r[s] && !issued_r[s] && (dep_r[s] == '0);
-    end
-  end
 
   assign req_load = issue_any && (!req_valid_r || i_txreq_ready);
 
@@ -185,7 +196,7 @@ module ehn_memif
   ) u_issue_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (issue_ready),
+      .i_req      (issue_ready_r),
       .i_advance  (req_load),
       .o_valid    (issue_any),
       .o_grant    (issue_grant),
@@ -195,21 +206,38 @@ module ehn_memif
   req_flit_t req_nxt;
   logic issue_write;
   wr_slot_t issue_wr_slot;
+  line_addr_t issue_addr;
+  node_id_t issue_tgt;
+  trk_id_t issue_trk;
+
+  // Select the wide fields with the one-hot grant, which keeps the encoded index
+  // and its fanout off the path
+  always_comb begin
+    issue_addr = '0;
+    issue_tgt  = '0;
+    issue_trk  = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      issue_addr = issue_addr | (addr_r[s] & {LINE_ADDR_W{issue_grant[s]}});
+      issue_tgt  = issue_tgt | (tgt_r[s] & {NODE_ID_W{issue_grant[s]}});
+    end
+    for (int r = 0; r < RD_SLOTS; r++) begin
+      issue_trk = issue_trk | (rd_trk_r[r] & {TRK_ID_W{issue_grant[r]}});
+    end
+  end
 
   always_comb begin
     issue_write = (32'(issue_idx) >= RD_SLOTS);
     issue_wr_slot = wr_slot_t'(32'(issue_idx) - RD_SLOTS);
     req_nxt = '0;
-    req_nxt.tgt_id = tgt_r[issue_idx];
+    req_nxt.tgt_id = issue_tgt;
     req_nxt.src_id = i_node_id;
-    req_nxt.txn_id = issue_write ? {WR_TXN_HIGH, issue_wr_slot} :
-        TXN_ID_W'(rd_trk_r[rd_slot_t'(issue_idx)]);
+    req_nxt.txn_id = issue_write ? {WR_TXN_HIGH, issue_wr_slot} : TXN_ID_W'(issue_trk);
     req_nxt.return_nid = i_node_id;
     req_nxt.return_txn_id = req_nxt.txn_id;
     req_nxt.opcode = !issue_write ? REQ_READ_NO_SNP :
         wr_full_r[issue_wr_slot] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
     req_nxt.size = SIZE_LINE;
-    req_nxt.addr = {addr_r[issue_idx], LINE_OFF_W'(0)};
+    req_nxt.addr = {issue_addr, LINE_OFF_W'(0)};
     req_nxt.allow_retry = 1'b1;
     req_nxt.exp_comp_ack = 1'b0;
   end
@@ -299,17 +327,47 @@ module ehn_memif
   assign o_send = send_r;
 
   // Slot state update
+  slot_vec_t busy_kept;
   slot_vec_t busy_nxt;
-  logic [RD_SLOTS-1:0] rd_busy_nxt;
-  logic [WR_SLOTS-1:0] wr_busy_nxt;
+  slot_vec_t issued_nxt;
+  slot_vec_t [SLOTS-1:0] dep_nxt;
+  rd_slot_t rd_next_stay;
+  rd_slot_t rd_next_move;
+  wr_slot_t wr_next_stay;
+  wr_slot_t wr_next_move;
+
+  // Find the next free slots both with and without the command of this cycle,
+  // so the command only selects between them
+  always_comb begin
+    logic [RD_SLOTS-1:0] rd_open;
+    logic [RD_SLOTS-1:0] rd_open_after;
+    logic [WR_SLOTS-1:0] wr_open;
+    logic [WR_SLOTS-1:0] wr_open_after;
+    busy_kept = busy_r & ~done_now;
+    rd_open = ~busy_kept[RD_SLOTS-1:0];
+    rd_open_after = rd_open & ~(RD_SLOTS'(1) << rd_next_r);
+    wr_open = ~busy_kept[SLOTS-1:RD_SLOTS];
+    wr_open_after = wr_open & ~(WR_SLOTS'(1) << wr_next_r);
+    rd_next_stay = rd_slot_t'(lowest(SLOTS'(rd_open)));
+    rd_next_move = rd_slot_t'(lowest(SLOTS'(rd_open_after)));
+    wr_next_stay = wr_slot_t'(lowest(SLOTS'(wr_open)));
+    wr_next_move = wr_slot_t'(lowest(SLOTS'(wr_open_after)));
+  end
 
   always_comb begin
-    busy_nxt = busy_r & ~done_now;
+    busy_nxt   = busy_kept;
+    issued_nxt = issued_r & ~done_now;
+    if (req_load) begin
+      issued_nxt = issued_nxt | issue_grant;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      dep_nxt[s] = dep_r[s] & ~done_now;
+    end
     if (i_cmd_valid) begin
       busy_nxt[new_slot] = 1'b1;
+      issued_nxt[new_slot] = 1'b0;
+      dep_nxt[new_slot] = line_match;
     end
-    rd_busy_nxt = busy_nxt[RD_SLOTS-1:0];
-    wr_busy_nxt = busy_nxt[SLOTS-1:RD_SLOTS];
   end
 
   always_ff @(posedge i_clk) begin
@@ -317,6 +375,7 @@ module ehn_memif
       busy_r <= '0;
       issued_r <= '0;
       dep_r <= '0;
+      issue_ready_r <= '0;
       rd_err_r <= '0;
       wr_dbid_got_r <= '0;
       wr_comp_got_r <= '0;
@@ -331,15 +390,9 @@ module ehn_memif
       wr_owed_r <= '0;
     end else begin
       busy_r <= busy_nxt;
-      for (int s = 0; s < SLOTS; s++) begin
-        dep_r[s] <= dep_r[s] & ~done_now;
-        if (done_now[s]) begin
-          issued_r[s] <= 1'b0;
-        end
-      end
-      if (req_load) begin
-        issued_r[issue_idx] <= 1'b1;
-      end
+      issued_r <= issued_nxt;
+      dep_r <= dep_nxt;
+      issue_ready_r <= ready_of(busy_nxt, issued_nxt, dep_nxt);
       for (int r = 0; r < RD_SLOTS; r++) begin
         if (rd_match[r]) begin
           rd_err_r[r] <= rd_done[r] ? 2'b00 : rd_worst;
@@ -363,12 +416,8 @@ module ehn_memif
           wr_send_done_r[w] <= 1'b0;
         end
       end
-      if (i_cmd_valid) begin
-        dep_r[new_slot] <= line_match;
-        issued_r[new_slot] <= 1'b0;
-      end
-      rd_next_r  <= rd_slot_t'(lowest(SLOTS'(~rd_busy_nxt)));
-      wr_next_r  <= wr_slot_t'(lowest(SLOTS'(~wr_busy_nxt)));
+      rd_next_r  <= rd_alloc ? rd_next_move : rd_next_stay;
+      wr_next_r  <= wr_alloc ? wr_next_move : wr_next_stay;
       rd_free_r  <= rd_free_r - 6'(rd_alloc) + 6'($countones(rd_done));
       wr_free_r  <= wr_free_r - 5'(wr_alloc) + 5'($countones(wr_done));
       rd_freed_r <= (rd_done != '0);
@@ -414,7 +463,7 @@ module ehn_memif
     err_in_valid[0] = (rd_done != '0) && rd_worst[1];
     err_in[0] = '0;
     err_in[0].sev = ERR_SEV_UNCORR;
-    err_in[0].addr = {addr_r[rd_done_slot], LINE_OFF_W'(0)};
+    err_in[0].addr = {rd_addr, LINE_OFF_W'(0)};
     err_in[0].info = 32'(rd_worst);
     err_in_valid[1] = wr_rsp && busy_r[RD_SLOTS+32'(wr_rsp_slot)] && i_rsp.resp_err[1];
     err_in[1] = '0;
@@ -469,7 +518,7 @@ module ehn_memif
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, issue_grant, send_grant, i_rsp, i_dat_evt, i_send_done_tag};
+  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag};
 
   // Assertions
   a_rd_slot_free :
@@ -513,5 +562,11 @@ module ehn_memif
 
   a_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~busy_r) == '0);
+
+  a_issue_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ready_of(
+      busy_r, issued_r, dep_r
+  ))
+  else $error("registered issue-ready vector differs from the slot state");
 
 endmodule
