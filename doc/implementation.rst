@@ -100,29 +100,29 @@ four snoop-filter banks share their write data) and tie cells for the SLC array 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      8,905     1,338.0
-ehn_ingress   34,471    4,531.9
-ehn_tracker   97,846    13,177.8
-ehn_tagpipe   20,667    3,010.3
-ehn_sf        37,815    5,347.4
+ehn_link      8,890     1,345.5
+ehn_ingress   35,160    4,628.4
+ehn_tracker   100,360   13,424.7
+ehn_tagpipe   20,373    3,066.7
+ehn_sf        39,577    5,453.8
 ehn_slc       0         0.0
-ehn_snoop     35,724    5,013.9
-ehn_databuf   27,285    3,791.8
-ehn_memif     25,819    3,571.4
-ehn_ras_csr   7,462     1,022.3
-top level     10,095    750.1
-**Total**     306,089   41,555.0
+ehn_snoop     36,537    5,016.1
+ehn_databuf   26,849    3,792.8
+ehn_memif     25,991    3,742.8
+ehn_ras_csr   7,901     1,055.3
+top level     10,072    748.0
+**Total**     311,710   42,274.0
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       57,336
-worst setup slack                               −233.7 ps
-total negative setup slack                      −156,087 ps
-failing endpoints                               1,340
-worst setup slack from ``i_rst_n``              +52.5 ps
-worst setup slack, layout estimate              +7 ps
+registers                                       57,485
+worst setup slack                               −126.4 ps
+total negative setup slack                      −677.9 ps
+failing endpoints                               11
+worst setup slack from ``i_rst_n``              +17.4 ps
+worst setup slack, layout estimate              +2 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
@@ -136,11 +136,10 @@ The failing endpoints fall into these groups. Each row gives the worst path of i
 ======== ======= ===================================== =========================================
 Slack    Levels  Start                                 End
 ======== ======= ===================================== =========================================
-−233.7   28      ``u_tagpipe`` ``s4_r``                ``u_tagpipe`` ``u_dispatch.s5_upd_r``
-−114.4   26      ``u_memif`` ``dep_r``                 ``u_memif`` ``req_r``
-−92.3    27      ``u_tagpipe`` ``s4_r``                ``u_tagpipe`` ``u_dispatch.s5_act_r``
-−83.7    21      ``u_snoop`` ``u_gather.complete_r``   ``u_snoop`` ``u_gather.done_r``
-−79.3    19      ``u_databuf`` ``u_pool.take_line_r``  ``u_databuf`` ``u_pool.owner_has_r``
+−126.4   24      ``u_sf`` ``u_vb.free_line_r``         ``u_databuf`` ``u_pool.take_line_r``
+−49.8    30      ``u_tracker`` entry ``state_r``       ``u_tracker`` ``u_res_arb.above_last_r``
+−15.0    21      ``i_db_rdata``                        ``u_databuf`` ``u_tx.slot_r``
+−7.6     28      ``u_tracker`` entry ``state_r``       ``u_tracker`` ``u_req_arb.above_last_r``
 ======== ======= ===================================== =========================================
 
 Levels count the cells between the start register or port and the end register. These paths are to be

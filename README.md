@@ -82,8 +82,8 @@ RTL (`-GSLC_SETS=256 -GSF_SETS=512`).
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| cells, full build | 306,089 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −233.7 ps | ≥ 0 | `make synth` |
+| cells, full build | 311,710 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −126.4 ps | ≥ 0 | `make synth` |
 | line coverage, top-level tests | 98.9 % | 90 % | `make coverage` |
 | branch coverage, top-level tests | 96.6 % | 90 % | `make coverage` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
@@ -113,8 +113,8 @@ Each line gives the issue and its reason.
 - Double-bit errors found in the data buffer are logged with address 0, because the buffer does not keep the
   line address.
 - A CompAck from the wrong node, or for an entry that expects none, is ignored but not logged.
-- Setup timing misses 1,739 ps at the slow corner by 233.7 ps (`make synth`), on tag-pipe S4 to S5 paths,
-  the memif issue path, the snoop gather and the data-buffer pool.
+- Setup timing misses 1,739 ps at the slow corner by 126.4 ps on 11 endpoints (`make synth`): the
+  data-buffer pool's free-line pick, the tracker's 64-input round-robin arbiters and the data-buffer send check.
 - The register block's branch coverage is 79.4 %, below the 90 % target (`make coverage`). Coverage does not
   yet run in CI.
 - Mutants that survive their tests: M03 (data-buffer merge check), M11 (memif error address), M15 and M16
