@@ -25,6 +25,8 @@ module ehn_memif
     input logic i_send_ready,
     input logic i_send_done_valid,
     input owner_t i_send_done_tag,
+    input logic i_slc_done_valid,
+    input slc_ddone_t i_slc_done,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic o_idle
@@ -518,7 +520,8 @@ module ehn_memif
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag};
+  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done_valid, i_slc_done,
+                           i_cmd.data_pending};
 
   // Assertions
   a_rd_slot_free :

@@ -497,6 +497,7 @@ package ehn_pkg;
     way_t sf_way;
     logic slc_lock;
     way_t slc_way;
+    logic exp_slc;  // wait for the SLC data access of this pass
   } pass_out_t;
 
   // Snoop command (tag pipe or victim buffer to snoop engine)
@@ -523,6 +524,7 @@ package ehn_pkg;
   typedef struct packed {
     logic write;
     logic full;
+    logic data_pending;  // write data still arriving from an SLC victim read
     trk_id_t trk;
     line_addr_t addr;
     db_line_t line;
@@ -582,26 +584,54 @@ package ehn_pkg;
     slc_tag_entry_t [WAYS-1:0] row;
   } slc_wr_t;
 
-  // SLC data command (tag pipe to SLC)
+  // SLC data command (tag pipe to SLC). READ copies a line into a data-buffer
+  // line, WRITE merges a data-buffer line into the SLC line by its byte
+  // enables, SCRUB reads, corrects and rewrites, VICTIM reads a line for a
+  // memory write-back whose memif slot waits for it.
   typedef enum logic [1:0] {
-    SLC_DCMD_READ  = 2'd0,
-    SLC_DCMD_WRITE = 2'd1,
-    SLC_DCMD_SCRUB = 2'd2
+    SLC_DCMD_READ   = 2'd0,
+    SLC_DCMD_WRITE  = 2'd1,
+    SLC_DCMD_SCRUB  = 2'd2,
+    SLC_DCMD_VICTIM = 2'd3
   } slc_dcmd_op_e;
 
   typedef struct packed {
     slc_dcmd_op_e op;
     trk_id_t trk;
+    logic trk_valid;
     logic [SLC_SET_W_MAX-1:0] set;
     way_t way;
+    line_addr_t addr;
     db_line_t line;
   } slc_dcmd_t;
 
+  // SLC data access finished (SLC to tracker, tag pipe and memif)
   typedef struct packed {
+    slc_dcmd_op_e op;
     trk_id_t trk;
+    logic trk_valid;
+    logic [SLC_SET_W_MAX-1:0] set;
+    way_t way;
+    line_addr_t addr;
+    db_line_t line;
     logic [GRANS_PER_LINE-1:0] bad;
     logic [GRANS_PER_LINE-1:0] corrected;
   } slc_ddone_t;
+
+  // Maintenance pass request (SLC to tag pipe)
+  typedef enum logic [1:0] {
+    MAINT_POISON  = 2'd0,
+    MAINT_SCRUB   = 2'd1,
+    MAINT_TAG_FIX = 2'd2
+  } maint_kind_e;
+
+  typedef struct packed {
+    maint_kind_e kind;
+    logic [SLC_SET_W_MAX-1:0] set;
+    way_t way;
+    line_addr_t addr;
+    logic [GRANS_PER_LINE-1:0] bad;
+  } slc_maint_t;
 
   // Error reports to the register block
   typedef enum logic [3:0] {

@@ -20,6 +20,9 @@ module ehn_ras_csr
     output cfg_t o_cfg,
     output logic o_drain_req,
     output logic o_degrade_clear,
+    output logic o_fence_clear,
+    input logic i_fence_any,
+    input logic i_fence_all,
     input logic i_init_done,
     input logic [7:0] i_idle,
     input logic [ERR_SOURCES-1:0] i_err_valid,
@@ -522,6 +525,9 @@ module ehn_ras_csr
 
   assign o_drain_req = drain_r;
   assign o_degrade_clear = degrade_clear_r;
+  assign o_fence_clear = 1'b0;
+  logic unused_fence;
+  assign unused_fence = i_fence_any ^ i_fence_all;
 
   // Protection attributes are accepted and ignored
   logic unused_pprot;

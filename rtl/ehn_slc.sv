@@ -25,6 +25,9 @@ module ehn_slc
     output logic o_dcmd_ready,
     output logic o_ddone_valid,
     output slc_ddone_t o_ddone,
+    output logic o_maint_valid,
+    output slc_maint_t o_maint,
+    input logic i_maint_ready,
     output logic [TAG_BANKS-1:0] o_tag_ce,
     output logic [TAG_BANKS-1:0] o_tag_we,
     output logic [TAG_BANKS-1:0][SLC_TAG_BANK_AW-1:0] o_tag_addr,
@@ -52,6 +55,8 @@ module ehn_slc
   assign o_dcmd_ready = 1'b1;
   assign o_ddone_valid = 1'b0;
   assign o_ddone = '0;
+  assign o_maint_valid = 1'b0;
+  assign o_maint = '0;
   assign o_tag_ce = '0;
   assign o_tag_we = '0;
   assign o_tag_addr = '0;
@@ -68,7 +73,7 @@ module ehn_slc
   assign o_idle = 1'b1;
 
   assign unused_inputs = ^{i_cfg, i_rd_valid, i_rd, i_wr_valid, i_wr, i_init_valid, i_init_idx,
-                           i_dcmd, i_tag_rdata, i_data_rdata};
+                           i_dcmd, i_tag_rdata, i_data_rdata, i_maint_ready};
 
   // Assertions
   a_no_data_cmd :

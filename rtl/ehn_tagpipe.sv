@@ -72,6 +72,12 @@ module ehn_tagpipe
     input logic i_slc_dcmd_ready,
     input logic i_slc_ddone_valid,
     input slc_ddone_t i_slc_ddone,
+    input logic i_maint_valid,
+    input slc_maint_t i_maint,
+    output logic o_maint_ready,
+    input logic i_fence_clear,
+    output logic o_fence_any,
+    output logic o_fence_all,
     output logic o_slcp_re,
     output logic [SLC_SET_W-1:0] o_slcp_raddr,
     input logic [PLRU_ROW_W-1:0] i_slcp_rdata,
@@ -601,8 +607,11 @@ module ehn_tagpipe
 
   // Inputs this build does not use
   logic unused_inputs;
+  assign o_maint_ready = 1'b0;
+  assign o_fence_any = 1'b0;
+  assign o_fence_all = 1'b0;
   assign unused_inputs = ^{s3_lock_slc_r, i_slc_single, i_slc_dcmd_ready, i_slc_ddone_valid,
-                           i_slc_ddone, i_vb_avail, s4_slc_hit, i_cfg};
+                           i_slc_ddone, i_maint_valid, i_maint, i_fence_clear, i_vb_avail, s4_slc_hit, i_cfg};
 
   // Assertions
 

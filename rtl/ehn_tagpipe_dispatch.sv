@@ -150,6 +150,7 @@ module ehn_tagpipe_dispatch
   assign o_mem_valid = o_s5_mem_rd || o_s5_mem_wr;
   assign o_mem.write = s5_act_r.mem_wr;
   assign o_mem.full = s5_act_r.mem_full;
+  assign o_mem.data_pending = 1'b0;
   assign o_mem.trk = i_s5.pass.trk;
   assign o_mem.addr = i_s5.pass.addr;
   assign o_mem.line = s5_entry_line;

@@ -3,6 +3,7 @@ rtl/ehn_secded_pkg.sv
 rtl/ehn_tagpipe_pkg.sv
 rtl/ehn_fifo.sv
 rtl/ehn_rr_arb.sv
+rtl/ehn_err_merge.sv
 rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
 rtl/ehn_link.sv

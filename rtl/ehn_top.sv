@@ -206,6 +206,12 @@ module ehn_top
   logic slc_dcmd_ready;
   logic slc_ddone_valid;
   slc_ddone_t slc_ddone;
+  logic slc_maint_valid;
+  slc_maint_t slc_maint;
+  logic slc_maint_ready;
+  logic fence_clear;
+  logic fence_any;
+  logic fence_all;
 
   // Snoop commands and results
   logic pipe_snp_valid;
@@ -379,6 +385,8 @@ module ehn_top
       .i_rsp            (rx_rsp),
       .i_dat_evt_valid  (dat_evt_valid),
       .i_dat_evt        (dat_evt),
+      .i_slc_done_valid (slc_ddone_valid),
+      .i_slc_done       (slc_ddone),
       .o_txrsp_valid    (tx_rsp_valid),
       .o_txrsp          (tx_rsp),
       .i_txrsp_ready    (tx_rsp_ready),
@@ -460,6 +468,12 @@ module ehn_top
       .i_slc_dcmd_ready  (slc_dcmd_ready),
       .i_slc_ddone_valid (slc_ddone_valid),
       .i_slc_ddone       (slc_ddone),
+      .i_maint_valid     (slc_maint_valid),
+      .i_maint           (slc_maint),
+      .o_maint_ready     (slc_maint_ready),
+      .i_fence_clear     (fence_clear),
+      .o_fence_any       (fence_any),
+      .o_fence_all       (fence_all),
       .o_slcp_re         (o_slcp_re),
       .o_slcp_raddr      (o_slcp_raddr),
       .i_slcp_rdata      (i_slcp_rdata),
@@ -560,6 +574,9 @@ module ehn_top
       .o_dcmd_ready    (slc_dcmd_ready),
       .o_ddone_valid   (slc_ddone_valid),
       .o_ddone         (slc_ddone),
+      .o_maint_valid   (slc_maint_valid),
+      .o_maint         (slc_maint),
+      .i_maint_ready   (slc_maint_ready),
       .o_tag_ce        (o_slct_ce),
       .o_tag_we        (o_slct_we),
       .o_tag_addr      (o_slct_addr),
@@ -676,6 +693,8 @@ module ehn_top
       .i_send_ready     (msend_ready),
       .i_send_done_valid(msend_done_valid),
       .i_send_done_tag  (msend_done_tag),
+      .i_slc_done_valid (slc_ddone_valid),
+      .i_slc_done       (slc_ddone),
       .o_err_valid      (err_valid[ERR_SRC_MEM]),
       .o_err            (err[ERR_SRC_MEM]),
       .o_idle           (idle_memif)
@@ -700,6 +719,9 @@ module ehn_top
       .o_cfg(cfg),
       .o_drain_req(drain_req),
       .o_degrade_clear(degrade_clear),
+      .o_fence_clear(fence_clear),
+      .i_fence_any(fence_any),
+      .i_fence_all(fence_all),
       .i_init_done(init_done),
       .i_idle({
         idle_ingress, idle_tracker, idle_tagpipe, idle_sf, idle_snoop, idle_db, idle_memif, idle_slc

@@ -44,6 +44,8 @@ module ehn_tracker
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
     input db_evt_t i_dat_evt,
+    input logic i_slc_done_valid,
+    input slc_ddone_t i_slc_done,
     output logic o_txrsp_valid,
     output rsp_flit_t o_txrsp,
     input logic i_txrsp_ready,
@@ -94,6 +96,9 @@ module ehn_tracker
   err_rpt_t wdog_err[N];
 
   // Grant indices of the arbiters, which the tracker does not use
+  logic unused_slc_done;
+  assign unused_slc_done = ^{i_slc_done_valid, i_slc_done};
+
   trk_id_t unused_req_idx;
   trk_id_t unused_res_idx;
   trk_id_t unused_rsp_idx;
