@@ -307,8 +307,8 @@ Flows
 ~~~~~
 
 Each flow below lists the messages in order. *Snoop* means one SNP flit to each target, in increasing RN-F
-index. The granted state is the resp field of CompData or Comp. In this build the system-level cache is not
-used: every lookup misses and nothing is allocated, so data comes from a cache or from memory.
+index. The granted state is the resp field of CompData or Comp. Where a flow reads memory, an SLC hit serves
+the data instead (see `System-level cache`_), and where a flow writes memory, an SLC hit is updated instead.
 
 ``ReadNoSnp``, ``ReadOnce``
   With an owner listed, SnpOnce to the owner. If it returns data, CompData I from that data. Otherwise, or
@@ -502,6 +502,93 @@ snoop-filter row or in a live victim-buffer entry (``o_obs_vb_valid``, ``o_obs_v
 been sent CompDBIDResp, or will be) and whose CopyBackWrData has not yet arrived. Its copy is no longer
 listed, and the copy-back's transaction holds every other request to the line until the data arrives.
 
+System-level cache
+------------------
+
+The system-level cache (SLC) holds lines for the slice in ``SLC_SETS`` sets of 16 ways. It is looked up in the
+same tag-pipe pass as the snoop filter. It is neither inclusive nor exclusive of the caches, and allocating a
+line in it is always optional. The SLC keeps a dirty bit per line, so its copy may be newer than memory.
+
+Hits and data sources
+~~~~~~~~~~~~~~~~~~~~~
+
+A read that hits the SLC takes its data from the SLC instead of memory, whenever the flows under `Requests`_
+would read memory: when no owner is listed, or after the owner has been snooped and returned no data. The
+grant is the one the flow gives for memory data. The SLC line keeps its dirty bit, and no cache is ever given
+PassDirty for SLC data. A hit updates the set's pseudo-LRU state.
+
+Data that the slice takes in updates the SLC copy whenever the line hits:
+
+- write data of WriteUnique and WriteNoSnp (full or partial). The line becomes dirty and memory is not written.
+  A partial write is merged into the SLC line by its byte enables (read-modify-write in the data bank).
+- dirty copy-back data and dirty snoop data, including the data of a back-invalidation. The line becomes dirty
+  and memory is not written.
+- clean copy-back data (WriteEvictFull, or a copy-back whose data is clean) is dropped on a hit, because the
+  SLC copy is already current.
+
+Allocation
+~~~~~~~~~~
+
+Each requester belongs to one of four partition groups (``GROUP_MAP`` registers). A group's policy
+(``GROUP_POLICY``) and way mask (``WAY_MASK``) decide what is allocated on a miss, and where:
+
+============== ====================================================================================
+Policy         Allocated on a miss
+============== ====================================================================================
+all            memory data of a read, full-line write data, copy-back data (dirty, or clean from
+               WriteEvictFull), dirty snoop data
+victim only    copy-back data (dirty, or clean from WriteEvictFull) and dirty snoop data
+none           nothing. Hits are still served and updated
+============== ====================================================================================
+
+The group is that of the transaction's requester, and for the data of a back-invalidation that of the cache
+that returned it. Partial write data that misses is never allocated and goes to memory as a partial write.
+
+The way allocated is the lowest invalid way that the group's mask allows, else the pseudo-LRU choice among the
+allowed ways whose line has no live transaction. A dirty victim is written to memory as a posted full-line
+write and takes its place in the per-line memory order at once, so a later read of the victim's line reads
+the written data. A clean victim is dropped. When no allowed way is free of a live transaction, or the victim
+write-back cannot get a data-buffer line or a memory write slot, the line is not allocated. Dirty data that is
+not allocated is written to memory, and clean data is dropped.
+
+Cache maintenance and the SLC
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- CleanShared writes a dirty SLC copy to memory and marks it clean.
+- CleanInvalid writes a dirty SLC copy to memory and invalidates it.
+- MakeInvalid invalidates the SLC copy without writing it.
+- Evict leaves the SLC unchanged.
+
+SLC errors
+~~~~~~~~~~
+
+- A single-bit error in a tag way or a data granule is corrected in the path that read it. The corrected tag
+  row is written back by the same pass, and the corrected data line by the data bank. Each is counted
+  (``CE_SLC_TAG``, ``CE_SLC_DATA``).
+- A double-bit error in a data granule poisons that granule wherever the data goes. It is logged with the
+  address and syndrome, and a maintenance pass then sets the line's poison bits in its tag, so the line is
+  delivered poisoned from then on and the error is not logged again. A transaction that reads or writes SLC
+  data retires only after its data access has reported back, so the maintenance pass runs while the line is
+  still locked.
+- A double-bit error in a tag way drops the clean lines of the set and keeps the dirty lines whose tags are
+  good. The bad way is dropped and reported as a possibly lost dirty line with its set, way and the tag bits
+  read, and the set is fenced. A read in a fenced set that misses the SLC returns its data poisoned with
+  RespErr DERR, and a partial write there keeps its unwritten granules poisoned. The fence table holds 8 sets.
+  When it overflows the whole SLC is fenced, and the rule applies everywhere. Fences are cleared by reset or
+  by the fence clear command of the register block.
+- A poisoned line in the SLC keeps its poison bits until every byte of the poisoned granule is overwritten
+  with unpoisoned data.
+
+Scrubber
+~~~~~~~~
+
+With ``SCRUB_EN`` set, the scrubber takes one step every ``SCRUB_INTERVAL`` cycles. A step reads one data line
+(set by set, way by way, over every valid way) and, at way 0 of each set, the tag row. It corrects single-bit
+errors and writes the line or row back, and handles double-bit errors as above. A step is a maintenance pass
+of the tag pipe, so it never runs on a line that a transaction holds. A demand write to the line between the
+scrub read and its write-back cancels the write-back. The scrubber finishes its step and pauses while a drain
+is requested.
+
 Memory side
 -----------
 
@@ -661,3 +748,14 @@ names (snoop gather done, memory data, write data), and then asks for a result p
 send CompData, or sends Comp. It retires the entry once the completion has been sent and CompAck, if
 expected, has arrived, frees the entry's data-buffer line and way locks, and wakes the next entry of the
 line's chain.
+
+The tag pipe reads the SLC tag row in S1 and writes it in S6 like the snoop-filter row. It sends SLC data
+commands (``slc_dcmd_t``) from S5. READ copies the line of a way into a data-buffer line, checking and
+correcting it, with bad granules poisoned. WRITE merges a data-buffer line into the way by the line's byte
+enables, with a read-modify-write where they are not all set. SCRUB reads, corrects and rewrites a line. VICTIM
+reads a line into a data-buffer line for a write-back that memif has already queued with ``data_pending``.
+Each command ends with one ``slc_ddone_t`` that goes to the tracker, the tag pipe and memif. It names the
+tracker entry (when there is one), the data-buffer line and the granules found bad or corrected. An access with
+bad granules also asks the tag pipe for a maintenance pass (``slc_maint_t``) that sets the line's poison bits,
+and its done is sent only once the tag pipe has taken that request, so the entry's line lock still holds. The
+tracker keeps an entry whose outcome has ``exp_slc`` until the done naming it arrives.
