@@ -72,7 +72,6 @@ o_slcp_*           out    SLC pLRU RAM, one read and one write port, read data (
 o_slcd_*           out    SLC data RAM, 4 banks, single port, read data (i_slcd_rdata) after 2 cycles
 o_db_*             out    data-buffer RAM, 2 beat banks, one read and one write port, read data (i_db_rdata)
                           after 1 cycle
-o_obs_vb_*         out    read-only observation of the live victim-buffer entries
 ================== ====== ============================================================================
 
 The RAM ports are plain synchronous RAM ports: ``ce`` (or ``re``/``we`` on the two-port arrays) and the
@@ -497,8 +496,8 @@ the read is replayed later. A request to a line held in the victim buffer waits 
 finished.
 
 The snoop filter is exact outside degraded sets: every line that a cache holds is listed either in a
-snoop-filter row or in a live victim-buffer entry (``o_obs_vb_valid``, ``o_obs_vb_addr``,
-``o_obs_vb_presence``). The one exception is a cache whose copy-back for the line has been served (it has
+snoop-filter row or in a live victim-buffer entry (its line address and presence vector, which a testbench
+reads inside the design). The one exception is a cache whose copy-back for the line has been served (it has
 been sent CompDBIDResp, or will be) and whose CopyBackWrData has not yet arrived. Its copy is no longer
 listed, and the copy-back's transaction holds every other request to the line until the data arrives.
 

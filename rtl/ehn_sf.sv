@@ -48,9 +48,6 @@ module ehn_sf
     input vb_id_t i_vb_done_idx,
     output logic o_free_valid,
     output db_line_t o_free_line,
-    output logic [VB_ENTRIES-1:0] o_obs_valid,
-    output line_addr_t [VB_ENTRIES-1:0] o_obs_addr,
-    output rnf_vec_t [VB_ENTRIES-1:0] o_obs_presence,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic o_vb_err_valid,
@@ -277,7 +274,6 @@ module ehn_sf
       .i_alloc         (i_vb_alloc),
       .o_valid         (o_vb_valid),
       .o_addr          (o_vb_addr),
-      .o_presence      (o_obs_presence),
       .o_freed         (o_vb_freed),
       .o_snp_valid     (o_snp_valid),
       .o_snp           (o_snp),
@@ -299,8 +295,6 @@ module ehn_sf
   assign unused_cfg = ^i_cfg;
   assign o_vb_err_valid = vb_err_valid;
   assign o_vb_err = vb_err;
-  assign o_obs_valid = o_vb_valid;
-  assign o_obs_addr = o_vb_addr;
 
   // Assertions
   a_rd_wr_same_bank :

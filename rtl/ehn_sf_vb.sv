@@ -12,7 +12,6 @@ module ehn_sf_vb
     input vb_alloc_t i_alloc,
     output logic [VB_ENTRIES-1:0] o_valid,
     output line_addr_t [VB_ENTRIES-1:0] o_addr,
-    output rnf_vec_t [VB_ENTRIES-1:0] o_presence,
     output logic [VB_ENTRIES-1:0] o_freed,
     output logic o_snp_valid,
     output snp_cmd_t o_snp,
@@ -307,7 +306,6 @@ module ehn_sf_vb
   // Outputs
   assign o_valid = valid_r;
   assign o_addr = addr_r;
-  assign o_presence = presence_r;
   assign o_freed = freed_r;
   assign o_free_valid = free_valid_r;
   assign o_free_line = free_line_r;

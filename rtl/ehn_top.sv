@@ -101,12 +101,7 @@ module ehn_top
     input logic [1:0][DB_ROW_W-1:0] i_db_rdata,
     output logic [1:0] o_db_we,
     output logic [1:0][DB_LINE_W-1:0] o_db_waddr,
-    output logic [1:0][DB_ROW_W-1:0] o_db_wdata,
-
-    // Read-only observation of the victim buffer
-    output logic [VB_ENTRIES-1:0] o_obs_vb_valid,
-    output line_addr_t [VB_ENTRIES-1:0] o_obs_vb_addr,
-    output rnf_vec_t [VB_ENTRIES-1:0] o_obs_vb_presence
+    output logic [1:0][DB_ROW_W-1:0] o_db_wdata
 );
 
   // Configuration and status
@@ -542,9 +537,6 @@ module ehn_top
       .i_vb_done_idx   (vb_done_idx),
       .o_free_valid    (vb_free_valid),
       .o_free_line     (vb_free_line),
-      .o_obs_valid     (o_obs_vb_valid),
-      .o_obs_addr      (o_obs_vb_addr),
-      .o_obs_presence  (o_obs_vb_presence),
       .o_err_valid     (err_valid[ERR_SRC_SF]),
       .o_err           (err[ERR_SRC_SF]),
       .o_vb_err_valid  (err_valid[ERR_SRC_VB_WDOG]),

@@ -23,10 +23,10 @@ coverage-build: $(COV_BIN)
 
 coverage-run: $(COV_RUNS)
 
-$(COV_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TOP_FILES) $(TB_DIR)/test.mk $(TB_DIR)/coverage.mk
+$(COV_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL) $(TOP_FILES) $(TB_DIR)/test.mk $(TB_DIR)/coverage.mk
 	@mkdir -p $(COV_DIR)/obj
 	@echo "coverage: building the harness with Verilator line and branch coverage"
-	$(VERILATOR) $(COV_VFLAGS) -Mdir $(COV_DIR)/obj -f $(TOP_FILES) $(abspath $(TB_SRCS)) -o Vehn_top
+	$(VERILATOR) $(COV_VFLAGS) -Mdir $(COV_DIR)/obj -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
 # A failing test still counts toward coverage and is marked FAIL in runs.txt. A run that writes
 # no coverage data fails the target.

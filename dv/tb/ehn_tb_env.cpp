@@ -6,7 +6,13 @@
 #include <type_traits>
 
 #include "Vehn_top.h"
+#include "Vehn_top__Dpi.h"
 #include "verilated.h"
+
+// Scope of the victim buffer observer, set when it starts
+static svScope g_vb_scope = nullptr;
+
+void ehn_tb_vb_register() { g_vb_scope = svGetScope(); }
 
 namespace ehn {
 
@@ -505,19 +511,24 @@ void Env::sram_cycle() {
     }
   }
 
-  // Victim buffer observation
-  vb_valid_ = t.o_obs_vb_valid;
+  // Victim buffer observation, from the observer bound into the victim buffer
+  if (!g_vb_scope) {
+    fail("the victim buffer observer is not bound into the design");
+    return;
+  }
+  svSetScope(g_vb_scope);
+  vb_valid_ = 0;
+  for (int v = 0; v < VB_ENTRIES; v++) {
+    svBit valid = 0;
+    long long addr = 0;
+    int presence = 0;
+    ehn_tb_vb_entry(v, &valid, &addr, &presence);
+    vb_valid_ |= (uint32_t)(valid & 1) << v;
+    vb_addr_[v] = (uint64_t)addr;
+    vb_presence_[v] = (uint32_t)presence;
+  }
   uint64_t live = __builtin_popcount(vb_valid_);
   if (live > counters["vb_peak"]) counters["vb_peak"] = live;
-  if (vb_valid_) {
-    Bits a(VB_ENTRIES * LINE_ADDR_W), p(VB_ENTRIES * NUM_RNF);
-    port_to_bits(t.o_obs_vb_addr, a);
-    port_to_bits(t.o_obs_vb_presence, p);
-    for (int v = 0; v < VB_ENTRIES; v++) {
-      vb_addr_[v] = a.get(v * LINE_ADDR_W, LINE_ADDR_W);
-      vb_presence_[v] = (uint32_t)p.get(v * NUM_RNF, NUM_RNF);
-    }
-  }
 }
 
 void Env::link_cycle() {

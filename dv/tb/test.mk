@@ -4,6 +4,7 @@ TB_DIR := dv/tb
 TB_BUILD := $(BUILD)/tb-top
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
+TB_SV := $(TB_DIR)/ehn_tb_vb_observer.sv
 TB_RTL := $(shell cat $(TOP_FILES))
 TB_CFLAGS := -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath sw)
 TB_VFLAGS := --cc --exe --build -j 2 --assert --top-module ehn_top -Wno-fatal \
@@ -42,15 +43,15 @@ TESTS += $(TOP_TESTS:%=test-top-%)
 
 tb-top: $(TB_BIN)
 
-$(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_RTL) $(TOP_FILES) $(TB_DIR)/test.mk
+$(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL) $(TOP_FILES) $(TB_DIR)/test.mk
 	@mkdir -p $(TB_BUILD)
 	@echo "tb-top: building the harness with the simulator"
-	$(SIM_VERILATE) $(TB_VFLAGS) -Mdir $(TB_BUILD) -f $(TOP_FILES) $(abspath $(TB_SRCS)) -o Vehn_top
+	$(SIM_VERILATE) $(TB_VFLAGS) -Mdir $(TB_BUILD) -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
 # The same harness under Verilator, for coverage
-tb-top-verilator: $(TB_SRCS) $(TB_HDRS) $(TB_RTL)
+tb-top-verilator: $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL)
 	@mkdir -p $(BUILD)/tb-top-verilator
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-top-verilator -f $(TOP_FILES) $(abspath $(TB_SRCS)) -o Vehn_top
+	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-top-verilator -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
 $(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
 	@mkdir -p $(BUILD)/test-top-$*
