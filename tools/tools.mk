@@ -7,6 +7,8 @@ SIM_VERILATE := poppy verilate
 # Synthesis, and its lint for latches, loops and bad drivers
 SYNTH := gatesyn
 SYNTH_LINT := gatesyn lint --rules chip --no-latches
+# Option that reads one file of library cell models, trusted and not judged
+SYNTH_LINT_LIB := --ours
 
 # Router
 PNR := laypnr
