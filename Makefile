@@ -21,6 +21,12 @@ BUILDS := full layout
 PARAMS_full :=
 PARAMS_layout ?= -GSLC_SETS=256 -GSF_SETS=512
 
+# Layout wrapper, with the simulation models of the PDK's RAM macros
+SLICE := ehn_slice
+SLICE_FILES := rtl/ehn_slice.f
+MACRO_MODELS := dv/macros/macros.f
+MACRO_MODEL_FILES := $(shell cat $(MACRO_MODELS))
+
 # Tests: each fragment adds its targets to TESTS
 TESTS :=
 KNOWN_FAIL :=
@@ -36,13 +42,15 @@ endif
 
 .PHONY: all lint elab test clean help
 .PHONY: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%) $(BUILDS:%=elab-%) known-fail
+.PHONY: $(BUILDS:%=lint-verilator-slice-%) $(BUILDS:%=lint-slang-slice-%) $(BUILDS:%=elab-slice-%)
 
 all: lint test elab
 
 help:
-	@echo "make lint   Verilator and slang on the full and layout builds of $(TOP)"
+	@echo "make lint   Verilator and slang on the full and layout builds of $(TOP) and $(SLICE)"
 	@echo "make test   every test: $(TESTS)"
-	@echo "make elab   synthesis lint of both builds: no latch, loop, undriven or multiply driven net"
+	@echo "make elab   synthesis lint of both builds of $(TOP) and $(SLICE): no latch, loop, undriven or"
+	@echo "            multiply driven net, and no array index that can pass the end of its array"
 	@echo "make model  protocol and tag-pipe models (outside CI)"
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
 	@echo "make formal proofs of the shared modules, pool, memif order and ingress credits"
@@ -51,6 +59,7 @@ help:
 
 # Lint, each tool on each build
 lint: $(BUILDS:%=lint-verilator-%) $(BUILDS:%=lint-slang-%)
+lint: $(BUILDS:%=lint-verilator-slice-%) $(BUILDS:%=lint-slang-slice-%)
 
 $(BUILDS:%=lint-verilator-%): lint-verilator-%:
 	@mkdir -p $(BUILD)/$@
@@ -61,13 +70,29 @@ $(BUILDS:%=lint-slang-%): lint-slang-%:
 	@echo "$@: $(TOP) $(PARAMS_$*)"
 	$(SLANG) --quiet -Werror -f $(TOP_FILES) --top $(TOP) $(PARAMS_$*)
 
-# Synthesis lint
-elab: $(BUILDS:%=elab-%)
+$(BUILDS:%=lint-verilator-slice-%): lint-verilator-slice-%:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: $(SLICE) $(PARAMS_$*)"
+	$(VERILATOR) --lint-only -Wall -Mdir $(BUILD)/$@ $(LINT_WAIVERS) -f $(MACRO_MODELS) -f $(SLICE_FILES) \
+	  --top-module $(SLICE) $(PARAMS_$*)
+
+$(BUILDS:%=lint-slang-slice-%): lint-slang-slice-%:
+	@echo "$@: $(SLICE) $(PARAMS_$*)"
+	$(SLANG) --quiet -Werror -f $(MACRO_MODELS) -f $(SLICE_FILES) --top $(SLICE) $(PARAMS_$*)
+
+# Synthesis lint. The macro models are read as trusted library cells.
+elab: $(BUILDS:%=elab-%) $(BUILDS:%=elab-slice-%)
 
 $(BUILDS:%=elab-%): elab-%:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: synthesis lint of $(TOP) $(PARAMS_$*)"
 	$(SYNTH_LINT) --top $(TOP) $(PARAMS_$*) -f $(TOP_FILES) 2>&1 | tee $(BUILD)/$@/lint.log
+
+$(BUILDS:%=elab-slice-%): elab-slice-%:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: synthesis lint of $(SLICE) $(PARAMS_$*)"
+	$(SYNTH_LINT) --top $(SLICE) $(PARAMS_$*) $(MACRO_MODEL_FILES:%=$(SYNTH_LINT_LIB) %) -f $(SLICE_FILES) 2>&1 | \
+	  tee $(BUILD)/$@/lint.log
 
 # Tests
 test: $(PASS_TESTS) $(if $(FAIL_TESTS),known-fail)
