@@ -9,6 +9,8 @@ SYNTH := gatesyn
 SYNTH_LINT := gatesyn lint --rules chip --no-latches
 # Option that reads one file of library cell models, trusted and not judged
 SYNTH_LINT_LIB := --ours
+# Fails on a lint warning that elab does not accept, given the lint log
+SYNTH_LINT_CHECK := tools/synth_lint_check.sh
 
 # Router
 PNR := laypnr
