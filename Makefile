@@ -87,12 +87,14 @@ $(BUILDS:%=elab-%): elab-%:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: synthesis lint of $(TOP) $(PARAMS_$*)"
 	$(SYNTH_LINT) --top $(TOP) $(PARAMS_$*) -f $(TOP_FILES) 2>&1 | tee $(BUILD)/$@/lint.log
+	$(SYNTH_LINT_CHECK) $(BUILD)/$@/lint.log
 
 $(BUILDS:%=elab-slice-%): elab-slice-%:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: synthesis lint of $(SLICE) $(PARAMS_$*)"
 	$(SYNTH_LINT) --top $(SLICE) $(PARAMS_$*) $(MACRO_MODEL_FILES:%=$(SYNTH_LINT_LIB) %) -f $(SLICE_FILES) 2>&1 | \
 	  tee $(BUILD)/$@/lint.log
+	$(SYNTH_LINT_CHECK) $(BUILD)/$@/lint.log
 
 # Tests
 test: $(PASS_TESTS) $(if $(FAIL_TESTS),known-fail)
