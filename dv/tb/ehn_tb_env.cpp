@@ -14,6 +14,13 @@ static svScope g_vb_scope = nullptr;
 
 void ehn_tb_vb_register() { g_vb_scope = svGetScope(); }
 
+#ifdef EHN_TB_SLICE
+// Scope of the SF RAM write observer, in the build whose RAMs are inside the design
+static svScope g_sf_scope = nullptr;
+
+void ehn_tb_sf_register() { g_sf_scope = svGetScope(); }
+#endif
+
 namespace ehn {
 
 Log g_log;
@@ -379,6 +386,7 @@ void Env::drive_inputs() {
     t.i_pwrite = 0;
   }
 
+#ifndef EHN_TB_SLICE
   // RAM read data
   {
     Bits all(TAG_BANKS * SF_ROW_W);
@@ -402,9 +410,34 @@ void Env::drive_inputs() {
   }
   bits_to_port(sfp_rdata_, t.i_sfp_rdata);
   bits_to_port(slcp_rdata_, t.i_slcp_rdata);
+#endif
 }
 
 void Env::sram_cycle() {
+#ifdef EHN_TB_SLICE
+  // Refuse bit flips, which need the SRAM models that this build leaves out
+  if (cfg.flip1_in || cfg.flip2_in) {
+    fail("bit flips need the SRAM models, and the RAMs of this build are inside the design");
+    return;
+  }
+
+  // Keep the SF rows in step with the writes to the RAMs inside the design, for the exactness check
+  if (!g_sf_scope) {
+    fail("the SF RAM observer is not bound into the design");
+    return;
+  }
+  svSetScope(g_sf_scope);
+  for (int b = 0; b < TAG_BANKS; b++) {
+    svBit write = 0;
+    int row = 0;
+    svBitVecVal data[(SF_ROW_W + 31) / 32] = {};
+    ehn_tb_sf_write(b, &write, &row, data);
+    if (!write) continue;
+    Bits w(SF_ROW_W);
+    for (int i = 0; i < SF_ROW_W; i += 32) w.set(i, SF_ROW_W - i < 32 ? SF_ROW_W - i : 32, data[i / 32]);
+    sf[b]->write(row, w);
+  }
+#else
   Vehn_top& t = *dut_->top;
   bool in_reset = reset_left_ > 0;
 
@@ -510,6 +543,7 @@ void Env::sram_cycle() {
       }
     }
   }
+#endif
 
   // Victim buffer observation, from the observer bound into the victim buffer
   if (!g_vb_scope) {

@@ -53,6 +53,34 @@ tb-top-verilator: $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL)
 	@mkdir -p $(BUILD)/tb-top-verilator
 	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-top-verilator -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
+# The same harness around the layout wrapper at the layout size. Its RAMs are inside the design, so the
+# SRAM models only follow the SF writes, and no bit flips are injected.
+TB_SLICE_BUILD := $(BUILD)/tb-slice
+TB_SLICE_BIN := $(TB_SLICE_BUILD)/Vehn_top
+TB_SLICE_SV := $(TB_SV) $(TB_DIR)/ehn_tb_sf_observer.sv
+TB_SLICE_PARAMS := -GSLC_SETS=256 -GSF_SETS=512
+TB_SLICE_CFLAGS := -DEHN_TB_SLICE -DEHN_SLC_SETS=256 -DEHN_SF_SETS=512
+TB_SLICE_VFLAGS := $(subst --top-module ehn_top,--top-module ehn_slice,$(TB_VFLAGS)) --prefix Vehn_top \
+  -CFLAGS "$(TB_SLICE_CFLAGS)" $(TB_SLICE_PARAMS)
+TB_SLICE_RTL := $(shell cat $(MACRO_MODELS) $(SLICE_FILES))
+
+.PHONY: tb-slice test-top-slice
+
+tb-slice: $(TB_SLICE_BIN)
+
+$(TB_SLICE_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_SLICE_SV) $(TB_SLICE_RTL) $(SLICE_FILES) $(TB_DIR)/test.mk
+	@mkdir -p $(TB_SLICE_BUILD)
+	@echo "tb-slice: building the harness around $(SLICE) at the layout size"
+	$(SIM_VERILATE) $(TB_SLICE_VFLAGS) -Mdir $(TB_SLICE_BUILD) -f $(MACRO_MODELS) -f $(SLICE_FILES) $(TB_SLICE_SV) \
+	  $(abspath $(TB_SRCS)) -o Vehn_top
+
+test-top-slice: $(TB_SLICE_BIN)
+	@mkdir -p $(BUILD)/test-top-slice
+	@echo "test-top-slice: random traffic through $(SLICE), seed $(TOP_SEED_random)"
+	$(TB_SLICE_BIN) --test random --seed $(TOP_SEED_random) 2>&1 | tee $(BUILD)/test-top-slice/run.log
+
+TESTS += test-top-slice
+
 $(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
 	@mkdir -p $(BUILD)/test-top-$*
 	@echo "test-top-$*: seed $(TOP_SEED_$*)"
