@@ -12,9 +12,11 @@ set mesh_outputs [get_ports {o_rx*_lcrdv o_txreq_flit* o_txrsp_flit* o_txsnp_fli
 set strap_inputs [get_ports {i_node_id* i_slice_idx*}]
 set apb_inputs [get_ports {i_psel i_penable i_pwrite i_paddr* i_pwdata* i_pstrb* i_pprot*}]
 set apb_outputs [get_ports {o_prdata* o_pready o_pslverr}]
-set status_outputs [get_ports {o_err_irq o_obs_vb_*}]
-set ram_inputs [get_ports {i_sf_rdata* i_sfp_rdata* i_slct_rdata* i_slcp_rdata* i_slcd_rdata* i_db_rdata*}]
-set ram_outputs [get_ports {o_sf_* o_sfp_* o_slct_* o_slcp_* o_slcd_* o_db_*}]
+set status_outputs [get_ports {o_err_irq}]
+
+# RAM ports, which ehn_slice has inside with the RAMs
+set ram_inputs [get_ports -quiet {i_sf_rdata* i_sfp_rdata* i_slct_rdata* i_slcp_rdata* i_slcd_rdata* i_db_rdata*}]
+set ram_outputs [get_ports -quiet {o_sf_* o_sfp_* o_slct_* o_slcp_* o_slcd_* o_db_*}]
 
 # Mesh and status ports
 # Mesh partners are flops on the same clock, and each side of a link gets 40%
@@ -45,10 +47,12 @@ set_output_delay -clock i_clk -min -10 $apb_outputs
 # Read data leaves a macro 218 ps after its clock at the slow corner, plus the
 # route, and no sooner than 100 ps at the fast one. A macro pin needs 50 ps of
 # setup and 50 ps of hold.
-set_input_delay -clock i_clk -max 300 $ram_inputs
-set_input_delay -clock i_clk -min 100 $ram_inputs
-set_output_delay -clock i_clk -max 150 $ram_outputs
-set_output_delay -clock i_clk -min -50 $ram_outputs
+if {[llength $ram_inputs] > 0} {
+  set_input_delay -clock i_clk -max 300 $ram_inputs
+  set_input_delay -clock i_clk -min 100 $ram_inputs
+  set_output_delay -clock i_clk -max 150 $ram_outputs
+  set_output_delay -clock i_clk -min -50 $ram_outputs
+}
 
 # Drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
@@ -60,5 +64,8 @@ set_false_path -from $strap_inputs
 
 # The SLC data banks return read data two cycles after the address and hold
 # it until the next read, so the capture is two edges after the launch.
-set_multicycle_path 2 -setup -from [get_ports i_slcd_rdata*]
-set_multicycle_path 1 -hold -from [get_ports i_slcd_rdata*]
+# In ehn_slice the RAM wrapper registers that data, so the path is one cycle.
+if {[llength $ram_inputs] > 0} {
+  set_multicycle_path 2 -setup -from [get_ports i_slcd_rdata*]
+  set_multicycle_path 1 -hold -from [get_ports i_slcd_rdata*]
+}
