@@ -1,7 +1,7 @@
 # Slice synthesis with gatesyn
 
 # Parse the name=value words
-set opt [dict create threads 1 dont_use {} reset {}]
+set opt [dict create threads 1 dont_use {} reset {} params {}]
 foreach word $argv {
   if {![regexp {^(\w+)=(.*)$} $word -> name value]} {
     error "synth: expected name=value, got '$word'"
@@ -68,7 +68,11 @@ if {[llength [dict get $opt dont_use]] > 0} {
 set_thread_count [dict get $opt threads]
 set_design_rules -same_polarity
 set_keep_hierarchy {*}$units
-read_rtl -top $top {*}$sources
+set parameters {}
+foreach param [dict get $opt params] {
+  lappend parameters -parameter $param
+}
+read_rtl -top $top {*}$parameters {*}$sources
 read_sdc [dict get $opt sdc]
 
 # Synthesize
