@@ -58,7 +58,7 @@ tb-top-verilator: $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL)
 TB_SLICE_BUILD := $(BUILD)/tb-slice
 TB_SLICE_BIN := $(TB_SLICE_BUILD)/Vehn_top
 TB_SLICE_SV := $(TB_SV) $(TB_DIR)/ehn_tb_sf_observer.sv
-TB_SLICE_PARAMS := -GSLC_SETS=256 -GSF_SETS=512
+TB_SLICE_PARAMS := $(PARAMS_layout)
 TB_SLICE_CFLAGS := -DEHN_TB_SLICE -DEHN_SLC_SETS=256 -DEHN_SF_SETS=512
 TB_SLICE_VFLAGS := $(subst --top-module ehn_top,--top-module ehn_slice,$(TB_VFLAGS)) --prefix Vehn_top \
   -CFLAGS "$(TB_SLICE_CFLAGS)" $(TB_SLICE_PARAMS)
