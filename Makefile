@@ -53,6 +53,7 @@ help:
 	@echo "            multiply driven net, and no array index that can pass the end of its array"
 	@echo "make model  protocol and tag-pipe models (outside CI)"
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
+	@echo "make synth-slice  synthesis of $(SLICE) in the layout build, reports in build/synth-slice"
 	@echo "make formal proofs of the shared modules, pool, memif order and ingress credits"
 	@echo "make coverage  line and branch coverage of the top-level tests, in build/coverage"
 	@echo "make clean  remove $(BUILD)/"
