@@ -548,6 +548,59 @@ package ehn_pkg;
     db_line_t line;
   } vb_pass_t;
 
+  // Exclusive monitor: one slot per logical processor, {RN-F index, LPID[0]}
+  localparam int MONITOR_SLOTS = 2 * NUM_RNF;
+  localparam int MONITOR_SLOT_W = RNF_IDX_W + 1;
+  localparam int MONITOR_LATENCY = 3;
+  localparam int ALU_LATENCY = 4;
+
+  typedef logic [MONITOR_SLOT_W-1:0] monitor_slot_t;
+
+  typedef enum logic [1:0] {
+    MONITOR_EXCL_READ  = 2'd0,
+    MONITOR_EXCL_STORE = 2'd1,
+    MONITOR_CLEAR      = 2'd2
+  } monitor_op_e;
+
+  typedef struct packed {
+    monitor_op_e op;
+    monitor_slot_t slot;
+    line_addr_t addr;
+    trk_id_t trk;
+  } monitor_req_t;
+
+  typedef struct packed {
+    monitor_op_e op;
+    trk_id_t trk;
+    logic exok;
+  } monitor_rsp_t;
+
+  // Near-data ALU: one beat of the old line and the request's data beat
+  typedef struct packed {
+    trk_id_t trk;
+    req_op_e opcode;
+    atomic_op_e op;
+    logic [2:0] size;
+    logic [4:0] offset;
+    logic [DATA_W-1:0] old_data;
+    logic [GRANS_PER_BEAT-1:0] old_poison;
+    logic [DATA_W-1:0] data;
+    logic [BE_W-1:0] be;
+    logic [GRANS_PER_BEAT-1:0] poison;
+  } alu_req_t;
+
+  typedef struct packed {
+    trk_id_t trk;
+    logic [DATA_W-1:0] data;
+    logic [GRANS_PER_BEAT-1:0] poison;
+    logic [BE_W-1:0] written;
+    logic [DATA_W-1:0] ret_data;
+    logic [GRANS_PER_BEAT-1:0] ret_poison;
+    logic compare_equal;
+    logic derr;
+    logic malformed;
+  } alu_rsp_t;
+
   // Outbound data send (tracker or memif to data buffer)
   typedef struct packed {
     owner_t tag;
