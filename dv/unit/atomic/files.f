@@ -1,0 +1,7 @@
+rtl/ehn_pkg.sv
+rtl/ehn_atomic_mon.sv
+rtl/ehn_atomic_alu.sv
+rtl/ehn_atomic.sv
+dv/unit/atomic/tb_atomic_ref.sv
+dv/unit/atomic/tb_atomic.sv
+dv/unit/atomic/tb_atomic_mon.sv
