@@ -11,10 +11,11 @@ module ehn_atomic_alu
     output alu_rsp_t o_rsp
 );
 
-  localparam int HALF_W = GRAN_W / 2;
+  localparam int CHUNK_W = 16;
+  localparam int CHUNKS = GRAN_W / CHUNK_W;
 
   typedef logic [GRAN_W-1:0] value_t;
-  typedef logic [HALF_W-1:0] half_t;
+  typedef logic [CHUNK_W-1:0] chunk_t;
   typedef logic [DATA_W-1:0] beat_t;
   typedef logic [BE_W-1:0] byte_mask_t;
   typedef logic [GRANS_PER_BEAT-1:0] granule_mask_t;
@@ -72,26 +73,35 @@ module ehn_atomic_alu
     return mask;
   endfunction
 
+  // Request register
+  logic request_valid_r;
+  alu_req_t request_r;
+
   // Decode
-  kind_e in_kind;
-  logic in_known;
-  logic in_size_ok;
-  width_t in_width;
-  logic in_aligned;
-  offset_t in_swap_offset;
-  byte_mask_t in_mask;
-  byte_mask_t in_window;
-  logic in_be_ok;
-  logic in_malformed;
-  logic in_signed;
-  value_t in_value_bits;
-  value_t in_old;
-  value_t in_arg;
-  value_t in_swap;
-  logic in_old_sign;
-  logic in_arg_sign;
-  carry_t in_carry;
-  control_t in_control;
+  kind_e decode_kind;
+  logic decode_known;
+  logic decode_size_ok;
+  width_t decode_width;
+  offset_t decode_low_bits;
+  logic decode_aligned;
+  offset_t decode_swap_offset;
+  byte_mask_t decode_mask;
+  byte_mask_t decode_window;
+  byte_mask_t decode_expected_be;
+  logic decode_be_ok;
+  logic decode_malformed;
+  logic decode_signed;
+  value_t decode_value_bits;
+  value_t decode_old;
+  value_t decode_arg;
+  value_t decode_swap;
+  logic decode_old_sign;
+  logic decode_arg_sign;
+  value_t decode_extend;
+  value_t decode_a;
+  value_t decode_b;
+  carry_t decode_carry;
+  control_t decode_control;
 
   // Operand stage
   logic operand_valid_r;
@@ -101,24 +111,29 @@ module ehn_atomic_alu
   value_t operand_a_r;
   value_t operand_b_r;
   value_t operand_c_r;
-  logic flip_sign;
-  value_t half_logic;
+  chunk_t [CHUNKS-1:0] operand_a_chunk;
+  chunk_t [CHUNKS-1:0] operand_b_chunk;
+  chunk_t [CHUNKS-1:0] operand_a_order;
+  chunk_t [CHUNKS-1:0] operand_b_order;
+  value_t operand_logic;
 
-  // Half-width stage
-  logic half_valid_r;
-  carry_t half_carry_r;
-  control_t half_control_r;
-  value_t half_a_r;
-  value_t half_b_r;
-  value_t half_c_r;
-  logic [HALF_W:0] half_sum_low_r;
-  half_t half_sum_high_r;
-  half_t half_sum_high_carry_r;
-  logic half_less_low_r;
-  logic half_equal_low_r;
-  logic half_less_high_r;
-  logic half_equal_high_r;
-  value_t half_logic_r;
+  // Chunk stage
+  logic chunk_valid_r;
+  carry_t chunk_carry_r;
+  control_t chunk_control_r;
+  value_t chunk_a_r;
+  value_t chunk_b_r;
+  value_t chunk_c_r;
+  chunk_t [CHUNKS-1:0] chunk_sum_r;
+  chunk_t [CHUNKS-1:0] chunk_sum_plus_r;
+  logic [CHUNKS-1:0] chunk_out_r;
+  logic [CHUNKS-1:0] chunk_out_plus_r;
+  logic [CHUNKS-1:0] chunk_less_r;
+  logic [CHUNKS-1:0] chunk_equal_r;
+  value_t chunk_logic_r;
+  logic unused_chunk;
+  logic [CHUNKS-1:0] combine_carry_in;
+  logic [CHUNKS-1:0] combine_less_upto;
   value_t combine_sum;
   logic combine_less;
   logic combine_equal;
@@ -134,6 +149,7 @@ module ehn_atomic_alu
   logic result_derr_r;
   logic result_equal_r;
   value_t place_granule;
+  byte_mask_t place_mask;
   granule_mask_t place_target;
   alu_rsp_t place_rsp;
 
@@ -141,146 +157,183 @@ module ehn_atomic_alu
   logic out_valid_r;
   alu_rsp_t out_r;
 
-  // Decode the request and check its shape
-  always_comb begin
-    in_known = 1'b1;
-    in_kind  = KIND_OPERATE;
-    unique case (i_req.opcode)
-      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD: in_kind = KIND_OPERATE;
-      REQ_ATOMIC_SWAP: in_kind = KIND_SWAP;
-      REQ_ATOMIC_COMPARE: in_kind = KIND_COMPARE;
-      default: in_known = 1'b0;
-    endcase
-  end
-
-  always_comb begin
-    if (in_kind == KIND_COMPARE) begin
-      in_size_ok = i_req.size >= 3'd1 && i_req.size <= 3'd4;
-      in_width   = width_t'(i_req.size - 3'd1);
+  // Register the request
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      request_valid_r <= 1'b0;
     end else begin
-      in_size_ok = i_req.size <= 3'd3;
-      in_width   = width_t'(i_req.size);
+      request_valid_r <= i_valid;
     end
   end
 
-  assign in_aligned = (i_req.offset & ((offset_t'(1) << in_width) - offset_t'(1))) == '0;
-  assign in_swap_offset = i_req.offset ^ (offset_t'(1) << in_width);
-  assign in_mask = byte_mask_t'(operand_bytes(in_width)) << i_req.offset;
-  assign in_window = byte_mask_t'(window_bytes(
-      in_width
-  )) << (i_req.offset & ~((offset_t'(2) << in_width) - offset_t'(1)));
-  assign in_be_ok = i_req.be == ((in_kind == KIND_COMPARE) ? in_window : in_mask);
-  assign in_malformed = !in_known || !in_size_ok || !in_aligned || !in_be_ok;
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      request_r <= i_req;
+    end
+  end
 
-  // Extract the operands. Signed max and min extend the sign, every other
-  // operation zero-extends.
-  assign in_signed = in_kind == KIND_OPERATE && i_req.op inside {ATOMIC_SMAX, ATOMIC_SMIN};
-  assign in_value_bits = value_bits(in_width);
-  assign in_old = extract(i_req.old_data, i_req.offset);
-  assign in_arg = extract(i_req.data, i_req.offset);
-  assign in_swap = extract(i_req.data, in_swap_offset);
-
+  // Decode the request and check its shape
   always_comb begin
-    unique case (in_width)
-      2'd0: {in_old_sign, in_arg_sign} = {in_old[7], in_arg[7]};
-      2'd1: {in_old_sign, in_arg_sign} = {in_old[15], in_arg[15]};
-      2'd2: {in_old_sign, in_arg_sign} = {in_old[31], in_arg[31]};
-      default: {in_old_sign, in_arg_sign} = {in_old[63], in_arg[63]};
+    decode_known = 1'b1;
+    decode_kind  = KIND_OPERATE;
+    unique case (request_r.opcode)
+      REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD: decode_kind = KIND_OPERATE;
+      REQ_ATOMIC_SWAP: decode_kind = KIND_SWAP;
+      REQ_ATOMIC_COMPARE: decode_kind = KIND_COMPARE;
+      default: decode_known = 1'b0;
     endcase
   end
 
   always_comb begin
-    in_carry.trk = i_req.trk;
-    in_carry.compare = in_kind == KIND_COMPARE;
-    in_carry.malformed = in_malformed;
-    in_carry.offset = i_req.offset;
-    in_carry.mask = in_malformed ? '0 : in_mask;
-    in_carry.old_data = i_req.old_data;
-    in_carry.old_poison = i_req.old_poison;
-    in_control.kind = in_kind;
-    in_control.op = i_req.op;
-    in_control.full_granule = in_width == 2'd3;
-    in_control.old_poisoned = i_req.old_poison[i_req.offset[4:3]];
-    in_control.arg_poisoned = i_req.poison[i_req.offset[4:3]];
-    in_control.swap_poisoned = i_req.poison[in_swap_offset[4:3]];
+    if (decode_kind == KIND_COMPARE) begin
+      decode_size_ok = request_r.size >= 3'd1 && request_r.size <= 3'd4;
+      decode_width   = width_t'(request_r.size - 3'd1);
+    end else begin
+      decode_size_ok = request_r.size <= 3'd3;
+      decode_width   = width_t'(request_r.size);
+    end
+  end
+
+  assign decode_low_bits = (offset_t'(1) << decode_width) - offset_t'(1);
+  assign decode_aligned = (request_r.offset & decode_low_bits) == '0;
+  assign decode_swap_offset = request_r.offset ^ (offset_t'(1) << decode_width);
+  assign decode_mask = byte_mask_t'(operand_bytes(decode_width)) << request_r.offset;
+  assign decode_window = byte_mask_t'(window_bytes(
+      decode_width
+  )) << (request_r.offset & ~((offset_t'(2) << decode_width) - offset_t'(1)));
+  assign decode_expected_be = (decode_kind == KIND_COMPARE) ? decode_window : decode_mask;
+  assign decode_be_ok = request_r.be == decode_expected_be;
+  assign decode_malformed = !decode_known || !decode_size_ok || !decode_aligned || !decode_be_ok;
+
+  // Extract the operands. Signed max and min extend the sign, every other
+  // operation zero-extends.
+  assign decode_signed = decode_kind == KIND_OPERATE &&
+                         request_r.op inside {ATOMIC_SMAX, ATOMIC_SMIN};
+  assign decode_value_bits = value_bits(decode_width);
+  assign decode_extend = ~decode_value_bits;
+  assign decode_old = extract(request_r.old_data, request_r.offset);
+  assign decode_arg = extract(request_r.data, request_r.offset);
+  assign decode_swap = extract(request_r.data, decode_swap_offset);
+
+  always_comb begin
+    unique case (decode_width)
+      2'd0: {decode_old_sign, decode_arg_sign} = {decode_old[7], decode_arg[7]};
+      2'd1: {decode_old_sign, decode_arg_sign} = {decode_old[15], decode_arg[15]};
+      2'd2: {decode_old_sign, decode_arg_sign} = {decode_old[31], decode_arg[31]};
+      default: {decode_old_sign, decode_arg_sign} = {decode_old[63], decode_arg[63]};
+    endcase
+    decode_a = (decode_old & decode_value_bits) |
+               ((decode_signed && decode_old_sign) ? decode_extend : '0);
+    decode_b = (decode_arg & decode_value_bits) |
+               ((decode_signed && decode_arg_sign) ? decode_extend : '0);
+  end
+
+  always_comb begin
+    decode_carry.trk = request_r.trk;
+    decode_carry.compare = decode_kind == KIND_COMPARE;
+    decode_carry.malformed = decode_malformed;
+    decode_carry.offset = request_r.offset;
+    decode_carry.mask = decode_mask;
+    decode_carry.old_data = request_r.old_data;
+    decode_carry.old_poison = request_r.old_poison;
+    decode_control.kind = decode_kind;
+    decode_control.op = request_r.op;
+    decode_control.full_granule = decode_width == 2'd3;
+    decode_control.old_poisoned = request_r.old_poison[request_r.offset[4:3]];
+    decode_control.arg_poisoned = request_r.poison[request_r.offset[4:3]];
+    decode_control.swap_poisoned = request_r.poison[decode_swap_offset[4:3]];
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       operand_valid_r <= 1'b0;
     end else begin
-      operand_valid_r <= i_valid;
+      operand_valid_r <= request_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_valid) begin
-      operand_carry_r <= in_carry;
-      operand_control_r <= in_control;
-      operand_signed_r <= in_signed;
-      operand_a_r <= (in_old & in_value_bits) | ((in_signed && in_old_sign) ? ~in_value_bits : '0);
-      operand_b_r <= (in_arg & in_value_bits) | ((in_signed && in_arg_sign) ? ~in_value_bits : '0);
-      operand_c_r <= in_swap & in_value_bits;
+    if (request_valid_r) begin
+      operand_carry_r <= decode_carry;
+      operand_control_r <= decode_control;
+      operand_signed_r <= decode_signed;
+      operand_a_r <= decode_a;
+      operand_b_r <= decode_b;
+      operand_c_r <= decode_swap & decode_value_bits;
     end
   end
 
-  // Add and compare each half. The high sum is formed for both carries in,
-  // so no stage holds a 64-bit carry chain.
-  assign flip_sign = operand_signed_r;
+  // Add and compare 16-bit chunks. Each sum is formed for both carries in,
+  // so no stage holds a 64-bit carry chain. Signed order flips the sign bit.
+  assign operand_a_chunk = operand_a_r;
+  assign operand_b_chunk = operand_b_r;
+  assign operand_a_order = operand_a_r ^ {operand_signed_r, {GRAN_W - 1{1'b0}}};
+  assign operand_b_order = operand_b_r ^ {operand_signed_r, {GRAN_W - 1{1'b0}}};
 
   always_comb begin
     unique case (operand_control_r.op)
-      ATOMIC_CLR: half_logic = operand_a_r & ~operand_b_r;
-      ATOMIC_SET: half_logic = operand_a_r | operand_b_r;
-      default: half_logic = operand_a_r ^ operand_b_r;
+      ATOMIC_CLR: operand_logic = operand_a_r & ~operand_b_r;
+      ATOMIC_SET: operand_logic = operand_a_r | operand_b_r;
+      default: operand_logic = operand_a_r ^ operand_b_r;
     endcase
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      half_valid_r <= 1'b0;
+      chunk_valid_r <= 1'b0;
     end else begin
-      half_valid_r <= operand_valid_r;
+      chunk_valid_r <= operand_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (operand_valid_r) begin
-      half_carry_r <= operand_carry_r;
-      half_control_r <= operand_control_r;
-      half_a_r <= operand_a_r;
-      half_b_r <= operand_b_r;
-      half_c_r <= operand_c_r;
-      half_sum_low_r <= {1'b0, operand_a_r[HALF_W-1:0]} + {1'b0, operand_b_r[HALF_W-1:0]};
-      half_sum_high_r <= operand_a_r[GRAN_W-1:HALF_W] + operand_b_r[GRAN_W-1:HALF_W];
-      half_sum_high_carry_r <= operand_a_r[GRAN_W-1:HALF_W] + operand_b_r[GRAN_W-1:HALF_W] + half_t'(1);
-      half_less_low_r <= operand_a_r[HALF_W-1:0] < operand_b_r[HALF_W-1:0];
-      half_equal_low_r <= operand_a_r[HALF_W-1:0] == operand_b_r[HALF_W-1:0];
-      half_less_high_r <= {operand_a_r[GRAN_W-1] ^ flip_sign, operand_a_r[GRAN_W-2:HALF_W]} <
-                          {operand_b_r[GRAN_W-1] ^ flip_sign, operand_b_r[GRAN_W-2:HALF_W]};
-      half_equal_high_r <= operand_a_r[GRAN_W-1:HALF_W] == operand_b_r[GRAN_W-1:HALF_W];
-      half_logic_r <= half_logic;
+      chunk_carry_r <= operand_carry_r;
+      chunk_control_r <= operand_control_r;
+      chunk_a_r <= operand_a_r;
+      chunk_b_r <= operand_b_r;
+      chunk_c_r <= operand_c_r;
+      for (int k = 0; k < CHUNKS; k++) begin
+        {chunk_out_r[k], chunk_sum_r[k]} <= {1'b0, operand_a_chunk[k]} + {1'b0, operand_b_chunk[k]};
+        {chunk_out_plus_r[k], chunk_sum_plus_r[k]} <=
+            {1'b0, operand_a_chunk[k]} + {1'b0, operand_b_chunk[k]} + (CHUNK_W + 1)'(1);
+        chunk_less_r[k] <= operand_a_order[k] < operand_b_order[k];
+        chunk_equal_r[k] <= operand_a_chunk[k] == operand_b_chunk[k];
+      end
+      chunk_logic_r <= operand_logic;
     end
   end
 
-  // Combine the halves and select the new value
-  assign combine_sum = {
-    half_sum_low_r[HALF_W] ? half_sum_high_carry_r : half_sum_high_r, half_sum_low_r[HALF_W-1:0]
-  };
-  assign combine_less = half_less_high_r || (half_equal_high_r && half_less_low_r);
-  assign combine_equal = half_equal_high_r && half_equal_low_r;
+  // The lowest chunk has no carry in, and the top carry out is dropped
+  assign unused_chunk = ^{chunk_sum_plus_r[0], chunk_out_plus_r[0], chunk_out_r[CHUNKS-1],
+                          chunk_out_plus_r[CHUNKS-1]};
+
+  // Resolve the chunk carries and orders, then select the new value
+  assign combine_carry_in[0] = 1'b0;
+  assign combine_sum[CHUNK_W-1:0] = chunk_sum_r[0];
+  assign combine_less_upto[0] = chunk_less_r[0];
+
+  for (genvar k = 1; k < CHUNKS; k++) begin : g_chunk
+    assign combine_carry_in[k] = combine_carry_in[k-1] ? chunk_out_plus_r[k-1] : chunk_out_r[k-1];
+    assign combine_sum[CHUNK_W*k+:CHUNK_W] = combine_carry_in[k] ? chunk_sum_plus_r[k] :
+                                                                   chunk_sum_r[k];
+    assign combine_less_upto[k] = chunk_less_r[k] || (chunk_equal_r[k] && combine_less_upto[k-1]);
+  end
+
+  assign combine_less  = combine_less_upto[CHUNKS-1];
+  assign combine_equal = &chunk_equal_r;
 
   always_comb begin
-    combine_value = half_a_r;
-    unique case (half_control_r.kind)
-      KIND_SWAP: combine_value = half_b_r;
-      KIND_COMPARE: combine_value = combine_equal ? half_c_r : half_a_r;
+    combine_value = chunk_a_r;
+    unique case (chunk_control_r.kind)
+      KIND_SWAP: combine_value = chunk_b_r;
+      KIND_COMPARE: combine_value = combine_equal ? chunk_c_r : chunk_a_r;
       default: begin
-        unique case (half_control_r.op)
+        unique case (chunk_control_r.op)
           ATOMIC_ADD: combine_value = combine_sum;
-          ATOMIC_CLR, ATOMIC_EOR, ATOMIC_SET: combine_value = half_logic_r;
-          ATOMIC_SMAX, ATOMIC_UMAX: combine_value = combine_less ? half_b_r : half_a_r;
-          default: combine_value = combine_less ? half_a_r : half_b_r;
+          ATOMIC_CLR, ATOMIC_EOR, ATOMIC_SET: combine_value = chunk_logic_r;
+          ATOMIC_SMAX, ATOMIC_UMAX: combine_value = combine_less ? chunk_b_r : chunk_a_r;
+          default: combine_value = combine_less ? chunk_a_r : chunk_b_r;
         endcase
       end
     endcase
@@ -289,11 +342,12 @@ module ehn_atomic_alu
   // Poison the target granule when the operation read poisoned data. A full
   // granule swapped in replaces the old granule, poisoned or not.
   always_comb begin
-    combine_derr = half_control_r.old_poisoned || half_control_r.arg_poisoned ||
-                   (half_control_r.kind == KIND_COMPARE && combine_equal && half_control_r.swap_poisoned);
+    combine_derr = chunk_control_r.old_poisoned || chunk_control_r.arg_poisoned ||
+                   (chunk_control_r.kind == KIND_COMPARE && combine_equal &&
+                    chunk_control_r.swap_poisoned);
     combine_poisoned = combine_derr;
-    if (half_control_r.kind == KIND_SWAP && half_control_r.full_granule) begin
-      combine_poisoned = half_control_r.arg_poisoned;
+    if (chunk_control_r.kind == KIND_SWAP && chunk_control_r.full_granule) begin
+      combine_poisoned = chunk_control_r.arg_poisoned;
     end
   end
 
@@ -301,13 +355,13 @@ module ehn_atomic_alu
     if (!i_rst_n) begin
       result_valid_r <= 1'b0;
     end else begin
-      result_valid_r <= half_valid_r;
+      result_valid_r <= chunk_valid_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (half_valid_r) begin
-      result_carry_r <= half_carry_r;
+    if (chunk_valid_r) begin
+      result_carry_r <= chunk_carry_r;
       result_value_r <= combine_value;
       result_poisoned_r <= combine_poisoned;
       result_derr_r <= combine_derr;
@@ -317,19 +371,20 @@ module ehn_atomic_alu
 
   // Place the value in its bytes and merge it into the old beat
   assign place_granule = result_value_r << (8 * result_carry_r.offset[2:0]);
+  assign place_mask = result_carry_r.malformed ? '0 : result_carry_r.mask;
   assign place_target = result_carry_r.malformed ? '0 :
                         granule_mask_t'(1) << result_carry_r.offset[4:3];
 
   always_comb begin
     place_rsp.trk = result_carry_r.trk;
     for (int b = 0; b < BE_W; b++) begin
-      place_rsp.data[8*b+:8] = result_carry_r.mask[b] ? place_granule[8*(b%8)+:8] :
+      place_rsp.data[8*b+:8] = place_mask[b] ? place_granule[8*(b%8)+:8] :
                                                         result_carry_r.old_data[8*b+:8];
-      place_rsp.ret_data[8*b+:8] = result_carry_r.mask[b] ? result_carry_r.old_data[8*b+:8] : 8'h00;
+      place_rsp.ret_data[8*b+:8] = place_mask[b] ? result_carry_r.old_data[8*b+:8] : 8'h00;
     end
     place_rsp.poison = (result_carry_r.old_poison & ~place_target) |
                        (result_poisoned_r ? place_target : '0);
-    place_rsp.written = result_carry_r.mask;
+    place_rsp.written = place_mask;
     place_rsp.ret_poison = result_carry_r.old_poison & place_target;
     place_rsp.compare_equal = result_carry_r.compare && !result_carry_r.malformed && result_equal_r;
     place_rsp.derr = result_derr_r && !result_carry_r.malformed;

@@ -201,7 +201,7 @@ module ehn_atomic_mon
 
   a_request_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> i_req.op inside {MONITOR_EXCL_READ, MONITOR_EXCL_STORE, MONITOR_CLEAR});
+                   i_valid |-> i_req.op != monitor_op_e'(3));
 
   a_hit_forwarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_valid_r |-> update_hit == holders(

@@ -552,7 +552,7 @@ package ehn_pkg;
   localparam int MONITOR_SLOTS = 2 * NUM_RNF;
   localparam int MONITOR_SLOT_W = RNF_IDX_W + 1;
   localparam int MONITOR_LATENCY = 3;
-  localparam int ALU_LATENCY = 4;
+  localparam int ALU_LATENCY = 5;
 
   typedef logic [MONITOR_SLOT_W-1:0] monitor_slot_t;
 

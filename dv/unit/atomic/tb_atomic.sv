@@ -400,7 +400,7 @@ module tb_atomic;
       foreach (ops_of[op]) begin
         req_op_e opcode;
         opcode = req_op_e'(op);
-        if (opcode inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE}) begin
+        if (opcode >= REQ_ATOMIC_STORE) begin
           $display("tb_atomic: %s %0d requests", opcode.name(), ops_of[op]);
           other -= ops_of[op];
         end

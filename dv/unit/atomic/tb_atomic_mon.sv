@@ -124,7 +124,7 @@ module tb_atomic_mon;
     if (op == MONITOR_EXCL_STORE) begin
       if (e.exok) passes++;
       else failures++;
-      if (last_cycle == cycle - 1 && last_req.op == MONITOR_EXCL_STORE && last_req.addr == addr) begin
+      if (last_cycle == cycle - 1 && last_req.op == op && last_req.addr == addr) begin
         paired_stores++;
       end
     end
