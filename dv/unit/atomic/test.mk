@@ -27,8 +27,12 @@ test-atomic-verilator test-atomic-mon-verilator: test-%-verilator:
 	$(BUILD)/$@/tb +verilator+seed+$(ATOMIC_SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
 
 # Lint and synthesis lint of the unit alone, as it is not yet in the top level
+lint: lint-atomic
+elab: elab-atomic
+
 lint-atomic:
 	@mkdir -p $(BUILD)/$@
+	@echo "$@: Verilator and slang on ehn_atomic"
 	$(VERILATOR) --lint-only -Wall -Mdir $(BUILD)/$@ $(LINT_WAIVERS) -f $(ATOMIC_RTL) --top-module ehn_atomic
 	$(SLANG) --quiet -Werror -f $(ATOMIC_RTL) --top ehn_atomic
 
