@@ -2,7 +2,9 @@
 
 module ehn_atomic_mon
   import ehn_pkg::*;
-(
+#(
+    parameter int SLOTS = MONITOR_SLOTS
+) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_valid,
@@ -11,13 +13,13 @@ module ehn_atomic_mon
     output monitor_rsp_t o_rsp
 );
 
-  typedef logic [MONITOR_SLOTS-1:0] slot_mask_t;
+  typedef logic [SLOTS-1:0] slot_mask_t;
 
   // Slots holding a line, for the assertions
   function automatic slot_mask_t holders(
-      input slot_mask_t valid, input line_addr_t [MONITOR_SLOTS-1:0] addr, input line_addr_t line);
+      input slot_mask_t valid, input line_addr_t [SLOTS-1:0] addr, input line_addr_t line);
     slot_mask_t mask;
-    for (int s = 0; s < MONITOR_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       mask[s] = valid[s] && addr[s] == line;
     end
     return mask;
@@ -26,7 +28,7 @@ module ehn_atomic_mon
   // Slots
   slot_mask_t slot_valid_r;
   slot_mask_t slot_valid_nxt;
-  line_addr_t [MONITOR_SLOTS-1:0] slot_addr_r;
+  line_addr_t [SLOTS-1:0] slot_addr_r;
   slot_mask_t slot_write;
 
   // Compare stage
@@ -82,7 +84,7 @@ module ehn_atomic_mon
 
   // Compare the line against every slot and against the update in flight
   always_comb begin
-    for (int s = 0; s < MONITOR_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       compare_hit[s] = slot_valid_r[s] && slot_addr_r[s] == compare_addr_r;
     end
   end
@@ -146,7 +148,7 @@ module ehn_atomic_mon
   end
 
   always_ff @(posedge i_clk) begin
-    for (int s = 0; s < MONITOR_SLOTS; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       if (slot_write[s]) begin
         slot_addr_r[s] <= update_addr_r;
       end

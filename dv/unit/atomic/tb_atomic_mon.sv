@@ -46,6 +46,18 @@ module tb_atomic_mon;
       .o_alu          (alu_rsp)
   );
 
+  // Run the proof's properties on a second monitor, driven alike
+  ehn_atomic_mon_fv #(
+      .SLOTS(MONITOR_SLOTS)
+  ) u_proof (
+      .i_clk  (clk),
+      .i_rst_n(rst_n),
+      .i_valid(monitor_valid),
+      .i_req  (monitor_req),
+      .o_valid(),
+      .o_rsp  ()
+  );
+
   // Reference model and the results it expects, in issue order
   monitor_model model;
 

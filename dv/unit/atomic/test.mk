@@ -7,7 +7,7 @@ ATOMIC_SEED := 1
 TESTS += test-atomic test-atomic-verilator test-atomic-mon test-atomic-mon-verilator
 
 .PHONY: test-atomic test-atomic-verilator test-atomic-mon test-atomic-mon-verilator
-.PHONY: lint-atomic elab-atomic
+.PHONY: lint-atomic elab-atomic formal-atomic
 
 test-atomic:
 	@mkdir -p $(BUILD)/$@
@@ -40,3 +40,14 @@ elab-atomic:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: synthesis lint of ehn_atomic"
 	$(SYNTH_LINT) --top ehn_atomic -f $(ATOMIC_RTL) 2>&1 | tee $(BUILD)/$@/lint.log
+
+# Bounded check of the monitor against its rules: 4 slots to depth 10 and
+# 64 slots to depth 8, on two lines
+formal: formal-atomic
+
+formal-atomic:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: dv/unit/atomic/monitor.sby"
+	cd dv/unit/atomic && timeout 900 $(SBY) -f -j 1 --prefix $(abspath $(BUILD))/$@/monitor monitor.sby \
+	  > $(abspath $(BUILD))/$@/monitor.log 2>&1 || { tail -n 30 $(abspath $(BUILD))/$@/monitor.log; exit 1; }
+	@grep -a -h "DONE\|summary: Elapsed clock" $(BUILD)/$@/monitor.log | sed 's/^SBY [0-9:]* //'
