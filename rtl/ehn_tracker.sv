@@ -63,6 +63,7 @@ module ehn_tracker
 
   localparam int N = TRK_ENTRIES;
   localparam int TICK_W = 8;
+  localparam int ARB_GROUPS = 8;
 
   typedef logic [N-1:0] entry_vec_t;
 
@@ -265,8 +266,9 @@ module ehn_tracker
   assign preq_load = !preq_off_valid_r || preq_take;
   assign replay_pick = oldest(replay_ready, elder);
 
-  ehn_rr_arb #(
-      .N(N)
+  ehn_tracker_arb #(
+      .N     (N),
+      .GROUPS(ARB_GROUPS)
   ) u_req_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -317,8 +319,9 @@ module ehn_tracker
   assign o_pres = pres_off_r;
   assign pres_load = !pres_off_valid_r || i_pres_ready;
 
-  ehn_rr_arb #(
-      .N(N)
+  ehn_tracker_arb #(
+      .N     (N),
+      .GROUPS(ARB_GROUPS)
   ) u_res_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -473,8 +476,9 @@ module ehn_tracker
   assign rsp_advance = rsp_load_en && rsp_any && !pick_ingress;
   assign rsp_load = rsp_advance ? rsp_grant : '0;
 
-  ehn_rr_arb #(
-      .N(N)
+  ehn_tracker_arb #(
+      .N     (N),
+      .GROUPS(ARB_GROUPS)
   ) u_rsp_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
@@ -541,8 +545,9 @@ module ehn_tracker
   assign send_load_en = !send_valid_r || i_send_ready;
   assign send_load = send_load_en ? send_grant : '0;
 
-  ehn_rr_arb #(
-      .N(N)
+  ehn_tracker_arb #(
+      .N     (N),
+      .GROUPS(ARB_GROUPS)
   ) u_send_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
