@@ -182,6 +182,19 @@ module ehn_ingress
     return margin[MARGIN_W-1] ? '0 : need_t'(unsigned'(margin));
   endfunction
 
+  // Read one owed counter. An index past the last requester (an unknown source) reads zero.
+  function automatic owed_t owed_at(input owed_t [NUM_RN-1:0][CLASSES-1:0] owed, input rn_idx_t rn,
+                                    input qos_class_t class_idx);
+    owed_t value;
+    value = '0;
+    for (int r = 0; r < NUM_RN; r++) begin
+      if (rn == rn_idx_t'(r)) begin
+        value = owed[r][class_idx];
+      end
+    end
+    return value;
+  endfunction
+
   // Compare arrival stamps across the counter wrap, as the sign of their
   // difference. The borrow into the top bit comes from a tree of less and
   // equal terms, because synthesis builds the subtraction as a ripple chain.
@@ -487,11 +500,11 @@ module ehn_ingress
   end
 
   // Count owed credits per requester and class
-  assign retry_first = (owed_r[dec_r.alloc.rn][req_class] == '0);
+  assign retry_first = (owed_at(owed_r, dec_r.alloc.rn, req_class) == '0);
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      grant_more[c] = (owed_r[head_r[c].rn][c] > owed_t'(1));
+      grant_more[c] = (owed_at(owed_r, head_r[c].rn, qos_class_t'(c)) > owed_t'(1));
     end
   end
 
