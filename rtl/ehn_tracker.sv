@@ -76,6 +76,7 @@ module ehn_tracker
   entry_vec_t result_ready;
   entry_vec_t rsp_want;
   entry_vec_t send_want;
+  entry_vec_t send_armed;
   entry_vec_t retire_ready;
   entry_vec_t has_line;
   entry_vec_t sf_lock;
@@ -97,9 +98,6 @@ module ehn_tracker
   err_rpt_t wdog_err[N];
 
   // Grant indices of the arbiters, which the tracker does not use
-  logic unused_slc_done;
-  assign unused_slc_done = ^{i_slc_done_valid, i_slc_done};
-
   trk_id_t unused_req_idx;
   trk_id_t unused_res_idx;
   trk_id_t unused_rsp_idx;
@@ -116,6 +114,7 @@ module ehn_tracker
   entry_vec_t mem_en;
   entry_vec_t wdata_en;
   entry_vec_t ack_en;
+  entry_vec_t slc_en;
   entry_vec_t rsp_load;
   entry_vec_t rsp_done;
   entry_vec_t send_load;
@@ -376,9 +375,11 @@ module ehn_tracker
   // Route outcomes and events to their entries
   logic ack_in;
   logic dat_last;
+  logic slc_in;
 
   assign ack_in   = i_rsp_valid && i_rsp.opcode == RSP_COMP_ACK && i_rsp.txn_id < txn_id_t'(N);
   assign dat_last = i_dat_evt_valid && i_dat_evt.last && i_dat_evt.owner < owner_t'(N);
+  assign slc_in   = i_slc_done_valid && i_slc_done.trk_valid;
 
   always_comb begin
     out_en   = '0;
@@ -386,6 +387,7 @@ module ehn_tracker
     mem_en   = '0;
     wdata_en = '0;
     ack_en   = '0;
+    slc_en   = '0;
     if (i_out_valid) begin
       out_en[i_out.trk] = 1'b1;
     end
@@ -401,6 +403,9 @@ module ehn_tracker
     end
     if (ack_in) begin
       ack_en[trk_id_t'(i_rsp.txn_id)] = 1'b1;
+    end
+    if (slc_in) begin
+      slc_en[i_slc_done.trk] = 1'b1;
     end
   end
 
@@ -534,16 +539,21 @@ module ehn_tracker
     end
   end
 
-  // CompData sends, round-robin across entries
+  // CompData sends, round-robin across entries. The SLC done of an armed read hit
+  // loads the send register directly, ahead of the arbiter, which then holds.
   logic send_valid_r;
   db_send_t send_r;
   logic send_load_en;
   entry_vec_t send_grant;
   logic send_any;
   db_send_t send_pick;
+  logic send_fast;
+  db_send_t send_fast_pick;
 
   assign send_load_en = !send_valid_r || i_send_ready;
-  assign send_load = send_load_en ? send_grant : '0;
+  assign send_fast = slc_in && send_armed[i_slc_done.trk] && send_load_en;
+  assign send_fast_pick = send[i_slc_done.trk];
+  assign send_load = send_fast ? slc_en : (send_load_en ? send_grant : '0);
 
   ehn_tracker_arb #(
       .N     (N),
@@ -552,7 +562,7 @@ module ehn_tracker
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_req      (send_want),
-      .i_advance  (send_load_en),
+      .i_advance  (send_load_en && !send_fast),
       .o_valid    (send_any),
       .o_grant    (send_grant),
       .o_grant_idx(unused_send_idx)
@@ -573,13 +583,13 @@ module ehn_tracker
     if (!i_rst_n) begin
       send_valid_r <= 1'b0;
     end else if (send_load_en) begin
-      send_valid_r <= send_any;
+      send_valid_r <= send_fast || send_any;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (send_load_en) begin
-      send_r <= send_pick;
+      send_r <= send_fast ? send_fast_pick : send_pick;
     end
   end
 
@@ -764,6 +774,7 @@ module ehn_tracker
         .i_wdata_res    ({i_dat_evt.resp, i_dat_evt.resp_err}),
         .i_ack_en       (ack_en[gi]),
         .i_ack_src      (i_rsp.src_id),
+        .i_slc_en       (slc_en[gi]),
         .i_res_wake     (res_wake[gi]),
         .i_res_freed    (freed),
         .i_vb_valid     (i_vb_valid),
@@ -792,6 +803,7 @@ module ehn_tracker
         .o_rsp_want     (rsp_want[gi]),
         .o_rsp          (rsp[gi]),
         .o_send_want    (send_want[gi]),
+        .o_send_armed   (send_armed[gi]),
         .o_send         (send[gi]),
         .o_retire_ready (retire_ready[gi]),
         .o_class        (cls[gi]),
@@ -808,7 +820,7 @@ module ehn_tracker
 
   // Inputs this build does not use
   logic unused_inputs;
-  assign unused_inputs = ^{i_cfg, i_rsp, i_dat_evt, i_snp_done.owner, i_out.kind};
+  assign unused_inputs = ^{i_cfg, i_rsp, i_dat_evt, i_snp_done.owner, i_out.kind, i_slc_done};
 
   // Assertions
   a_alloc_has_room :
@@ -863,6 +875,9 @@ module ehn_tracker
 
   a_offer_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(preq_pick) && $onehot0(wake));
+
+  a_send_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_load));
 
   a_pres_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -34,6 +34,7 @@ module ehn_tracker_entry
     input wdata_result_t i_wdata_res,
     input logic i_ack_en,
     input node_id_t i_ack_src,
+    input logic i_slc_en,
 
     // Resources and victim buffer
     input logic [3:0] i_res_wake,
@@ -70,6 +71,7 @@ module ehn_tracker_entry
     output logic o_rsp_want,
     output rsp_flit_t o_rsp,
     output logic o_send_want,
+    output logic o_send_armed,
     output db_send_t o_send,
     output logic o_retire_ready,
     output qos_class_t o_class,
@@ -102,6 +104,7 @@ module ehn_tracker_entry
   } then_e;
 
   localparam trk_id_t SELF = trk_id_t'(ID);
+  localparam int SLC_PEND_W = 2;
 
   // Request payload, written at allocation and not reset
   req_op_e opcode_r;
@@ -157,19 +160,28 @@ module ehn_tracker_entry
   logic [11:0] wdog_count_r;
   logic wdog_fired_r;
   logic wdog_pend_r;
+  logic [SLC_PEND_W-1:0] slc_pend_r;
 
   logic effective;
   logic satisfied;
   logic ack_ok;
   logic run_then;
   logic live;
+  logic slc_clear;
+  logic cdata_now;
 
   // Flow conditions
   assign live = (state_r != ST_FREE);
   assign effective = i_out_en && !i_out.vb_wait && !i_out.replay;
   assign satisfied = (!exp_snp_r || ev_snp_r) && (!exp_mem_r || ev_mem_r) &&
       (!exp_wdata_r || ev_wdata_r);
-  assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE);
+
+  // CompData waits for every SLC access of the entry. The last done may arrive in
+  // the cycle the send is decided, which saves a cycle on a read hit.
+  assign slc_clear = (slc_pend_r == '0) || (slc_pend_r == SLC_PEND_W'(1) && i_slc_en);
+  assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
+      (then_r != THEN_COMPDATA || slc_clear);
+  assign cdata_now = run_then && (then_r == THEN_COMPDATA);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
 
   // Take CompAck only from the requester of an entry that asked for one
@@ -324,8 +336,13 @@ module ehn_tracker_entry
       rsp_busy_r <= 1'b0;
       sf_lock_r <= 1'b0;
       slc_lock_r <= 1'b0;
+      slc_pend_r <= '0;
     end else begin
       state_r <= state_nxt;
+
+      // Count SLC accesses still to report. The SLC reports each access once, and an
+      // entry is freed only with none left, so the count is not cleared at allocation.
+      slc_pend_r <= slc_pend_r + SLC_PEND_W'(i_out_en && i_out.exp_slc) - SLC_PEND_W'(i_slc_en);
 
       // Set up a new request; the error flow starts active
       if (i_alloc) begin
@@ -456,7 +473,7 @@ module ehn_tracker_entry
           comp_pend_r <= 1'b0;
         end
         rsp_busy_r <= (rsp_busy_r && !i_rsp_done) || i_rsp_load;
-        if (run_then && then_r == THEN_COMPDATA) begin
+        if (cdata_now && !i_send_load) begin
           cdata_pend_r <= 1'b1;
         end else if (i_send_load) begin
           cdata_pend_r <= 1'b0;
@@ -555,8 +572,11 @@ module ehn_tracker_entry
     end
   end
 
-  // CompData send from the entry's line, zeros in the error flow
+  // CompData send from the entry's line, zeros in the error flow. An entry armed
+  // for a read hit is loaded straight from the SLC done, past the arbiter.
   assign o_send_want = cdata_pend_r;
+  assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_COMPDATA) &&
+      (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy_r;
   always_comb begin
     o_send = '0;
     o_send.tag = owner_t'(SELF);
@@ -575,7 +595,7 @@ module ehn_tracker_entry
   // Retire once the flow is complete
   assign o_retire_ready = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_NONE) &&
       !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
-      (!exp_ack_r || ack_got_r);
+      (!exp_ack_r || ack_got_r) && (slc_pend_r == '0);
 
   // Watchdog report
   assign o_wdog_fire = wdog_pend_r;
@@ -593,6 +613,7 @@ module ehn_tracker_entry
     o_wdog_err.info[19] = exp_ack_r && !ack_got_r;
     o_wdog_err.info[20] = cdata_pend_r || cdata_busy_r;
     o_wdog_err.info[21] = dbid_pend_r || comp_pend_r || rsp_busy_r;
+    o_wdog_err.info[22] = (slc_pend_r != '0);
   end
 
   // Fields this build does not use
@@ -630,6 +651,18 @@ module ehn_tracker_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    dbid_pend_r || comp_pend_r || cdata_pend_r |-> live)
   else $error("response or send pending in a free entry");
+
+  a_slc_done_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slc_en |-> slc_pend_r != '0)
+  else $error("SLC done for an entry that waits for none");
+
+  a_slc_count_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_out_en && i_out.exp_slc && !i_slc_en |-> slc_pend_r != '1);
+
+  a_send_decided :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_send_load |-> cdata_pend_r || (o_send_armed && i_slc_en));
 
   a_wake_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN);

@@ -18,6 +18,7 @@ module tb_tracker;
   localparam int PLAN_COMP = 4;
   localparam int PLAN_SNOOP_COMP = 5;
   localparam int PLAN_ERROR = 6;
+  localparam int PLAN_SLC_HIT = 7;
 
   // Flow phases kept in the low bits of ctx
   localparam int PH_FIRST = 0;
@@ -96,6 +97,11 @@ module tb_tracker;
     int lock_from;
     bit slc_lock;
     way_t slc_way;
+    int slc_out;
+    int slc_last_cyc;
+    int slc_delay;
+    int cdata_cyc;
+    int comp_cyc;
   } req_t;
 
   typedef struct {
@@ -112,6 +118,11 @@ module tb_tracker;
     int due;
     rsp_flit_t flit;
   } rsp_item_t;
+
+  typedef struct {
+    int due;
+    slc_ddone_t done;
+  } slc_item_t;
 
   typedef struct {
     int due;
@@ -165,6 +176,8 @@ module tb_tracker;
   rsp_flit_t rsp;
   logic dat_evt_valid;
   db_evt_t dat_evt;
+  logic slc_done_valid;
+  slc_ddone_t slc_done;
   logic txrsp_valid;
   rsp_flit_t txrsp;
   logic txrsp_ready;
@@ -216,6 +229,8 @@ module tb_tracker;
       .i_rsp            (rsp),
       .i_dat_evt_valid  (dat_evt_valid),
       .i_dat_evt        (dat_evt),
+      .i_slc_done_valid (slc_done_valid),
+      .i_slc_done       (slc_done),
       .o_txrsp_valid    (txrsp_valid),
       .o_txrsp          (txrsp),
       .i_txrsp_ready    (txrsp_ready),
@@ -247,6 +262,7 @@ module tb_tracker;
   alloc_item_t alloc_q[$];
   dat_item_t dat_q[$];
   snp_item_t snp_q[$];
+  slc_item_t slc_q[$];
   rsp_item_t rsp_q[$];
   sdone_item_t sdone_q[$];
   ingress_rsp_t irsp_q[$];
@@ -298,6 +314,10 @@ module tb_tracker;
   int p_victim;
   int p_irsp;
   int p_noise;
+  int p_slc;
+  int slc_delay_max;
+  int n_slc;
+  int n_slc_multi;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -468,7 +488,8 @@ module tb_tracker;
       THEN_COMP: final_ok = r.comp_seen;
       default: final_ok = 1'b0;
     endcase
-    if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) && (!r.need_ack || r.ack_sent)) begin
+    if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) && (!r.need_ack || r.ack_sent) &&
+        r.slc_out == 0) begin
       reqs[id].done = 1'b1;
       reqs[id].done_cyc = cyc;
       done_by_class[r.a.qos_class]++;
@@ -664,6 +685,12 @@ module tb_tracker;
             o.ctx = flow_ctx_t'(PH_WRITE);
             o.ctx[4] = coin(60);
           end
+          PLAN_SLC_HIT: begin
+            o.then_compdata = 1'b1;
+            o.exp_slc = 1'b1;
+            o.resp = coin(50) ? RESP_UC : RESP_SC;
+            o.ctx = flow_ctx_t'(PH_READ_DONE);
+          end
           PLAN_COMP: begin
             o.then_comp = 1'b1;
             o.resp = coin(50) ? RESP_UC : RESP_I;
@@ -712,6 +739,7 @@ module tb_tracker;
       end
     endcase
     o.ctx[7:5] = 3'($urandom_range(7));
+    if (coin(p_slc)) o.exp_slc = 1'b1;
     return o;
   endfunction
 
@@ -842,6 +870,11 @@ module tb_tracker;
       return;
     end
     reqs[id].lacked = '0;
+    if (o.exp_slc) begin
+      reqs[id].slc_out++;
+      n_slc++;
+      if (reqs[id].slc_out > 1) n_slc_multi++;
+    end
     if (reqs[id].snp_exp) reqs[id].snp_since = 1'b0;
     if (reqs[id].wd_exp) reqs[id].wd_since = 1'b0;
     reqs[id].effective_seen = 1'b1;
@@ -913,6 +946,15 @@ module tb_tracker;
       e.data_id = 1'b1;
       e.last = 1'b1;
       dat_q.push_back('{due: due + rand_range(0, 2), evt: e});
+    end
+    if (o.exp_slc) begin
+      slc_ddone_t d;
+      int delay;
+      d = slc_ddone_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      d.trk = o.trk;
+      d.trk_valid = 1'b1;
+      delay = (reqs[id].slc_delay > 0) ? reqs[id].slc_delay : rand_range(3, slc_delay_max);
+      slc_q.push_back('{due: s5 + delay, done: d});
     end
     if (o.exp_snoop) begin
       snp_done_t d;
@@ -1061,6 +1103,7 @@ module tb_tracker;
             expect_true(txrsp.resp == reqs[id].resp && txrsp.resp_err == reqs[id].resp_err,
                         $sformatf("request %0d Comp fields", id));
             reqs[id].comp_seen = 1'b1;
+            reqs[id].comp_cyc  = cyc;
             completion_seen(id);
           end
           update_done(id);
@@ -1085,6 +1128,9 @@ module tb_tracker;
             $sformatf("request %0d CompData before it was due", id));
         expect_true(send.resp == reqs[id].resp && send.resp_err == reqs[id].resp_err, $sformatf(
                     "request %0d CompData resp", id));
+        expect_true(reqs[id].slc_out == 0, $sformatf(
+                    "request %0d CompData with %0d SLC accesses unreported", id, reqs[id].slc_out));
+        reqs[id].cdata_cyc = cyc;
         if (reqs[id].a.err != REQ_ERR_NONE) begin
           expect_true(send.zero && !send.release_line, "error CompData must be zeros");
         end else begin
@@ -1158,6 +1204,16 @@ module tb_tracker;
       reqs[id].snp_res = snp_done.result;
       event_check(id);
       update_done(id);
+    end
+    if (slc_done_valid && slc_done.trk_valid) begin
+      id = trk_owner[slc_done.trk];
+      expect_true(id >= 0 && reqs[id].slc_out > 0, $sformatf(
+                  "SLC done for entry %0d, which waits for none", slc_done.trk));
+      if (id >= 0) begin
+        reqs[id].slc_out--;
+        reqs[id].slc_last_cyc = cyc;
+        update_done(id);
+      end
     end
     if (send_done_valid) begin
       id = trk_owner[send_done_tag];
@@ -1254,6 +1310,25 @@ module tb_tracker;
         snp_q.delete(k);
         break;
       end
+    end
+
+    slc_done_valid <= 1'b0;
+    driven = 1'b0;
+    foreach (slc_q[k]) begin
+      if (slc_q[k].due <= cyc) begin
+        slc_done_valid <= 1'b1;
+        slc_done <= slc_q[k].done;
+        slc_q.delete(k);
+        driven = 1'b1;
+        break;
+      end
+    end
+    if (!driven && coin(p_noise)) begin
+      slc_ddone_t d;
+      d = slc_ddone_t'({$urandom(), $urandom(), $urandom(), $urandom()});
+      d.trk_valid = 1'b0;
+      slc_done_valid <= 1'b1;
+      slc_done <= d;
     end
 
     rsp_valid <= 1'b0;
@@ -1741,6 +1816,54 @@ module tb_tracker;
     drain("stray CompAcks ignored");
   endtask
 
+  // SLC accesses: CompData and retirement wait for every access of the entry
+  task automatic test_slc();
+    int id;
+    phase_name = "SLC wait";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+
+    // Idle read hit: the send leaves one cycle after the done
+    for (int delay = 3; delay <= 12; delay++) begin
+      id = add(delay % LINES, REQ_READ_SHARED, PLAN_SLC_HIT, cyc);
+      reqs[id].slc_delay = delay;
+      drain($sformatf("read hit with the SLC done %0d cycles after S5", delay));
+      expect_true(reqs[id].cdata_cyc == reqs[id].slc_last_cyc + 1, $sformatf(
+                  "CompData %0d cycles after the SLC done, expected 1",
+                  reqs[id].cdata_cyc - reqs[id].slc_last_cyc
+                  ));
+    end
+
+    // Read hits while the send register is busy take the arbiter
+    set_ready(100, 30);
+    for (int k = 0; k < 24; k++) begin
+      id = add(k % LINES, REQ_READ_ONCE, PLAN_SLC_HIT, cyc + k / 4);
+    end
+    drain("read hits with a busy send port");
+
+    // Several accesses per entry, each outcome with one, some outliving the next outcome
+    set_ready(100, 100);
+    p_slc = 100;
+    slc_delay_max = 60;
+    for (int k = 0; k < 12; k++) begin
+      id = add(k % LINES, REQ_READ_UNIQUE, PLAN_SNOOP, cyc + k);
+    end
+    drain("reads with an SLC access on every pass");
+
+    // A write whose merge outlives its Comp retires only after the done
+    id = add(2, REQ_WRITE_UNIQUE_PTL, PLAN_WR_DBID, cyc);
+    reqs[id].slc_delay = 150;
+    while (!reqs[id].comp_seen) step();
+    expect_true(reqs[id].slc_out > 0, "Comp sent while the SLC merge is outstanding");
+    while (reqs[id].slc_out > 0) begin
+      expect_true(live_entries == 1, "entry retired with an SLC access outstanding");
+      step();
+    end
+    drain("write with a slow SLC merge");
+    p_slc = 0;
+    slc_delay_max = 30;
+  endtask
+
   // Random traffic over few lines with every model knob moving
   task automatic test_random(input int count);
     int id;
@@ -1751,6 +1874,8 @@ module tb_tracker;
     p_irsp = 15;
     p_noise = 10;
     p_vb_race = 30;
+    p_slc = 20;
+    slc_delay_max = 40;
     for (int k = 0; k < count; k++) begin
       set_ready(rand_range(40, 100), rand_range(30, 100));
       if (coin(5)) begin
@@ -1778,6 +1903,8 @@ module tb_tracker;
       while (alloc_q.size() > 8) step();
     end
     drain("random traffic");
+    p_slc = 0;
+    slc_delay_max = 30;
     set_pools(40, 32, 16, 8);
     p_noise = 0;
     p_irsp  = 0;
@@ -1810,6 +1937,10 @@ module tb_tracker;
     p_victim = 0;
     p_irsp = 0;
     p_noise = 0;
+    p_slc = 0;
+    slc_delay_max = 30;
+    n_slc = 0;
+    n_slc_multi = 0;
     foreach (trk_owner[i]) trk_owner[i] = -1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
@@ -1865,6 +1996,8 @@ module tb_tracker;
     rsp = '0;
     dat_evt_valid = 1'b0;
     dat_evt = '0;
+    slc_done_valid = 1'b0;
+    slc_done = '0;
     txrsp_ready = 1'b0;
     send_ready = 1'b0;
     send_done_valid = 1'b0;
@@ -1887,6 +2020,7 @@ module tb_tracker;
     test_rsp_merge();
     test_watchdog();
     test_stray_ack();
+    test_slc();
     test_random(1500);
 
     $display(
@@ -1896,9 +2030,12 @@ module tb_tracker;
              n_chained, n_error, n_ingress);
     $display("tb_tracker: %0d CompAcks, %0d merged free pulses, %0d cycles with a lock to check",
              n_ack, n_merged_free, n_lock_seen);
+    $display("tb_tracker: %0d SLC accesses, %0d while another of the entry was outstanding", n_slc,
+             n_slc_multi);
     expect_true(
         n_replay > 0 && n_vb_wait > 0 && n_vb_race > 0 && n_chained > 0 && n_error > 0 &&
-                n_ingress > 0 && n_merged_free > 0 && n_lock_seen > 0,
+                n_ingress > 0 && n_merged_free > 0 && n_lock_seen > 0 && n_slc > 0 &&
+                n_slc_multi > 0,
         "every case was reached");
     $display("tb_tracker: %0d requests, %0d checks, %0d errors", req_count, checks, errors);
     if (errors != 0) $fatal(1, "tb_tracker: FAIL");
