@@ -252,6 +252,10 @@ module ehn_top
 
   // Errors and idle
   logic [ERR_SOURCES-1:0] err_valid;
+  logic snp_proto_err_valid;
+  err_rpt_t snp_proto_err;
+  logic trk_proto_err_valid;
+  err_rpt_t trk_proto_err;
   err_rpt_t [ERR_SOURCES-1:0] err;
   logic [CE_SOURCES-1:0] ce;
   logic [CE_SOURCES-1:0] ce_tagpipe;
@@ -394,6 +398,8 @@ module ehn_top
       .o_free_line      (trk_free_line),
       .o_err_valid      (err_valid[ERR_SRC_WDOG]),
       .o_err            (err[ERR_SRC_WDOG]),
+      .o_proto_err_valid(trk_proto_err_valid),
+      .o_proto_err      (trk_proto_err),
       .o_idle           (idle_tracker)
   );
 
@@ -608,9 +614,21 @@ module ehn_top
       .i_dat_evt      (dat_evt),
       .o_done_valid   (snp_done_valid),
       .o_done         (snp_done),
-      .o_err_valid    (err_valid[ERR_SRC_PROTO]),
-      .o_err          (err[ERR_SRC_PROTO]),
+      .o_err_valid    (snp_proto_err_valid),
+      .o_err          (snp_proto_err),
       .o_idle         (idle_snoop)
+  );
+
+  // Protocol errors of the snoop engine and the tracker share one record
+  ehn_err_merge #(
+      .N(2)
+  ) u_proto_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid({trk_proto_err_valid, snp_proto_err_valid}),
+      .i_rpt  ({trk_proto_err, snp_proto_err}),
+      .o_valid(err_valid[ERR_SRC_PROTO]),
+      .o_rpt  (err[ERR_SRC_PROTO])
   );
 
   // Shared data buffer. A posted memory write takes over its line.

@@ -58,6 +58,8 @@ module ehn_tracker
     output db_line_t o_free_line,
     output logic o_err_valid,
     output err_rpt_t o_err,
+    output logic o_proto_err_valid,
+    output err_rpt_t o_proto_err,
     output logic o_idle
 );
 
@@ -82,6 +84,7 @@ module ehn_tracker
   entry_vec_t sf_lock;
   entry_vec_t slc_lock;
   entry_vec_t wdog_fire;
+  entry_vec_t ack_stray;
   trk_id_t next_id[N];
   line_addr_t line_addr[N];
   logic [3:0] res_wait[N];
@@ -723,8 +726,47 @@ module ehn_tracker
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
 
+  // Log a CompAck that no entry expects as a protocol error, in the layout of the
+  // snoop engine's unexpected responses with its own kind code
+  localparam logic [3:0] PROTO_KIND_ACK = 4'h3;
+
+  logic ack_any;
+  logic proto_valid_r;
+  err_rpt_t proto_r;
+
+  assign ack_any = i_rsp_valid && i_rsp.opcode == RSP_COMP_ACK;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_valid_r <= 1'b0;
+    end else begin
+      proto_valid_r <= ack_any && (!ack_in || (ack_stray != '0));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ack_any) begin
+      proto_r.sev <= ERR_SEV_UNCORR;
+      proto_r.addr <= '0;
+      proto_r.info <= {
+        PROTO_KIND_ACK,
+        i_rsp.opcode,
+        1'b0,
+        i_rsp.src_id,
+        i_rsp.txn_id,
+        3'b0,
+        i_rsp.resp_err,
+        i_rsp.resp
+      };
+    end
+  end
+
+  assign o_proto_err_valid = proto_valid_r;
+  assign o_proto_err = proto_r;
+
   // Idle once no entry is live and no retirement or response is still on its way out
-  assign o_idle = (live == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r;
+  assign o_idle = (live == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r &&
+      !proto_valid_r;
 
   // Keep the age order of entries
   for (genvar gi = 0; gi < N; gi++) begin : g_age_row
@@ -814,7 +856,8 @@ module ehn_tracker
         .o_slc_lock     (slc_lock[gi]),
         .o_slc_way      (slc_way[gi]),
         .o_wdog_fire    (wdog_fire[gi]),
-        .o_wdog_err     (wdog_err[gi])
+        .o_wdog_err     (wdog_err[gi]),
+        .o_ack_stray    (ack_stray[gi])
     );
   end
 

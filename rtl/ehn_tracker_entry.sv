@@ -82,7 +82,8 @@ module ehn_tracker_entry
     output logic o_slc_lock,
     output way_t o_slc_way,
     output logic o_wdog_fire,
-    output err_rpt_t o_wdog_err
+    output err_rpt_t o_wdog_err,
+    output logic o_ack_stray
 );
 
   typedef enum logic [2:0] {
@@ -597,6 +598,10 @@ module ehn_tracker_entry
       !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
       (!exp_ack_r || ack_got_r) && (slc_pend_r == '0);
 
+  // Flag a CompAck that the entry does not expect: a second one, one from another
+  // node, or one for a free entry or a request that asked for none
+  assign o_ack_stray = i_ack_en && !(ack_ok && !ack_got_r);
+
   // Watchdog report
   assign o_wdog_fire = wdog_pend_r;
   always_comb begin
@@ -639,10 +644,6 @@ module ehn_tracker_entry
 
   a_retire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
-
-  a_ack_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_ack_en |-> ack_ok && !ack_got_r)
-  else $error("CompAck for an entry that expects none, a second one, or one from another node");
 
   a_tail_or_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));

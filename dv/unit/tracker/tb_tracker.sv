@@ -190,6 +190,8 @@ module tb_tracker;
   db_line_t free_line;
   logic err_valid;
   err_rpt_t err;
+  logic proto_valid;
+  err_rpt_t proto;
   logic idle;
 
   ehn_tracker u_dut (
@@ -243,6 +245,8 @@ module tb_tracker;
       .o_free_line      (free_line),
       .o_err_valid      (err_valid),
       .o_err            (err),
+      .o_proto_err_valid(proto_valid),
+      .o_proto_err      (proto),
       .o_idle           (idle)
   );
 
@@ -318,6 +322,8 @@ module tb_tracker;
   int slc_delay_max;
   int n_slc;
   int n_slc_multi;
+  int n_stray;
+  rsp_flit_t stray_expect[$];
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -1179,6 +1185,27 @@ module tb_tracker;
       end
     end
 
+    // Protocol errors: one per stray CompAck, in order
+    if (proto_valid) begin
+      rsp_flit_t f;
+      expect_true(stray_expect.size() > 0, "protocol error with no stray CompAck");
+      if (stray_expect.size() > 0) begin
+        f = stray_expect.pop_front();
+        n_stray++;
+        expect_true(
+            proto.sev == ERR_SEV_UNCORR && proto.info[31:28] == 4'h3 &&
+                    proto.info[27:24] == RSP_COMP_ACK && proto.info[22:16] == f.src_id &&
+                    proto.info[15:8] == f.txn_id,
+            $sformatf(
+            "protocol error record %h for a CompAck from %h with TxnID %h",
+            proto.info,
+            f.src_id,
+            f.txn_id
+            ));
+      end
+    end
+    expect_true(stray_expect.size() <= 1, "stray CompAck not logged");
+
     // Inputs delivered this cycle
     if (alloc_valid) begin
       live_entries++;
@@ -1223,11 +1250,14 @@ module tb_tracker;
       update_done(id);
     end
     if (rsp_valid && rsp.opcode == RSP_COMP_ACK) begin
-      id = trk_owner[rsp.txn_id];
-      if (id >= 0 && reqs[id].need_ack && rsp.src_id == reqs[id].a.src_id) begin
+      id = (int'(rsp.txn_id) < N) ? trk_owner[rsp.txn_id] : -1;
+      if (id >= 0 && !reqs[id].done && reqs[id].need_ack && !reqs[id].ack_sent &&
+          rsp.src_id == reqs[id].a.src_id) begin
         n_ack++;
         reqs[id].ack_sent = 1'b1;
         update_done(id);
+      end else begin
+        stray_expect.push_back(rsp);
       end
     end
     if (db_freed) begin
@@ -1347,6 +1377,11 @@ module tb_tracker;
       f = '0;
       f.opcode = RSP_SNP_RESP;
       f.txn_id = txn_id_t'($urandom_range(N - 1));
+      if (coin(20)) begin
+        f.opcode = RSP_COMP_ACK;
+        f.src_id = node_id_t'($urandom_range(127));
+        f.txn_id = txn_id_t'($urandom_range(255));
+      end
       rsp_valid <= 1'b1;
       rsp <= f;
     end
@@ -1793,8 +1828,7 @@ module tb_tracker;
     while (!reqs[a].cdata_done || reqs[b].trk < 0) step();
     run(5);
 
-    // The entries' own assertions flag these, so they are off while the strays go in
-    $assertoff(0, tb_tracker.u_dut);
+    // Another node, an entry that expects none, a TxnID past the entries, a free entry
     retired = 0;
     for (int c = 0; c < 4; c++) retired += retires_by_class[c];
     f = '0;
@@ -1806,14 +1840,24 @@ module tb_tracker;
     f.src_id = reqs[b].a.src_id;
     f.txn_id = txn_id_t'(reqs[b].trk);
     rsp_q.push_back('{due: cyc + 3, flit: f});
+    f.txn_id = TXN_VB_BASE | 8'h5;
+    rsp_q.push_back('{due: cyc + 4, flit: f});
+    for (int t = 0; t < N; t++) begin
+      if (t != reqs[a].trk && t != reqs[b].trk) begin
+        f.txn_id = txn_id_t'(t);
+        break;
+      end
+    end
+    rsp_q.push_back('{due: cyc + 9, flit: f});
     run(30);
-    $asserton(0, tb_tracker.u_dut);
     for (int c = 0; c < 4; c++) retired -= retires_by_class[c];
     expect_true(retired == 0 && !reqs[a].done, "stray CompAcks retired no entry");
 
-    // The real CompAck still completes the read
+    // The real CompAck completes the read, and a second one is stray
     send_ack(a, cyc + 1);
+    send_ack(a, cyc + 2);
     drain("stray CompAcks ignored");
+    expect_true(n_stray >= 5, $sformatf("%0d stray CompAcks logged, expected 5", n_stray));
   endtask
 
   // SLC accesses: CompData and retirement wait for every access of the entry
@@ -1941,6 +1985,7 @@ module tb_tracker;
     slc_delay_max = 30;
     n_slc = 0;
     n_slc_multi = 0;
+    n_stray = 0;
     foreach (trk_owner[i]) trk_owner[i] = -1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
@@ -2032,6 +2077,7 @@ module tb_tracker;
              n_ack, n_merged_free, n_lock_seen);
     $display("tb_tracker: %0d SLC accesses, %0d while another of the entry was outstanding", n_slc,
              n_slc_multi);
+    $display("tb_tracker: %0d stray CompAcks logged", n_stray);
     expect_true(
         n_replay > 0 && n_vb_wait > 0 && n_vb_race > 0 && n_chained > 0 && n_error > 0 &&
                 n_ingress > 0 && n_merged_free > 0 && n_lock_seen > 0 && n_slc > 0 &&
