@@ -400,6 +400,7 @@ module ehn_top
       .o_err            (err[ERR_SRC_WDOG]),
       .o_proto_err_valid(trk_proto_err_valid),
       .o_proto_err      (trk_proto_err),
+      .i_absorb_clear   (1'b0),
       .o_idle           (idle_tracker)
   );
 

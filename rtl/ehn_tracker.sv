@@ -60,6 +60,7 @@ module ehn_tracker
     output err_rpt_t o_err,
     output logic o_proto_err_valid,
     output err_rpt_t o_proto_err,
+    input logic i_absorb_clear,
     output logic o_idle
 );
 
@@ -85,6 +86,11 @@ module ehn_tracker
   entry_vec_t slc_lock;
   entry_vec_t wdog_fire;
   entry_vec_t ack_stray;
+  entry_vec_t keep;
+  entry_vec_t chain_err;
+  entry_vec_t absorbing;
+  entry_vec_t busy;
+  logic [3:0] drop_turn[N];
   trk_id_t next_id[N];
   line_addr_t line_addr[N];
   logic [3:0] res_wait[N];
@@ -110,6 +116,7 @@ module ehn_tracker
   entry_vec_t alloc_en;
   entry_vec_t set_next;
   entry_vec_t wake;
+  logic wake_err;
   entry_vec_t offer_load;
   entry_vec_t accept;
   entry_vec_t out_en;
@@ -177,7 +184,9 @@ module ehn_tracker
   entry_vec_t new_match_r;
   logic new_vb_hit_r;
   vb_id_t new_vb_idx_r;
+  logic new_absorb_r;
   pass_req_t fresh_r;
+  entry_vec_t line_eq;
   entry_vec_t tail_hit;
   entry_vec_t match_nxt;
   logic [VB_ENTRIES-1:0] vb_hit;
@@ -186,7 +195,8 @@ module ehn_tracker
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      tail_hit[i] = tail[i] && !retire_sel[i] && (line_addr[i] == alloc_line);
+      line_eq[i]  = (line_addr[i] == alloc_line);
+      tail_hit[i] = tail[i] && !retire_sel[i] && line_eq[i];
     end
     if (new_valid_r && new_line_r == alloc_line) begin
       match_nxt = entry_vec_t'(1) << new_id_r;
@@ -220,10 +230,12 @@ module ehn_tracker
       new_valid_r  <= 1'b0;
       new_match_r  <= '0;
       new_vb_hit_r <= 1'b0;
+      new_absorb_r <= 1'b0;
     end else begin
       new_valid_r  <= i_alloc_valid && alloc_ok;
       new_match_r  <= (i_alloc_valid && alloc_ok) ? match_nxt : '0;
       new_vb_hit_r <= i_alloc_valid && alloc_ok && (|vb_hit);
+      new_absorb_r <= i_alloc_valid && alloc_ok && ((absorbing & line_eq) != '0);
     end
   end
 
@@ -236,16 +248,17 @@ module ehn_tracker
     end
   end
 
-  // Resolve the new entry: link behind a tail that is not retiring now
+  // Resolve the new entry: complete it through the error flow when its line is
+  // absorbed, else link it behind a tail that is not retiring now
   entry_vec_t pred;
   logic new_link;
   logic new_vb_wait;
   logic new_go;
 
-  assign pred = new_valid_r ? (new_match_r & ~retire_sel) : '0;
+  assign pred = (new_valid_r && !new_absorb_r) ? (new_match_r & ~retire_sel) : '0;
   assign new_link = |pred;
   assign new_vb_wait = new_vb_hit_r;
-  assign new_go = new_valid_r && !new_link && !new_vb_wait;
+  assign new_go = new_valid_r && !new_link && !new_vb_wait && !new_absorb_r;
   assign set_next = pred;
 
   // Request port: replays oldest first, then requests round-robin
@@ -438,10 +451,19 @@ module ehn_tracker
     end
   end
 
+  logic [3:0] dropped;
+
+  always_comb begin
+    dropped = '0;
+    for (int i = 0; i < N; i++) begin
+      dropped = dropped | drop_turn[i];
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < 4; r++) begin
-      turn[r] = freed[r] || lost_turn_r[r] || (i_out_valid && lacked_out[r] && !i_out.vb_wait &&
-                             !(i_out.replay && i_out.lack[r]));
+      turn[r] = freed[r] || lost_turn_r[r] || dropped[r] ||
+          (i_out_valid && lacked_out[r] && !i_out.vb_wait && !(i_out.replay && i_out.lack[r]));
       for (int i = 0; i < N; i++) begin
         waiters[r][i] = res_wait[i][r];
       end
@@ -604,8 +626,10 @@ module ehn_tracker
   entry_vec_t retire_sel_r;
   logic retire_any_r;
   trk_id_t retire_id_r;
+  logic retire_keep_r;
   logic retired_r;
   trk_id_t retired_id_r;
+  logic retired_keep_r;
   logic retire_valid_r;
   qos_class_t retire_class_r;
   logic free_valid_r;
@@ -627,7 +651,8 @@ module ehn_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    retire_id_r <= encode(retire_pick);
+    retire_id_r   <= encode(retire_pick);
+    retire_keep_r <= (retire_pick & keep) != '0;
   end
 
   assign retire_sel = retire_sel_r;
@@ -644,10 +669,12 @@ module ehn_tracker
   end
 
   always_ff @(posedge i_clk) begin
-    retired_id_r <= retire_id_r;
+    retired_id_r   <= retire_id_r;
+    retired_keep_r <= retire_keep_r;
   end
 
-  // Wake the next entry of the retired entry's line
+  // Wake the next entry of the retired entry's line. Behind an absorbed line the
+  // next entry completes through the error flow.
   always_comb begin
     wake = '0;
     if (retired_r && has_next[retired_id_r]) begin
@@ -655,14 +682,17 @@ module ehn_tracker
     end
   end
 
-  // Report the retirement and free a line still held
+  assign wake_err = chain_err[retired_id_r];
+
+  // Report the retirement and free a line still held. A release that keeps the
+  // entry live reports nothing.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_valid_r <= 1'b0;
       free_valid_r   <= 1'b0;
     end else begin
-      retire_valid_r <= retired_r;
-      free_valid_r   <= retired_r && has_line[retired_id_r];
+      retire_valid_r <= retired_r && !retired_keep_r;
+      free_valid_r   <= retired_r && !retired_keep_r && has_line[retired_id_r];
     end
   end
 
@@ -764,8 +794,9 @@ module ehn_tracker
   assign o_proto_err_valid = proto_valid_r;
   assign o_proto_err = proto_r;
 
-  // Idle once no entry is live and no retirement or response is still on its way out
-  assign o_idle = (live == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r &&
+  // Idle once no entry is busy and no retirement or response is still on its way
+  // out. Absorbing entries with nothing left to send count as idle.
+  assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r &&
       !proto_valid_r;
 
   // Keep the age order of entries
@@ -800,11 +831,13 @@ module ehn_tracker
         .i_alloc        (alloc_en[gi]),
         .i_alloc_req    (i_alloc),
         .i_link         (new_link),
+        .i_line_err     (new_absorb_r),
         .i_vb_hit       (new_vb_wait),
         .i_vb_hit_idx   (new_vb_idx_r),
         .i_set_next     (set_next[gi]),
         .i_next_id      (new_id_r),
         .i_wake         (wake[gi]),
+        .i_wake_err     (wake_err),
         .i_offer_load   (offer_load[gi]),
         .i_accept       (accept[gi]),
         .i_out_en       (out_en[gi]),
@@ -829,6 +862,7 @@ module ehn_tracker
         .i_tick         (tick),
         .i_wdog_limit   (i_cfg.wdog_limit),
         .i_wdog_taken   (wdog_taken[gi]),
+        .i_absorb_clear (i_absorb_clear),
         .o_live         (live[gi]),
         .o_tail         (tail[gi]),
         .o_has_next     (has_next[gi]),
@@ -841,6 +875,7 @@ module ehn_tracker
         .o_resv         (resv[gi]),
         .o_lacked       (lacked[gi]),
         .o_freed_in_pass(freed_in_pass[gi]),
+        .o_drop_turn    (drop_turn[gi]),
         .o_pass         (pass[gi]),
         .o_rsp_want     (rsp_want[gi]),
         .o_rsp          (rsp[gi]),
@@ -848,6 +883,10 @@ module ehn_tracker
         .o_send_armed   (send_armed[gi]),
         .o_send         (send[gi]),
         .o_retire_ready (retire_ready[gi]),
+        .o_keep         (keep[gi]),
+        .o_chain_err    (chain_err[gi]),
+        .o_absorbing    (absorbing[gi]),
+        .o_busy         (busy[gi]),
         .o_class        (cls[gi]),
         .o_has_line     (has_line[gi]),
         .o_line         (line[gi]),
@@ -902,6 +941,10 @@ module ehn_tracker
 
   a_outcome_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> live[i_out.trk]);
+
+  a_release_keeps :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   retired_r && retired_keep_r |-> live[retired_id_r]);
 
   a_free_with_retire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> o_retire_valid);

@@ -12,6 +12,7 @@ module ehn_tracker_entry
     input logic i_alloc,
     input trk_alloc_t i_alloc_req,
     input logic i_link,
+    input logic i_line_err,
     input logic i_vb_hit,
     input vb_id_t i_vb_hit_idx,
 
@@ -19,6 +20,7 @@ module ehn_tracker_entry
     input logic i_set_next,
     input trk_id_t i_next_id,
     input logic i_wake,
+    input logic i_wake_err,
 
     // Passes and outcomes
     input logic i_offer_load,
@@ -53,6 +55,7 @@ module ehn_tracker_entry
     input logic i_tick,
     input logic [11:0] i_wdog_limit,
     input logic i_wdog_taken,
+    input logic i_absorb_clear,
 
     // Status
     output logic o_live,
@@ -67,6 +70,7 @@ module ehn_tracker_entry
     output logic [3:0] o_resv,
     output logic [3:0] o_lacked,
     output logic [3:0] o_freed_in_pass,
+    output logic [3:0] o_drop_turn,
     output pass_req_t o_pass,
     output logic o_rsp_want,
     output rsp_flit_t o_rsp,
@@ -74,6 +78,10 @@ module ehn_tracker_entry
     output logic o_send_armed,
     output db_send_t o_send,
     output logic o_retire_ready,
+    output logic o_keep,
+    output logic o_chain_err,
+    output logic o_absorbing,
+    output logic o_busy,
     output qos_class_t o_class,
     output logic o_has_line,
     output db_line_t o_line,
@@ -162,6 +170,14 @@ module ehn_tracker_entry
   logic wdog_fired_r;
   logic wdog_pend_r;
   logic [SLC_PEND_W-1:0] slc_pend_r;
+  logic comp_done_r;
+  logic dbid_done_r;
+  logic absorb_r;
+  logic released_r;
+  logic releasing_r;
+  logic cleared_r;
+  logic chained_r;
+  logic line_err_r;
 
   logic effective;
   logic satisfied;
@@ -170,6 +186,16 @@ module ehn_tracker_entry
   logic live;
   logic slc_clear;
   logic cdata_now;
+  logic expired;
+  logic absorb_go;
+  logic owe;
+  logic absorb_cdata;
+  logic absorb_dbid;
+  logic absorb_comp;
+  logic err_wake;
+  logic err_new;
+  logic err_start;
+  logic quiet;
 
   // Flow conditions
   assign live = (state_r != ST_FREE);
@@ -181,9 +207,36 @@ module ehn_tracker_entry
   // the cycle the send is decided, which saves a cycle on a read hit.
   assign slc_clear = (slc_pend_r == '0) || (slc_pend_r == SLC_PEND_W'(1) && i_slc_en);
   assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
-      (then_r != THEN_COMPDATA || slc_clear);
+      (then_r != THEN_COMPDATA || slc_clear) && !expired;
   assign cdata_now = run_then && (then_r == THEN_COMPDATA);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
+
+  // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
+  // stops at expiry, and it completes its requester with an error where nothing
+  // has completed it yet.
+  assign expired = wdog_fired_r;
+  assign absorb_go = expired && !absorb_r && (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT,
+                                                              ST_ACTIVE} ||
+                                              (state_r == ST_READY && !offered_r));
+  assign owe = !comp_done_r && !cdata_pend_r && !cdata_busy_r && !comp_pend_r &&
+      !(dbid_pend_r && dbid_op_r == RSP_COMP_DBID_RESP);
+  assign absorb_cdata = absorb_go && owe && has_rdata(opcode_r);
+  assign absorb_dbid = absorb_go && owe && !has_rdata(
+      opcode_r
+  ) && has_wdata(
+      opcode_r
+  ) && !dbid_done_r && !dbid_pend_r;
+  assign absorb_comp = absorb_go && owe && !absorb_cdata && !absorb_dbid;
+
+  // Complete through the error flow behind an absorbed line: a chained request
+  // woken by the entry ahead of it, or a new request to an absorbed line
+  assign err_wake = (state_r == ST_CHAIN) && i_wake && i_wake_err && !absorb_go;
+  assign err_new = (state_r == ST_NEW) && i_line_err;
+  assign err_start = err_wake || err_new;
+
+  // Nothing left to send or report
+  assign quiet = !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
+      (slc_pend_r == '0);
 
   // Take CompAck only from the requester of an entry that asked for one
   assign ack_ok = i_ack_en && live && exp_ack_r && (i_ack_src == src_id_r);
@@ -211,6 +264,17 @@ module ehn_tracker_entry
       resp_err_r <= RESP_ERR_NDERR;
       dbid_err_r <= RESP_ERR_NDERR;
       dbid_op_r <= has_rdata(i_alloc_req.opcode) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+    end else if (err_start) begin
+      resp_r <= RESP_I;
+      resp_err_r <= RESP_ERR_NDERR;
+      dbid_err_r <= RESP_ERR_NDERR;
+      dbid_op_r <= has_rdata(opcode_r) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+    end else if (absorb_cdata || absorb_comp) begin
+      resp_r <= RESP_I;
+      resp_err_r <= RESP_ERR_NDERR;
+    end else if (absorb_dbid) begin
+      dbid_op_r  <= RSP_COMP_DBID_RESP;
+      dbid_err_r <= RESP_ERR_NDERR;
     end else if (effective) begin
       ctx_r <= i_out.ctx;
       resp_r <= i_out.resp;
@@ -259,6 +323,8 @@ module ehn_tracker_entry
           state_nxt = ST_PASS;
         end else if (i_offer_load) begin
           state_nxt = ST_READY;
+        end else if (i_line_err) begin
+          state_nxt = ST_ACTIVE;
         end else if (i_link) begin
           state_nxt = ST_CHAIN;
         end else if (i_vb_hit) begin
@@ -269,7 +335,7 @@ module ehn_tracker_entry
       end
       ST_CHAIN: begin
         if (i_wake) begin
-          state_nxt = ST_READY;
+          state_nxt = i_wake_err ? ST_ACTIVE : ST_READY;
         end
       end
       ST_VB_WAIT: begin
@@ -299,7 +365,7 @@ module ehn_tracker_entry
         end
       end
       ST_ACTIVE: begin
-        if (i_retire) begin
+        if (i_retire && !o_keep) begin
           state_nxt = ST_FREE;
         end else if (run_then && then_r == THEN_RESULT) begin
           state_nxt = ST_READY;
@@ -307,6 +373,9 @@ module ehn_tracker_entry
       end
       default: state_nxt = state_r;
     endcase
+    if (absorb_go) begin
+      state_nxt = ST_ACTIVE;
+    end
   end
 
   // Update control state
@@ -338,6 +407,14 @@ module ehn_tracker_entry
       sf_lock_r <= 1'b0;
       slc_lock_r <= 1'b0;
       slc_pend_r <= '0;
+      comp_done_r <= 1'b0;
+      dbid_done_r <= 1'b0;
+      absorb_r <= 1'b0;
+      released_r <= 1'b0;
+      releasing_r <= 1'b0;
+      cleared_r <= 1'b0;
+      chained_r <= 1'b0;
+      line_err_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
 
@@ -378,12 +455,48 @@ module ehn_tracker_entry
         rsp_busy_r <= 1'b0;
         sf_lock_r <= 1'b0;
         slc_lock_r <= 1'b0;
+        comp_done_r <= 1'b0;
+        dbid_done_r <= 1'b0;
+        absorb_r <= 1'b0;
+        released_r <= 1'b0;
+        releasing_r <= 1'b0;
+        cleared_r <= 1'b0;
+        chained_r <= 1'b0;
+        line_err_r <= 1'b0;
       end else begin
 
-        // Track the chain tail
+        // Track the chain tail. A release hands the chain on and leaves it, and the
+        // link is dropped a cycle later, once the wake-up has read it.
         if (i_set_next) begin
           tail_r <= 1'b0;
           has_next_r <= 1'b1;
+        end else if (i_retire && o_keep) begin
+          tail_r <= 1'b0;
+        end else if (releasing_r) begin
+          has_next_r <= 1'b0;
+        end
+        if (err_new) begin
+          tail_r <= 1'b0;
+        end
+        releasing_r <= i_retire && o_keep;
+        if (i_retire && o_keep) begin
+          released_r <= 1'b1;
+        end
+
+        // Absorb on expiry and wait for the software clear
+        if (absorb_go) begin
+          absorb_r <= 1'b1;
+        end
+        if (absorb_r && i_absorb_clear) begin
+          cleared_r <= 1'b1;
+        end
+        if (absorb_go) begin
+          chained_r <= (state_r == ST_CHAIN) && !i_wake;
+        end else if (i_wake) begin
+          chained_r <= 1'b0;
+        end
+        if (err_wake) begin
+          line_err_r <= 1'b1;
         end
 
         // Track the offer register and the pass kind
@@ -419,7 +532,30 @@ module ehn_tracker_entry
         end
 
         // Record events; an effective outcome consumes what the last one expected
-        if (effective) begin
+        if (err_start) begin
+          err_flow_r <= 1'b1;
+          exp_snp_r <= 1'b0;
+          exp_mem_r <= 1'b0;
+          exp_wdata_r <= has_wdata(opcode_r);
+          ev_snp_r <= 1'b0;
+          ev_mem_r <= 1'b0;
+          ev_wdata_r <= 1'b0;
+          if (has_rdata(opcode_r)) begin
+            then_r <= THEN_COMPDATA;
+          end else if (has_wdata(opcode_r)) begin
+            then_r <= THEN_NONE;
+          end else begin
+            then_r <= THEN_COMP;
+          end
+        end else if (absorb_go) begin
+          ev_snp_r <= ev_snp_r || i_snp_en;
+          ev_mem_r <= ev_mem_r || i_mem_en;
+          ev_wdata_r <= ev_wdata_r || i_wdata_en;
+          then_r <= THEN_NONE;
+          if (absorb_cdata) begin
+            err_flow_r <= 1'b1;
+          end
+        end else if (effective) begin
           ev_snp_r <= (ev_snp_r && !exp_snp_r) || i_snp_en;
           ev_mem_r <= (ev_mem_r && !exp_mem_r) || i_mem_en;
           ev_wdata_r <= (ev_wdata_r && !exp_wdata_r) || i_wdata_en;
@@ -463,18 +599,26 @@ module ehn_tracker_entry
         end
 
         // Queue the responses and the data send
-        if (effective && i_out.send_dbid) begin
+        if ((effective && i_out.send_dbid) || absorb_dbid || (err_start && has_wdata(
+                opcode_r
+            ))) begin
           dbid_pend_r <= 1'b1;
         end else if (i_rsp_load && dbid_pend_r) begin
           dbid_pend_r <= 1'b0;
         end
-        if (run_then && then_r == THEN_COMP) begin
+        if ((run_then && then_r == THEN_COMP) || absorb_comp) begin
           comp_pend_r <= 1'b1;
         end else if (i_rsp_load && !dbid_pend_r) begin
           comp_pend_r <= 1'b0;
         end
+        if (i_send_load || (i_rsp_load && (!dbid_pend_r || dbid_op_r == RSP_COMP_DBID_RESP))) begin
+          comp_done_r <= 1'b1;
+        end
+        if (i_rsp_load && dbid_pend_r) begin
+          dbid_done_r <= 1'b1;
+        end
         rsp_busy_r <= (rsp_busy_r && !i_rsp_done) || i_rsp_load;
-        if (cdata_now && !i_send_load) begin
+        if ((cdata_now && !i_send_load) || absorb_cdata) begin
           cdata_pend_r <= 1'b1;
         end else if (i_send_load) begin
           cdata_pend_r <= 1'b0;
@@ -515,10 +659,17 @@ module ehn_tracker_entry
   assign o_has_next = has_next_r;
   assign o_next = next_r;
   assign o_line_addr = line_of(addr_r);
-  assign o_req_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REQUEST);
-  assign o_replay_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REPLAY);
-  assign o_result_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_RESULT);
-  assign o_res_wait = (state_r == ST_RES_WAIT) ? lack_rem_r : '0;
+  assign o_req_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REQUEST) && !expired;
+  assign o_replay_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REPLAY) &&
+      !expired;
+  assign o_result_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_RESULT) &&
+      !expired;
+  assign o_res_wait = (state_r == ST_RES_WAIT && !expired) ? lack_rem_r : '0;
+
+  // Hand on the resource turns that an absorbed replay held
+  assign o_drop_turn = (absorb_go && kind_r == PASS_REPLAY &&
+                        state_r inside {ST_READY, ST_RES_WAIT, ST_VB_WAIT}) ?
+      (lacked_r & ~((state_r == ST_RES_WAIT) ? lack_rem_r : 4'b0)) : '0;
   assign o_lacked = lacked_r;
   assign o_freed_in_pass = freed_in_pass_r;
   assign o_resv = (state_r == ST_RES_WAIT ||
@@ -593,10 +744,18 @@ module ehn_tracker_entry
     o_send.use_line_be = 1'b0;
   end
 
-  // Retire once the flow is complete
-  assign o_retire_ready = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_NONE) &&
-      !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
-      (!exp_ack_r || ack_got_r) && (slc_pend_r == '0);
+  // Retire once the flow is complete. An absorbing entry or one completed behind
+  // an absorbed line first releases its chain through the retire path and stays
+  // live. An absorbing entry then retires only after the software clear.
+  assign o_keep = (absorb_r || line_err_r) && !released_r;
+  assign o_chain_err = line_err_r || (absorb_r && !cleared_r);
+  assign o_absorbing = live && absorb_r && !cleared_r;
+  assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb_r ?
+      (cleared_r && quiet && !chained_r && !releasing_r) :
+      (satisfied && (then_r == THEN_NONE) && quiet && (!exp_ack_r || ack_got_r) && !releasing_r)));
+
+  // Busy for the drain: every live entry but an absorbing one with nothing left to send
+  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend_r);
 
   // Flag a CompAck that the entry does not expect: a second one, one from another
   // node, or one for a free entry or a request that asked for none
@@ -666,6 +825,18 @@ module ehn_tracker_entry
                    i_send_load |-> cdata_pend_r || (o_send_armed && i_slc_en));
 
   a_wake_in_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN || absorb_r);
+
+  a_absorb_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   live && (absorb_r || line_err_r) |-> state_r == ST_ACTIVE);
+
+  a_absorb_no_pass :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_r |-> !o_req_ready && !o_replay_ready && !o_result_ready && !i_out_en);
+
+  a_error_completion_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_go && owe |-> !cdata_pend_r && !comp_pend_r);
 
 endmodule

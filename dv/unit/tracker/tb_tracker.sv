@@ -102,6 +102,11 @@ module tb_tracker;
     int slc_delay;
     int cdata_cyc;
     int comp_cyc;
+    bit err_flow;
+    bit may_expire;
+    bit absorbed;
+    bit absorbed_live;
+    bit hold_wdata;
   } req_t;
 
   typedef struct {
@@ -192,6 +197,7 @@ module tb_tracker;
   err_rpt_t err;
   logic proto_valid;
   err_rpt_t proto;
+  logic absorb_clear;
   logic idle;
 
   ehn_tracker u_dut (
@@ -247,6 +253,7 @@ module tb_tracker;
       .o_err            (err),
       .o_proto_err_valid(proto_valid),
       .o_proto_err      (proto),
+      .i_absorb_clear   (absorb_clear),
       .o_idle           (idle)
   );
 
@@ -293,8 +300,9 @@ module tb_tracker;
   int active[$];
   int db_returning[$];
   int irsp_wait_entries;
-  int wdog_expect_id;
   int wdog_seen;
+  int absorbed_by_class[4];
+  bit clear_pending;
   int db_hold_until;
   int p_vb_race;
 
@@ -323,6 +331,7 @@ module tb_tracker;
   int n_slc;
   int n_slc_multi;
   int n_stray;
+  int n_converted;
   rsp_flit_t stray_expect[$];
 
   initial clk = 1'b0;
@@ -446,6 +455,7 @@ module tb_tracker;
     r.need_ack = a.exp_comp_ack;
     r.next_kind = PASS_REQUEST;
     r.expect_pass = (a.err == REQ_ERR_NONE);
+    r.err_flow = (a.err != REQ_ERR_NONE);
     r.alloc_cyc = -1;
     reqs[id] = r;
     active.push_back(id);
@@ -465,7 +475,8 @@ module tb_tracker;
   function automatic void bind_trk(input int id, input int trk);
     if (reqs[id].trk < 0) begin
       expect_true(
-          trk_owner[trk] < 0 || reqs[trk_owner[trk]].done, $sformatf(
+          trk_owner[trk] < 0 || (reqs[trk_owner[trk]].done && !reqs[trk_owner[trk]].absorbed_live),
+          $sformatf(
           "entry %0d given to request %0d while request %0d holds it", trk, id, trk_owner[trk]));
       trk_owner[trk] = id;
       reqs[id].trk   = trk;
@@ -473,6 +484,92 @@ module tb_tracker;
       expect_true(reqs[id].trk == trk, $sformatf(
                   "request %0d moved from entry %0d to %0d", id, reqs[id].trk, trk));
     end
+  endfunction
+
+  // Expect the error flow: the completion of an illegal request, with no pass
+  function automatic void start_error(input int id);
+    reqs[id].err_flow = 1'b1;
+    reqs[id].started = 1'b1;
+    reqs[id].expect_pass = 1'b0;
+    reqs[id].effective_seen = 1'b1;
+    reqs[id].resp = RESP_I;
+    reqs[id].resp_err = RESP_ERR_NDERR;
+    reqs[id].snp_exp = 1'b0;
+    reqs[id].mem_exp = 1'b0;
+    if (reqs[id].kind == KIND_WRITE) begin
+      reqs[id].dbid_exp = 1'b1;
+      reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
+      reqs[id].dbid_err = RESP_ERR_NDERR;
+      reqs[id].wd_exp   = 1'b1;
+      reqs[id].then_act = THEN_NONE;
+    end else if (reqs[id].kind == KIND_READ) begin
+      reqs[id].then_act = THEN_COMPDATA;
+    end else begin
+      reqs[id].then_act = THEN_COMP;
+    end
+  endfunction
+
+  // A line is absorbed while an absorbed request holds its entry
+  function automatic bit line_absorbed(input line_addr_t line);
+    foreach (active[i]) begin
+      if (reqs[active[i]].absorbed_live && line_of(reqs[active[i]].a.addr) == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // An expired request stops its flow, gets an error completion if none has been
+  // sent, and holds its entry until the clear. Requests waiting behind it on its
+  // line complete through the error flow.
+  function automatic void absorb(input int id);
+    req_t r;
+    r = reqs[id];
+    reqs[id].absorbed = 1'b1;
+    reqs[id].absorbed_live = 1'b1;
+    reqs[id].expect_pass = 1'b0;
+    reqs[id].snp_exp = 1'b0;
+    reqs[id].mem_exp = 1'b0;
+    reqs[id].wd_exp = 1'b0;
+    absorbed_by_class[r.a.qos_class]++;
+    if (r.done) begin
+      // nothing owed
+    end else if (r.kind == KIND_READ) begin
+      if (!r.cdata_sent) begin
+        reqs[id].then_act = THEN_COMPDATA;
+        reqs[id].resp = RESP_I;
+        reqs[id].resp_err = RESP_ERR_NDERR;
+        reqs[id].err_flow = 1'b1;
+      end
+    end else if (r.kind == KIND_WRITE) begin
+      if (!r.dbid_exp) begin
+        reqs[id].dbid_exp = 1'b1;
+        reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
+        reqs[id].dbid_err = RESP_ERR_NDERR;
+        reqs[id].then_act = THEN_NONE;
+      end else if (r.dbid_op == RSP_DBID_RESP && !r.comp_seen) begin
+        reqs[id].then_act = THEN_COMP;
+        reqs[id].resp = RESP_I;
+        reqs[id].resp_err = RESP_ERR_NDERR;
+      end else begin
+        reqs[id].then_act = THEN_NONE;
+      end
+    end else if (!r.comp_seen) begin
+      reqs[id].then_act = THEN_COMP;
+      reqs[id].resp = RESP_I;
+      reqs[id].resp_err = RESP_ERR_NDERR;
+    end
+    foreach (active[i]) begin
+      int k;
+      k = active[i];
+      if (k != id && !reqs[k].started && !reqs[k].err_flow && reqs[k].alloc_cyc >= 0 && line_of(
+              reqs[k].a.addr
+          ) == line_of(
+              r.a.addr
+          )) begin
+        start_error(k);
+        n_converted++;
+      end
+    end
+    update_done(id);
   endfunction
 
   // Give a data-buffer line back to the pool later
@@ -500,7 +597,7 @@ module tb_tracker;
       reqs[id].done_cyc = cyc;
       done_by_class[r.a.qos_class]++;
       last_progress = cyc;
-      if (r.has_line) begin
+      if (r.has_line && !r.absorbed_live) begin
         held_at_done[r.line] = id;
       end
     end
@@ -528,6 +625,7 @@ module tb_tracker;
   function automatic void send_wdata(input int id, input int dbid);
     db_evt_t e;
     int due;
+    if (reqs[id].hold_wdata) return;
     e = '0;
     e.owner = owner_t'(dbid);
     e.opcode = (reqs[id].kind == KIND_WRITE && reqs[id].a.opcode inside {REQ_WRITE_BACK_FULL,
@@ -535,7 +633,7 @@ module tb_tracker;
         DAT_COPY_BACK_WR_DATA : DAT_NON_COPY_BACK_WR_DATA;
     e.resp = resp_t'($urandom_range(7));
     e.resp_err = coin(10) ? RESP_ERR_DERR : RESP_ERR_OK;
-    e.sunk = (reqs[id].a.err != REQ_ERR_NONE);
+    e.sunk = reqs[id].err_flow;
     due = cyc + rand_range(1, 10);
     e.data_id = 1'b0;
     e.last = 1'b0;
@@ -930,6 +1028,7 @@ module tb_tracker;
   function automatic void event_check(input int id);
     req_t r;
     r = reqs[id];
+    if (r.absorbed) return;
     if (r.effective_seen && r.then_act == THEN_RESULT &&
         (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got)) begin
       reqs[id].expect_pass = 1'b1;
@@ -992,17 +1091,18 @@ module tb_tracker;
     foreach (active[i]) begin
       int id;
       id = active[i];
-      if (reqs[id].trk >= 0 && (!reqs[id].done || cyc <= reqs[id].done_cyc + LOCK_SLACK)) begin
+      if (reqs[id].trk >= 0 && (!reqs[id].done || cyc <= reqs[id].done_cyc + LOCK_SLACK ||
+                                reqs[id].absorbed_live)) begin
         if (reqs[id].lock && reqs[id].lock_from <= cyc && line_of(
                 reqs[id].a.addr
             ) % SF_SETS_FULL == int'(lock_sf_set)) begin
-          if (!reqs[id].done) must_sf[reqs[id].lock_way] = 1'b1;
+          if (!reqs[id].done || reqs[id].absorbed_live) must_sf[reqs[id].lock_way] = 1'b1;
           may_sf[reqs[id].lock_way] = 1'b1;
         end
         if (reqs[id].slc_lock && reqs[id].lock_from <= cyc && line_of(
                 reqs[id].a.addr
             ) % SLC_SETS_FULL == int'(lock_slc_set)) begin
-          if (!reqs[id].done) must_slc[reqs[id].slc_way] = 1'b1;
+          if (!reqs[id].done || reqs[id].absorbed_live) must_slc[reqs[id].slc_way] = 1'b1;
           may_slc[reqs[id].slc_way] = 1'b1;
         end
       end
@@ -1134,10 +1234,10 @@ module tb_tracker;
             $sformatf("request %0d CompData before it was due", id));
         expect_true(send.resp == reqs[id].resp && send.resp_err == reqs[id].resp_err, $sformatf(
                     "request %0d CompData resp", id));
-        expect_true(reqs[id].slc_out == 0, $sformatf(
+        expect_true(reqs[id].slc_out == 0 || reqs[id].err_flow, $sformatf(
                     "request %0d CompData with %0d SLC accesses unreported", id, reqs[id].slc_out));
         reqs[id].cdata_cyc = cyc;
-        if (reqs[id].a.err != REQ_ERR_NONE) begin
+        if (reqs[id].err_flow) begin
           expect_true(send.zero && !send.release_line, "error CompData must be zeros");
         end else begin
           expect_true(
@@ -1169,11 +1269,14 @@ module tb_tracker;
 
     // Watchdog reports
     if (err_valid) begin
+      id = trk_owner[err.info[5:0]];
       wdog_seen++;
-      expect_true(wdog_expect_id >= 0, "watchdog report with no stalled request");
-      if (wdog_expect_id >= 0) begin
+      expect_true(id >= 0 && reqs[id].may_expire && !reqs[id].absorbed, $sformatf(
+                  "watchdog report for entry %0d, which serves no stalled request", err.info[5:0]));
+      if (id >= 0) begin
         req_t r;
-        r = reqs[wdog_expect_id];
+        r = reqs[id];
+        absorb(id);
         expect_true(
             err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
                     err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
@@ -1245,7 +1348,7 @@ module tb_tracker;
     if (send_done_valid) begin
       id = trk_owner[send_done_tag];
       reqs[id].cdata_done = 1'b1;
-      if (reqs[id].a.err == REQ_ERR_NONE) free_line_later(reqs[id].line, rand_range(1, 4));
+      if (!reqs[id].err_flow) free_line_later(reqs[id].line, rand_range(1, 4));
       completion_seen(id);
       update_done(id);
     end
@@ -1285,23 +1388,13 @@ module tb_tracker;
       alloc_valid <= 1'b1;
       alloc <= item.a;
       reqs[item.id].alloc_cyc = cyc;
-      if (item.a.err != REQ_ERR_NONE) begin
-        reqs[item.id].effective_seen = 1'b1;
-        reqs[item.id].resp = RESP_I;
-        reqs[item.id].resp_err = RESP_ERR_NDERR;
-        if (reqs[item.id].kind == KIND_WRITE) begin
-          reqs[item.id].dbid_exp = 1'b1;
-          reqs[item.id].dbid_op  = RSP_COMP_DBID_RESP;
-          reqs[item.id].dbid_err = RESP_ERR_NDERR;
-          reqs[item.id].wd_exp   = 1'b1;
-          reqs[item.id].then_act = THEN_NONE;
-        end else if (reqs[item.id].kind == KIND_READ) begin
-          reqs[item.id].then_act = THEN_COMPDATA;
-        end else begin
-          reqs[item.id].then_act = THEN_COMP;
-        end
+      if (item.a.err != REQ_ERR_NONE || line_absorbed(line_of(item.a.addr))) begin
+        if (item.a.err == REQ_ERR_NONE) n_converted++;
+        start_error(item.id);
       end
     end
+    absorb_clear <= clear_pending;
+    clear_pending = 1'b0;
 
     out_valid <= out_pipe.exists(cyc);
     if (out_pipe.exists(cyc)) begin
@@ -1432,7 +1525,7 @@ module tb_tracker;
     end
 
     // Forget requests that finished long ago
-    while (active.size() > 0 && reqs[active[0]].done &&
+    while (active.size() > 0 && reqs[active[0]].done && !reqs[active[0]].absorbed_live &&
            cyc > reqs[active[0]].done_cyc + LOCK_SLACK) begin
       void'(active.pop_front());
     end
@@ -1501,18 +1594,52 @@ module tb_tracker;
     while (!idle || held_at_done.size() > 0) step();
     run(40);
     for (int c = 0; c < 4; c++) begin
-      expect_true(
-          allocs_by_class[c] == retires_by_class[c], $sformatf(
-          "class %0d: %0d allocations, %0d retirements", c, allocs_by_class[c], retires_by_class[c]
-          ));
+      expect_true(allocs_by_class[c] == retires_by_class[c] + absorbed_by_class[c], $sformatf(
+                  "class %0d: %0d allocations, %0d retirements, %0d absorbed",
+                  c,
+                  allocs_by_class[c],
+                  retires_by_class[c],
+                  absorbed_by_class[c]
+                  ));
     end
     expect_true(idle && held_at_done.size() == 0, "tracker idle with every line returned");
     expect_true(resv == '0, "no reservation left when idle");
-    expect_true(avail[LACK_DB] == db_pool_size && db_pool.size() == db_pool_size, $sformatf(
-                "data-buffer lines returned: %0d of %0d", db_pool.size(), db_pool_size));
+    expect_true(
+        avail[LACK_DB] + absorbed_lines() == db_pool_size &&
+                    db_pool.size() + absorbed_lines() == db_pool_size,
+        $sformatf(
+        "data-buffer lines returned: %0d of %0d, %0d held by absorbed requests",
+        db_pool.size(),
+        db_pool_size,
+        absorbed_lines()
+        ));
     p_irsp = saved_irsp;
     $display("tb_tracker: %s done at cycle %0d (%0d cycles), %0d checks, %0d errors", what, cyc,
              cyc - start, checks, errors);
+  endtask
+
+  function automatic int absorbed_lines();
+    int count;
+    count = 0;
+    foreach (active[i]) begin
+      if (reqs[active[i]].absorbed_live && reqs[active[i]].has_line) count++;
+    end
+    return count;
+  endfunction
+
+  // Clear every absorbed request: each entry retires and frees its line
+  task automatic clear_absorbed();
+    clear_pending = 1'b1;
+    foreach (active[i]) begin
+      int k;
+      k = active[i];
+      if (reqs[k].absorbed_live) begin
+        reqs[k].absorbed_live = 1'b0;
+        absorbed_by_class[reqs[k].a.qos_class]--;
+        if (reqs[k].has_line) held_at_done[reqs[k].line] = k;
+      end
+    end
+    step();
   endtask
 
   function automatic bit all_done();
@@ -1793,18 +1920,79 @@ module tb_tracker;
 
   // Watchdog: a stalled read reports once
   task automatic test_watchdog();
-    int id;
+    int a;
+    int b;
+    int c;
+    int d;
+    int e;
+    int reports;
     phase_name = "watchdog";
     $display("tb_tracker: %s", phase_name);
     set_ready(100, 100);
     cfg.wdog_limit <= 12'd3;
     run(2);
-    id = add(8, REQ_READ_ONCE, PLAN_MEM, cyc);
-    reqs[id].stall_mem = 1'b1;
-    wdog_expect_id = id;
-    drain("stalled read");
-    expect_true(wdog_seen == 1, $sformatf("%0d watchdog reports, expected 1", wdog_seen));
-    wdog_expect_id = -1;
+
+    // A stalled read expires, gets an error CompData and absorbs its line. The two
+    // requests chained behind it complete through the error flow.
+    a = add(8, REQ_READ_ONCE, PLAN_MEM, cyc);
+    reqs[a].stall_mem = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    run(300);
+    b = add(8, REQ_READ_SHARED, PLAN_MEM, cyc);
+    c = add(8, REQ_WRITE_UNIQUE_FULL, PLAN_WR_COMP_DBID, cyc + 1);
+    d = add(3, REQ_READ_SHARED, PLAN_MEM, cyc + 2);
+    while (!reqs[a].absorbed) step();
+    expect_true(reqs[b].err_flow && reqs[c].err_flow, "chained requests behind the expired one");
+    run(10);
+
+    // A new request to the absorbed line completes at once, another line is served
+    e = add(8, REQ_CLEAN_SHARED, PLAN_COMP, cyc);
+    d = add(4, REQ_WRITE_BACK_FULL, PLAN_WR_COMP_DBID, cyc);
+    drain("stalled read absorbed");
+    expect_true(reqs[e].err_flow && reqs[e].done, "new request to an absorbed line");
+    expect_true(idle && live_entries == 1, $sformatf(
+                "tracker idle with the absorbed entry live: idle %0b, %0d live", idle, live_entries
+                ));
+    run(50);
+    expect_true(live_entries == 1, "absorbed entry stays until the clear");
+
+    // The clear retires it and frees its line, and the line is served again
+    clear_absorbed();
+    drain("absorbed entry cleared");
+    expect_true(live_entries == 0, "no entry live after the clear");
+    a = add(8, REQ_READ_SHARED, PLAN_MEM, cyc);
+    drain("line served after the clear");
+    expect_true(!reqs[a].err_flow, "request after the clear takes the normal flow");
+
+    // Writes whose data never comes: one owes its Comp, the other has completed
+    a = add(5, REQ_WRITE_UNIQUE_PTL, PLAN_WR_DBID, cyc);
+    reqs[a].hold_wdata = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(6, REQ_WRITE_BACK_FULL, PLAN_WR_COMP_DBID, cyc);
+    reqs[b].hold_wdata = 1'b1;
+    reqs[b].may_expire = 1'b1;
+    c = add(7, REQ_MAKE_UNIQUE, PLAN_SNOOP_COMP, cyc);
+    while (!(reqs[a].absorbed && reqs[b].absorbed)) step();
+    drain("writes absorbed");
+    expect_true(reqs[a].comp_seen, "error Comp of the write that owed one");
+    clear_absorbed();
+    drain("absorbed writes cleared");
+
+    // A request chained behind a stalled one may expire in the same tick
+    reports = wdog_seen;
+    a = add(9, REQ_READ_UNIQUE, PLAN_MEM, cyc);
+    reqs[a].stall_mem = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(9, REQ_READ_CLEAN, PLAN_MEM, cyc + 1);
+    reqs[b].may_expire = 1'b1;
+    while (!reqs[a].absorbed) step();
+    drain("chained requests expired together");
+    clear_absorbed();
+    drain("chained absorbed entries cleared");
+    expect_true(live_entries == 0, "no entry live after the second clear");
+    $display("tb_tracker: %0d watchdog reports, %0d requests completed behind absorbed lines",
+             wdog_seen, n_converted);
+    expect_true(wdog_seen >= 4 && n_converted >= 3, "expiry cases reached");
     cfg.wdog_limit <= 12'hfff;
   endtask
 
@@ -1961,8 +2149,9 @@ module tb_tracker;
     req_count = 0;
     cyc = 0;
     last_progress = 0;
-    wdog_expect_id = -1;
     wdog_seen = 0;
+    clear_pending = 1'b0;
+    n_converted = 0;
     irsp_wait_entries = 0;
     memrd_free_due = -1;
     db_hold_until = 0;
@@ -1994,6 +2183,7 @@ module tb_tracker;
       vb_born[v] = 0;
     end
     for (int c = 0; c < 4; c++) begin
+      absorbed_by_class[c] = 0;
       allocs_by_class[c] = 0;
       retires_by_class[c] = 0;
       done_by_class[c] = 0;
@@ -2043,6 +2233,7 @@ module tb_tracker;
     dat_evt = '0;
     slc_done_valid = 1'b0;
     slc_done = '0;
+    absorb_clear = 1'b0;
     txrsp_ready = 1'b0;
     send_ready = 1'b0;
     send_done_valid = 1'b0;
