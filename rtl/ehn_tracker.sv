@@ -451,7 +451,10 @@ module ehn_tracker
     end
   end
 
+  // Give the turns of an entry absorbed while waiting a cycle later, once it has
+  // left the waiters, because it may take a turn in the cycle it is absorbed
   logic [3:0] dropped;
+  logic [3:0] dropped_r;
 
   always_comb begin
     dropped = '0;
@@ -460,9 +463,17 @@ module ehn_tracker
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dropped_r <= '0;
+    end else begin
+      dropped_r <= dropped;
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < 4; r++) begin
-      turn[r] = freed[r] || lost_turn_r[r] || dropped[r] ||
+      turn[r] = freed[r] || lost_turn_r[r] || dropped_r[r] ||
           (i_out_valid && lacked_out[r] && !i_out.vb_wait && !(i_out.replay && i_out.lack[r]));
       for (int i = 0; i < N; i++) begin
         waiters[r][i] = res_wait[i][r];

@@ -664,12 +664,12 @@ module ehn_tracker_entry
       !expired;
   assign o_result_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_RESULT) &&
       !expired;
-  assign o_res_wait = (state_r == ST_RES_WAIT && !expired) ? lack_rem_r : '0;
+  assign o_res_wait = (state_r == ST_RES_WAIT) ? lack_rem_r : '0;
 
-  // Hand on the resource turns that an absorbed replay held
+  // Hand on the resource turns that an absorbed replay held, this cycle's included
   assign o_drop_turn = (absorb_go && kind_r == PASS_REPLAY &&
                         state_r inside {ST_READY, ST_RES_WAIT, ST_VB_WAIT}) ?
-      (lacked_r & ~((state_r == ST_RES_WAIT) ? lack_rem_r : 4'b0)) : '0;
+      (lacked_r & ~((state_r == ST_RES_WAIT) ? lack_rem_nxt : 4'b0)) : '0;
   assign o_lacked = lacked_r;
   assign o_freed_in_pass = freed_in_pass_r;
   assign o_resv = (state_r == ST_RES_WAIT ||

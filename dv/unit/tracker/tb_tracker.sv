@@ -526,6 +526,8 @@ module tb_tracker;
     reqs[id].absorbed = 1'b1;
     reqs[id].absorbed_live = 1'b1;
     reqs[id].expect_pass = 1'b0;
+    reqs[id].waiting = 1'b0;
+    reqs[id].effective_seen = 1'b1;
     reqs[id].snp_exp = 1'b0;
     reqs[id].mem_exp = 1'b0;
     reqs[id].wd_exp = 1'b0;
@@ -1137,7 +1139,7 @@ module tb_tracker;
       want = 1'b0;
       foreach (active[i]) begin
         if (reqs[active[i]].waiting && reqs[active[i]].lacked[r] &&
-            reqs[active[i]].wait_start < cyc) begin
+            reqs[active[i]].wait_start < cyc && !reqs[active[i]].may_expire) begin
           want = 1'b1;
         end
       end
@@ -1145,6 +1147,36 @@ module tb_tracker;
         expect_true(resv[r], $sformatf("resource %0d not reserved for a waiting replay", r));
     end
     check_locks();
+
+    // Watchdog reports
+    if (err_valid) begin
+      id = -1;
+      foreach (active[i]) begin
+        if (reqs[active[i]].may_expire && !reqs[active[i]].absorbed &&
+            reqs[active[i]].a.addr == err.addr) begin
+          id = active[i];
+        end
+      end
+      if (id >= 0) bind_trk(id, int'(err.info[5:0]));
+      wdog_seen++;
+      $display("tb_tracker: cycle %0d: watchdog report for entry %0d, request %0d", cyc,
+               err.info[5:0], id);
+      expect_true(id >= 0 && reqs[id].may_expire && !reqs[id].absorbed, $sformatf(
+                  "watchdog report for entry %0d, which serves no stalled request", err.info[5:0]));
+      if (id >= 0) begin
+        req_t r;
+        r = reqs[id];
+        absorb(id);
+        expect_true(
+            err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
+                    err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
+            "watchdog report fields");
+        expect_true(
+            cyc >= r.alloc_cyc + (int'(cfg.wdog_limit) - 1) * 256 &&
+                    cyc <= r.alloc_cyc + int'(cfg.wdog_limit) * 256 + 8,
+            $sformatf("watchdog report at cycle %0d for allocation at %0d", cyc, r.alloc_cyc));
+      end
+    end
 
     // Outcome taken this cycle
     if (out_valid) begin
@@ -1264,27 +1296,6 @@ module tb_tracker;
       if (held_at_done.exists(int'(free_line))) begin
         held_at_done.delete(int'(free_line));
         free_line_later(int'(free_line), 1);
-      end
-    end
-
-    // Watchdog reports
-    if (err_valid) begin
-      id = trk_owner[err.info[5:0]];
-      wdog_seen++;
-      expect_true(id >= 0 && reqs[id].may_expire && !reqs[id].absorbed, $sformatf(
-                  "watchdog report for entry %0d, which serves no stalled request", err.info[5:0]));
-      if (id >= 0) begin
-        req_t r;
-        r = reqs[id];
-        absorb(id);
-        expect_true(
-            err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
-                    err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
-            "watchdog report fields");
-        expect_true(
-            cyc >= r.alloc_cyc + (int'(cfg.wdog_limit) - 1) * 256 &&
-                    cyc <= r.alloc_cyc + int'(cfg.wdog_limit) * 256 + 8,
-            $sformatf("watchdog report at cycle %0d for allocation at %0d", cyc, r.alloc_cyc));
       end
     end
 
@@ -1635,6 +1646,7 @@ module tb_tracker;
       k = active[i];
       if (reqs[k].absorbed_live) begin
         reqs[k].absorbed_live = 1'b0;
+        reqs[k].done_cyc = cyc;
         absorbed_by_class[reqs[k].a.qos_class]--;
         if (reqs[k].has_line) held_at_done[reqs[k].line] = k;
       end
@@ -1956,7 +1968,9 @@ module tb_tracker;
     run(50);
     expect_true(live_entries == 1, "absorbed entry stays until the clear");
 
-    // The clear retires it and frees its line, and the line is served again
+    // The clear retires it and frees its line, and the line is served again. The
+    // clear waits for the late memory data, which would reach a new occupant.
+    while (!reqs[a].mem_got) step();
     clear_absorbed();
     drain("absorbed entry cleared");
     expect_true(live_entries == 0, "no entry live after the clear");
@@ -1987,12 +2001,34 @@ module tb_tracker;
     reqs[b].may_expire = 1'b1;
     while (!reqs[a].absorbed) step();
     drain("chained requests expired together");
+    while (!reqs[a].mem_got) step();
     clear_absorbed();
     drain("chained absorbed entries cleared");
     expect_true(live_entries == 0, "no entry live after the second clear");
+
+    // A replay that got one resource and waits for another expires, and hands the
+    // first on to the next waiter, which would otherwise wait past its own limit
+    set_pools(2, 1, 16, 8);
+    a = add(0, REQ_READ_ONCE, PLAN_MEM, cyc);
+    reqs[a].stall_mem = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(1, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+    reqs[b].slc_delay = 300;
+    c = add(2, REQ_READ_ONCE, PLAN_MEM, cyc + 2);
+    reqs[c].may_expire = 1'b1;
+    d = add(3, REQ_READ_ONCE, PLAN_SLC_HIT, cyc + 300);
+    while (!(reqs[a].absorbed && reqs[c].absorbed)) step();
+    expect_true(!reqs[d].done, "the last waiter still waits when the others expire");
+    while (!reqs[d].done) step();
+    expect_true(reqs[d].err_flow == 0, "the last waiter takes the handed-on line");
+    while (!reqs[a].mem_got) step();
+    drain("expiry of a replay holding a turn");
+    clear_absorbed();
+    drain("absorbed replays cleared");
+    set_pools(40, 32, 16, 8);
     $display("tb_tracker: %0d watchdog reports, %0d requests completed behind absorbed lines",
              wdog_seen, n_converted);
-    expect_true(wdog_seen >= 4 && n_converted >= 3, "expiry cases reached");
+    expect_true(wdog_seen >= 6 && n_converted >= 3, "expiry cases reached");
     cfg.wdog_limit <= 12'hfff;
   endtask
 
