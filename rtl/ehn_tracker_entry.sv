@@ -186,7 +186,10 @@ module ehn_tracker_entry
   logic live;
   logic slc_clear;
   logic cdata_now;
+  logic rdata_op;
+  logic wdata_op;
   logic expired;
+  logic out_of_pipe;
   logic absorb_go;
   logic owe;
   logic absorb_cdata;
@@ -214,18 +217,16 @@ module ehn_tracker_entry
   // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
   // stops at expiry, and it completes its requester with an error where nothing
   // has completed it yet.
+  assign rdata_op = has_rdata(opcode_r);
+  assign wdata_op = has_wdata(opcode_r);
   assign expired = wdog_fired_r;
-  assign absorb_go = expired && !absorb_r && (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT,
-                                                              ST_ACTIVE} ||
-                                              (state_r == ST_READY && !offered_r));
+  assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
+      (state_r == ST_READY && !offered_r);
+  assign absorb_go = expired && !absorb_r && out_of_pipe;
   assign owe = !comp_done_r && !cdata_pend_r && !cdata_busy_r && !comp_pend_r &&
       !(dbid_pend_r && dbid_op_r == RSP_COMP_DBID_RESP);
-  assign absorb_cdata = absorb_go && owe && has_rdata(opcode_r);
-  assign absorb_dbid = absorb_go && owe && !has_rdata(
-      opcode_r
-  ) && has_wdata(
-      opcode_r
-  ) && !dbid_done_r && !dbid_pend_r;
+  assign absorb_cdata = absorb_go && owe && rdata_op;
+  assign absorb_dbid = absorb_go && owe && !rdata_op && wdata_op && !dbid_done_r && !dbid_pend_r;
   assign absorb_comp = absorb_go && owe && !absorb_cdata && !absorb_dbid;
 
   // Complete through the error flow behind an absorbed line: a chained request
@@ -268,7 +269,7 @@ module ehn_tracker_entry
       resp_r <= RESP_I;
       resp_err_r <= RESP_ERR_NDERR;
       dbid_err_r <= RESP_ERR_NDERR;
-      dbid_op_r <= has_rdata(opcode_r) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+      dbid_op_r <= rdata_op ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
     end else if (absorb_cdata || absorb_comp) begin
       resp_r <= RESP_I;
       resp_err_r <= RESP_ERR_NDERR;
@@ -536,13 +537,13 @@ module ehn_tracker_entry
           err_flow_r <= 1'b1;
           exp_snp_r <= 1'b0;
           exp_mem_r <= 1'b0;
-          exp_wdata_r <= has_wdata(opcode_r);
+          exp_wdata_r <= wdata_op;
           ev_snp_r <= 1'b0;
           ev_mem_r <= 1'b0;
           ev_wdata_r <= 1'b0;
-          if (has_rdata(opcode_r)) begin
+          if (rdata_op) begin
             then_r <= THEN_COMPDATA;
-          end else if (has_wdata(opcode_r)) begin
+          end else if (wdata_op) begin
             then_r <= THEN_NONE;
           end else begin
             then_r <= THEN_COMP;
@@ -599,9 +600,7 @@ module ehn_tracker_entry
         end
 
         // Queue the responses and the data send
-        if ((effective && i_out.send_dbid) || absorb_dbid || (err_start && has_wdata(
-                opcode_r
-            ))) begin
+        if ((effective && i_out.send_dbid) || absorb_dbid || (err_start && wdata_op)) begin
           dbid_pend_r <= 1'b1;
         end else if (i_rsp_load && dbid_pend_r) begin
           dbid_pend_r <= 1'b0;

@@ -107,6 +107,8 @@ module tb_tracker;
     bit absorbed;
     bit absorbed_live;
     bit hold_wdata;
+    bit pass_at_expiry;
+    bit absorb_deferred;
   } req_t;
 
   typedef struct {
@@ -523,6 +525,13 @@ module tb_tracker;
   function automatic void absorb(input int id);
     req_t r;
     r = reqs[id];
+
+    // A pass offered or in the pipe at expiry returns its outcome first
+    if (r.pass_at_expiry) begin
+      reqs[id].pass_at_expiry  = 1'b0;
+      reqs[id].absorb_deferred = 1'b1;
+      return;
+    end
     reqs[id].absorbed = 1'b1;
     reqs[id].absorbed_live = 1'b1;
     reqs[id].expect_pass = 1'b0;
@@ -1153,7 +1162,7 @@ module tb_tracker;
       id = -1;
       foreach (active[i]) begin
         if (reqs[active[i]].may_expire && !reqs[active[i]].absorbed &&
-            reqs[active[i]].a.addr == err.addr) begin
+            !reqs[active[i]].absorb_deferred && reqs[active[i]].a.addr == err.addr) begin
           id = active[i];
         end
       end
@@ -1161,7 +1170,8 @@ module tb_tracker;
       wdog_seen++;
       $display("tb_tracker: cycle %0d: watchdog report for entry %0d, request %0d", cyc,
                err.info[5:0], id);
-      expect_true(id >= 0 && reqs[id].may_expire && !reqs[id].absorbed, $sformatf(
+      expect_true(id >= 0 && reqs[id].may_expire && !reqs[id].absorbed && !reqs[id].absorb_deferred,
+                  $sformatf(
                   "watchdog report for entry %0d, which serves no stalled request", err.info[5:0]));
       if (id >= 0) begin
         req_t r;
@@ -1181,6 +1191,10 @@ module tb_tracker;
     // Outcome taken this cycle
     if (out_valid) begin
       apply_outcome(out);
+      if (reqs[trk_owner[out.trk]].absorb_deferred) begin
+        reqs[trk_owner[out.trk]].absorb_deferred = 1'b0;
+        absorb(trk_owner[out.trk]);
+      end
     end
 
     // Passes accepted this cycle
@@ -2006,6 +2020,23 @@ module tb_tracker;
     drain("chained absorbed entries cleared");
     expect_true(live_entries == 0, "no entry live after the second clear");
 
+    // A request whose first pass waits at the tag pipe past its limit absorbs only
+    // once the outcome has returned, and then completes with an error Comp
+    set_ready(0, 100);
+    a = add(10, REQ_CLEAN_SHARED, PLAN_COMP, cyc);
+    reqs[a].may_expire = 1'b1;
+    reqs[a].pass_at_expiry = 1'b1;
+    while (!reqs[a].absorb_deferred) step();
+    run(20);
+    expect_true(!reqs[a].comp_seen && live_entries == 1, "no completion while the pass waits");
+    set_ready(100, 100);
+    while (!reqs[a].absorbed) step();
+    drain("expiry with the pass offered");
+    expect_true(reqs[a].comp_seen && reqs[a].resp_err == RESP_ERR_NDERR,
+                "error Comp after the outcome");
+    clear_absorbed();
+    drain("deferred absorbing entry cleared");
+
     // A replay that got one resource and waits for another expires, and hands the
     // first on to the next waiter, which would otherwise wait past its own limit
     set_pools(2, 1, 16, 8);
@@ -2028,7 +2059,7 @@ module tb_tracker;
     set_pools(40, 32, 16, 8);
     $display("tb_tracker: %0d watchdog reports, %0d requests completed behind absorbed lines",
              wdog_seen, n_converted);
-    expect_true(wdog_seen >= 6 && n_converted >= 3, "expiry cases reached");
+    expect_true(wdog_seen >= 7 && n_converted >= 3, "expiry cases reached");
     cfg.wdog_limit <= 12'hfff;
   endtask
 
