@@ -128,6 +128,7 @@ module ehn_ingress
   qos_class_t up_class;
   logic need_dec;
   logic need_inc;
+  logic [CLASSES-1:0] margin_sign;
 
   // Owed credits and class queues
   owed_t [NUM_RN-1:0][CLASSES-1:0] owed_r;
@@ -182,17 +183,16 @@ module ehn_ingress
     return margin[MARGIN_W-1] ? '0 : need_t'(unsigned'(margin));
   endfunction
 
-  // Read one owed counter. An index past the last requester (an unknown source) reads zero.
+  // Read one owed counter. An index past the last requester (an unknown source)
+  // reads zero. The class is selected last, because it is known late.
   function automatic owed_t owed_at(input owed_t [NUM_RN-1:0][CLASSES-1:0] owed, input rn_idx_t rn,
                                     input qos_class_t class_idx);
-    owed_t value;
-    value = '0;
+    owed_t [CLASSES-1:0] row;
+    row = '0;
     for (int r = 0; r < NUM_RN; r++) begin
-      if (rn == rn_idx_t'(r)) begin
-        value = owed[r][class_idx];
-      end
+      row = row | (owed[r] & {(CLASSES * OWED_W) {rn == rn_idx_t'(r)}});
     end
-    return value;
+    return row[class_idx];
   endfunction
 
   // Compare arrival stamps across the counter wrap, as the sign of their
@@ -322,13 +322,52 @@ module ehn_ingress
     end
   end
 
+  // Decide for each entry event this cycle can bring (none, or one for class 0
+  // to 3), and pick by the event last, because the event is known late
+  localparam int EVENTS = CLASSES + 1;
+
+  logic [ EVENTS-1:0][CLASSES-1:0] may_take_if;
+  logic [CLASSES-1:0][CLASSES-1:0] may_take_if_up;
+
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
       below[c] = (margin_r[c] > margin_t'(0));
-      may_take_nxt[c] = (free_nxt != '0) &&
-          ((margin_nxt[c] > margin_t'(0)) || (need_t'(free_nxt) > need_nxt));
+      margin_sign[c] = margin_r[c][MARGIN_W-1];
     end
   end
+
+  always_comb begin
+    for (int e = 0; e < EVENTS; e++) begin
+      logic [CLASSES-1:0] hyp_up;
+      count_t hyp_free;
+      need_t hyp_need;
+      margin_t hyp_margin;
+      logic hyp_dec;
+      logic hyp_inc;
+      hyp_up = '0;
+      if (e < CLASSES) begin
+        hyp_up[e] = 1'b1;
+      end
+      hyp_free = free_r - count_t'(e < CLASSES) + count_t'(i_retire_valid);
+      hyp_dec = |(hyp_up & ~down & below);
+      hyp_inc = |(down & ~hyp_up & ~margin_sign);
+      hyp_need = resync ? (need_sum + need_t'(hyp_inc)) :
+          (need_r - need_t'(hyp_dec) + need_t'(hyp_inc));
+      for (int c = 0; c < CLASSES; c++) begin
+        if (recalc) begin
+          hyp_margin = margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c]) - margin_t'(resv_r[c]) +
+              margin_t'(down[c]);
+        end else begin
+          hyp_margin = margin_r[c] - margin_t'(hyp_up[c]) + margin_t'(down[c]);
+        end
+        may_take_if[e][c] = (hyp_free != '0) &&
+            ((hyp_margin > margin_t'(0)) || (need_t'(hyp_free) > hyp_need));
+      end
+    end
+  end
+
+  assign may_take_if_up = may_take_if[CLASSES-1:0];
+  assign may_take_nxt   = up_valid ? may_take_if_up[up_class] : may_take_if[CLASSES];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
