@@ -542,7 +542,7 @@ module tb_tracker;
     reqs[id].wd_exp = 1'b0;
     absorbed_by_class[r.a.qos_class]++;
     if (r.done) begin
-      // nothing owed
+      reqs[id].then_act = THEN_NONE;
     end else if (r.kind == KIND_READ) begin
       if (!r.cdata_sent) begin
         reqs[id].then_act = THEN_COMPDATA;
