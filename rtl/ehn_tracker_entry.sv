@@ -727,7 +727,7 @@ module ehn_tracker_entry
   // for a read hit is loaded straight from the SLC done, past the arbiter.
   assign o_send_want = cdata_pend_r;
   assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_COMPDATA) &&
-      (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy_r;
+      (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy_r && !expired;
   always_comb begin
     o_send = '0;
     o_send.tag = owner_t'(SELF);
