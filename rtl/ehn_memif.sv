@@ -87,6 +87,7 @@ module ehn_memif
   logic [WR_SLOTS-1:0] wr_comp_got_r;
   logic [WR_SLOTS-1:0] wr_send_started_r;
   logic [WR_SLOTS-1:0] wr_send_done_r;
+  logic [WR_SLOTS-1:0] wr_fill_wait_r;
 
   rd_slot_t rd_next_r;
   wr_slot_t wr_next_r;
@@ -166,13 +167,13 @@ module ehn_memif
   // Take a slot and note every older operation to the line
   logic rd_alloc;
   logic wr_alloc;
-  int unsigned new_slot;
+  logic [SLOT_W-1:0] new_slot;
   slot_vec_t done_now;
   slot_vec_t line_match;
 
   assign rd_alloc = i_cmd_valid && !i_cmd.write;
   assign wr_alloc = i_cmd_valid && i_cmd.write;
-  assign new_slot = i_cmd.write ? (RD_SLOTS + 32'(wr_next_r)) : 32'(rd_next_r);
+  assign new_slot = i_cmd.write ? SLOT_W'(RD_SLOTS + 32'(wr_next_r)) : SLOT_W'(rd_next_r);
   assign done_now = {wr_done, rd_done};
 
   always_comb begin
@@ -263,7 +264,21 @@ module ehn_memif
   assign o_txreq_valid = req_valid_r;
   assign o_txreq = req_r;
 
-  // Pick the next write whose data may go
+  // Find the SLC victim reads that finish, by data-buffer line
+  logic fill_evt;
+  logic [WR_SLOTS-1:0] fill_now;
+  logic cmd_fill_now;
+
+  assign fill_evt = i_slc_done_valid && (i_slc_done.op == SLC_DCMD_VICTIM);
+  assign cmd_fill_now = fill_evt && (i_slc_done.line == i_cmd.line);
+
+  always_comb begin
+    for (int w = 0; w < WR_SLOTS; w++) begin
+      fill_now[w] = fill_evt && wr_fill_wait_r[w] && (wr_line_r[w] == i_slc_done.line);
+    end
+  end
+
+  // Pick the next write whose data may go. An SLC victim write waits for its line to fill.
   logic [WR_SLOTS-1:0] send_ready;
   logic send_any;
   logic [WR_SLOTS-1:0] send_grant;
@@ -274,7 +289,8 @@ module ehn_memif
 
   always_comb begin
     for (int w = 0; w < WR_SLOTS; w++) begin
-      send_ready[w] = busy_r[RD_SLOTS+w] && wr_dbid_got_r[w] && !wr_send_started_r[w];
+      send_ready[w] = busy_r[RD_SLOTS+w] && wr_dbid_got_r[w] && !wr_send_started_r[w] &&
+          !wr_fill_wait_r[w];
     end
   end
 
@@ -383,6 +399,7 @@ module ehn_memif
       wr_comp_got_r <= '0;
       wr_send_started_r <= '0;
       wr_send_done_r <= '0;
+      wr_fill_wait_r <= '0;
       rd_next_r <= '0;
       wr_next_r <= '0;
       rd_free_r <= 6'(RD_SLOTS);
@@ -410,6 +427,10 @@ module ehn_memif
         wr_send_started_r[send_idx] <= 1'b1;
       end
       wr_send_done_r <= wr_send_done_r | wr_sent_now;
+      wr_fill_wait_r <= wr_fill_wait_r & ~fill_now;
+      if (wr_alloc) begin
+        wr_fill_wait_r[wr_next_r] <= i_cmd.data_pending && !cmd_fill_now;
+      end
       for (int w = 0; w < WR_SLOTS; w++) begin
         if (wr_done[w]) begin
           wr_dbid_got_r[w] <= 1'b0;
@@ -457,9 +478,6 @@ module ehn_memif
   // Log memory error responses, one record per cycle
   logic [ERR_IN-1:0] err_in_valid;
   err_rpt_t [ERR_IN-1:0] err_in;
-  logic [ERR_IN-1:0] pend_valid_r;
-  err_rpt_t [ERR_IN-1:0] pend_r;
-  logic [ERR_IN-1:0] emit;
 
   always_comb begin
     err_in_valid[0] = (rd_done != '0) && rd_worst[1];
@@ -474,44 +492,16 @@ module ehn_memif
     err_in[1].info = 32'(i_rsp.resp_err);
   end
 
-  always_comb begin
-    emit = '0;
-    for (int s = ERR_IN - 1; s >= 0; s--) begin
-      if (pend_valid_r[s]) begin
-        emit = '0;
-        emit[s] = 1'b1;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= '0;
-    end else begin
-      for (int s = 0; s < ERR_IN; s++) begin
-        pend_valid_r[s] <= (pend_valid_r[s] && !emit[s]) || err_in_valid[s];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < ERR_IN; s++) begin
-      if (err_in_valid[s] && !(pend_valid_r[s] && !emit[s])) begin
-        pend_r[s] <= err_in[s];
-      end
-    end
-  end
-
-  always_comb begin
-    o_err = '0;
-    for (int s = 0; s < ERR_IN; s++) begin
-      if (emit[s]) begin
-        o_err = pend_r[s];
-      end
-    end
-  end
-
-  assign o_err_valid = (pend_valid_r != '0);
+  ehn_err_merge #(
+      .N(ERR_IN)
+  ) u_err_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_in_valid),
+      .i_rpt  (err_in),
+      .o_valid(o_err_valid),
+      .o_rpt  (o_err)
+  );
 
   assign o_idle = (busy_r == '0) && !req_valid_r && !send_valid_r;
 
@@ -520,8 +510,7 @@ module ehn_memif
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done_valid, i_slc_done,
-                           i_cmd.data_pending};
+  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done};
 
   // Assertions
   a_rd_slot_free :
@@ -562,6 +551,14 @@ module ehn_memif
   ) && 32'(wr_free_r) == WR_SLOTS - $countones(
       busy_r[SLOTS-1:RD_SLOTS]
   ));
+
+  a_fill_wait_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (wr_fill_wait_r & ~busy_r[SLOTS-1:RD_SLOTS]) == '0);
+
+  a_fill_before_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_load |-> !wr_fill_wait_r[send_idx])
+  else $error("victim write data sent before the SLC filled its line");
 
   a_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~busy_r) == '0);

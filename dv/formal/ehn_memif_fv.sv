@@ -3,29 +3,31 @@
 module ehn_memif_fv
   import ehn_pkg::*;
 (
-    input  logic       i_clk,
-    input  logic       i_rst_n,
-    input  cfg_t       i_cfg,
-    input  node_id_t   i_node_id,
-    input  logic       i_cmd_valid,
-    input  mem_cmd_t   i_cmd,
-    input  logic       i_txreq_ready,
-    input  logic       i_rsp_valid,
-    input  rsp_flit_t  i_rsp,
-    input  logic       i_dat_evt_valid,
-    input  db_evt_t    i_dat_evt,
-    input  logic       i_send_ready,
-    input  logic       i_send_done_valid,
-    input  owner_t     i_send_done_tag,
-    input  line_addr_t i_watch,
-    input  logic       i_mark,
-    output logic [5:0] o_rd_free,
-    output logic [4:0] o_wr_free,
-    output logic       o_txreq_valid,
-    output req_flit_t  o_txreq,
-    output logic       o_send_valid,
-    output db_send_t   o_send,
-    output logic       o_track_done
+    input  logic             i_clk,
+    input  logic             i_rst_n,
+    input  cfg_t             i_cfg,
+    input  node_id_t         i_node_id,
+    input  logic             i_cmd_valid,
+    input  mem_cmd_t         i_cmd,
+    input  logic             i_txreq_ready,
+    input  logic             i_rsp_valid,
+    input  rsp_flit_t        i_rsp,
+    input  logic             i_dat_evt_valid,
+    input  db_evt_t          i_dat_evt,
+    input  logic             i_send_ready,
+    input  logic             i_send_done_valid,
+    input  owner_t           i_send_done_tag,
+    input  logic             i_slc_done_valid,
+    input  slc_ddone_t       i_slc_done,
+    input  line_addr_t       i_watch,
+    input  logic             i_mark,
+    output logic       [5:0] o_rd_free,
+    output logic       [4:0] o_wr_free,
+    output logic             o_txreq_valid,
+    output req_flit_t        o_txreq,
+    output logic             o_send_valid,
+    output db_send_t         o_send,
+    output logic             o_track_done
 );
 
   localparam int WR_SLOT_W = MEM_WR_ID_W;
@@ -62,6 +64,8 @@ module ehn_memif_fv
       .i_send_ready     (i_send_ready),
       .i_send_done_valid(i_send_done_valid),
       .i_send_done_tag  (i_send_done_tag),
+      .i_slc_done_valid (i_slc_done_valid),
+      .i_slc_done       (i_slc_done),
       .o_err_valid      (),
       .o_err            (),
       .o_idle           ()
@@ -189,6 +193,40 @@ module ehn_memif_fv
     end
   end
 
+  // Data-buffer lines of SLC victim writes still being filled
+  logic fill;
+  logic [DB_LINES-1:0] fill_wait_r;
+  logic [DB_LINES-1:0] line_held_r;
+
+  assign fill = i_slc_done_valid && (i_slc_done.op == SLC_DCMD_VICTIM);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fill_wait_r <= '0;
+    end else begin
+      if (fill) begin
+        fill_wait_r[i_slc_done.line] <= 1'b0;
+      end
+      if (wr_cmd && i_cmd.data_pending) begin
+        fill_wait_r[i_cmd.line] <= 1'b1;
+      end
+    end
+  end
+
+  // Data-buffer lines held by writes whose data has not left
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_held_r <= '0;
+    end else begin
+      if (data_go) begin
+        line_held_r[send.line] <= 1'b0;
+      end
+      if (wr_cmd) begin
+        line_held_r[i_cmd.line] <= 1'b1;
+      end
+    end
+  end
+
   // Watched line: set in reset, then the operations to it in flight
   line_addr_t watch_r;
   logic cmd_on_line;
@@ -240,7 +278,7 @@ module ehn_memif_fv
   logic track_match;
 
   assign track_start = i_mark && cmd_on_line && !track_busy_r;
-  assign track_out = track_busy_r && sent_on_line && (track_ahead_r == '0);
+  assign track_out   = track_busy_r && sent_on_line && (track_ahead_r == '0);
   assign track_match = track_write_r ? sent_write : (sent_read && sent_trk == track_trk_r);
 
   always_ff @(posedge i_clk) begin
@@ -270,11 +308,13 @@ module ehn_memif_fv
   logic read_sent_once;
   logic data_sent_once;
   logic early_read;
+  logic data_unfilled;
 
   assign read_sent_once = !sent_read || (trk_live_r[sent_trk] && !trk_sent_r[sent_trk] &&
                                          txreq.txn_id[TXN_ID_W-1:TRK_ID_W] == '0);
   assign data_sent_once = !data_go ||
       (wr_dbid_r[data_go_slot] && !wr_go_r[data_go_slot] && send.tag[OWNER_W-1:WR_SLOT_W] == '0);
+  assign data_unfilled = data_go && fill_wait_r[send.line];
   assign early_read = track_busy_r && !track_write_r && (track_ahead_r != '0) && sent_read &&
       (sent_trk == track_trk_r);
 
@@ -314,6 +354,13 @@ module ehn_memif_fv
     assume (!i_send_done_valid || 32'(i_send_done_tag) < MEM_WR_MAX);
   end
 
+  // The SLC fills only lines that wait, and a held line takes no new write
+  always_comb begin
+    assume (!fill || fill_wait_r[i_slc_done.line]);
+    assume (!wr_cmd || !line_held_r[i_cmd.line]);
+    assume (!(wr_cmd && i_cmd.data_pending && fill) || i_slc_done.line != i_cmd.line);
+  end
+
   // Reach a second operation to the watched line, after the first completed
   logic line_used_r;
 
@@ -328,6 +375,7 @@ module ehn_memif_fv
   always_comb begin
     if (i_rst_n) begin
       c_line_again : cover (sent_on_line && line_used_r);
+      c_filled_data : cover (data_go && fill_wait_r == '0 && wr_dbid_r != '0 && line_used_r);
     end
   end
 
@@ -339,6 +387,7 @@ module ehn_memif_fv
       f_no_early_read : assert (!early_read);
       f_read_once : assert (read_sent_once);
       f_data_once : assert (data_sent_once);
+      f_data_filled : assert (!data_unfilled);
     end
   end
 `else
@@ -362,6 +411,10 @@ module ehn_memif_fv
   a_data_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_go |-> data_sent_once)
   else $error("write data for slot %0d sent twice or before its DBID", data_go_slot);
+
+  a_data_filled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !data_unfilled)
+  else $error("write data from line %0d sent before the SLC filled it", send.line);
 `endif
 
 endmodule

@@ -13,7 +13,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_memif.sv --top ehn_memif
+read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_err_merge.sv ehn_memif.sv --top ehn_memif
 read_slang -DFORMAL ehn_pkg.sv ehn_memif_fv.sv --top ehn_memif_fv
 prep -top ehn_memif_fv
 
@@ -21,5 +21,6 @@ prep -top ehn_memif_fv
 ../../rtl/ehn_pkg.sv
 ../../rtl/ehn_fifo.sv
 ../../rtl/ehn_rr_arb.sv
+../../rtl/ehn_err_merge.sv
 ../../rtl/ehn_memif.sv
 ehn_memif_fv.sv

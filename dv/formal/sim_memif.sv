@@ -29,6 +29,8 @@ module sim_memif;
   logic send_ready;
   logic send_done_valid;
   owner_t send_done_tag;
+  logic slc_done_valid;
+  slc_ddone_t slc_done;
   line_addr_t watch;
   logic mark;
   logic [5:0] rd_free;
@@ -57,6 +59,8 @@ module sim_memif;
       .i_send_ready     (send_ready),
       .i_send_done_valid(send_done_valid),
       .i_send_done_tag  (send_done_tag),
+      .i_slc_done_valid (slc_done_valid),
+      .i_slc_done       (slc_done),
       .i_watch          (watch),
       .i_mark           (mark),
       .o_rd_free        (rd_free),
@@ -77,6 +81,11 @@ module sim_memif;
   int unsigned now;
   int sent_ops;
   int tracked = 0;
+  int filled;
+  logic [DB_LINES-1:0] fill_wait;
+  logic [DB_LINES-1:0] line_held;
+  int unsigned fill_due[$];
+  db_line_t fill_line[$];
 
   always_ff @(posedge clk) begin
     if (track_done) begin
@@ -98,6 +107,10 @@ module sim_memif;
     writes.delete();
     sends.delete();
     send_tags.delete();
+    fill_wait = '0;
+    line_held = '0;
+    fill_due.delete();
+    fill_line.delete();
   endtask
 
   initial begin
@@ -119,6 +132,9 @@ module sim_memif;
     send_ready = 1'b0;
     send_done_valid = 1'b0;
     send_done_tag = '0;
+    slc_done_valid = 1'b0;
+    slc_done = '0;
+    filled = 0;
     mark = 1'b0;
     base = line_addr_t'({$urandom, $urandom}) & ~line_addr_t'(LINES - 1);
     watch = base + line_addr_t'($urandom_range(LINES - 1));
@@ -135,7 +151,7 @@ module sim_memif;
       now++;
 
       if (cycle % 500 == 0) begin
-        cmd_percent = 10 + 20 * $urandom_range(4);
+        cmd_percent   = 10 + 20 * $urandom_range(4);
         ready_percent = 30 + 35 * $urandom_range(2);
         $display("sim_memif: cycle %0d, command %0d%%, ready %0d%%, %0d operations sent", cycle,
                  cmd_percent, ready_percent, sent_ops);
@@ -155,9 +171,10 @@ module sim_memif;
       cmd = '0;
       if ($urandom_range(99) < cmd_percent) begin
         cmd.write = $urandom_range(2) == 0;
-        cmd.full = $urandom_range(1);
-        cmd.addr = base + line_addr_t'($urandom_range(LINES - 1));
-        cmd.line = DB_LINE_W'($urandom);
+        cmd.full  = $urandom_range(1);
+        cmd.addr  = base + line_addr_t'($urandom_range(LINES - 1));
+        cmd.line  = DB_LINE_W'($urandom);
+        while (line_held[cmd.line]) cmd.line = cmd.line + 1'b1;
         trk = $urandom_range(TRK_ENTRIES - 1);
         cmd.trk = TRK_ID_W'(trk);
         if (cmd.write) begin
@@ -166,6 +183,15 @@ module sim_memif;
           cmd_valid = (rd_free != '0) && !trk_live[trk];
         end
         if (cmd_valid && !cmd.write) trk_live[trk] = 1'b1;
+        if (cmd_valid && cmd.write) line_held[cmd.line] = 1'b1;
+
+        // Some writes are SLC victims whose line fills 1 to 60 cycles later
+        if (cmd_valid && cmd.write && $urandom_range(2) == 0 && !fill_wait[cmd.line]) begin
+          cmd.data_pending = 1'b1;
+          fill_wait[cmd.line] = 1'b1;
+          fill_due.push_back(now + $urandom_range(1, 60));
+          fill_line.push_back(cmd.line);
+        end
       end
       mark = cmd_valid && ($urandom_range(1) == 0);
 
@@ -182,7 +208,7 @@ module sim_memif;
         dat_evt.last = (op.stage == 1);
         if (op.stage == 0) begin
           op.stage = 1;
-          op.due = now + 1;
+          op.due   = now + 1;
           reads.push_front(op);
         end else begin
           trk_live[op.txn_id[TRK_ID_W-1:0]] = 1'b0;
@@ -207,11 +233,23 @@ module sim_memif;
 
       // Write data is done some cycles after it leaves
       send_done_valid = 1'b0;
-      send_done_tag = '0;
+      send_done_tag   = '0;
       if (sends.size() > 0 && sends[0] <= now && rst_n) begin
         void'(sends.pop_front());
         send_done_valid = 1'b1;
-        send_done_tag = send_tags.pop_front();
+        send_done_tag   = send_tags.pop_front();
+      end
+
+      // SLC victim reads finish in order
+      slc_done_valid = 1'b0;
+      slc_done = '0;
+      if (fill_due.size() > 0 && fill_due[0] <= now && rst_n) begin
+        void'(fill_due.pop_front());
+        slc_done_valid = 1'b1;
+        slc_done.op = SLC_DCMD_VICTIM;
+        slc_done.line = fill_line.pop_front();
+        fill_wait[slc_done.line] = 1'b0;
+        filled++;
       end
 
       txreq_ready = ($urandom_range(99) < ready_percent);
@@ -229,13 +267,16 @@ module sim_memif;
         sent_ops++;
       end
       if (rst_n && send_valid && send_ready) begin
+        line_held[send.line] = 1'b0;
         sends.push_back(now + $urandom_range(1, 10));
         send_tags.push_back(send.tag);
       end
     end
 
-    $display("sim_memif: %0d operations sent, %0d tracked commands checked", sent_ops, tracked);
-    if (sent_ops == 0 || tracked == 0) $fatal(1, "sim_memif: traffic missing");
+    $display(
+        "sim_memif: %0d operations sent, %0d tracked commands checked, %0d victim lines filled",
+        sent_ops, tracked, filled);
+    if (sent_ops == 0 || tracked == 0 || filled == 0) $fatal(1, "sim_memif: traffic missing");
     $display("sim_memif: passed");
     $finish;
   end
