@@ -71,6 +71,7 @@ module ehn_databuf_wr
     dat_op_e opcode;
     resp_t resp;
     resp_err_e resp_err;
+    node_id_t src_id;
     txn_id_t txn_id;
     gran_mask_t poison;
     be_t be;
@@ -89,6 +90,7 @@ module ehn_databuf_wr
     dat_op_e opcode;
     resp_t resp;
     resp_err_e resp_err;
+    node_id_t src_id;
     logic last;
     gran_mask_t poison;
     be_t mask;
@@ -110,6 +112,7 @@ module ehn_databuf_wr
     dat_op_e opcode;
     resp_t resp;
     resp_err_e resp_err;
+    node_id_t src_id;
     logic last;
     gran_mask_t poison;
     be_t mask;
@@ -168,7 +171,7 @@ module ehn_databuf_wr
   logic unused_dat;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_dat = ^{i_dat.qos, i_dat.tgt_id, i_dat.src_id, i_dat.home_nid, i_dat.dbid};
+  assign unused_dat = ^{i_dat.qos, i_dat.tgt_id, i_dat.home_nid, i_dat.dbid};
 
   always_comb begin
     a_nxt.route = (i_dat.txn_id < OWNER_LIMIT);
@@ -179,6 +182,7 @@ module ehn_databuf_wr
     a_nxt.opcode = i_dat.opcode;
     a_nxt.resp = i_dat.resp;
     a_nxt.resp_err = i_dat.resp_err;
+    a_nxt.src_id = i_dat.src_id;
     a_nxt.txn_id = i_dat.txn_id;
     a_nxt.poison = i_dat.poison;
     a_nxt.be = i_dat.be;
@@ -215,6 +219,7 @@ module ehn_databuf_wr
     b_nxt.beat = a_r.beat;
     b_nxt.opcode = a_r.opcode;
     b_nxt.resp = a_r.resp;
+    b_nxt.src_id = a_r.src_id;
     b_nxt.resp_err = a_r.resp_err;
     b_nxt.last = beat_odd_r[a_r.owner][b_class];
     b_nxt.poison = a_r.poison;
@@ -333,6 +338,7 @@ module ehn_databuf_wr
     c_nxt.beat = b_r.beat;
     c_nxt.opcode = b_r.opcode;
     c_nxt.resp = b_r.resp;
+    c_nxt.src_id = b_r.src_id;
     c_nxt.resp_err = b_r.resp_err;
     c_nxt.last = b_r.last;
     c_nxt.poison = b_r.poison;
@@ -473,6 +479,7 @@ module ehn_databuf_wr
     o_evt.data_id = c_r.beat;
     o_evt.last = c_r.last;
     o_evt.sunk = !c_r.keep;
+    o_evt.src_id = c_r.src_id;
   end
 
   // Pipeline registers

@@ -26,7 +26,8 @@ package ehn_pkg;
   localparam int TRK_ID_W = 6;
   localparam int VB_ENTRIES = 8;
   localparam int VB_ID_W = 3;
-  localparam int OWNERS = TRK_ENTRIES + VB_ENTRIES;
+  localparam int VB_TXN_IDS = 2 * VB_ENTRIES;
+  localparam int OWNERS = TRK_ENTRIES + VB_TXN_IDS;
   localparam int OWNER_W = 7;
   localparam int DB_LINES = 64;
   localparam int DB_LINE_W = 6;
@@ -625,6 +626,7 @@ package ehn_pkg;
     logic data_id;
     logic last;
     logic sunk;
+    node_id_t src_id;
   } db_evt_t;
 
   // SLC lookup interface (tag pipe to SLC)

@@ -23,6 +23,10 @@ module ehn_ras_csr
     output logic o_fence_clear,
     input logic i_fence_any,
     input logic i_fence_all,
+    output logic o_absorb_clear,
+    output logic o_vb_absorb_clear,
+    input logic [VB_TXN_IDS-1:0] i_vb_absorbed,
+    input line_addr_t [VB_TXN_IDS-1:0] i_vb_absorb_addr,
     input logic i_init_done,
     input logic [7:0] i_idle,
     input logic [ERR_SOURCES-1:0] i_err_valid,
@@ -43,10 +47,14 @@ module ehn_ras_csr
   localparam logic [APB_AW-1:0] ADDR_STASH_EN = 12'h020;
   localparam logic [APB_AW-1:0] ADDR_WDOG_LIMIT = 12'h024;
   localparam logic [APB_AW-1:0] ADDR_SCRUB_INTERVAL = 12'h028;
+  localparam logic [APB_AW-1:0] ADDR_FENCE_CLEAR = 12'h02C;
   localparam logic [APB_AW-1:0] ADDR_CLASS_FLOOR = 12'h030;
   localparam logic [APB_AW-1:0] ADDR_GROUP_POLICY = 12'h034;
+  localparam logic [APB_AW-1:0] ADDR_ABSORB_CLEAR = 12'h038;
+  localparam logic [APB_AW-1:0] ADDR_VB_ABSORBED = 12'h03C;
   localparam logic [APB_AW-1:0] ADDR_WAY_MASK = 12'h040;
   localparam logic [APB_AW-1:0] ADDR_GROUP_MAP = 12'h050;
+  localparam logic [APB_AW-1:0] ADDR_VB_ABSORB_ADDR = 12'h080;
   localparam logic [APB_AW-1:0] ADDR_REGION = 12'h100;
   localparam logic [APB_AW-1:0] ADDR_ERR = 12'h200;
   localparam logic [APB_AW-1:0] ADDR_CE_COUNT = 12'h300;
@@ -66,6 +74,8 @@ module ehn_ras_csr
   localparam int CTRL_POISON_ERR = 2;
   localparam int CTRL_SCRUB_EN = 3;
   localparam int GROUP_MAP_W = 2;
+  localparam int ABSORB_TRACKER = 0;
+  localparam int ABSORB_VICTIM = 1;
 
   typedef logic [5:0] region_size_t;
 
@@ -85,6 +95,7 @@ module ehn_ras_csr
   logic wr_ok;
   logic [3:0] word_lo;
   logic [3:0] word_hi;
+  logic [1:0] map_word;
   // The low bits of a base are always zero
   // verilator lint_off UNUSEDSIGNAL
   logic [31:0] base_lo_wr;
@@ -99,6 +110,9 @@ module ehn_ras_csr
   logic poison_err_r;
   logic scrub_en_r;
   logic degrade_clear_r;
+  logic fence_clear_r;
+  logic absorb_clear_r;
+  logic vb_absorb_clear_r;
   node_id_t rnf_base_r;
   node_id_t rni_base_r;
   logic hash_check_en_r;
@@ -201,6 +215,7 @@ module ehn_ras_csr
   assign word_hi = i_paddr[7:4];
   assign region_idx = i_paddr[6:4];
   assign err_idx = i_paddr[7:4];
+  assign map_word = i_paddr[3:2];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -233,8 +248,16 @@ module ehn_ras_csr
       poison_err_r <= 1'b0;
       scrub_en_r <= 1'b0;
       degrade_clear_r <= 1'b0;
+      fence_clear_r <= 1'b0;
+      absorb_clear_r <= 1'b0;
+      vb_absorb_clear_r <= 1'b0;
     end else begin
       degrade_clear_r <= wr_ok && (addr_r == ADDR_DEGRADE_CLEAR) && strb_r[0] && wdata_r[0];
+      fence_clear_r <= wr_ok && (addr_r == ADDR_FENCE_CLEAR) && strb_r[0] && wdata_r[0];
+      absorb_clear_r <= wr_ok && (addr_r == ADDR_ABSORB_CLEAR) && strb_r[0] &&
+          wdata_r[ABSORB_TRACKER];
+      vb_absorb_clear_r <= wr_ok && (addr_r == ADDR_ABSORB_CLEAR) && strb_r[0] &&
+          wdata_r[ABSORB_VICTIM];
       if (wr_ok && (addr_r == ADDR_CTRL) && strb_r[0]) begin
         drain_r <= wdata_r[CTRL_DRAIN];
         bcast_all_r <= wdata_r[CTRL_BCAST_ALL];
@@ -294,11 +317,12 @@ module ehn_ras_csr
             way_mask_r[addr_r[3:2]] <=
                 way_mask_t'(merge(32'(way_mask_r[addr_r[3:2]]), wdata_r, wmask));
           end
-          if ((addr_r[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) &&
-              (addr_r[3:2] < 2'(MAP_WORDS))) begin
-            for (int k = 0; k < 16; k++) begin
-              if (strb_r[k/4]) begin
-                group_of_r[16*addr_r[3:2]+k] <= wdata_r[GROUP_MAP_W*k+:GROUP_MAP_W];
+          if (addr_r[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) begin
+            for (int w = 0; w < MAP_WORDS; w++) begin
+              for (int k = 0; k < 16; k++) begin
+                if ((addr_r[3:2] == 2'(w)) && strb_r[k/4]) begin
+                  group_of_r[16*w+k] <= wdata_r[GROUP_MAP_W*k+:GROUP_MAP_W];
+                end
               end
             end
           end
@@ -430,7 +454,7 @@ module ehn_ras_csr
     case (i_paddr)
       ADDR_ID: o_prdata = ID_VALUE;
       ADDR_CTRL: o_prdata = 32'({scrub_en_r, poison_err_r, bcast_all_r, drain_r});
-      ADDR_STATUS: o_prdata = {8'd0, i_idle, 14'd0, i_init_done, drained};
+      ADDR_STATUS: o_prdata = {8'd0, i_idle, 12'd0, i_fence_all, i_fence_any, i_init_done, drained};
       ADDR_RNF_BASE: o_prdata = 32'(rnf_base_r);
       ADDR_RNI_BASE: o_prdata = 32'(rni_base_r);
       ADDR_HASH_CTRL: o_prdata = 32'(hash_check_en_r);
@@ -444,16 +468,20 @@ module ehn_ras_csr
         end
       end
       ADDR_GROUP_POLICY: o_prdata = 32'(policy_r);
+      ADDR_VB_ABSORBED: o_prdata = 32'(i_vb_absorbed);
       ADDR_IRQ_ENABLE: o_prdata = 32'(irq_enable_r);
       ADDR_IRQ_STATUS: o_prdata = 32'(irq_pending);
       default: begin
         if (i_paddr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
           o_prdata = 32'(way_mask_r[i_paddr[3:2]]);
         end
-        if ((i_paddr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) &&
-            (i_paddr[3:2] < 2'(MAP_WORDS))) begin
-          for (int k = 0; k < 16; k++) begin
-            o_prdata[GROUP_MAP_W*k+:GROUP_MAP_W] = group_of_r[16*i_paddr[3:2]+k];
+        if (i_paddr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) begin
+          for (int w = 0; w < MAP_WORDS; w++) begin
+            if (map_word == 2'(w)) begin
+              for (int k = 0; k < 16; k++) begin
+                o_prdata[GROUP_MAP_W*k+:GROUP_MAP_W] = group_of_r[16*w+k];
+              end
+            end
           end
         end
         if ((i_paddr[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) && (word_hi < 4'(MAP_REGIONS))) begin
@@ -473,21 +501,32 @@ module ehn_ras_csr
             default: o_prdata = '0;
           endcase
         end
-        if ((i_paddr[APB_AW-1:8] == ADDR_ERR[APB_AW-1:8]) && (word_hi < 4'(ERR_SOURCES))) begin
-          case (i_paddr[3:2])
-            2'd0: begin
-              o_prdata = {
-                16'd0, rec_ovf_r[err_idx], 5'd0, rec_sev_r[err_idx], rec_valid_r[err_idx]
-              };
+        if (i_paddr[APB_AW-1:7] == ADDR_VB_ABSORB_ADDR[APB_AW-1:7]) begin
+          for (int v = 0; v < VB_TXN_IDS; v++) begin
+            if (i_paddr[6:3] == 4'(v)) begin
+              o_prdata = i_paddr[2] ? 32'({i_vb_absorb_addr[v], LINE_OFF_W'(0)} >> 32) :
+                                      32'({i_vb_absorb_addr[v], LINE_OFF_W'(0)});
             end
-            2'd1: o_prdata = rec_addr_r[err_idx][31:0];
-            2'd2: o_prdata = 32'(rec_addr_r[err_idx][ADDR_W-1:32]);
-            default: o_prdata = rec_info_r[err_idx];
-          endcase
+          end
         end
-        if ((i_paddr[APB_AW-1:8] == ADDR_CE_COUNT[APB_AW-1:8]) && (word_lo < 4'(CE_SOURCES)) &&
-            (i_paddr[7:6] == 2'd0)) begin
-          o_prdata = 32'(ce_count_r[word_lo]);
+        if (i_paddr[APB_AW-1:8] == ADDR_ERR[APB_AW-1:8]) begin
+          for (int e = 0; e < ERR_SOURCES; e++) begin
+            if (err_idx == 4'(e)) begin
+              case (i_paddr[3:2])
+                2'd0: o_prdata = {16'd0, rec_ovf_r[e], 5'd0, rec_sev_r[e], rec_valid_r[e]};
+                2'd1: o_prdata = rec_addr_r[e][31:0];
+                2'd2: o_prdata = 32'(rec_addr_r[e][ADDR_W-1:32]);
+                default: o_prdata = rec_info_r[e];
+              endcase
+            end
+          end
+        end
+        if ((i_paddr[APB_AW-1:8] == ADDR_CE_COUNT[APB_AW-1:8]) && (i_paddr[7:6] == 2'd0)) begin
+          for (int c = 0; c < CE_SOURCES; c++) begin
+            if (word_lo == 4'(c)) begin
+              o_prdata = 32'(ce_count_r[c]);
+            end
+          end
         end
       end
     endcase
@@ -525,9 +564,9 @@ module ehn_ras_csr
 
   assign o_drain_req = drain_r;
   assign o_degrade_clear = degrade_clear_r;
-  assign o_fence_clear = 1'b0;
-  logic unused_fence;
-  assign unused_fence = i_fence_any ^ i_fence_all;
+  assign o_fence_clear = fence_clear_r;
+  assign o_absorb_clear = absorb_clear_r;
+  assign o_vb_absorb_clear = vb_absorb_clear_r;
 
   // Protection attributes are accepted and ignored
   logic unused_pprot;
@@ -557,6 +596,14 @@ module ehn_ras_csr
                    i_psel && i_penable |-> i_paddr == addr_r &&
                    (!i_pwrite || (i_pwdata == wdata_r && i_pstrb == strb_r)))
   else $error("APB address or write data changed between the setup and access phases");
+
+  a_mode_refused_holds :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_refused |=> $stable(
+      o_cfg
+  ) && $stable(
+      drain_r
+  ))
+  else $error("a refused mode write changed the configuration");
 
   a_degrade_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -8,6 +8,7 @@ module ehn_sf_vb
     input logic [11:0] i_wdog_limit,
     output logic o_avail,
     output vb_id_t o_alloc_idx,
+    output owner_t o_alloc_owner,
     input logic i_alloc_valid,
     input vb_alloc_t i_alloc,
     output logic [VB_ENTRIES-1:0] o_valid,
@@ -25,6 +26,11 @@ module ehn_sf_vb
     input vb_id_t i_done_idx,
     output logic o_free_valid,
     output db_line_t o_free_line,
+    output logic o_abort_valid,
+    output owner_t o_abort_owner,
+    input logic i_absorb_clear,
+    output logic [VB_TXN_IDS-1:0] o_absorbed,
+    output line_addr_t [VB_TXN_IDS-1:0] o_absorb_addr,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic o_idle
@@ -43,6 +49,12 @@ module ehn_sf_vb
   } vb_phase_e;
 
   typedef logic [VB_ENTRIES-1:0] vb_mask_t;
+  typedef logic [VB_TXN_IDS-1:0] id_mask_t;
+
+  // Snoop owner of an entry under one of its two TxnIDs
+  function automatic owner_t owner_of(input logic alt, input vb_id_t index);
+    return owner_t'(TRK_ENTRIES) + owner_t'({alt, index});
+  endfunction
 
   // Lowest set bit of a mask, with its index
   function automatic vb_id_t first_index(input vb_mask_t mask);
@@ -68,6 +80,20 @@ module ehn_sf_vb
   db_line_t [VB_ENTRIES-1:0] line_r;
   vb_mask_t data_pd_r;
   vb_mask_t data_pd_nxt;
+
+  // TxnID choice per entry, and the IDs held by absorbing records
+  vb_mask_t alt_r;
+  vb_mask_t alt_nxt;
+  vb_mask_t alt_held;
+  vb_mask_t open_slot;
+  id_mask_t absorbed_r;
+  id_mask_t absorbed_nxt;
+  line_addr_t [VB_TXN_IDS-1:0] absorb_addr_r;
+  vb_mask_t absorb_want;
+  vb_id_t absorb_idx;
+  logic absorb;
+  logic abort_valid_r;
+  owner_t abort_owner_r;
 
   // Watchdog
   logic [TICK_W-1:0] tick_count_r;
@@ -102,9 +128,17 @@ module ehn_sf_vb
   logic err_valid_r;
   err_rpt_t err_r;
 
-  // Allocation takes the lowest free entry
-  assign o_avail = !(&valid_r);
-  assign o_alloc_idx = first_index(~valid_r);
+  // Allocation takes the lowest free entry whose next TxnID no record holds
+  always_comb begin
+    for (int i = 0; i < VB_ENTRIES; i++) begin
+      alt_held[i]  = absorbed_r[{alt_r[i], vb_id_t'(i)}];
+      open_slot[i] = !valid_r[i] && !alt_held[i];
+    end
+  end
+
+  assign o_avail = |open_slot;
+  assign o_alloc_idx = first_index(open_slot);
+  assign o_alloc_owner = owner_of(alt_r[o_alloc_idx], o_alloc_idx);
 
   // Work lists
   always_comb begin
@@ -122,7 +156,7 @@ module ehn_sf_vb
 
   always_comb begin
     o_snp = '0;
-    o_snp.owner = OWNER_W'(TRK_ENTRIES) | OWNER_W'(snp_idx);
+    o_snp.owner = owner_of(alt_r[snp_idx], snp_idx);
     o_snp.addr = addr_r[snp_idx];
     o_snp.opcode = SNP_CLEAN_INVALID;
     o_snp.targets = presence_r[snp_idx];
@@ -158,9 +192,28 @@ module ehn_sf_vb
     end
   end
 
-  // Gather results for victim owners
-  assign done_hit = i_snp_done_valid && i_snp_done.owner >= OWNER_W'(TRK_ENTRIES);
+  // Gather results for victim owners. A result for a TxnID that an absorbing
+  // record now holds can still leave the gather in the cycle of the abort, and
+  // is dropped.
+  logic done_owner;
+
+  assign done_owner = i_snp_done_valid && i_snp_done.owner >= OWNER_W'(TRK_ENTRIES);
   assign done_idx = VB_ID_W'(i_snp_done.owner);
+  assign done_hit = done_owner && valid_r[done_idx] && phase_r[done_idx] == VB_GATHER &&
+      (i_snp_done.owner == owner_of(
+      alt_r[done_idx], done_idx
+  ));
+
+  // Absorb one expired entry per cycle that still waits for its snoop responses
+  always_comb begin
+    for (int i = 0; i < VB_ENTRIES; i++) begin
+      absorb_want[i] = valid_r[i] && expired_r[i] && phase_r[i] == VB_GATHER &&
+          !(done_hit && done_idx == vb_id_t'(i));
+    end
+  end
+
+  assign absorb_idx = first_index(absorb_want);
+  assign absorb = |absorb_want;
 
   // Free one clean entry's line per cycle
   assign free_idx = first_index(free_want);
@@ -184,6 +237,8 @@ module ehn_sf_vb
     wdog_nxt = wdog_r;
     expired_nxt = expired_r;
     report_nxt = report_r;
+    alt_nxt = alt_r;
+    absorbed_nxt = i_absorb_clear ? '0 : absorbed_r;
     freed_nxt = '0;
 
     // Count watchdog ticks. An expired entry is logged once and kept, because its line
@@ -218,6 +273,14 @@ module ehn_sf_vb
       phase_nxt[pass_idx] = VB_WRITE;
     end
 
+    // Hand the TxnID to a record and free the entry and its line, so the
+    // entry's next occupant snoops under the other ID
+    if (absorb) begin
+      phase_nxt[absorb_idx] = VB_FREE;
+      alt_nxt[absorb_idx] = !alt_r[absorb_idx];
+      absorbed_nxt[{alt_r[absorb_idx], absorb_idx}] = 1'b1;
+    end
+
     if (i_done_valid) begin
       valid_nxt[i_done_idx] = 1'b0;
       freed_nxt[i_done_idx] = 1'b1;
@@ -247,9 +310,17 @@ module ehn_sf_vb
       wdog_r <= '0;
       expired_r <= '0;
       report_r <= '0;
+      alt_r <= '0;
+      absorbed_r <= '0;
+      abort_valid_r <= 1'b0;
+      abort_owner_r <= '0;
       freed_r <= '0;
       free_valid_r <= 1'b0;
     end else begin
+      alt_r <= alt_nxt;
+      absorbed_r <= absorbed_nxt;
+      abort_valid_r <= absorb;
+      abort_owner_r <= owner_of(alt_r[absorb_idx], absorb_idx);
       valid_r <= valid_nxt;
       phase_r <= phase_nxt;
       data_pd_r <= data_pd_nxt;
@@ -273,6 +344,9 @@ module ehn_sf_vb
     if (|free_want) begin
       free_line_r <= line_r[free_idx];
     end
+    if (absorb) begin
+      absorb_addr_r[{alt_r[absorb_idx], absorb_idx}] <= addr_r[absorb_idx];
+    end
   end
 
   // Report one expired entry per cycle
@@ -291,14 +365,13 @@ module ehn_sf_vb
       err_r.sev <= ERR_SEV_UNCORR;
       err_r.addr <= {addr_r[report_idx], LINE_OFF_W'(0)};
       err_r.info <= {
-        14'b0,
+        6'b0,
         state_r[report_idx],
         3'b0,
         owner_r[report_idx],
-        1'b0,
+        5'b0,
         phase_r[report_idx],
-        1'b0,
-        report_idx
+        TXN_VB_BASE + TXN_ID_W'({alt_r[report_idx], report_idx})
       };
     end
   end
@@ -311,7 +384,11 @@ module ehn_sf_vb
   assign o_free_line = free_line_r;
   assign o_err_valid = err_valid_r;
   assign o_err = err_r;
-  assign o_idle = (valid_r == '0);
+  assign o_abort_valid = abort_valid_r;
+  assign o_abort_owner = abort_owner_r;
+  assign o_absorbed = absorbed_r;
+  assign o_absorb_addr = absorb_addr_r;
+  assign o_idle = (valid_r == '0) && !abort_valid_r;
 
   // Assertions
   a_alloc_free_entry :
@@ -320,9 +397,14 @@ module ehn_sf_vb
 
   a_done_in_gather :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   done_hit |-> valid_r[done_idx] && phase_r[done_idx] == VB_GATHER &&
-                   i_snp_done.owner < OWNER_W'(OWNERS))
+                   done_owner && !done_hit |-> absorbed_r[i_snp_done.owner[VB_ID_W:0]])
   else $error("gather done for a victim entry that is not gathering");
+
+  a_alloc_id_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> !absorbed_r[{
+    alt_r[o_alloc_idx], o_alloc_idx
+  }])
+  else $error("victim entry allocated under a TxnID that a record holds");
 
   a_vb_done_in_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -20,6 +20,8 @@ module ehn_snoop
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
     input db_evt_t i_dat_evt,
+    input logic i_abort_valid,
+    input owner_t i_abort_owner,
     output logic o_done_valid,
     output snp_done_t o_done,
     output logic o_err_valid,
@@ -229,6 +231,8 @@ module ehn_snoop
       .i_rsp          (i_rsp),
       .i_dat_evt_valid(i_dat_evt_valid),
       .i_dat_evt      (i_dat_evt),
+      .i_abort_valid  (i_abort_valid),
+      .i_abort_owner  (i_abort_owner),
       .o_done_valid   (o_done_valid),
       .o_done         (o_done),
       .o_rsp_err      (rsp_err),
@@ -330,9 +334,14 @@ module ehn_snoop
     end
   end
 
+  a_abort_victim :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_abort_valid |-> i_abort_owner >= OWNER_W'(TRK_ENTRIES) &&
+                   i_abort_owner < OWNER_W'(OWNERS));
+
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_pipe_valid, i_vb_valid, i_txsnp_ready, i_rsp_valid, i_dat_evt_valid}
+      {i_pipe_valid, i_vb_valid, i_txsnp_ready, i_rsp_valid, i_dat_evt_valid, i_abort_valid}
   ));
 
 endmodule

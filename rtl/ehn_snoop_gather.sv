@@ -15,6 +15,8 @@ module ehn_snoop_gather
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
     input db_evt_t i_dat_evt,
+    input logic i_abort_valid,
+    input owner_t i_abort_owner,
     output logic o_done_valid,
     output snp_done_t o_done,
     output logic o_rsp_err,
@@ -27,6 +29,14 @@ module ehn_snoop_gather
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [OWNERS-1:0] owner_mask_t;
+  typedef logic [1:0] rank_t;
+
+  // Rank of a data message as the source to report: passed dirty data first,
+  // then a copy kept in SD or UC/UD, then any other
+  localparam rank_t RANK_NONE = 2'd0;
+  localparam rank_t RANK_CLEAN = 2'd1;
+  localparam rank_t RANK_KEPT = 2'd2;
+  localparam rank_t RANK_DIRTY = 2'd3;
 
   // Worse of two RespErr values
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
@@ -50,18 +60,6 @@ module ehn_snoop_gather
     return count_t'(quad[0]) + count_t'(quad[1]);
   endfunction
 
-  // Lowest set bit, as an index
-  function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
-    rnf_idx_t index;
-    index = '0;
-    for (int i = NUM_RNF - 1; i >= 0; i--) begin
-      if (vec[i]) begin
-        index = RNF_IDX_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
   // Gather state per owner
   owner_mask_t open_r;
   owner_mask_t open_nxt;
@@ -81,10 +79,10 @@ module ehn_snoop_gather
   owner_mask_t got_data_nxt;
   owner_mask_t data_pd_r;
   owner_mask_t data_pd_nxt;
-  owner_mask_t data_kept_r;
-  owner_mask_t data_kept_nxt;
-  owner_mask_t data_sd_r;
-  owner_mask_t data_sd_nxt;
+  rnf_idx_t [OWNERS-1:0] data_src_r;
+  rnf_idx_t [OWNERS-1:0] data_src_nxt;
+  rank_t [OWNERS-1:0] data_rank_r;
+  rank_t [OWNERS-1:0] data_rank_nxt;
   resp_t [OWNERS-1:0] data_resp_r;
   resp_t [OWNERS-1:0] data_resp_nxt;
   resp_err_e [OWNERS-1:0] resp_err_r;
@@ -103,6 +101,11 @@ module ehn_snoop_gather
   logic [1:0] rsp_state;
   logic dat_snoop;
   logic [1:0] dat_state;
+  node_id_t dat_offset;
+  logic dat_from_rnf;
+  rnf_idx_t dat_src;
+  rnf_vec_t dat_src_bit;
+  rank_t dat_rank;
   owner_mask_t rsp_hit;
   owner_mask_t dat_beat_hit;
   owner_mask_t dat_msg_hit;
@@ -114,17 +117,14 @@ module ehn_snoop_gather
   logic pick_valid;
   owner_t pick;
   owner_mask_t pick_onehot;
-  rnf_vec_t pick_pending;
   rnf_vec_t pick_kept;
   logic pick_sd_kept;
   rnf_idx_t pick_sd_owner;
   logic pick_got_data;
   logic pick_data_pd;
-  logic pick_data_kept;
-  logic pick_data_sd;
+  rnf_idx_t pick_data_src;
   resp_t pick_data_resp;
   logic [1:0] pick_resp_err;
-  rnf_idx_t pick_src;
   logic done_valid_r;
   snp_done_t done_r;
 
@@ -159,11 +159,18 @@ module ehn_snoop_gather
   assign dat_snoop = i_dat_evt_valid &&
                      (i_dat_evt.opcode == DAT_SNP_RESP_DATA || i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
   assign dat_state = i_dat_evt.resp[1:0];
+
+  // Name the sender of snoop data from the source ID that the data buffer passes on
+  assign dat_offset = i_dat_evt.src_id - i_rnf_base;
+  assign dat_from_rnf = (dat_offset < NODE_ID_W'(NUM_RNF));
+  assign dat_src = RNF_IDX_W'(dat_offset);
+  assign dat_src_bit = dat_from_rnf ? (rnf_vec_t'(1) << dat_src) : '0;
+  assign dat_rank = i_dat_evt.resp[2] ? RANK_DIRTY : dat_state[1] ? RANK_KEPT : RANK_CLEAN;
   assign unused_fields = ^{i_rsp, i_dat_evt};
 
-  // Match responses to open gathers. Every target answers once: a SnpResp clears its
-  // own pending bit, while a data message only counts, because the data event has no
-  // source ID. The targets still pending at completion are therefore the data senders.
+  // Match responses to open gathers. Every target answers once. A SnpResp must
+  // come from a pending target, while a data message is counted whatever its
+  // source, which only names the holder that it reports.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       live[o] = open_r[o] && !complete_r[o];
@@ -193,33 +200,27 @@ module ehn_snoop_gather
   );
 
   always_comb begin
-    pick_pending = '0;
     pick_kept = '0;
     pick_sd_kept = 1'b0;
     pick_sd_owner = '0;
     pick_got_data = 1'b0;
     pick_data_pd = 1'b0;
-    pick_data_kept = 1'b0;
-    pick_data_sd = 1'b0;
+    pick_data_src = '0;
     pick_data_resp = '0;
     pick_resp_err = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (pick_onehot[o]) begin
-        pick_pending = pick_pending | pending_r[o];
         pick_kept = pick_kept | kept_r[o];
         pick_sd_kept = pick_sd_kept | sd_kept_r[o];
         pick_sd_owner = pick_sd_owner | sd_owner_r[o];
         pick_got_data = pick_got_data | got_data_r[o];
         pick_data_pd = pick_data_pd | data_pd_r[o];
-        pick_data_kept = pick_data_kept | data_kept_r[o];
-        pick_data_sd = pick_data_sd | data_sd_r[o];
+        pick_data_src = pick_data_src | data_src_r[o];
         pick_data_resp = pick_data_resp | data_resp_r[o];
         pick_resp_err = pick_resp_err | resp_err_r[o];
       end
     end
   end
-
-  assign pick_src = first_rnf(pick_pending);
 
   // Per-owner updates
   always_comb begin
@@ -232,8 +233,8 @@ module ehn_snoop_gather
     sd_owner_nxt = sd_owner_r;
     got_data_nxt = got_data_r;
     data_pd_nxt = data_pd_r;
-    data_kept_nxt = data_kept_r;
-    data_sd_nxt = data_sd_r;
+    data_src_nxt = data_src_r;
+    data_rank_nxt = data_rank_r;
     data_resp_nxt = data_resp_r;
     resp_err_nxt = resp_err_r;
 
@@ -256,13 +257,21 @@ module ehn_snoop_gather
         resp_err_nxt[o] = worst(resp_err_nxt[o], i_dat_evt.resp_err);
       end
       if (dat_msg_hit[o]) begin
-        if (!got_data_r[o] || i_dat_evt.resp[2]) begin
+        pending_nxt[o] = pending_nxt[o] & ~dat_src_bit;
+        if (dat_state != RESP_I[1:0]) begin
+          kept_nxt[o] = kept_nxt[o] | dat_src_bit;
+        end
+        if (dat_state == RESP_SD[1:0]) begin
+          sd_kept_nxt[o]  = 1'b1;
+          sd_owner_nxt[o] = dat_src;
+        end
+        if (dat_rank > data_rank_r[o]) begin
+          data_rank_nxt[o] = dat_rank;
+          data_src_nxt[o]  = dat_src;
           data_resp_nxt[o] = i_dat_evt.resp;
         end
-        got_data_nxt[o]  = 1'b1;
-        data_pd_nxt[o]   = data_pd_r[o] || i_dat_evt.resp[2];
-        data_kept_nxt[o] = data_kept_r[o] || (dat_state != RESP_I[1:0]);
-        data_sd_nxt[o]   = data_sd_r[o] || (dat_state == RESP_SD[1:0]);
+        got_data_nxt[o] = 1'b1;
+        data_pd_nxt[o]  = data_pd_r[o] || i_dat_evt.resp[2];
       end
 
       count_nxt[o] = count_r[o] - count_t'(rsp_hit[o]) - count_t'(dat_msg_hit[o]);
@@ -288,11 +297,17 @@ module ehn_snoop_gather
           sd_owner_nxt[o] = '0;
           got_data_nxt[o] = 1'b0;
           data_pd_nxt[o] = 1'b0;
-          data_kept_nxt[o] = 1'b0;
-          data_sd_nxt[o] = 1'b0;
+          data_src_nxt[o] = '0;
+          data_rank_nxt[o] = RANK_NONE;
           data_resp_nxt[o] = RESP_I;
           resp_err_nxt[o] = RESP_ERR_OK;
         end
+      end
+
+      // Close an aborted gather, so later responses to it are logged and dropped
+      if (i_abort_valid && i_abort_owner == OWNER_W'(o)) begin
+        open_nxt[o] = 1'b0;
+        complete_nxt[o] = 1'b0;
       end
     end
   end
@@ -316,8 +331,8 @@ module ehn_snoop_gather
     sd_owner_r <= sd_owner_nxt;
     got_data_r <= got_data_nxt;
     data_pd_r <= data_pd_nxt;
-    data_kept_r <= data_kept_nxt;
-    data_sd_r <= data_sd_nxt;
+    data_src_r <= data_src_nxt;
+    data_rank_r <= data_rank_nxt;
     data_resp_r <= data_resp_nxt;
     resp_err_r <= resp_err_nxt;
   end
@@ -327,20 +342,20 @@ module ehn_snoop_gather
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= pick_valid;
+      done_valid_r <= pick_valid && !(i_abort_valid && i_abort_owner == pick);
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (pick_valid) begin
       done_r.owner <= pick;
-      done_r.result.kept <= pick_kept | (pick_data_kept ? pick_pending : '0);
-      done_r.result.sd_kept <= pick_sd_kept || pick_data_sd;
-      done_r.result.sd_owner <= pick_data_sd ? pick_src : pick_sd_owner;
+      done_r.result.kept <= pick_kept;
+      done_r.result.sd_kept <= pick_sd_kept;
+      done_r.result.sd_owner <= pick_sd_owner;
       done_r.result.got_data <= pick_got_data;
       done_r.result.data_pd <= pick_data_pd;
       done_r.result.data_resp <= pick_data_resp;
-      done_r.result.data_src <= pick_src;
+      done_r.result.data_src <= pick_data_src;
       done_r.result.resp_err <= resp_err_e'(pick_resp_err);
     end
   end

@@ -37,6 +37,7 @@ module ehn_tagpipe
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_vb_avail,
     input vb_id_t i_vb_alloc_idx,
+    input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
     output vb_alloc_t o_vb_alloc,
     output logic o_sf_rd_valid,
@@ -577,7 +578,7 @@ module ehn_tagpipe
       .o_db_take_valid   (o_db_take_valid),
       .o_db_take_owner   (o_db_take_owner),
       .i_vb_valid        (i_vb_valid),
-      .i_vb_alloc_idx    (i_vb_alloc_idx),
+      .i_vb_alloc_owner  (i_vb_alloc_owner),
       .o_vb_alloc_valid  (o_vb_alloc_valid),
       .o_vb_alloc        (o_vb_alloc),
       .o_sf_wr_valid     (o_sf_wr_valid),
@@ -611,7 +612,7 @@ module ehn_tagpipe
   assign o_fence_any = 1'b0;
   assign o_fence_all = 1'b0;
   assign unused_inputs = ^{s3_lock_slc_r, i_slc_single, i_slc_dcmd_ready, i_slc_ddone_valid,
-                           i_slc_ddone, i_maint_valid, i_maint, i_fence_clear, i_vb_avail, s4_slc_hit, i_cfg};
+                           i_slc_ddone, i_maint_valid, i_maint, i_fence_clear, i_vb_avail, i_vb_alloc_idx, s4_slc_hit, i_cfg};
 
   // Assertions
 

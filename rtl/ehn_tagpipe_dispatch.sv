@@ -55,7 +55,7 @@ module ehn_tagpipe_dispatch
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
-    input vb_id_t i_vb_alloc_idx,
+    input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
     output vb_alloc_t o_vb_alloc,
 
@@ -134,10 +134,9 @@ module ehn_tagpipe_dispatch
 
   // Take data-buffer lines, the entry's first
   assign o_db_take_valid[0] = s5_takes_entry || s5_takes_victim;
-  assign o_db_take_owner[0] = s5_takes_entry ? owner_t'(i_s5.pass.trk) :
-                                               owner_t'(TRK_ENTRIES) + owner_t'(i_vb_alloc_idx);
+  assign o_db_take_owner[0] = s5_takes_entry ? owner_t'(i_s5.pass.trk) : i_vb_alloc_owner;
   assign o_db_take_valid[1] = s5_takes_entry && s5_takes_victim;
-  assign o_db_take_owner[1] = owner_t'(TRK_ENTRIES) + owner_t'(i_vb_alloc_idx);
+  assign o_db_take_owner[1] = i_vb_alloc_owner;
 
   // Move the SF victim into the victim buffer
   assign o_vb_alloc_valid = s5_takes_victim;

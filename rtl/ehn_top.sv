@@ -163,6 +163,13 @@ module ehn_top
   logic [VB_ENTRIES-1:0] vb_freed;
   logic vb_avail;
   vb_id_t vb_alloc_idx;
+  owner_t vb_alloc_owner;
+  logic snp_abort_valid;
+  owner_t snp_abort_owner;
+  logic vb_absorb_clear;
+  logic [VB_TXN_IDS-1:0] vb_absorbed;
+  line_addr_t [VB_TXN_IDS-1:0] vb_absorb_addr;
+  logic absorb_clear;
   logic vb_alloc_valid;
   vb_alloc_t vb_alloc;
   logic vpass_valid;
@@ -435,6 +442,7 @@ module ehn_top
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
       .i_vb_alloc_idx    (vb_alloc_idx),
+      .i_vb_alloc_owner  (vb_alloc_owner),
       .o_vb_alloc_valid  (vb_alloc_valid),
       .o_vb_alloc        (vb_alloc),
       .o_sf_rd_valid     (sf_rd_valid),
@@ -527,6 +535,7 @@ module ehn_top
       .i_ram_rdata     (i_sf_rdata),
       .o_vb_avail      (vb_avail),
       .o_vb_alloc_idx  (vb_alloc_idx),
+      .o_vb_alloc_owner(vb_alloc_owner),
       .i_vb_alloc_valid(vb_alloc_valid),
       .i_vb_alloc      (vb_alloc),
       .o_vb_valid      (vb_valid),
@@ -544,6 +553,11 @@ module ehn_top
       .i_vb_done_idx   (vb_done_idx),
       .o_free_valid    (vb_free_valid),
       .o_free_line     (vb_free_line),
+      .o_abort_valid   (snp_abort_valid),
+      .o_abort_owner   (snp_abort_owner),
+      .i_absorb_clear  (vb_absorb_clear),
+      .o_absorbed      (vb_absorbed),
+      .o_absorb_addr   (vb_absorb_addr),
       .o_err_valid     (err_valid[ERR_SRC_SF]),
       .o_err           (err[ERR_SRC_SF]),
       .o_vb_err_valid  (err_valid[ERR_SRC_VB_WDOG]),
@@ -613,6 +627,8 @@ module ehn_top
       .i_rsp          (rx_rsp),
       .i_dat_evt_valid(dat_evt_valid),
       .i_dat_evt      (dat_evt),
+      .i_abort_valid  (snp_abort_valid),
+      .i_abort_owner  (snp_abort_owner),
       .o_done_valid   (snp_done_valid),
       .o_done         (snp_done),
       .o_err_valid    (snp_proto_err_valid),
@@ -733,6 +749,10 @@ module ehn_top
       .o_fence_clear(fence_clear),
       .i_fence_any(fence_any),
       .i_fence_all(fence_all),
+      .o_absorb_clear(absorb_clear),
+      .o_vb_absorb_clear(vb_absorb_clear),
+      .i_vb_absorbed(vb_absorbed),
+      .i_vb_absorb_addr(vb_absorb_addr),
       .i_init_done(init_done),
       .i_idle({
         idle_ingress, idle_tracker, idle_tagpipe, idle_sf, idle_snoop, idle_db, idle_memif, idle_slc
@@ -742,6 +762,10 @@ module ehn_top
       .i_ce(ce),
       .o_err_irq(o_err_irq)
   );
+
+  // The tracker takes the absorbing-entry clear once it has the input
+  logic unused_absorb_clear;
+  assign unused_absorb_clear = absorb_clear;
 
   // Assertions
   a_no_req_credit_before_init :

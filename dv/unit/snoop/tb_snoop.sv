@@ -36,6 +36,8 @@ module tb_snoop;
   rsp_flit_t rsp;
   logic dat_evt_valid;
   db_evt_t dat_evt;
+  logic abort_valid;
+  owner_t abort_owner;
   logic done_valid;
   snp_done_t done;
   logic err_valid;
@@ -60,6 +62,8 @@ module tb_snoop;
       .i_rsp          (rsp),
       .i_dat_evt_valid(dat_evt_valid),
       .i_dat_evt      (dat_evt),
+      .i_abort_valid  (abort_valid),
+      .i_abort_owner  (abort_owner),
       .o_done_valid   (done_valid),
       .o_done         (done),
       .o_err_valid    (err_valid),
@@ -83,6 +87,7 @@ module tb_snoop;
     snp_cmd_t cmd;
     int left;
     int data_rn;
+    bit data_of[NUM_RNF];
     resp_t resp_of[NUM_RNF];
     resp_err_e err_of[NUM_RNF];
     resp_err_e err1;
@@ -109,6 +114,7 @@ module tb_snoop;
     int beats;
     bit stray;
     owner_t owner;
+    int src;
     resp_t resp;
     resp_err_e err0;
     resp_err_e err1;
@@ -130,6 +136,8 @@ module tb_snoop;
   int seen_errors;
   int commands_done;
   int flits_seen;
+  int multi_pct;
+  int multi_done;
 
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -164,6 +172,7 @@ module tb_snoop;
     int owner_rn;
     int n;
     rnf_idx_t list[$];
+    bit multi;
     cmd = om[owner].cmd;
     for (int k = 0; k < NUM_RNF; k++) begin
       if (cmd.targets[k]) list.push_back(rnf_idx_t'(k));
@@ -179,6 +188,22 @@ module tb_snoop;
       if ($urandom_range(0, 99) < 30) om[owner].data_rn = owner_rn;
     end
 
+    // Several holders may return data. Exactly one of them passes dirty data or
+    // keeps SD or UC, so the result names one source whatever the arrival order.
+    for (int k = 0; k < NUM_RNF; k++) om[owner].data_of[k] = 1'b0;
+    if (n > 1 && $urandom_range(0, 99) < multi_pct) begin
+      om[owner].data_rn = int'(list[$urandom_range(0, n-1)]);
+      foreach (list[i]) begin
+        if (int'(list[i]) != om[owner].data_rn && $urandom_range(0, 1) == 0) begin
+          om[owner].data_of[int'(list[i])] = 1'b1;
+        end
+      end
+    end
+    multi = 1'b0;
+    for (int k = 0; k < NUM_RNF; k++) multi |= om[owner].data_of[k];
+    if (om[owner].data_rn >= 0) om[owner].data_of[om[owner].data_rn] = 1'b1;
+    if (multi) owner_rn = om[owner].data_rn;
+
     om[owner].exp = '0;
     om[owner].exp.resp_err = RESP_ERR_OK;
     foreach (list[i]) begin
@@ -189,7 +214,7 @@ module tb_snoop;
       e = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
       if (k == om[owner].data_rn) begin
         case ($urandom_range(
-            0, 5
+            multi ? 2 : 0, 5
         ))
           0: r = RESP_I;
           1: r = RESP_SC;
@@ -203,6 +228,9 @@ module tb_snoop;
         om[owner].exp.data_pd = r[2];
         om[owner].exp.data_resp = r;
         om[owner].exp.data_src = rnf_idx_t'(k);
+        om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
+      end else if (om[owner].data_of[k]) begin
+        r = ($urandom_range(0, 1) == 0) ? RESP_I : RESP_SC;
         om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
       end else if (k == owner_rn) begin
         case ($urandom_range(
@@ -235,6 +263,7 @@ module tb_snoop;
     om[o].cmd = '0;
     om[o].left = 0;
     om[o].data_rn = -1;
+    for (int k = 0; k < NUM_RNF; k++) om[o].data_of[k] = 1'b0;
     for (int k = 0; k < NUM_RNF; k++) begin
       om[o].resp_of[k] = RESP_I;
       om[o].err_of[k]  = RESP_ERR_OK;
@@ -327,13 +356,14 @@ module tb_snoop;
   function automatic void schedule_answer(input owner_t owner, input int k);
     int delay;
     delay = ($urandom_range(0, 3) == 0) ? $urandom_range(20, 60) : $urandom_range(1, 12);
-    if (k == om[owner].data_rn) begin
+    if (om[owner].data_of[k]) begin
       dat_item_t d;
       d.ready_at = cycle + delay;
       d.gap = $urandom_range(0, 5);
       d.beats = 0;
       d.stray = 1'b0;
       d.owner = owner;
+      d.src = k;
       d.resp = om[owner].resp_of[k];
       d.err0 = om[owner].err_of[k];
       d.err1 = om[owner].err1;
@@ -437,6 +467,12 @@ module tb_snoop;
     om[o].busy = 1'b0;
     om[o].release_at = cycle + $urandom_range(0, 8);
     commands_done++;
+    begin
+      int senders;
+      senders = 0;
+      for (int k = 0; k < NUM_RNF; k++) senders += om[o].data_of[k];
+      if (senders > 1) multi_done++;
+    end
   endtask
 
   // Deliver at most one RSP and one DAT event per cycle, in random order
@@ -484,6 +520,7 @@ module tb_snoop;
       e.data_id = 1'(dat_list[i].beats);
       e.last = (dat_list[i].beats == 1);
       e.sunk = dat_list[i].sunk;
+      e.src_id = RNF_BASE + node_id_t'(dat_list[i].src);
       dat_evt_valid <= 1'b1;
       dat_evt <= e;
       if (dat_list[i].beats == 1) begin
@@ -502,6 +539,7 @@ module tb_snoop;
       n.opcode = ($urandom_range(0, 1) == 0) ? DAT_COMP_DATA : DAT_COPY_BACK_WR_DATA;
       n.owner = owner_t'($urandom_range(0, OWNERS - 1));
       n.last = 1'($urandom());
+      n.src_id = node_id_t'($urandom());
       dat_evt_valid <= 1'b1;
       dat_evt <= n;
     end
@@ -654,6 +692,10 @@ module tb_snoop;
     seen_errors = 0;
     commands_done = 0;
     flits_seen = 0;
+    multi_pct = 0;
+    multi_done = 0;
+    abort_valid = 1'b0;
+    abort_owner = '0;
     offering[PIPE] = 1'b0;
     offering[VB] = 1'b0;
     pipe_valid = 1'b0;
@@ -703,6 +745,7 @@ module tb_snoop;
     $display("tb_snoop: random traffic, %0d cycles", RANDOM_CYCLES);
     random_on = 1'b1;
     noise_pct = 20;
+    multi_pct = 30;
     for (int phase = 0; phase < 8; phase++) begin
       case (phase % 4)
         0: ready_pct = 100;
@@ -718,6 +761,9 @@ module tb_snoop;
     ready_pct = 100;
     drain(5000);
     noise_pct = 0;
+    checks++;
+    if (multi_done == 0) fail("no gather had several data senders");
+    $display("tb_snoop: %0d gathers had several data senders", multi_done);
 
     // Every owner must have been used
     begin
@@ -766,7 +812,8 @@ module tb_snoop;
     inject_rsp(owner_t'(5), RNF_BASE + 7'd40, RESP_I);
     expect_error("a response from outside the RN-F range");
     dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(70),
-                       resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+                       src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
+                       sunk: 1'b0});
     expect_error("snoop data with no open gather");
     begin
       int o;
@@ -777,6 +824,72 @@ module tb_snoop;
       drain(500);
       checks++;
       if (om[o].busy) fail("gather did not finish after a stray response");
+    end
+
+    // Broadcast with data from three holders: the one that passes dirty data is
+    // named as the source, and the one that keeps SD as the SD owner
+    $display("tb_snoop: data from several holders");
+    begin
+      int o;
+      o = new_command(PIPE, 32'h0000_0f00, 0);
+      om[o].data_rn = 10;
+      for (int k = 0; k < NUM_RNF; k++) om[o].data_of[k] = k inside {8, 10, 11};
+      om[o].resp_of[8]  = RESP_SC;
+      om[o].resp_of[9]  = RESP_SD;
+      om[o].resp_of[10] = RESP_I_PD;
+      om[o].resp_of[11] = RESP_I;
+      for (int k = 8; k < 12; k++) om[o].err_of[k] = RESP_ERR_OK;
+      om[o].err1 = RESP_ERR_OK;
+      om[o].exp = '0;
+      om[o].exp.kept = 32'h0000_0300;
+      om[o].exp.sd_kept = 1'b1;
+      om[o].exp.sd_owner = rnf_idx_t'(9);
+      om[o].exp.got_data = 1'b1;
+      om[o].exp.data_pd = 1'b1;
+      om[o].exp.data_resp = RESP_I_PD;
+      om[o].exp.data_src = rnf_idx_t'(10);
+      om[o].exp.resp_err = RESP_ERR_OK;
+      drain(500);
+      checks++;
+      if (om[o].busy) fail("several-holder gather did not finish");
+    end
+
+    // An aborted gather ends without a result, and its late answers are logged
+    // and dropped
+    $display("tb_snoop: aborted victim gather");
+    begin
+      int v;
+      int prior;
+      bit got_done;
+      multi_pct = 0;
+      v = new_command(VB, 32'h0000_0030, 0);
+      while (!om[v].taken) @(posedge clk);
+      repeat (2) @(posedge clk);
+      rsp_list.delete();
+      dat_list.delete();
+      @(negedge clk);
+      abort_valid = 1'b1;
+      abort_owner = owner_t'(v);
+      @(negedge clk);
+      abort_valid = 1'b0;
+      om[v].busy  = 1'b0;
+      inject_rsp(owner_t'(v), RNF_BASE + 7'd4, RESP_I);
+      expect_error("a response to an aborted gather");
+      prior = seen_errors;
+      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(v),
+                         src: 5, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
+                         sunk: 1'b1});
+      expect_error("snoop data to an aborted gather");
+      repeat (20) @(posedge clk);
+      checks++;
+      if (!idle) fail("snoop engine not idle after an aborted gather");
+
+      // The same owner serves a new command once the record is gone
+      om[v].release_at = 0;
+      clear_owner(v);
+      got_done = 1'b0;
+      void'(new_command(VB, 32'h0000_0003, 0));
+      drain(500);
     end
 
     // Idle at the end

@@ -17,3 +17,21 @@ test-snoop-verilator:
 	@echo "$@: Verilator build, seed $(SNOOP_SEED)"
 	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(SNOOP_FILES) --top-module tb_snoop > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
+# Victim buffer with the snoop engine: watchdog expiry and absorbing records
+VB_FILES := dv/unit/snoop/files_vb.f
+
+TESTS += test-vb test-vb-verilator
+
+.PHONY: test-vb test-vb-verilator
+
+test-vb:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(SNOOP_SEED)"
+	$(SIM_RUN) -f $(VB_FILES) --top tb_vb --seed $(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
+test-vb-verilator:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: Verilator build, seed $(SNOOP_SEED)"
+	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(VB_FILES) --top-module tb_vb > $(BUILD)/$@/build.log
+	$(BUILD)/$@/tb +verilator+seed+$(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
