@@ -18,8 +18,9 @@ The registers that set the slice's behaviour are mode registers. You can
 write them only in the drained state. A mode write outside that state
 completes with PSLVERR and changes nothing. A write to CTRL is refused the
 same way when it would change BCAST_ALL, POISON_MODE or SCRUB_EN, but it can
-always change DRAIN_REQ. The error, counter and interrupt registers and
-DEGRADE_CLEAR can be written at any time.
+always change DRAIN_REQ. The error, counter and interrupt registers and the
+clear commands (DEGRADE_CLEAR, FENCE_CLEAR and ABSORB_CLEAR) can be written at
+any time.
 
 Drain handshake
 ---------------
@@ -30,7 +31,8 @@ Modes are changed as follows:
    Requests already on the link wait in its FIFO.
 2. Poll STATUS until DRAINED is 1. DRAINED is 1 while DRAIN_REQ is set and
    every unit reports idle in STATUS.IDLE. The tracker counts entries that
-   hold an expired watchdog as idle.
+   hold an expired watchdog as idle, and the victim buffer ignores its
+   absorbing records.
 3. Write the mode registers.
 4. Clear CTRL.DRAIN_REQ.
 
@@ -94,6 +96,10 @@ Register map
      - SCRUB_INTERVAL
      - yes
      - Cycles between scrubber steps
+   * - 0x02C
+     - FENCE_CLEAR
+     - no
+     - Clears every SLC fence
    * - 0x030
      - CLASS_FLOOR
      - yes
@@ -102,6 +108,14 @@ Register map
      - GROUP_POLICY
      - yes
      - SLC allocation policy of the four partition groups
+   * - 0x038
+     - ABSORB_CLEAR
+     - no
+     - Releases absorbing tracker entries and victim-buffer records
+   * - 0x03C
+     - VB_ABSORBED
+     - no
+     - TxnIDs held by victim-buffer absorbing records, read only
    * - 0x040 + 4g
      - WAY_MASKg (g = 0 to 3)
      - yes
@@ -110,6 +124,14 @@ Register map
      - GROUP_MAPw (w = 0 to 2)
      - yes
      - Partition group of each requester
+   * - 0x080 + 8i
+     - VB_ABSORB_ADDR_LOi (i = 0 to 15)
+     - no
+     - Line address of the record of TxnID 0x40 + i, bits 31:0, read only
+   * - 0x084 + 8i
+     - VB_ABSORB_ADDR_HIi
+     - no
+     - Line address of the same record, bits 47:32, read only
    * - 0x100 + 16n
      - REGIONn_BASE_LO (n = 0 to 7)
      - yes
@@ -219,6 +241,18 @@ zero.
      - 0
      - The array initialization after reset has ended
    * - STATUS
+     - 2
+     - FENCE_ACTIVE
+     - RO
+     - 0
+     - At least one SLC set is fenced
+   * - STATUS
+     - 3
+     - FENCE_ALL
+     - RO
+     - 0
+     - The fence table overflowed and the whole SLC is fenced
+   * - STATUS
      - 23:16
      - IDLE
      - RO
@@ -231,6 +265,13 @@ zero.
      - W1P
      - 0
      - Clears every degraded set; write it only after the caches are flushed
+   * - FENCE_CLEAR
+     - 0
+     - CLEAR
+     - W1P
+     - 0
+     - Clears every fenced SLC set and the whole-SLC fence; write it only
+       after the lost-line reports have been handled
    * - RNF_BASE
      - 6:0
      - BASE
@@ -298,6 +339,24 @@ zero.
      - 0
      - SLC allocation of group g: 0 all, 1 victim only, 2 none; 3 must not
        be written
+   * - ABSORB_CLEAR
+     - 0
+     - TRACKER
+     - W1P
+     - 0
+     - Releases every absorbing tracker entry and the line it blocks
+   * - ABSORB_CLEAR
+     - 1
+     - VICTIM
+     - W1P
+     - 0
+     - Releases every victim-buffer absorbing record and its TxnID
+   * - VB_ABSORBED
+     - 15:0
+     - HELD
+     - RO
+     - 0
+     - Bit i is set while a record holds TxnID 0x40 + i
    * - WAY_MASKg
      - 15:0
      - WAYS
@@ -310,6 +369,19 @@ zero.
      - RW
      - 0
      - Group of requester index 16w + k
+   * - VB_ABSORB_ADDR_LOi
+     - 31:6
+     - ADDR
+     - RO
+     - \-
+     - Address bits 31:6 of the line whose back-invalidation under TxnID
+       0x40 + i expired; valid while VB_ABSORBED bit i is set
+   * - VB_ABSORB_ADDR_HIi
+     - 15:0
+     - ADDR
+     - RO
+     - \-
+     - Address bits 47:32 of the same line
    * - REGIONn_BASE_LO
      - 31:12
      - BASE
@@ -503,3 +575,55 @@ logged once.
      - Opcode
    * - 25:24
      - Cause: 1 unmapped, 2 misrouted, 3 illegal
+
+A protocol record holds the first response that the snoop engine could not
+match to an open gather, which includes every response to a TxnID held by a
+victim-buffer absorbing record. The record address is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 41 41
+
+   * - PROTO INFO bits
+     - SnpResp
+     - Snoop data (one record per beat)
+   * - 31:28
+     - 1
+     - 2
+   * - 27:24
+     - RSP opcode
+     - DAT opcode
+   * - 22:16
+     - Source node ID
+     - zero
+   * - 15:8
+     - TxnID
+     - TxnID in bits 14:8
+   * - 7:5
+     - zero
+     - Bit 7 last beat, bit 6 beat number, bit 5 RespErr bit 1
+   * - 4:3
+     - RespErr
+     - Bit 4 RespErr bit 0, bit 3 zero
+   * - 2:0
+     - Resp
+     - Resp
+
+A victim-buffer watchdog record is uncorrected and holds the address of the
+line whose back-invalidation did not complete in time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - VB_WDOG INFO bits
+     - Content
+   * - 7:0
+     - TxnID of the entry's snoops (0x40 to 0x4F)
+   * - 10:8
+     - Phase of the entry: 0 snoop to send, 1 gathering responses, 2 victim
+       pass to send, 3 victim pass in the tag pipe, 4 line to free
+   * - 20:16
+     - Owner index recorded in the snoop-filter entry
+   * - 25:24
+     - Snoop-filter state of the entry: 1 shared, 2 unique, 3 owned-shared

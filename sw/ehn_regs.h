@@ -18,6 +18,8 @@
 #define EHN_STATUS                  0x008u
 #define EHN_STATUS_DRAINED          (1u << 0)
 #define EHN_STATUS_INIT_DONE        (1u << 1)
+#define EHN_STATUS_FENCE_ACTIVE     (1u << 2)
+#define EHN_STATUS_FENCE_ALL        (1u << 3)
 #define EHN_STATUS_IDLE_SHIFT       16u
 #define EHN_STATUS_IDLE_MASK        0xFFu
 #define EHN_IDLE_SLC                (1u << 0)
@@ -31,6 +33,23 @@
 
 #define EHN_DEGRADE_CLEAR           0x00Cu
 #define EHN_DEGRADE_CLEAR_GO        (1u << 0)
+
+#define EHN_FENCE_CLEAR             0x02Cu
+#define EHN_FENCE_CLEAR_GO          (1u << 0)
+
+#define EHN_ABSORB_CLEAR            0x038u
+#define EHN_ABSORB_CLEAR_TRACKER    (1u << 0)
+#define EHN_ABSORB_CLEAR_VICTIM     (1u << 1)
+
+/* Victim-buffer absorbing records, one per TxnID 0x40 + i */
+#define EHN_VB_TXN_IDS              16u
+#define EHN_VB_TXN_BASE             0x40u
+#define EHN_VB_ABSORBED             0x03Cu
+#define EHN_VB_ABSORBED_MASK        0xFFFFu
+#define EHN_VB_ABSORB_ADDR_LO(i)    (0x080u + 8u * (i))
+#define EHN_VB_ABSORB_ADDR_HI(i)    (0x084u + 8u * (i))
+#define EHN_VB_ABSORB_ADDR_LO_MASK  0xFFFFFFC0u
+#define EHN_VB_ABSORB_ADDR_HI_MASK  0xFFFFu
 
 /* Mode registers, writable only while drained */
 #define EHN_RNF_BASE                0x010u
@@ -137,6 +156,26 @@
 #define EHN_REQ_CAUSE_UNMAPPED      1u
 #define EHN_REQ_CAUSE_MISROUTE      2u
 #define EHN_REQ_CAUSE_ILLEGAL       3u
+
+/* Protocol error INFO */
+#define EHN_PROTO_INFO_KIND_SHIFT   28u
+#define EHN_PROTO_INFO_KIND_MASK    0xFu
+#define EHN_PROTO_KIND_RSP          1u
+#define EHN_PROTO_KIND_DAT          2u
+#define EHN_PROTO_INFO_RSP_TXN_SHIFT 8u
+#define EHN_PROTO_INFO_RSP_TXN_MASK 0xFFu
+#define EHN_PROTO_INFO_DAT_TXN_SHIFT 8u
+#define EHN_PROTO_INFO_DAT_TXN_MASK 0x7Fu
+
+/* Victim-buffer watchdog INFO */
+#define EHN_VB_WDOG_INFO_TXN_SHIFT  0u
+#define EHN_VB_WDOG_INFO_TXN_MASK   0xFFu
+#define EHN_VB_WDOG_INFO_PHASE_SHIFT 8u
+#define EHN_VB_WDOG_INFO_PHASE_MASK 0x7u
+#define EHN_VB_WDOG_INFO_OWNER_SHIFT 16u
+#define EHN_VB_WDOG_INFO_OWNER_MASK 0x1Fu
+#define EHN_VB_WDOG_INFO_STATE_SHIFT 24u
+#define EHN_VB_WDOG_INFO_STATE_MASK 0x3u
 
 /* Corrected-error counters */
 #define EHN_CE_SF                   0u
