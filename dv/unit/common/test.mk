@@ -17,3 +17,21 @@ test-common-verilator:
 	@echo "$@: Verilator build, seed $(SEED), random start state"
 	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(COMMON_FILES) --top-module tb > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
 	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
+
+# Register block: refused mode writes, clear commands and bounded reads
+CSR_FILES := dv/unit/common/files_csr.f
+
+TESTS += test-csr test-csr-verilator
+
+.PHONY: test-csr test-csr-verilator
+
+test-csr:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(SEED)"
+	$(SIM_RUN) -f $(CSR_FILES) --top tb_csr --seed $(SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
+test-csr-verilator:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: Verilator build, seed $(SEED), random start state"
+	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(CSR_FILES) --top-module tb_csr > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
+	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
