@@ -133,6 +133,7 @@ module tb_tagpipe;
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
       .i_vb_alloc_idx    (vb_alloc_idx),
+      .i_vb_alloc_owner  (owner_t'(TRK_ENTRIES) + owner_t'(vb_alloc_idx)),
       .o_vb_alloc_valid  (vb_alloc_valid),
       .o_vb_alloc        (vb_alloc),
       .o_sf_rd_valid     (sf_rd_valid),
