@@ -241,8 +241,8 @@ module ehn_sf_vb
     absorbed_nxt = i_absorb_clear ? '0 : absorbed_r;
     freed_nxt = '0;
 
-    // Count watchdog ticks. An expired entry is logged once and kept, because its line
-    // is still owed.
+    // Count watchdog ticks and log each expired entry once. An entry that expires
+    // after its victim pass was issued is kept, because the tag pipe still holds it.
     for (int i = 0; i < VB_ENTRIES; i++) begin
       if (tick && valid_r[i] && wdog_r[i] != '1) begin
         wdog_nxt[i] = wdog_r[i] + 1'b1;
