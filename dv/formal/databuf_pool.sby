@@ -15,7 +15,7 @@ bounded: depth 8
 [engines]
 prove: smtbmc bitwuzla
 owners: smtbmc bitwuzla
-bounded: smtbmc yices
+bounded: smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions ehn_pkg.sv ehn_databuf_pool.sv --top ehn_databuf_pool
