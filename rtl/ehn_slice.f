@@ -1,32 +1,4 @@
-rtl/ehn_pkg.sv
-rtl/ehn_secded_pkg.sv
-rtl/ehn_tagpipe_pkg.sv
-rtl/ehn_fifo.sv
-rtl/ehn_rr_arb.sv
-rtl/ehn_err_merge.sv
-rtl/ehn_secded_enc.sv
-rtl/ehn_secded_dec.sv
-rtl/ehn_link.sv
-rtl/ehn_ingress.sv
-rtl/ehn_tracker_entry.sv
-rtl/ehn_tracker.sv
-rtl/ehn_tagpipe_plru.sv
-rtl/ehn_tagpipe_decide.sv
-rtl/ehn_tagpipe_s4.sv
-rtl/ehn_tagpipe_dispatch.sv
-rtl/ehn_tagpipe.sv
-rtl/ehn_sf_vb.sv
-rtl/ehn_sf.sv
-rtl/ehn_slc.sv
-rtl/ehn_snoop_gather.sv
-rtl/ehn_snoop.sv
-rtl/ehn_databuf_pool.sv
-rtl/ehn_databuf_wr.sv
-rtl/ehn_databuf_tx.sv
-rtl/ehn_databuf.sv
-rtl/ehn_memif.sv
-rtl/ehn_ras_csr.sv
-rtl/ehn_top.sv
+-f rtl/ehn_top.f
 rtl/ehn_ram_1rw.sv
 rtl/ehn_ram_1rw_2cycle.sv
 rtl/ehn_ram_1r1w.sv

@@ -407,7 +407,7 @@ module ehn_top
       .o_err            (err[ERR_SRC_WDOG]),
       .o_proto_err_valid(trk_proto_err_valid),
       .o_proto_err      (trk_proto_err),
-      .i_absorb_clear   (1'b0),
+      .i_absorb_clear   (absorb_clear),
       .o_idle           (idle_tracker)
   );
 
@@ -763,9 +763,6 @@ module ehn_top
       .o_err_irq(o_err_irq)
   );
 
-  // The tracker takes the absorbing-entry clear once it has the input
-  logic unused_absorb_clear;
-  assign unused_absorb_clear = absorb_clear;
 
   // Assertions
   a_no_req_credit_before_init :
