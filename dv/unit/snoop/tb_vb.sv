@@ -29,7 +29,6 @@ module tb_vb;
   vb_alloc_t alloc;
   logic [VB_ENTRIES-1:0] vb_valid;
   line_addr_t [VB_ENTRIES-1:0] vb_addr;
-  rnf_vec_t [VB_ENTRIES-1:0] vb_presence;
   logic [VB_ENTRIES-1:0] vb_freed;
   logic vb_snp_valid;
   snp_cmd_t vb_snp;
@@ -63,7 +62,6 @@ module tb_vb;
       .i_alloc         (alloc),
       .o_valid         (vb_valid),
       .o_addr          (vb_addr),
-      .o_presence      (vb_presence),
       .o_freed         (vb_freed),
       .o_snp_valid     (vb_snp_valid),
       .o_snp           (vb_snp),
