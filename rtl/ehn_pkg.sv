@@ -90,35 +90,35 @@ package ehn_pkg;
 
   // Request opcodes
   typedef enum logic [5:0] {
-    REQ_NOP                 = 6'h00,
-    REQ_READ_NO_SNP         = 6'h01,
-    REQ_READ_ONCE           = 6'h02,
-    REQ_READ_CLEAN          = 6'h03,
-    REQ_READ_SHARED         = 6'h04,
-    REQ_READ_NOT_SHARED_DIRTY = 6'h05,
-    REQ_READ_UNIQUE         = 6'h06,
-    REQ_CLEAN_UNIQUE        = 6'h07,
-    REQ_MAKE_UNIQUE         = 6'h08,
-    REQ_EVICT               = 6'h09,
-    REQ_WRITE_BACK_FULL     = 6'h0a,
-    REQ_WRITE_BACK_PTL      = 6'h0b,
-    REQ_WRITE_CLEAN_FULL    = 6'h0c,
-    REQ_WRITE_EVICT_FULL    = 6'h0d,
-    REQ_WRITE_UNIQUE_FULL   = 6'h0e,
-    REQ_WRITE_UNIQUE_PTL    = 6'h0f,
-    REQ_WRITE_NO_SNP_FULL   = 6'h10,
-    REQ_WRITE_NO_SNP_PTL    = 6'h11,
-    REQ_CLEAN_SHARED        = 6'h12,
-    REQ_CLEAN_INVALID       = 6'h13,
-    REQ_MAKE_INVALID        = 6'h14,
-    REQ_WRITE_UNIQUE_PTL_STASH = 6'h15,
+    REQ_NOP                     = 6'h00,
+    REQ_READ_NO_SNP             = 6'h01,
+    REQ_READ_ONCE               = 6'h02,
+    REQ_READ_CLEAN              = 6'h03,
+    REQ_READ_SHARED             = 6'h04,
+    REQ_READ_NOT_SHARED_DIRTY   = 6'h05,
+    REQ_READ_UNIQUE             = 6'h06,
+    REQ_CLEAN_UNIQUE            = 6'h07,
+    REQ_MAKE_UNIQUE             = 6'h08,
+    REQ_EVICT                   = 6'h09,
+    REQ_WRITE_BACK_FULL         = 6'h0a,
+    REQ_WRITE_BACK_PTL          = 6'h0b,
+    REQ_WRITE_CLEAN_FULL        = 6'h0c,
+    REQ_WRITE_EVICT_FULL        = 6'h0d,
+    REQ_WRITE_UNIQUE_FULL       = 6'h0e,
+    REQ_WRITE_UNIQUE_PTL        = 6'h0f,
+    REQ_WRITE_NO_SNP_FULL       = 6'h10,
+    REQ_WRITE_NO_SNP_PTL        = 6'h11,
+    REQ_CLEAN_SHARED            = 6'h12,
+    REQ_CLEAN_INVALID           = 6'h13,
+    REQ_MAKE_INVALID            = 6'h14,
+    REQ_WRITE_UNIQUE_PTL_STASH  = 6'h15,
     REQ_WRITE_UNIQUE_FULL_STASH = 6'h16,
-    REQ_STASH_ONCE_UNIQUE   = 6'h17,
-    REQ_STASH_ONCE_SHARED   = 6'h18,
-    REQ_ATOMIC_STORE        = 6'h19,
-    REQ_ATOMIC_LOAD         = 6'h1a,
-    REQ_ATOMIC_SWAP         = 6'h1b,
-    REQ_ATOMIC_COMPARE      = 6'h1c
+    REQ_STASH_ONCE_UNIQUE       = 6'h17,
+    REQ_STASH_ONCE_SHARED       = 6'h18,
+    REQ_ATOMIC_STORE            = 6'h19,
+    REQ_ATOMIC_LOAD             = 6'h1a,
+    REQ_ATOMIC_SWAP             = 6'h1b,
+    REQ_ATOMIC_COMPARE          = 6'h1c
   } req_op_e;
 
   // Atomic operations (AtomicStore and AtomicLoad)
@@ -135,17 +135,17 @@ package ehn_pkg;
 
   // Response opcodes
   typedef enum logic [3:0] {
-    RSP_NOP             = 4'h0,
-    RSP_COMP_ACK        = 4'h1,
-    RSP_COMP            = 4'h2,
-    RSP_COMP_DBID_RESP  = 4'h3,
-    RSP_DBID_RESP       = 4'h4,
-    RSP_RETRY_ACK       = 4'h5,
-    RSP_PCRD_GRANT      = 4'h6,
-    RSP_READ_RECEIPT    = 4'h7,
-    RSP_SNP_RESP        = 4'h8,
-    RSP_SNP_RESP_FWDED  = 4'h9,
-    RSP_STASH_DONE      = 4'ha
+    RSP_NOP            = 4'h0,
+    RSP_COMP_ACK       = 4'h1,
+    RSP_COMP           = 4'h2,
+    RSP_COMP_DBID_RESP = 4'h3,
+    RSP_DBID_RESP      = 4'h4,
+    RSP_RETRY_ACK      = 4'h5,
+    RSP_PCRD_GRANT     = 4'h6,
+    RSP_READ_RECEIPT   = 4'h7,
+    RSP_SNP_RESP       = 4'h8,
+    RSP_SNP_RESP_FWDED = 4'h9,
+    RSP_STASH_DONE     = 4'ha
   } rsp_op_e;
 
   // Snoop opcodes
@@ -172,12 +172,12 @@ package ehn_pkg;
 
   // Data opcodes
   typedef enum logic [3:0] {
-    DAT_NOP                = 4'h0,
-    DAT_COMP_DATA          = 4'h1,
-    DAT_SNP_RESP_DATA      = 4'h2,
-    DAT_SNP_RESP_DATA_PTL  = 4'h3,
-    DAT_SNP_RESP_DATA_FWDED = 4'h4,
-    DAT_COPY_BACK_WR_DATA  = 4'h5,
+    DAT_NOP                   = 4'h0,
+    DAT_COMP_DATA             = 4'h1,
+    DAT_SNP_RESP_DATA         = 4'h2,
+    DAT_SNP_RESP_DATA_PTL     = 4'h3,
+    DAT_SNP_RESP_DATA_FWDED   = 4'h4,
+    DAT_COPY_BACK_WR_DATA     = 4'h5,
     DAT_NON_COPY_BACK_WR_DATA = 4'h6
   } dat_op_e;
 
@@ -438,7 +438,8 @@ package ehn_pkg;
   } ctx_phase_e;
 
   typedef struct packed {
-    logic [1:0] reserved;
+    logic fill;  // the pass writes the memory data into the SLC, then sends CompData
+    logic [1:0] fill_state;  // granted state of the CompData after a fill
     logic untrusted;  // SF entry not trusted when the flow started
     logic mem_rd;     // memory read sent together with the snoop
     logic snp_all;    // the snoop went to every possible holder
@@ -534,10 +535,10 @@ package ehn_pkg;
   // Victim entry moved out of the SF (tag pipe to snoop filter)
   typedef struct packed {
     line_addr_t addr;
-    rnf_vec_t presence;
-    rnf_idx_t owner;
-    sf_state_e state;
-    db_line_t line;
+    rnf_vec_t   presence;
+    rnf_idx_t   owner;
+    sf_state_e  state;
+    db_line_t   line;
   } vb_alloc_t;
 
   // Victim pass request (snoop filter to tag pipe)
@@ -630,12 +631,10 @@ package ehn_pkg;
   } db_evt_t;
 
   // SLC lookup interface (tag pipe to SLC)
-  typedef struct packed {
-    logic [SLC_SET_W_MAX-1:0] set;
-  } slc_rd_t;
+  typedef struct packed {logic [SLC_SET_W_MAX-1:0] set;} slc_rd_t;
 
   typedef struct packed {
-    logic [SLC_SET_W_MAX-1:0] set;
+    logic [SLC_SET_W_MAX-1:0]  set;
     slc_tag_entry_t [WAYS-1:0] row;
   } slc_wr_t;
 
@@ -782,7 +781,7 @@ package ehn_pkg;
 
   // Slice hash: XOR of the line address folded to 4 bits
   function automatic logic [3:0] slice_hash(input addr_t addr);
-    logic [3:0] h;
+    logic [ 3:0] h;
     logic [47:0] a;
     a = addr;
     h = '0;
@@ -823,7 +822,7 @@ package ehn_pkg;
 
   function automatic logic has_wdata(input req_op_e op);
     return is_copy_back(op) || is_write_unique(op) ||
-           op inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+        op inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
   endfunction
 
   function automatic logic has_rdata(input req_op_e op);

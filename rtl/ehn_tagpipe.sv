@@ -102,12 +102,13 @@ module ehn_tagpipe
     output logic o_idle
 );
 
-  // The SLC is looked up but treated as missing in every decision
-  localparam bit SLC_BYPASS = 1'b1;
-
   // Snoop commands wait here when the snoop engine is busy
   localparam int SNPQ_DEPTH = 8;
   localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1);
+
+  // SLC data commands wait here when the SLC has no room
+  localparam int DQ_DEPTH = 4;
+  localparam int DQ_COUNT_W = $clog2(DQ_DEPTH + 1);
 
   localparam int INIT_SETS = (SF_SETS > SLC_SETS) ? SF_SETS : SLC_SETS;
   localparam int INIT_W = $clog2(INIT_SETS);
@@ -142,8 +143,12 @@ module ehn_tagpipe
   logic s1_go;
   logic pres_held;
   logic preq_held;
+  logic vpass_held;
+  logic maint_held;
+  line_addr_t maint_addr;
   logic pres_go;
   logic vpass_go;
+  logic maint_go;
   logic preq_go;
   logic snpq_block;
   logic vpass_mem_ok;
@@ -188,17 +193,31 @@ module ehn_tagpipe
   way_t s3_victim_way;
   logic [PLRU_W-1:0] unused_s3_tree;
   rnf_vec_t s3_req_bit;
+  slc_tag_entry_t [WAYS-1:0] s3_slc_row;
+  way_mask_t s3_slc_valid;
+  way_mask_t s3_allow;
+  way_mask_t s3_slc_free;
+  logic [1:0] s3_group;
+  slc_tag_entry_t s3_slc_entry;
+  logic s3_slc_victim_valid;
+  way_t s3_slc_victim_way;
+  way_t s3_alloc_way;
+  logic [PLRU_W-1:0] s3_slcp_base;
+  logic [PLRU_W-1:0] unused_s3_slc_tree;
   look_t s3_look;
 
   // S4 to S6
   look_t s4_look_r;
-  logic s4_slc_hit;
   act_t s4_act;
   upd_t s4_upd;
   logic [1:0] s5_take_count;
   logic s5_vb_alloc;
   logic s5_mem_rd;
   logic s5_mem_wr;
+  logic [1:0] s5_cmd_count;
+  logic [DQ_COUNT_W-1:0] dq_count;
+  logic [DQ_COUNT_W:0] dq_left;
+  logic [1:0] cmd_room;
 
   // Initialization walk
 
@@ -291,6 +310,31 @@ module ehn_tagpipe
       s6_addr_r[1:0]
   );
 
+  assign vpass_held = held(
+      i_vpass.addr[SF_SET_W-1:0],
+      i_vpass.addr[SLC_SET_W-1:0],
+      stage_live,
+      stage_sf_set,
+      stage_slc_set,
+      o_sf_wr_valid,
+      o_slc_wr_valid,
+      s6_addr_r[1:0]
+  );
+
+  // A scrub step names a set and a way but no line
+  assign maint_addr = (i_maint.kind == MAINT_POISON) ? i_maint.addr :
+                                                       line_addr_t'(i_maint.set[SLC_SET_W-1:0]);
+  assign maint_held = held(
+      maint_addr[SF_SET_W-1:0],
+      maint_addr[SLC_SET_W-1:0],
+      stage_live,
+      stage_sf_set,
+      stage_slc_set,
+      o_sf_wr_valid,
+      o_slc_wr_valid,
+      s6_addr_r[1:0]
+  );
+
   // Keep room in the snoop queue for every tracker pass already past S1, so S5 never stalls
   assign trk_in_flight = 3'(s2_valid_r && s2_r.trk) + 3'(s3_valid_r && s3_r.trk) +
                          3'(s4_valid_r && s4_r.trk) + 3'(s5_valid_r && s5_r.trk);
@@ -305,15 +349,17 @@ module ehn_tagpipe
   assign vpass_mem_ok = (5'(wr_ahead) < i_memwr_free);
   assign victim_wr_claim = i_vpass_valid || (s2_valid_r && !s2_r.trk) || (s3_valid_r && !s3_r.trk);
 
-  // Arbitrate: result, then victim, then replay or request
+  // Arbitrate: result, then victim, then maintenance, then replay or request
   assign pres_go = o_init_done && i_pres_valid && !pres_held && !snpq_block;
-  assign vpass_go = o_init_done && i_vpass_valid && vpass_mem_ok && !pres_go;
+  assign vpass_go = o_init_done && i_vpass_valid && !vpass_held && vpass_mem_ok && !pres_go;
+  assign maint_go = o_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go;
   assign preq_go = o_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
-                   !vpass_go;
-  assign s1_go = pres_go || vpass_go || preq_go;
+                   !vpass_go && !maint_go;
+  assign s1_go = pres_go || vpass_go || maint_go || preq_go;
 
   assign o_pres_ready = pres_go;
   assign o_vpass_ready = vpass_go;
+  assign o_maint_ready = maint_go;
   assign o_preq_ready = preq_go;
 
   always_comb begin
@@ -322,14 +368,21 @@ module ehn_tagpipe
       s1.trk = 1'b1;
       s1.arrays = 1'b1;
       s1.pass = i_pres;
-      s1.may_write = result_may_write(i_pres);
+      s1.may_write = 1'b1;
     end else if (vpass_go) begin
+      s1.arrays = 1'b1;
       s1.may_write = 1'b1;
       s1.pass.kind = PASS_VICTIM;
       s1.pass.addr = i_vpass.addr;
       s1.pass.has_line = 1'b1;
       s1.pass.line = i_vpass.line;
       s1.vb = i_vpass.vb;
+    end else if (maint_go) begin
+      s1.arrays = 1'b1;
+      s1.maint = 1'b1;
+      s1.m = i_maint;
+      s1.pass.kind = PASS_MAINT;
+      s1.pass.addr = maint_addr;
     end else begin
       s1.trk = 1'b1;
       s1.arrays = 1'b1;
@@ -473,7 +526,40 @@ module ehn_tagpipe
       .o_tree        (unused_s3_tree)
   );
 
-  assign s3_req_bit = s3_r.pass.is_rnf ? (rnf_vec_t'(1) << s3_r.pass.rn[RNF_IDX_W-1:0]) : '0;
+  // Check the SLC row. A way with a double-bit error reads as invalid, and any row
+  // write drops it.
+  always_comb begin
+    s3_slc_entry = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      s3_slc_row[w]   = i_slc_double[w] ? '0 : i_slc_row[w];
+      s3_slc_valid[w] = s3_slc_row[w].valid;
+      if (s3_slc_hit[w]) s3_slc_entry = s3_slc_entry | i_slc_row[w];
+    end
+  end
+
+  // Pick the way an allocation would take: the lowest allowed invalid way, else the
+  // pLRU choice among the allowed ways with no live transaction
+  assign s3_group = i_cfg.group_of[s3_r.pass.rn];
+  assign s3_allow = i_cfg.way_mask[s3_group];
+  assign s3_slc_free = s3_allow & ~s3_slc_valid;
+  assign s3_slcp_base = s3_slcp_double_r ? '0 : s3_slcp_tree_r;
+
+  ehn_tagpipe_plru u_slc_victim (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (s3_valid_r && s3_r.trk),
+      .i_tree        (s3_slcp_base),
+      .i_cand        (s3_allow & s3_slc_valid & ~s3_lock_slc_r),
+      .o_victim_valid(s3_slc_victim_valid),
+      .o_victim      (s3_slc_victim_way),
+      .i_touch_valid (1'b0),
+      .i_touch_way   ('0),
+      .o_tree        (unused_s3_slc_tree)
+  );
+
+  assign s3_alloc_way = (s3_slc_free != '0) ? first_way(s3_slc_free) : s3_slc_victim_way;
+
+  assign s3_req_bit   = s3_r.pass.is_rnf ? (rnf_vec_t'(1) << s3_r.pass.rn[RNF_IDX_W-1:0]) : '0;
 
   always_comb begin
     s3_look = '0;
@@ -492,10 +578,24 @@ module ehn_tagpipe
     s3_look.sf_double = |i_sf_double;
     s3_look.degraded = i_sf_degraded;
     s3_look.slc_hit = s3_slc_hit;
+    s3_look.slc_row = s3_slc_row;
+    s3_look.slc_fix = (i_slc_single != '0) || (i_slc_double != '0);
+    s3_look.slc_lock = s3_lock_slc_r;
+    s3_look.slc_hit_any = |s3_slc_hit;
+    s3_look.slc_hit_way = first_way(s3_slc_hit);
+    s3_look.slc_hit_entry = s3_slc_entry;
+    s3_look.policy = i_cfg.policy[s3_group];
+    s3_look.allow_any = (s3_allow != '0);
+    s3_look.alloc_valid = (s3_slc_free != '0) || s3_slc_victim_valid;
+    s3_look.alloc_way = s3_alloc_way;
+    s3_look.alloc_dirty = (s3_slc_free == '0) && s3_slc_row[s3_slc_victim_way].dirty;
+    s3_look.alloc_addr = line_addr_t'({
+      s3_slc_row[s3_slc_victim_way].tag, s3_r.pass.addr[SLC_SET_W-1:0]
+    });
     s3_look.sfp_tree = s3_sfp_base;
     s3_look.sfp_single = s3_sfp_single_r;
     s3_look.sfp_double = s3_sfp_double_r;
-    s3_look.slcp_tree = s3_slcp_tree_r;
+    s3_look.slcp_tree = s3_slcp_base;
     s3_look.slcp_single = s3_slcp_single_r;
     s3_look.slcp_double = s3_slcp_double_r;
     s3_look.vb_match = s3_vb_match;
@@ -512,10 +612,14 @@ module ehn_tagpipe
 
   // S4 decide
 
-  assign s4_slc_hit = (|s4_look_r.slc_hit) && !SLC_BYPASS;
+  // Let S4 send SLC commands only into room left after the pass in S5
+  assign dq_left = (DQ_COUNT_W + 1)'(DQ_DEPTH) - (DQ_COUNT_W + 1)'(dq_count) -
+      (DQ_COUNT_W + 1)'(s5_cmd_count);
+  assign cmd_room = !i_slc_dcmd_ready ? 2'd0 : (dq_left >= 2) ? 2'd2 : 2'(dq_left);
 
   ehn_tagpipe_s4 #(
-      .SF_SETS(SF_SETS)
+      .SLC_SETS(SLC_SETS),
+      .SF_SETS (SF_SETS)
   ) u_s4 (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -533,6 +637,7 @@ module ehn_tagpipe
       .i_s5_vb_alloc    (s5_vb_alloc),
       .i_s5_mem_rd      (s5_mem_rd),
       .i_s5_mem_wr      (s5_mem_wr),
+      .i_cmd_room       (cmd_room),
       .o_act            (s4_act),
       .o_upd            (s4_upd)
   );
@@ -542,7 +647,8 @@ module ehn_tagpipe
   ehn_tagpipe_dispatch #(
       .SLC_SETS  (SLC_SETS),
       .SF_SETS   (SF_SETS),
-      .SNPQ_DEPTH(SNPQ_DEPTH)
+      .SNPQ_DEPTH(SNPQ_DEPTH),
+      .DQ_DEPTH  (DQ_DEPTH)
   ) u_dispatch (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -565,6 +671,8 @@ module ehn_tagpipe
       .o_s5_mem_wr       (s5_mem_wr),
       .o_snpq_count      (snpq_count),
       .o_snpq_valid      (snpq_valid),
+      .o_s5_cmd_count    (s5_cmd_count),
+      .o_dq_count        (dq_count),
       .o_out_valid       (o_out_valid),
       .o_out             (o_out),
       .o_vb_done_valid   (o_vb_done_valid),
@@ -581,11 +689,16 @@ module ehn_tagpipe
       .i_vb_alloc_owner  (i_vb_alloc_owner),
       .o_vb_alloc_valid  (o_vb_alloc_valid),
       .o_vb_alloc        (o_vb_alloc),
+      .o_slc_dcmd_valid  (o_slc_dcmd_valid),
+      .o_slc_dcmd        (o_slc_dcmd),
+      .i_slc_dcmd_ready  (i_slc_dcmd_ready),
       .o_sf_wr_valid     (o_sf_wr_valid),
       .o_sf_wr_set       (o_sf_wr_set),
       .o_sf_wr_row       (o_sf_wr_row),
       .o_sf_degrade_valid(o_sf_degrade_valid),
       .o_sf_degrade_set  (o_sf_degrade_set),
+      .o_slc_wr_valid    (o_slc_wr_valid),
+      .o_slc_wr          (o_slc_wr),
       .o_sfp_we          (o_sfp_we),
       .o_sfp_waddr       (o_sfp_waddr),
       .o_sfp_wdata       (o_sfp_wdata),
@@ -597,22 +710,14 @@ module ehn_tagpipe
       .o_ce              (o_ce)
   );
 
-  // The SLC tag rows are never written in this build
-  assign o_slc_wr_valid = 1'b0;
-  assign o_slc_wr = '0;
-  assign o_slc_dcmd_valid = 1'b0;
-  assign o_slc_dcmd = '0;
-
   assign o_idle = o_init_done && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r &&
-                  !s6_valid_r && !snpq_valid;
+                  !s6_valid_r && !snpq_valid && (dq_count == '0);
 
-  // Inputs this build does not use
+  // Fences are not kept in this build
   logic unused_inputs;
-  assign o_maint_ready = 1'b0;
-  assign o_fence_any = 1'b0;
-  assign o_fence_all = 1'b0;
-  assign unused_inputs = ^{s3_lock_slc_r, i_slc_single, i_slc_dcmd_ready, i_slc_ddone_valid,
-                           i_slc_ddone, i_maint_valid, i_maint, i_fence_clear, i_vb_avail, i_vb_alloc_idx, s4_slc_hit, i_cfg};
+  assign o_fence_any   = 1'b0;
+  assign o_fence_all   = 1'b0;
+  assign unused_inputs = ^{i_slc_ddone_valid, i_slc_ddone, i_fence_clear, i_vb_avail, i_vb_alloc_idx, i_cfg};
 
   // Assertions
 
@@ -648,7 +753,7 @@ module ehn_tagpipe
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_pres_ready, o_preq_ready, o_vpass_ready}
+      {o_pres_ready, o_preq_ready, o_vpass_ready, o_maint_ready}
   ))
   else $error("more than one pass taken in a cycle");
 
@@ -690,8 +795,17 @@ module ehn_tagpipe
                    s4_valid_r && !s4_r.trk |-> s4_look_r.vb_match == '0)
   else $error("victim pass matched another victim entry");
 
-  a_no_slc_command :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !o_slc_dcmd_valid);
+  a_maint_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_maint_valid && !o_maint_ready |=> i_maint_valid && $stable(
+      i_maint
+  ))
+  else $error("maintenance request dropped or changed before it was taken");
+
+  a_slc_bank_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_slc_rd_valid && o_slc_wr_valid |-> o_slc_rd.set[1:0] != o_slc_wr.set[1:0])
+  else $error("SLC tag read and write to one bank in one cycle");
 `endif
 
 endmodule

@@ -61,6 +61,8 @@ module ehn_tagpipe_decide
   logic data_invalid;
   rnf_idx_t first_holder;
   logic several;
+  logic upgrade;
+  logic cleaning;
   sf_entry_t current;
   sf_entry_t sole;
   sf_entry_t rebuilt;
@@ -117,7 +119,7 @@ module ehn_tagpipe_decide
   always_comb begin
     current = i_entry;
     ctx = i_pass.ctx;
-    first = (ctx.phase == CTX_FIRST);
+    first = (ctx.phase == CTX_FIRST) && !ctx.fill;
 
     // Trust no entry in a degraded set, under broadcast, or in a flow that began so
     blind = i_untrusted || ctx.untrusted;
@@ -159,6 +161,10 @@ module ehn_tagpipe_decide
     alone = (after_others == '0) && !(i_untrusted && !ctx.snp_all);
     data_dirty = i_pass.snp_valid && i_pass.snp.got_data && i_pass.snp.data_pd;
     data_invalid = (i_pass.snp.data_resp[1:0] == RESP_I[1:0]);
+
+    // Tell the snoop-every-holder flows apart
+    upgrade = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+    cleaning = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_CLEAN_INVALID};
 
     // Rebuild an entry from the responses. A requester that owns the line keeps it, and a
     // lone holder may hold it unique, so it becomes the owner.
@@ -204,274 +210,265 @@ module ehn_tagpipe_decide
     o_ctx = ctx;
     next_entry = current;
 
-    case (i_pass.opcode)
+    // Send the memory data that a fill pass has just written to the SLC
+    if (ctx.fill) begin
+      o_need_line = 1'b1;
+      o_then_compdata = 1'b1;
+      o_resp = {1'b0, ctx.fill_state};
+    end else begin
+      case (i_pass.opcode)
 
-      // Reads that leave no copy
-      REQ_READ_NO_SNP, REQ_READ_ONCE: begin
-        o_need_line = 1'b1;
-        if (first) begin
-          if (snoop_owner) begin
-            o_snp_valid = 1'b1;
-            o_snp_op = SNP_ONCE;
-            o_snp_targets = owner_targets;
-            o_snp_ret_valid = 1'b1;
-            o_snp_ret_all = blind;
-            o_exp_snoop = 1'b1;
-            o_then_result = 1'b1;
-            o_ctx = '0;
-            o_ctx.phase = CTX_SNOOP;
-            o_ctx.snp_all = blind;
-            o_ctx.untrusted = blind;
+        // Reads that leave no copy
+        REQ_READ_NO_SNP, REQ_READ_ONCE: begin
+          o_need_line = 1'b1;
+          if (first) begin
+            if (snoop_owner) begin
+              o_snp_valid = 1'b1;
+              o_snp_op = SNP_ONCE;
+              o_snp_targets = owner_targets;
+              o_snp_ret_valid = 1'b1;
+              o_snp_ret_all = blind;
+              o_exp_snoop = 1'b1;
+              o_then_result = 1'b1;
+              o_ctx = '0;
+              o_ctx.phase = CTX_SNOOP;
+              o_ctx.snp_all = blind;
+              o_ctx.untrusted = blind;
+            end else begin
+              o_mem_rd = 1'b1;
+              o_exp_mem = 1'b1;
+              o_then_compdata = 1'b1;
+            end
           end else begin
-            o_mem_rd = 1'b1;
-            o_exp_mem = 1'b1;
+            next_entry = blind ? rebuilt : shape(after, has_owner, current.owner, i_tag);
             o_then_compdata = 1'b1;
-          end
-        end else begin
-          next_entry = blind ? rebuilt : shape(after, has_owner, current.owner, i_tag);
-          o_then_compdata = 1'b1;
-          if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
-            o_mem_rd  = 1'b1;
-            o_exp_mem = 1'b1;
+            if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
+              o_mem_rd  = 1'b1;
+              o_exp_mem = 1'b1;
+            end
           end
         end
-      end
 
-      // Reads that may leave a shared copy
-      REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY: begin
-        o_need_line = 1'b1;
-        if (first) begin
-          if (snoop_owner) begin
-            o_snp_valid = 1'b1;
-            // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
-            if (blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
-              o_snp_op = SNP_CLEAN;
-            end else if (i_pass.opcode == REQ_READ_SHARED) begin
-              o_snp_op = SNP_SHARED;
+        // Reads that may leave a shared copy
+        REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY: begin
+          o_need_line = 1'b1;
+          if (first) begin
+            if (snoop_owner) begin
+              o_snp_valid = 1'b1;
+              // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
+              if (blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
+                o_snp_op = SNP_CLEAN;
+              end else if (i_pass.opcode == REQ_READ_SHARED) begin
+                o_snp_op = SNP_SHARED;
+              end else begin
+                o_snp_op = SNP_NOT_SHARED_DIRTY;
+              end
+              o_snp_targets = owner_targets;
+              o_snp_ret_valid = 1'b1;
+              o_snp_ret_all = blind;
+              o_exp_snoop = 1'b1;
+              o_then_result = 1'b1;
+              o_ctx = '0;
+              o_ctx.phase = CTX_SNOOP;
+              o_ctx.snp_all = blind;
+              o_ctx.untrusted = blind;
             end else begin
-              o_snp_op = SNP_NOT_SHARED_DIRTY;
+              o_mem_rd = 1'b1;
+              o_exp_mem = 1'b1;
+              o_then_compdata = 1'b1;
+              if (i_others_any) begin
+                o_resp = RESP_SC;
+                next_entry = shape(presence | req_bit, 1'b0, '0, i_tag);
+              end else begin
+                o_resp = RESP_UC;
+                if (i_pass.is_rnf) begin
+                  next_entry = sole;
+                end
+              end
             end
-            o_snp_targets = owner_targets;
-            o_snp_ret_valid = 1'b1;
-            o_snp_ret_all = blind;
-            o_exp_snoop = 1'b1;
-            o_then_result = 1'b1;
-            o_ctx = '0;
-            o_ctx.phase = CTX_SNOOP;
-            o_ctx.snp_all = blind;
-            o_ctx.untrusted = blind;
           end else begin
-            o_mem_rd = 1'b1;
-            o_exp_mem = 1'b1;
             o_then_compdata = 1'b1;
-            if (i_others_any) begin
-              o_resp = RESP_SC;
-              next_entry = shape(presence | req_bit, 1'b0, '0, i_tag);
+            if (data_dirty) begin
+              // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
+              o_resp = alone ? RESP_UD_PD : RESP_SD_PD;
+              next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
             end else begin
+              if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
+                o_mem_rd  = 1'b1;
+                o_exp_mem = 1'b1;
+              end
+              if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
+                o_resp = RESP_SC;
+                next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_tag);
+              end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
+                o_resp = RESP_UC;
+                next_entry = sole;
+              end else begin
+                o_resp = RESP_SC;
+                next_entry = shape(after | req_bit, 1'b0, '0, i_tag);
+              end
+            end
+          end
+        end
+
+        // Read for a unique copy; memory is read with the snoop only when the sharers are known
+        REQ_READ_UNIQUE: begin
+          o_need_line = 1'b1;
+          if (first) begin
+            if (snoop_holders) begin
+              o_snp_valid = 1'b1;
+              o_snp_op = SNP_UNIQUE;
+              o_snp_targets = holder_targets;
+              o_snp_ret_valid = snoop_owner;
+              o_snp_ret_all = blind;
+              o_exp_snoop = 1'b1;
+              o_then_result = 1'b1;
+              o_mem_rd = !snoop_owner;
+              o_exp_mem = !snoop_owner;
+              o_ctx = '0;
+              o_ctx.phase = CTX_SNOOP;
+              o_ctx.snp_all = 1'b1;
+              o_ctx.mem_rd = !snoop_owner;
+              o_ctx.untrusted = blind;
+            end else begin
+              o_mem_rd = 1'b1;
+              o_exp_mem = 1'b1;
+              o_then_compdata = 1'b1;
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
                 next_entry = sole;
               end
             end
-          end
-        end else begin
-          o_then_compdata = 1'b1;
-          if (data_dirty) begin
-            // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
-            o_resp = alone ? RESP_UD_PD : RESP_SD_PD;
-            next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
           end else begin
-            if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
+            o_then_compdata = 1'b1;
+            o_resp = data_dirty ? RESP_UD_PD : RESP_UC;
+            next_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+            if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
               o_mem_rd  = 1'b1;
               o_exp_mem = 1'b1;
             end
-            if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
-              o_resp = RESP_SC;
-              next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_tag);
-            end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
-              o_resp = RESP_UC;
-              next_entry = sole;
-            end else begin
-              o_resp = RESP_SC;
-              next_entry = shape(after | req_bit, 1'b0, '0, i_tag);
-            end
           end
         end
-      end
 
-      // Read for a unique copy; memory is read with the snoop only when the sharers are known
-      REQ_READ_UNIQUE: begin
-        o_need_line = 1'b1;
-        if (first) begin
-          if (snoop_holders) begin
+        // Upgrades and invalidations: the other holders are snooped first
+        REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
+          if (first && snoop_holders) begin
+            o_need_line = cleaning;
             o_snp_valid = 1'b1;
-            o_snp_op = SNP_UNIQUE;
+            o_snp_op = cleaning ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
             o_snp_targets = holder_targets;
-            o_snp_ret_valid = snoop_owner;
-            o_snp_ret_all = blind;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
-            o_mem_rd = !snoop_owner;
-            o_exp_mem = !snoop_owner;
             o_ctx = '0;
             o_ctx.phase = CTX_SNOOP;
             o_ctx.snp_all = 1'b1;
-            o_ctx.mem_rd = !snoop_owner;
             o_ctx.untrusted = blind;
           end else begin
-            o_mem_rd = 1'b1;
-            o_exp_mem = 1'b1;
-            o_then_compdata = 1'b1;
-            o_resp = RESP_UC;
-            if (i_pass.is_rnf) begin
-              next_entry = sole;
+            o_then_comp = 1'b1;
+            o_mem_wr = !first && data_dirty && cleaning;
+            if (!upgrade) begin
+              next_entry = first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, i_tag);
+            end else begin
+              o_resp = RESP_UC;
+              if (i_pass.is_rnf) begin
+                next_entry = shape(req_bit | (first ? '0 : i_pass.snp.kept), 1'b1,
+                                   i_pass.rn[RNF_IDX_W-1:0], i_tag);
+              end
             end
           end
-        end else begin
-          o_then_compdata = 1'b1;
-          o_resp = data_dirty ? RESP_UD_PD : RESP_UC;
-          next_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
-          if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
-            o_mem_rd  = 1'b1;
-            o_exp_mem = 1'b1;
-          end
         end
-      end
 
-      // Upgrades
-      REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE: begin
-        if (first && snoop_holders) begin
-          o_need_line = (i_pass.opcode == REQ_CLEAN_UNIQUE);
-          o_snp_valid = 1'b1;
-          o_snp_op = (i_pass.opcode == REQ_CLEAN_UNIQUE) ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
-          o_snp_targets = holder_targets;
-          o_exp_snoop = 1'b1;
-          o_then_result = 1'b1;
-          o_ctx = '0;
-          o_ctx.phase = CTX_SNOOP;
-          o_ctx.snp_all = 1'b1;
-          o_ctx.untrusted = blind;
-        end else begin
+        // Silent drop made visible
+        REQ_EVICT: begin
           o_then_comp = 1'b1;
-          o_resp = RESP_UC;
-          o_mem_wr = !first && data_dirty && (i_pass.opcode == REQ_CLEAN_UNIQUE);
-          if (i_pass.is_rnf) begin
-            next_entry = shape(req_bit | (first ? '0 : i_pass.snp.kept), 1'b1,
-                               i_pass.rn[RNF_IDX_W-1:0], i_tag);
-          end
+          next_entry  = shape(others, owner_other, current.owner, i_tag);
         end
-      end
 
-      // Silent drop made visible
-      REQ_EVICT: begin
-        o_then_comp = 1'b1;
-        next_entry  = shape(others, owner_other, current.owner, i_tag);
-      end
-
-      // Copy-backs; without a trusted entry the data flit's own state decides
-      REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
-        o_need_line = 1'b1;
-        if (first) begin
-          o_send_dbid = 1'b1;
-          o_exp_wdata = 1'b1;
-          o_then_result = 1'b1;
-          o_ctx = '0;
-          o_ctx.phase = CTX_WDATA;
-          o_ctx.listed = listed || blind;
-          o_ctx.untrusted = blind;
-          if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
-            if (has_owner && !owner_other && current.state == SF_OWNED) begin
-              next_entry = shape(presence, 1'b0, '0, i_tag);
-            end
-          end else begin
-            next_entry = shape(others, owner_other, current.owner, i_tag);
-          end
-        end else begin
-          o_mem_wr   = (ctx.listed || blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
-          o_mem_full = (i_pass.opcode != REQ_WRITE_BACK_PTL);
-        end
-      end
-
-      // Writes from requesters that hold no copy
-      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-      REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH: begin
-        o_need_line = 1'b1;
-        o_mem_full = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL,
-                                           REQ_WRITE_UNIQUE_FULL_STASH};
-        if (first) begin
-          o_send_dbid = 1'b1;
-          o_exp_wdata = 1'b1;
-          o_then_result = 1'b1;
-          o_ctx = '0;
-          o_ctx.phase = CTX_WDATA;
-          if (snoop_holders) begin
-            o_snp_valid = 1'b1;
-            o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-            o_snp_targets = holder_targets;
-            o_exp_snoop = 1'b1;
-            o_ctx.phase = CTX_SNOOP_WDATA;
-            o_ctx.snp_all = 1'b1;
-            o_ctx.untrusted = blind;
-          end
-        end else begin
-          o_mem_wr = 1'b1;
-          if (ctx.phase == CTX_SNOOP_WDATA) begin
-            next_entry = shape(i_pass.snp.kept, 1'b0, '0, i_tag);
-          end else begin
-            next_entry = shape(others, 1'b0, '0, i_tag);
-          end
-        end
-      end
-
-      // Clean to memory, copies kept
-      REQ_CLEAN_SHARED: begin
-        if (first && snoop_owner) begin
+        // Copy-backs; without a trusted entry the data flit's own state decides
+        REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
           o_need_line = 1'b1;
-          o_snp_valid = 1'b1;
-          o_snp_op = SNP_CLEAN_SHARED;
-          o_snp_targets = owner_targets;
-          o_exp_snoop = 1'b1;
-          o_then_result = 1'b1;
-          o_ctx = '0;
-          o_ctx.phase = CTX_SNOOP;
-          o_ctx.snp_all = blind;
-          o_ctx.untrusted = blind;
-        end else begin
-          o_then_comp = 1'b1;
-          if (!first) begin
-            o_mem_wr = data_dirty;
-            next_entry = blind ? rebuilt :
-                shape(after, current.state == SF_UNIQUE, current.owner, i_tag);
+          if (first) begin
+            o_send_dbid = 1'b1;
+            o_exp_wdata = 1'b1;
+            o_then_result = 1'b1;
+            o_ctx = '0;
+            o_ctx.phase = CTX_WDATA;
+            o_ctx.listed = listed || blind;
+            o_ctx.untrusted = blind;
+            if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
+              if (has_owner && !owner_other && current.state == SF_OWNED) begin
+                next_entry = shape(presence, 1'b0, '0, i_tag);
+              end
+            end else begin
+              next_entry = shape(others, owner_other, current.owner, i_tag);
+            end
+          end else begin
+            o_mem_wr   = (ctx.listed || blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
+            o_mem_full = (i_pass.opcode != REQ_WRITE_BACK_PTL);
           end
         end
-      end
 
-      // Clean or drop every copy
-      REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
-        if (first && snoop_holders) begin
-          o_need_line = (i_pass.opcode == REQ_CLEAN_INVALID);
-          o_snp_valid = 1'b1;
-          o_snp_op = (i_pass.opcode == REQ_CLEAN_INVALID) ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
-          o_snp_targets = holder_targets;
-          o_exp_snoop = 1'b1;
-          o_then_result = 1'b1;
-          o_ctx = '0;
-          o_ctx.phase = CTX_SNOOP;
-          o_ctx.snp_all = 1'b1;
-          o_ctx.untrusted = blind;
-        end else begin
-          o_then_comp = 1'b1;
-          o_mem_wr = !first && data_dirty && (i_pass.opcode == REQ_CLEAN_INVALID);
-          next_entry = first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, i_tag);
+        // Writes from requesters that hold no copy
+        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
+      REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH: begin
+          o_need_line = 1'b1;
+          o_mem_full = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL,
+                                           REQ_WRITE_UNIQUE_FULL_STASH};
+          if (first) begin
+            o_send_dbid = 1'b1;
+            o_exp_wdata = 1'b1;
+            o_then_result = 1'b1;
+            o_ctx = '0;
+            o_ctx.phase = CTX_WDATA;
+            if (snoop_holders) begin
+              o_snp_valid = 1'b1;
+              o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
+              o_snp_targets = holder_targets;
+              o_exp_snoop = 1'b1;
+              o_ctx.phase = CTX_SNOOP_WDATA;
+              o_ctx.snp_all = 1'b1;
+              o_ctx.untrusted = blind;
+            end
+          end else begin
+            o_mem_wr = 1'b1;
+            if (ctx.phase == CTX_SNOOP_WDATA) begin
+              next_entry = shape(i_pass.snp.kept, 1'b0, '0, i_tag);
+            end else begin
+              next_entry = shape(others, 1'b0, '0, i_tag);
+            end
+          end
         end
-      end
 
-      // Stash, atomics and anything else are not served by this build
-      default: begin
-        o_then_comp = 1'b1;
-        o_resp_err  = RESP_ERR_NDERR;
-      end
-    endcase
+        // Clean to memory, copies kept
+        REQ_CLEAN_SHARED: begin
+          if (first && snoop_owner) begin
+            o_need_line = 1'b1;
+            o_snp_valid = 1'b1;
+            o_snp_op = SNP_CLEAN_SHARED;
+            o_snp_targets = owner_targets;
+            o_exp_snoop = 1'b1;
+            o_then_result = 1'b1;
+            o_ctx = '0;
+            o_ctx.phase = CTX_SNOOP;
+            o_ctx.snp_all = blind;
+            o_ctx.untrusted = blind;
+          end else begin
+            o_then_comp = 1'b1;
+            if (!first) begin
+              o_mem_wr = data_dirty;
+              next_entry = blind ? rebuilt :
+                  shape(after, current.state == SF_UNIQUE, current.owner, i_tag);
+            end
+          end
+        end
+
+        // Stash, atomics and anything else are not served by this build
+        default: begin
+          o_then_comp = 1'b1;
+          o_resp_err  = RESP_ERR_NDERR;
+        end
+      endcase
+    end
 
     o_entry = next_entry;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);

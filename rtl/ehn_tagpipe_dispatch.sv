@@ -7,7 +7,9 @@ module ehn_tagpipe_dispatch
     parameter  int SLC_SETS     = SLC_SETS_FULL,
     parameter  int SF_SETS      = SF_SETS_FULL,
     parameter  int SNPQ_DEPTH   = 8,
+    parameter  int DQ_DEPTH     = 4,
     localparam int SLC_SET_W    = $clog2(SLC_SETS),
+    localparam int DQ_COUNT_W   = $clog2(DQ_DEPTH + 1),
     localparam int SF_SET_W     = $clog2(SF_SETS),
     localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1)
 ) (
@@ -38,6 +40,8 @@ module ehn_tagpipe_dispatch
     output logic o_s5_mem_wr,
     output logic [SNPQ_COUNT_W-1:0] o_snpq_count,
     output logic o_snpq_valid,
+    output logic [1:0] o_s5_cmd_count,
+    output logic [DQ_COUNT_W-1:0] o_dq_count,
 
     // Outcome and victim passes
     output logic o_out_valid,
@@ -58,6 +62,9 @@ module ehn_tagpipe_dispatch
     input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
     output vb_alloc_t o_vb_alloc,
+    output logic o_slc_dcmd_valid,
+    output slc_dcmd_t o_slc_dcmd,
+    input logic i_slc_dcmd_ready,
 
     // Array writes
     output logic o_sf_wr_valid,
@@ -65,6 +72,8 @@ module ehn_tagpipe_dispatch
     output sf_entry_t [WAYS-1:0] o_sf_wr_row,
     output logic o_sf_degrade_valid,
     output logic [SF_SET_W-1:0] o_sf_degrade_set,
+    output logic o_slc_wr_valid,
+    output slc_wr_t o_slc_wr,
     output logic o_sfp_we,
     output logic [SF_SET_W-1:0] o_sfp_waddr,
     output logic [PLRU_ROW_W-1:0] o_sfp_wdata,
@@ -105,10 +114,30 @@ module ehn_tagpipe_dispatch
   logic [PLRU_W-1:0] s5_sfp_tree;
   logic unused_victim_valid;
   way_t unused_victim;
+  logic s5_acts;
+  logic s5_takes_slc;
+  db_line_t s5_slc_line;
+  logic s5_own_wr;
+  logic s5_slc_wr;
+  logic s5_slc_way_valid;
+  slc_tag_entry_t s5_slc_replaced;
+  logic s5_slc_touch;
+  logic [PLRU_W-1:0] s5_slcp_tree;
+  logic unused_slc_victim_valid;
+  way_t unused_slc_victim;
+  slc_dcmd_t [1:0] s5_cmd;
+  slc_dcmd_t [DQ_DEPTH-1:0] dq_r;
+  logic [$clog2(DQ_DEPTH)-1:0] dq_rd_r;
+  logic [$clog2(DQ_DEPTH)-1:0] dq_wr_r;
+  logic [DQ_COUNT_W-1:0] dq_count_r;
+  logic dq_bypass;
+  logic dq_pop;
+  logic [1:0] dq_push_count;
+  slc_dcmd_t [1:0] dq_push;
 
   // Fields that the earlier stages use
   logic unused_fields;
-  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb};
+  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb, i_s5.m, i_s5.maint};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -122,21 +151,29 @@ module ehn_tagpipe_dispatch
 
   // S5 dispatch
 
-  // Act on a tracker pass only if it goes; a victim pass always writes memory
+  // Act on a tracker pass only if it goes; victim and maintenance passes always act
+  assign s5_acts = i_s5_valid && (s5_act_r.go || !i_s5.trk);
   assign s5_takes_entry = i_s5_valid && s5_act_r.go && s5_act_r.take_entry;
   assign s5_takes_victim = i_s5_valid && s5_act_r.go && s5_act_r.take_victim;
-  assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim);
+  assign s5_takes_slc = i_s5_valid && s5_act_r.go && s5_act_r.take_slc_line;
+  assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim) + 2'(s5_takes_slc);
   assign o_s5_vb_alloc = s5_takes_victim;
+  assign s5_own_wr = s5_acts && s5_act_r.mem_wr;
+  assign s5_slc_wr = i_s5_valid && s5_act_r.go && s5_act_r.slc_wr_mem;
   assign o_s5_mem_rd = i_s5_valid && s5_act_r.go && s5_act_r.mem_rd;
-  assign o_s5_mem_wr = i_s5_valid && s5_act_r.mem_wr && (s5_act_r.go || !i_s5.trk);
+  assign o_s5_mem_wr = s5_own_wr || s5_slc_wr;
+
+  // Hand out the lines taken in order: the entry's, the SF victim's, the SLC victim's
   assign s5_entry_line = i_s5.pass.has_line ? i_s5.pass.line : i_db_take_line[0];
   assign s5_victim_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
+  assign s5_slc_line = (s5_takes_entry || s5_takes_victim) ? i_db_take_line[1] : i_db_take_line[0];
 
-  // Take data-buffer lines, the entry's first
-  assign o_db_take_valid[0] = s5_takes_entry || s5_takes_victim;
-  assign o_db_take_owner[0] = s5_takes_entry ? owner_t'(i_s5.pass.trk) : i_vb_alloc_owner;
-  assign o_db_take_valid[1] = s5_takes_entry && s5_takes_victim;
-  assign o_db_take_owner[1] = i_vb_alloc_owner;
+  assign o_db_take_valid[0] = s5_takes_entry || s5_takes_victim || s5_takes_slc;
+  assign o_db_take_owner[0] = (s5_takes_victim && !s5_takes_entry) ?
+      i_vb_alloc_owner : owner_t'(i_s5.pass.trk);
+  assign o_db_take_valid[1] = o_s5_take_count == 2'd2;
+  assign o_db_take_owner[1] = (s5_takes_entry && s5_takes_victim) ?
+      i_vb_alloc_owner : owner_t'(i_s5.pass.trk);
 
   // Move the SF victim into the victim buffer
   assign o_vb_alloc_valid = s5_takes_victim;
@@ -145,14 +182,60 @@ module ehn_tagpipe_dispatch
     o_vb_alloc.line = s5_victim_line;
   end
 
-  // Send the memory command
+  // Send the memory command. An SLC victim's write waits in memif for its VICTIM data.
   assign o_mem_valid = o_s5_mem_rd || o_s5_mem_wr;
-  assign o_mem.write = s5_act_r.mem_wr;
-  assign o_mem.full = s5_act_r.mem_full;
-  assign o_mem.data_pending = 1'b0;
+  assign o_mem.write = !o_s5_mem_rd;
+  assign o_mem.full = s5_slc_wr || s5_act_r.mem_full;
+  assign o_mem.data_pending = s5_slc_wr;
   assign o_mem.trk = i_s5.pass.trk;
-  assign o_mem.addr = i_s5.pass.addr;
-  assign o_mem.line = s5_entry_line;
+  assign o_mem.addr = s5_slc_wr ? s5_act_r.slc_wb_addr : i_s5.pass.addr;
+  assign o_mem.line = s5_slc_wr ? s5_slc_line : s5_entry_line;
+
+  // Queue the SLC data commands, straight through when the queue is empty. A VICTIM
+  // reads into the SLC victim's line, every other command uses the entry's line.
+  always_comb begin
+    for (int c = 0; c < 2; c++) begin
+      s5_cmd[c] = s5_act_r.cmd[c];
+      s5_cmd[c].line = (s5_act_r.cmd[c].op == SLC_DCMD_VICTIM) ? s5_slc_line : s5_entry_line;
+    end
+  end
+
+  assign o_s5_cmd_count = s5_acts ? s5_act_r.cmd_count : '0;
+  assign o_dq_count = dq_count_r;
+  assign dq_bypass = (dq_count_r == '0) && i_slc_dcmd_ready && (o_s5_cmd_count != '0);
+  assign dq_pop = (dq_count_r != '0) && i_slc_dcmd_ready;
+  assign o_slc_dcmd_valid = dq_pop || dq_bypass;
+  assign o_slc_dcmd = dq_pop ? dq_r[dq_rd_r] : s5_cmd[0];
+
+  always_comb begin
+    dq_push = s5_cmd;
+    dq_push_count = o_s5_cmd_count;
+    if (dq_bypass) begin
+      dq_push[0] = s5_cmd[1];
+      dq_push_count = o_s5_cmd_count - 2'd1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dq_rd_r <= '0;
+      dq_wr_r <= '0;
+      dq_count_r <= '0;
+    end else begin
+      dq_rd_r <= dq_rd_r + $bits(dq_rd_r)'(dq_pop);
+      dq_wr_r <= dq_wr_r + $bits(dq_wr_r)'(dq_push_count);
+      dq_count_r <= dq_count_r + DQ_COUNT_W'(dq_push_count) - DQ_COUNT_W'(dq_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (dq_push_count != '0) begin
+      dq_r[dq_wr_r] <= dq_push[0];
+    end
+    if (dq_push_count == 2'd2) begin
+      dq_r[dq_wr_r+1'b1] <= dq_push[1];
+    end
+  end
 
   // Send the snoop command, straight through when the queue is empty
   assign s5_snp_valid = i_s5_valid && s5_act_r.go && s5_act_r.snp_valid;
@@ -197,11 +280,37 @@ module ehn_tagpipe_dispatch
     s5_wr.sfp_wr = s5_upd_r.sfp_fix || s5_touch;
     s5_wr.sfp_tree = s5_sfp_tree;
     s5_wr.sfp_double = s5_upd_r.sfp_double;
-    s5_wr.slcp_wr = s5_upd_r.slcp_wr;
-    s5_wr.slcp_tree = s5_upd_r.slcp_tree;
     s5_wr.slcp_double = s5_upd_r.slcp_double;
     s5_wr.plru_ce = s5_upd_r.plru_ce;
+
+    // Write the SLC row only where the pass changed a way or a bit was corrected
+    s5_slc_replaced = s5_upd_r.slc_row[s5_upd_r.slc_way];
+    s5_wr.slc_row = s5_upd_r.slc_row;
+    if (s5_slc_way_valid) begin
+      s5_wr.slc_row[s5_upd_r.slc_way] = s5_upd_r.slc_entry;
+    end
+    s5_wr.slc_wr = s5_upd_r.slc_fix ||
+        (s5_slc_way_valid && (s5_upd_r.slc_entry != s5_slc_replaced));
+    s5_wr.slcp_wr = s5_upd_r.slcp_wr || s5_slc_touch;
+    s5_wr.slcp_tree = s5_slcp_tree;
   end
+
+  assign s5_slc_way_valid = s5_acts && s5_upd_r.slc_way_valid;
+  assign s5_slc_touch = i_s5_valid && s5_act_r.go && s5_upd_r.slcp_touch;
+
+  // Turn the SLC pLRU tree away from the way a hit or an allocation used
+  ehn_tagpipe_plru u_slc_touch (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_s5_valid),
+      .i_tree        (s5_upd_r.slcp_tree),
+      .i_cand        ('0),
+      .o_victim_valid(unused_slc_victim_valid),
+      .o_victim      (unused_slc_victim),
+      .i_touch_valid (s5_slc_touch),
+      .i_touch_way   (s5_upd_r.slcp_way),
+      .o_tree        (s5_slcp_tree)
+  );
 
   // Turn the SF pLRU tree away from the way the pass used
   ehn_tagpipe_plru u_sf_touch (
@@ -256,8 +365,15 @@ module ehn_tagpipe_dispatch
   assign o_sf_degrade_valid = i_s6_valid && s6_upd_r.degrade;
   assign o_sf_degrade_set = i_s6_addr[SF_SET_W-1:0];
 
+  assign o_slc_wr_valid = i_s6_valid && s6_upd_r.slc_wr;
+  always_comb begin
+    o_slc_wr = '0;
+    o_slc_wr.set[SLC_SET_W-1:0] = i_s6_addr[SLC_SET_W-1:0];
+    o_slc_wr.row = s6_upd_r.slc_row;
+  end
+
   // Write the pLRU entries, or the zero tree during the walk
-  assign sfp_tree = i_init_busy ? '0 : s6_upd_r.sfp_tree;
+  assign sfp_tree  = i_init_busy ? '0 : s6_upd_r.sfp_tree;
   assign slcp_tree = i_init_busy ? '0 : s6_upd_r.slcp_tree;
 
   ehn_secded_enc #(
@@ -325,8 +441,17 @@ module ehn_tagpipe_dispatch
   a_replay_takes_nothing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_s5_valid && i_s5.trk && !s5_act_r.go |-> !s5_snp_valid && !o_mem_valid &&
-                   !o_db_take_valid[0] && !o_vb_alloc_valid)
+                   !o_db_take_valid[0] && !o_vb_alloc_valid && o_s5_cmd_count == '0)
   else $error("pass that did not go took a resource");
+
+  a_dq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(dq_count_r) + 32'(dq_push_count) - 32'(dq_pop) <= DQ_DEPTH)
+  else $error("SLC command queue overflow");
+
+  a_slc_cmd_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_slc_dcmd_valid |-> i_slc_dcmd_ready)
+  else $error("SLC data command sent while the SLC has no room");
 
   a_mem_one_kind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_s5_mem_rd && o_s5_mem_wr))

@@ -4,9 +4,12 @@ package ehn_tagpipe_pkg;
 
   import ehn_pkg::*;
 
-  // One pass as it moves down the pipe. Victim passes fill kind, addr and line.
+  // One pass as it moves down the pipe. Victim passes fill kind, addr and line, and
+  // maintenance passes kind, addr and the request.
   typedef struct packed {
     logic trk;
+    logic maint;
+    slc_maint_t m;
     logic arrays;
     logic may_write;  // may take a write slot at S4 ahead of a waiting victim pass
     pass_req_t pass;
@@ -40,7 +43,42 @@ package ehn_tagpipe_pkg;
     rnf_vec_t req_bit;  // the requester's presence bit, zero for an I/O requester
     logic others_any;  // the entry lists a holder other than the requester
     logic owner_other;  // the entry has an owner other than the requester
+    slc_tag_entry_t [WAYS-1:0] slc_row;  // ways with a double-bit error read as invalid
+    logic slc_fix;
+    way_mask_t slc_lock;
+    logic slc_hit_any;
+    way_t slc_hit_way;
+    slc_tag_entry_t slc_hit_entry;
+    alloc_policy_e policy;
+    logic allow_any;  // the group's mask allows some way
+    logic alloc_valid;
+    way_t alloc_way;
+    logic alloc_dirty;  // the way chosen holds a dirty line, written back on allocation
+    line_addr_t alloc_addr;
   } look_t;
+
+  // SLC decision for one pass. The allocation is an alternative that S4 takes only when
+  // its resources are free; the rest is part of the pass.
+  typedef struct packed {
+    logic mem_rd;
+    logic mem_wr;
+    logic then_result;
+    logic then_compdata;
+    flow_ctx_t ctx;
+    logic cmd_valid;
+    slc_dcmd_op_e cmd_op;
+    way_t cmd_way;
+    logic exp_slc;
+    logic write_back;  // a dirty copy goes to memory through a VICTIM command
+    logic row_valid;
+    way_t row_way;
+    slc_tag_entry_t row_entry;
+    logic touch;
+    logic lock;
+    way_t lock_way;
+    logic alloc_want;
+    slc_tag_entry_t alloc_entry;
+  } slc_dec_t;
 
   // Decision taken in S4, acted on in S5 and S6
   typedef struct packed {
@@ -53,6 +91,11 @@ package ehn_tagpipe_pkg;
     logic take_entry;
     logic take_victim;
     vb_alloc_t victim;
+    logic take_slc_line;  // data-buffer line for an SLC write-back
+    logic slc_wr_mem;  // memory write of an SLC line, data from a VICTIM command
+    line_addr_t slc_wb_addr;
+    logic [1:0] cmd_count;
+    slc_dcmd_t [1:0] cmd;  // command 0 leaves first
     pass_out_t out;  // outcome of a pass cancelled or replayed
     pass_out_t taken;  // outcome of a pass that goes
   } act_t;
@@ -72,7 +115,14 @@ package ehn_tagpipe_pkg;
     logic slcp_wr;
     logic [PLRU_W-1:0] slcp_tree;
     logic slcp_double;
+    logic slcp_touch;
+    way_t slcp_way;
     logic plru_ce;
+    logic slc_fix;
+    logic slc_way_valid;
+    way_t slc_way;
+    slc_tag_entry_t slc_entry;
+    slc_tag_entry_t [WAYS-1:0] slc_row;
   } upd_t;
 
   // Array writes made in S6
@@ -87,6 +137,8 @@ package ehn_tagpipe_pkg;
     logic [PLRU_W-1:0] slcp_tree;
     logic slcp_double;
     logic plru_ce;
+    logic slc_wr;
+    slc_tag_entry_t [WAYS-1:0] slc_row;
   } wr_t;
 
   // Lowest set bit of a way mask
@@ -118,13 +170,5 @@ package ehn_tagpipe_pkg;
     end
     return count;
   endfunction
-
-  // A result pass that may end in a memory write: write data, or dirty snoop data
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic logic result_may_write(input pass_req_t pass);
-    return (pass.kind == PASS_RESULT) && (pass.ctx.phase != CTX_FIRST) &&
-        (has_wdata(pass.opcode) || (pass.snp_valid && pass.snp.got_data && pass.snp.data_pd));
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endpackage

@@ -4,8 +4,10 @@ module ehn_tagpipe_s4
   import ehn_pkg::*;
   import ehn_tagpipe_pkg::*;
 #(
-    parameter  int SF_SETS  = SF_SETS_FULL,
-    localparam int SF_SET_W = $clog2(SF_SETS)
+    parameter  int SLC_SETS  = SLC_SETS_FULL,
+    parameter  int SF_SETS   = SF_SETS_FULL,
+    localparam int SLC_SET_W = $clog2(SLC_SETS),
+    localparam int SF_SET_W  = $clog2(SF_SETS)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -23,6 +25,7 @@ module ehn_tagpipe_s4
     input logic i_s5_vb_alloc,
     input logic i_s5_mem_rd,
     input logic i_s5_mem_wr,
+    input logic [1:0] i_cmd_room,
     output act_t o_act,
     output upd_t o_upd
 );
@@ -74,12 +77,27 @@ module ehn_tagpipe_s4
   logic vb_wait;
   logic replay;
   logic go;
+  logic victim_pass;
+  slc_dec_t slc;
+  logic slc_lines;
+  logic [1:0] slc_cmds;
+  logic [1:0] alloc_cmds;
+  logic [1:0] alloc_lines;
+  logic [3:0] lack_slc_alloc;
+  logic alloc_fits;
+  logic slc_alloc;
+  logic mem_rd;
+  logic mem_wr;
+  logic cmds_short;
+  way_t slc_way;
 
   assign trk = i_valid && i_stage.trk;
 
   // Fields that S1 and S5 use
   logic unused_fields;
-  assign unused_fields = ^{i_stage.arrays, i_stage.may_write, i_stage.vb, i_look.slc_hit};
+  assign unused_fields = ^{i_stage.arrays, i_stage.may_write, i_stage.vb, i_look.slc_hit,
+                           i_look.slc_fix, i_look.slc_row, dec_exp_mem};
+  assign victim_pass = i_valid && !i_stage.trk && !i_stage.maint;
   assign tag = SF_TAG_W'(i_stage.pass.addr[LINE_ADDR_W-1:SF_SET_W]);
 
   // Trust no SF entry in a degraded set, in a row with a way lost now, or under broadcast
@@ -123,6 +141,28 @@ module ehn_tagpipe_s4
       .o_ctx          (dec_ctx)
   );
 
+  ehn_tagpipe_slcdec #(
+      .SLC_SETS(SLC_SETS)
+  ) u_slcdec (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_valid        (trk),
+      .i_victim       (victim_pass),
+      .i_maint        (i_valid && i_stage.maint),
+      .i_m            (i_stage.m),
+      .i_pass         (i_stage.pass),
+      .i_look         (i_look),
+      .i_mem_rd       (dec_mem_rd),
+      .i_mem_wr       (dec_mem_wr),
+      .i_mem_full     (dec_mem_full),
+      .i_then_result  (dec_then_result),
+      .i_then_compdata(dec_then_compdata),
+      .i_then_comp    (dec_then_comp),
+      .i_resp         (dec_resp),
+      .i_ctx          (dec_ctx),
+      .o_dec          (slc)
+  );
+
   // Check resources and way locks. The lack is worked out both with and without a
   // victim move, and the late allocation decision only picks one of them.
   always_comb begin
@@ -136,16 +176,22 @@ module ehn_tagpipe_s4
     // Requests and replays leave a write slot to a victim pass that waits or is under way
     claimed = (i_stage.pass.kind != PASS_RESULT) && i_victim_wr_claim;
 
-    // Resources the pass needs, against what is left after the pass in S5
+    // Resources the pass needs, against what is left after the pass in S5. The SLC
+    // allocation is tried on its own and dropped when it does not fit.
+    mem_rd = slc.mem_rd;
+    mem_wr = slc.mem_wr || slc.write_back;
+    slc_lines = slc.write_back;
+    slc_cmds = 2'(slc.cmd_valid);
+    cmds_short = (slc_cmds > i_cmd_room);
     db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
     vb_left = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
     for (int move = 0; move < 2; move++) begin
-      lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(move);
+      lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(move) + 2'(slc_lines);
       need = '0;
       need[LACK_VB] = (move != 0);
       need[LACK_DB] = (lines != '0);
-      need[LACK_MEMRD] = dec_mem_rd;
-      need[LACK_MEMWR] = dec_mem_wr;
+      need[LACK_MEMRD] = mem_rd;
+      need[LACK_MEMWR] = mem_wr;
       lack_by_move[move] = '0;
       lack_by_move[move][LACK_VB] = need[LACK_VB] && (vb_left == '0);
       lack_by_move[move][LACK_DB] = need[LACK_DB] && (db_left < (DB_LINE_W + 1)'(lines));
@@ -159,8 +205,31 @@ module ehn_tagpipe_s4
     lack_alloc = lack_by_move[victim_held];
     lack = alloc ? lack_alloc : lack_by_move[0];
 
+    // Allocate in place of the memory write: the line's own WRITE, and for a dirty
+    // victim a VICTIM command, a data-buffer line and a memory write slot
+    alloc_cmds = 2'd1 + 2'(i_look.alloc_dirty);
+    alloc_lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
+    lack_slc_alloc = '0;
+    lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && (db_left < (DB_LINE_W + 1)'(alloc_lines));
+    lack_slc_alloc[LACK_MEMRD] = mem_rd && (i_memrd_free <= 6'(i_s5_mem_rd));
+    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty &&
+        ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
+    if (is_request) begin
+      lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
+      lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
+          (i_look.alloc_dirty && i_resv[LACK_MEMWR]);
+    end
+    alloc_fits = i_look.alloc_valid && !alloc && (lack_slc_alloc == '0) &&
+        (alloc_cmds <= i_cmd_room);
+    slc_alloc = slc.alloc_want && alloc_fits;
+    slc_way = slc_alloc ? i_look.alloc_way : slc.cmd_way;
+
     vb_wait = trk && (i_look.vb_match != '0);
-    blocked = alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0);
+    if (slc_alloc) begin
+      blocked = 1'b0;
+    end else begin
+      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) || cmds_short;
+    end
     replay = trk && !vb_wait && blocked;
     go = trk && !vb_wait && !replay;
     touch_any = i_look.hit_any || alloc;
@@ -181,8 +250,8 @@ module ehn_tagpipe_s4
     o_act.snp.ret_valid = dec_snp_ret_valid;
     o_act.snp.ret_all = dec_snp_ret_all;
     o_act.snp.ret_rn = dec_snp_ret_rn;
-    o_act.mem_rd = dec_mem_rd;
-    o_act.mem_wr = dec_mem_wr || !i_stage.trk;
+    o_act.mem_rd = mem_rd;
+    o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
     o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
     o_act.take_entry = dec_need_line && !i_stage.pass.has_line;
     o_act.take_victim = victim_move;
@@ -192,6 +261,36 @@ module ehn_tagpipe_s4
     o_act.victim.presence = i_look.row[i_look.victim_way].presence;
     o_act.victim.owner = i_look.row[i_look.victim_way].owner;
     o_act.victim.state = i_look.row[i_look.victim_way].state;
+
+    // SLC data commands, a VICTIM ahead of the WRITE that replaces its line
+    o_act.slc_wr_mem = slc.write_back || (slc_alloc && i_look.alloc_dirty);
+    o_act.take_slc_line = o_act.slc_wr_mem;
+    o_act.slc_wb_addr = slc.write_back ? i_stage.pass.addr : i_look.alloc_addr;
+    for (int c = 0; c < 2; c++) begin
+      o_act.cmd[c].trk  = i_stage.pass.trk;
+      o_act.cmd[c].set  = SLC_SET_W_MAX'(i_stage.pass.addr[SLC_SET_W-1:0]);
+      o_act.cmd[c].way  = slc_way;
+      o_act.cmd[c].addr = i_stage.pass.addr;
+    end
+    if (slc_alloc) begin
+      o_act.cmd_count = alloc_cmds;
+      o_act.cmd[0].op = i_look.alloc_dirty ? SLC_DCMD_VICTIM : SLC_DCMD_WRITE;
+      o_act.cmd[0].trk_valid = !i_look.alloc_dirty;
+      o_act.cmd[0].addr = i_look.alloc_dirty ? i_look.alloc_addr : i_stage.pass.addr;
+      o_act.cmd[1].op = SLC_DCMD_WRITE;
+      o_act.cmd[1].trk_valid = 1'b1;
+    end else begin
+      // A scrub step with no room in the command queue is skipped, as for a locked way
+      o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
+      o_act.cmd[0].op = slc.cmd_op;
+      o_act.cmd[0].trk_valid = i_stage.trk && (slc.cmd_op != SLC_DCMD_VICTIM);
+      if (i_stage.maint) begin
+        o_act.cmd[0].set = i_stage.m.set;
+        o_act.cmd[0].addr = line_addr_t'({
+          i_look.slc_row[i_stage.m.way].tag, i_stage.m.set[SLC_SET_W-1:0]
+        });
+      end
+    end
 
     // Outcome for the tracker, and the one that S5 sends instead if the pass goes
     o_act.out.kind = i_stage.pass.kind;
@@ -205,17 +304,20 @@ module ehn_tagpipe_s4
     o_act.out.replay = replay;
     o_act.out.lack = replay ? lack : '0;
     o_act.taken.exp_snoop = dec_exp_snoop;
-    o_act.taken.exp_mem = dec_exp_mem;
+    o_act.taken.exp_mem = mem_rd;
     o_act.taken.exp_wdata = dec_exp_wdata;
     o_act.taken.send_dbid = dec_send_dbid;
     o_act.taken.dbid_op = dec_dbid_op;
-    o_act.taken.then_result = dec_then_result;
-    o_act.taken.then_compdata = dec_then_compdata;
+    o_act.taken.then_result = slc.then_result;
+    o_act.taken.then_compdata = slc.then_compdata;
     o_act.taken.then_comp = dec_then_comp;
     o_act.taken.resp = dec_resp;
     o_act.taken.resp_err = dec_resp_err;
-    o_act.taken.ctx = dec_ctx;
-    o_act.taken.line_handed = dec_mem_wr;
+    o_act.taken.ctx = slc.ctx;
+    o_act.taken.line_handed = slc.mem_wr && !slc_alloc;
+    o_act.taken.exp_slc = slc.exp_slc || slc_alloc;
+    o_act.taken.slc_lock = slc.lock || slc_alloc;
+    o_act.taken.slc_way = slc_alloc ? i_look.alloc_way : slc.lock_way;
     o_act.taken.sf_lock = i_look.hit_any || alloc;
     o_act.taken.sf_way = touch_way;
 
@@ -238,17 +340,42 @@ module ehn_tagpipe_s4
     o_upd.slcp_double = trk && i_look.slcp_double;
     o_upd.slcp_wr = trk && (i_look.slcp_single || i_look.slcp_double);
     o_upd.plru_ce = trk && (i_look.sfp_single || i_look.slcp_single);
+    o_upd.slcp_touch = trk && (slc.touch || slc_alloc);
+    o_upd.slcp_way = slc_way;
+    o_upd.slc_fix = i_valid && i_look.slc_fix;
+    o_upd.slc_way_valid = slc.row_valid || slc_alloc;
+    o_upd.slc_way = slc_alloc ? i_look.alloc_way : slc.row_way;
+    o_upd.slc_entry = slc_alloc ? slc.alloc_entry : slc.row_entry;
+    o_upd.slc_row = i_look.slc_row;
   end
 
   // Assertions
 
 `ifndef SYNTHESIS
+  a_one_memory_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (go || !trk) |-> $onehot0(
+      {o_act.mem_rd, o_act.mem_wr, o_act.slc_wr_mem}
+  ))
+  else $error("more than one memory command from one pass");
+
+  a_two_lines :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go |-> 2'(o_act.take_entry) + 2'(o_act.take_victim) + 2'(o_act.take_slc_line) <= 2'd2)
+  else $error("more than two data-buffer lines taken by one pass");
+
+  a_slc_victim_unlocked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && slc_alloc && i_look.slc_row[i_look.alloc_way].valid |->
+                   !i_look.slc_lock[i_look.alloc_way])
+  else $error("SLC line of a live transaction chosen as a victim");
+
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) trk |-> $onehot({vb_wait, replay, go}))
   else $error("pass not exactly one of cancelled, replayed or taken");
 
   a_claim_kept :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) go && claimed |-> !o_act.mem_wr)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && claimed |-> !o_act.mem_wr && !o_act.slc_wr_mem)
   else $error("request or replay took a write slot claimed by a victim pass");
 
   a_victim_unlocked :

@@ -81,6 +81,14 @@ module tb_tagpipe;
   logic [SLC_TAG_BANK_AW-1:0] slc_init_idx;
   logic slc_dcmd_valid;
   slc_dcmd_t slc_dcmd;
+  logic slc_dcmd_ready;
+  way_mask_t slc_single;
+  way_mask_t slc_double;
+  logic maint_valid;
+  slc_maint_t maint;
+  logic maint_ready;
+  logic fence_any;
+  logic fence_all;
   logic slcp_re;
   logic [SLC_SET_W-1:0] slcp_raddr;
   logic [PLRU_ROW_W-1:0] slcp_rdata;
@@ -158,17 +166,23 @@ module tb_tagpipe;
       .o_slc_rd_valid    (slc_rd_valid),
       .o_slc_rd          (slc_rd),
       .i_slc_row         (slc_row),
-      .i_slc_single      ('0),
-      .i_slc_double      ('0),
+      .i_slc_single      (slc_single),
+      .i_slc_double      (slc_double),
       .o_slc_wr_valid    (slc_wr_valid),
       .o_slc_wr          (slc_wr),
       .o_slc_init_valid  (slc_init_valid),
       .o_slc_init_idx    (slc_init_idx),
       .o_slc_dcmd_valid  (slc_dcmd_valid),
       .o_slc_dcmd        (slc_dcmd),
-      .i_slc_dcmd_ready  (1'b1),
+      .i_slc_dcmd_ready  (slc_dcmd_ready),
       .i_slc_ddone_valid (1'b0),
       .i_slc_ddone       ('0),
+      .i_maint_valid     (maint_valid),
+      .i_maint           (maint),
+      .o_maint_ready     (maint_ready),
+      .i_fence_clear     (1'b0),
+      .o_fence_any       (fence_any),
+      .o_fence_all       (fence_all),
       .o_slcp_re         (slcp_re),
       .o_slcp_raddr      (slcp_raddr),
       .i_slcp_rdata      (slcp_rdata),
@@ -273,7 +287,43 @@ module tb_tagpipe;
     if (slcp_we) slcp_mem[slcp_waddr] <= slcp_wdata;
   end
 
-  assign slc_row = '0;
+  // SLC tag rows: read in S1, decoded row shown in S3 like the SF row
+  slc_tag_entry_t [WAYS-1:0] slc_mem[SLC_SETS];
+  way_mask_t slc_inj_single[SLC_SETS];
+  way_mask_t slc_inj_double[SLC_SETS];
+  slc_tag_entry_t [WAYS-1:0] slc_row_s2;
+  slc_tag_entry_t [WAYS-1:0] slc_row_s3;
+  way_mask_t slc_single_s2;
+  way_mask_t slc_single_s3;
+  way_mask_t slc_double_s2;
+  way_mask_t slc_double_s3;
+  int slc_init_rows;
+
+  always @(posedge clk) begin
+    if (slc_init_valid) begin
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        slc_mem[slc_init_idx*TAG_BANKS+bank] <= '0;
+      end
+      if (rst_n) slc_init_rows <= slc_init_rows + 1;
+    end
+    if (slc_wr_valid) begin
+      slc_mem[slc_wr.set[SLC_SET_W-1:0]] <= slc_wr.row;
+    end
+    if (slc_rd_valid) begin
+      slc_row_s2 <= slc_mem[slc_rd.set[SLC_SET_W-1:0]];
+      slc_single_s2 <= slc_inj_single[slc_rd.set[SLC_SET_W-1:0]];
+      slc_double_s2 <= slc_inj_double[slc_rd.set[SLC_SET_W-1:0]];
+      slc_inj_single[slc_rd.set[SLC_SET_W-1:0]] <= '0;
+      slc_inj_double[slc_rd.set[SLC_SET_W-1:0]] <= '0;
+    end
+    slc_row_s3 <= slc_row_s2;
+    slc_single_s3 <= slc_single_s2;
+    slc_double_s3 <= slc_double_s2;
+  end
+
+  assign slc_row = slc_row_s3;
+  assign slc_single = slc_single_s3;
+  assign slc_double = slc_double_s3;
 
   // Encoder for pLRU words that the testbench seeds
   logic [PLRU_W-1:0] seed_tree;
@@ -289,8 +339,9 @@ module tb_tagpipe;
   // Tracker locks, victim buffer and resources
 
   way_mask_t lock_tab[SF_SETS];
-  assign lock_sf_mask  = lock_tab[lock_sf_set];
-  assign lock_slc_mask = '0;
+  assign lock_sf_mask = lock_tab[lock_sf_set];
+  way_mask_t slc_lock_tab[SLC_SETS];
+  assign lock_slc_mask = slc_lock_tab[lock_slc_set];
 
   logic vb_live[VB_ENTRIES];
   vb_id_t vb_alloc_idx_seen;
@@ -2284,6 +2335,16 @@ module tb_tagpipe;
     pres = '0;
     preq = '0;
     vpass = '0;
+    maint_valid = 1'b0;
+    maint = '0;
+    slc_dcmd_ready = 1'b1;
+    slc_init_rows = 0;
+    for (int s = 0; s < SLC_SETS; s++) begin
+      slc_mem[s] = {WAYS{SLC_TAG_ENTRY_W'(32'hdead_beef)}};
+      slc_inj_single[s] = '0;
+      slc_inj_double[s] = '0;
+      slc_lock_tab[s] = '0;
+    end
     snp_ready = 1'b1;
     resv = '0;
     random_on = 1'b0;
@@ -2322,6 +2383,7 @@ module tb_tagpipe;
     expect_true(init_done, "walk ends");
     expect_true(sf_init_rows == SF_SETS / TAG_BANKS, "every SF row index written once");
     expect_true(sfp_init_writes == SF_SETS, "every SF pLRU entry written");
+    expect_true(slc_init_rows == SLC_SETS / TAG_BANKS, "every SLC tag row index written once");
     begin
       int bad;
       bad = 0;
