@@ -17,9 +17,11 @@ module ehn_tagpipe_plru
 
   localparam int NODES = 2 * WAYS - 1;
   localparam int LEVELS = WAY_W;
+  localparam int NODE_W = $clog2(NODES);
+  localparam int TREE_W = $clog2(PLRU_W);
 
   logic [NODES-1:0] any;
-  int unsigned node;
+  logic [NODE_W-1:0] node;
   logic right;
 
   // Mark every subtree that holds a candidate
@@ -35,28 +37,28 @@ module ehn_tagpipe_plru
 
   // Walk towards the older half, leaving it only when it holds no candidate
   always_comb begin
-    node  = 0;
+    node  = '0;
     right = 1'b0;
     for (int level = 0; level < LEVELS; level++) begin
-      right = any[2*node+2] && (i_tree[node] || !any[2*node+1]);
-      node  = 2 * node + 1 + int'(right);
+      right = any[NODE_W'(2*node+2)] && (i_tree[TREE_W'(node)] || !any[NODE_W'(2*node+1)]);
+      node  = NODE_W'(2 * node + 1) + NODE_W'(right);
     end
     o_victim_valid = any[0];
-    o_victim = way_t'(node - PLRU_W);
+    o_victim = way_t'(node - NODE_W'(PLRU_W));
   end
 
   // Point every node on the path of the touched way away from it
   always_comb begin
-    int unsigned step;
+    logic [NODE_W-1:0] step;
     logic side;
     o_tree = i_tree;
-    step   = 0;
+    step   = '0;
     for (int level = 0; level < LEVELS; level++) begin
       side = i_touch_way[LEVELS-1-level];
       if (i_touch_valid) begin
-        o_tree[step] = !side;
+        o_tree[TREE_W'(step)] = !side;
       end
-      step = 2 * step + 1 + int'(side);
+      step = NODE_W'(2 * step + 1) + NODE_W'(side);
     end
   end
 
@@ -78,7 +80,7 @@ module ehn_tagpipe_plru
     logic along;
     along = 1'b1;
     for (int level = 0; level < LEVELS; level++) begin
-      if (tree[path_node(way, level)] != way[LEVELS-1-level]) along = 1'b0;
+      if (tree[TREE_W'(path_node(way, level))] != way[LEVELS-1-level]) along = 1'b0;
     end
     return along;
   endfunction
