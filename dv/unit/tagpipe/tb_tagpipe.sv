@@ -417,6 +417,10 @@ module tb_tagpipe;
   sf_entry_t [WAYS-1:0] sfw_row_q[$];
   int unsigned sfw_cycle_q[$];
   err_rpt_t err_q[$];
+  slc_dcmd_t dcmd_q[$];
+  int unsigned dcmd_cycle_q[$];
+  int slcw_set_q[$];
+  slc_tag_entry_t [WAYS-1:0] slcw_row_q[$];
   int ce_plru;
   int degrade_count;
 
@@ -451,6 +455,14 @@ module tb_tagpipe;
         sfw_cycle_q.push_back(cycle);
       end
       if (err_valid) err_q.push_back(err);
+      if (slc_dcmd_valid) begin
+        dcmd_q.push_back(slc_dcmd);
+        dcmd_cycle_q.push_back(cycle);
+      end
+      if (slc_wr_valid) begin
+        slcw_set_q.push_back(int'(slc_wr.set));
+        slcw_row_q.push_back(slc_wr.row);
+      end
       if (ce[CE_PLRU]) ce_plru <= ce_plru + 1;
       if (sf_degrade_valid) degrade_count <= degrade_count + 1;
     end
@@ -564,6 +576,10 @@ module tb_tagpipe;
     sfw_row_q.delete();
     sfw_cycle_q.delete();
     err_q.delete();
+    dcmd_q.delete();
+    dcmd_cycle_q.delete();
+    slcw_set_q.delete();
+    slcw_row_q.delete();
   endtask
 
   task automatic refill_resources();
@@ -1901,6 +1917,651 @@ module tb_tagpipe;
     end
   endtask
 
+  // System-level cache
+
+  function automatic int slc_set_of(input line_addr_t addr);
+    return int'(addr) % SLC_SETS;
+  endfunction
+
+  function automatic slc_tag_entry_t slc_line(input line_addr_t addr, input bit dirty,
+                                              input logic [GRANS_PER_LINE-1:0] poison);
+    slc_tag_entry_t entry;
+    entry = '0;
+    entry.valid = 1'b1;
+    entry.dirty = dirty;
+    entry.poison = poison;
+    entry.tag = SLC_TAG_W'(addr >> SLC_SET_W);
+    return entry;
+  endfunction
+
+  // A line in another SF set that shares the SLC set of addr
+  function automatic line_addr_t slc_other(input line_addr_t addr, input int k);
+    return line_addr_t'(longint'(addr) + longint'(k) * longint'(SF_SETS));
+  endfunction
+
+  task automatic seed_slc_plru(input int set, input logic [PLRU_W-1:0] tree);
+    seed_tree = tree;
+    #1;
+    slcp_mem[set] = {seed_check, tree};
+  endtask
+
+  task automatic slc_group(input alloc_policy_e policy, input way_mask_t mask);
+    cfg.policy[0] = policy;
+    cfg.way_mask[0] = mask;
+  endtask
+
+  // Run the request pass, then a result pass built from its outcome
+  task automatic run_result(input pass_req_t first, input pass_out_t prev, input bit snp_valid,
+                            input snp_result_t snp, input bit wdata_valid, input resp_t wresp,
+                            output pass_out_t result);
+    pass_req_t p;
+    p = first;
+    p.kind = PASS_RESULT;
+    p.ctx = prev.ctx;
+    p.has_line = prev.has_line;
+    p.line = prev.line;
+    p.snp_valid = snp_valid;
+    p.snp = snp;
+    p.wdata_valid = wdata_valid;
+    p.wdata.resp = wresp;
+    p.wdata.resp_err = RESP_ERR_OK;
+    run(0, p, result);
+  endtask
+
+  function automatic void expect_cmd(input int idx, input slc_dcmd_op_e op, input int way,
+                                     input line_addr_t addr, input bit trk_valid,
+                                     input db_line_t line, input string what);
+    expect_true(dcmd_q.size() > idx, {what, ": SLC command sent"});
+    if (dcmd_q.size() > idx) begin
+      expect_true(dcmd_q[idx].op == op, $sformatf(
+                  "%s: command %s, expected %s", what, dcmd_q[idx].op.name(), op.name()));
+      expect_true(dcmd_q[idx].way == way_t'(way) && dcmd_q[idx].addr == addr &&
+                      int'(dcmd_q[idx].set) == slc_set_of(addr),
+                  $sformatf("%s: command way %0d addr %h", what, dcmd_q[idx].way,
+                            dcmd_q[idx].addr));
+      expect_true(dcmd_q[idx].trk_valid == trk_valid, {what, ": command names the entry"});
+      if (op != SLC_DCMD_SCRUB) begin
+        expect_true(dcmd_q[idx].line == line, $sformatf(
+                    "%s: command line %0d, expected %0d", what, dcmd_q[idx].line, line));
+      end
+    end
+  endfunction
+
+  // The SLC row after the pass: written with one way changed, or not written at all
+  function automatic void expect_slc_row(input int set, input slc_tag_entry_t [WAYS-1:0] prior,
+                                         input int way, input slc_tag_entry_t entry,
+                                         input bit written, input string what);
+    slc_tag_entry_t [WAYS-1:0] want;
+    want = prior;
+    if (way >= 0) want[way] = entry;
+    if (written) begin
+      expect_true(slcw_set_q.size() == 1 && slcw_set_q[0] == set, {what, ": SLC row written once"});
+      if (slcw_row_q.size() == 1) begin
+        expect_true(slcw_row_q[0] == want, {what, ": SLC row contents"});
+      end
+    end else begin
+      expect_true(slcw_set_q.size() == 0, {what, ": SLC row not written"});
+    end
+  endfunction
+
+  // Reads that hit take the SLC data and read no memory
+  task automatic test_slc_hits();
+    pass_out_t result;
+    pass_out_t first;
+    pass_req_t p;
+    line_addr_t a;
+    int set;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    logic [PLRU_W-1:0] tree;
+    $display("tb_tagpipe: SLC read hits");
+    refill_resources();
+    slc_group(ALLOC_ALL, '1);
+
+    // Clean hit with no holder: READ at S5, four cycles after S1
+    a = line_at(300, 21);
+    set = slc_set_of(a);
+    place(300, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][5] = slc_line(a, 1'b0, '0);
+    slc_mem[set][9] = slc_line(slc_other(a, 1), 1'b1, '0);
+    prior = slc_mem[set];
+    tree = 15'h2a5b;
+    seed_slc_plru(set, tree);
+    p = mk_pass(PASS_REQUEST, 12, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, result);
+    expect_true(mem_q.size() == 0, "hit: no memory read");
+    expect_true(dcmd_q.size() == 1, "hit: one SLC command");
+    expect_cmd(0, SLC_DCMD_READ, 5, a, 1'b1, take_q.size() ? take_q[0].line : '0, "hit");
+    if (dcmd_q.size() == 1) expect_true(dcmd_q[0].trk == trk_id_t'(12), "hit: command entry");
+    expect_true(dcmd_cycle_q.size() == 1 && dcmd_cycle_q[0] == accept_q[0].cycle + 4,
+                "hit: READ leaves S5 four cycles after S1");
+    expect_true(result.then_compdata && result.exp_slc && !result.exp_mem && result.resp == RESP_UC,
+                "hit: CompData UC after the READ");
+    expect_true(result.slc_lock && result.slc_way == way_t'(5), "hit: way locked");
+    expect_true(result.has_line && !result.line_handed, "hit: entry keeps its line");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "hit");
+    expect_true(slcp_mem[set][PLRU_W-1:0] == ref_touch(tree, 5), "hit: pLRU turned from way 5");
+
+    // Dirty hit: the grant still carries no PassDirty and the line stays dirty
+    a = line_at(301, 22);
+    set = slc_set_of(a);
+    place(301, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][2] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    run(2, mk_pass(PASS_REQUEST, 13, REQ_READ_ONCE, a, REQ, 1), result);
+    expect_true(mem_q.size() == 0 && result.then_compdata && result.resp == RESP_I,
+                "dirty hit: CompData I from the SLC");
+    expect_cmd(0, SLC_DCMD_READ, 2, a, 1'b1, take_q.size() ? take_q[0].line : '0, "dirty hit");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "dirty hit");
+
+    // ReadUnique with a sharer: no memory read beside the snoop, READ in the result pass
+    a = line_at(302, 23);
+    set = slc_set_of(a);
+    place(302, 4, entry_of(SF_SHARED, bit_of(SH1), 0, a));
+    slc_mem[set] = '0;
+    slc_mem[set][7] = slc_line(a, 1'b0, '0);
+    p = mk_pass(PASS_REQUEST, 14, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && mem_q.size() == 0 && dcmd_q.size() == 0,
+                "ReadUnique hit: snoop alone");
+    expect_true(first.then_result && !first.ctx.mem_rd && !first.exp_mem,
+                "ReadUnique hit: data source left to the result pass");
+    run_result(p, first, 1'b1, snp_res('0, 1'b0, 1'b0, RESP_I, 0), 1'b0, RESP_I, result);
+    expect_true(mem_q.size() == 0 && result.then_compdata && result.exp_slc &&
+                    result.resp == RESP_UC, "ReadUnique hit: CompData UC from the SLC");
+    expect_cmd(0, SLC_DCMD_READ, 7, a, 1'b1, first.line, "ReadUnique hit");
+
+    // Owner snooped without data: the result pass serves the hit
+    a = line_at(303, 24);
+    set = slc_set_of(a);
+    place(303, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[set] = '0;
+    slc_mem[set][0] = slc_line(a, 1'b0, '0);
+    p = mk_pass(PASS_REQUEST, 15, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && dcmd_q.size() == 0 && mem_q.size() == 0,
+                "owner listed: snoop first");
+    run_result(p, first, 1'b1, snp_res('0, 1'b0, 1'b0, RESP_I, OWN), 1'b0, RESP_I, result);
+    expect_true(mem_q.size() == 0 && result.then_compdata && result.resp == RESP_UC,
+                "owner gave no data: CompData UC from the SLC");
+    expect_cmd(0, SLC_DCMD_READ, 0, a, 1'b1, first.line, "owner gave no data");
+
+    // Dirty data passed to the requester makes the SLC copy stale, so it is dropped
+    a = line_at(304, 25);
+    set = slc_set_of(a);
+    place(304, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[set] = '0;
+    slc_mem[set][3] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 16, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b1, snp_res('0, 1'b1, 1'b1, RESP_I, OWN), 1'b0, RESP_I, result);
+    expect_true(result.resp == RESP_UD_PD && dcmd_q.size() == 0, "I_PD: CompData UD_PD");
+    expect_slc_row(set, prior, 3, '0, 1'b1, "I_PD");
+
+    // A corrected bit is written back even when nothing else changes
+    a = line_at(305, 26);
+    set = slc_set_of(a);
+    place(305, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][4] = slc_line(a, 1'b0, '0);
+    prior = slc_mem[set];
+    slc_inj_single[set] = 16'h0010;
+    run(2, mk_pass(PASS_REQUEST, 17, REQ_READ_ONCE, a, REQ, 1), result);
+    expect_slc_row(set, prior, -1, '0, 1'b1, "corrected row");
+
+    // No room for the command: the pass replays and takes nothing
+    a = line_at(306, 27);
+    set = slc_set_of(a);
+    place(306, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][1] = slc_line(a, 1'b0, '0);
+    slc_dcmd_ready = 1'b0;
+    run(2, mk_pass(PASS_REQUEST, 18, REQ_READ_ONCE, a, REQ, 1), result);
+    expect_true(result.replay && result.lack == '0, "SLC busy: replayed");
+    expect_true(take_q.size() == 0 && dcmd_q.size() == 0 && mem_q.size() == 0,
+                "SLC busy: nothing taken");
+    slc_dcmd_ready = 1'b1;
+    slc_group(ALLOC_ALL, '0);
+  endtask
+
+  // Read misses fill the SLC where the group allows
+  task automatic test_slc_fills();
+    pass_out_t result;
+    pass_out_t first;
+    pass_req_t p;
+    line_addr_t a;
+    line_addr_t v;
+    int set;
+    int way;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    logic [PLRU_W-1:0] tree;
+    way_mask_t cand;
+    $display("tb_tagpipe: SLC fills");
+    refill_resources();
+
+    // Lowest allowed invalid way
+    slc_group(ALLOC_ALL, 16'h00f6);
+    a = line_at(320, 31);
+    set = slc_set_of(a);
+    place(320, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][0] = slc_line(slc_other(a, 1), 1'b0, '0);
+    slc_mem[set][1] = slc_line(slc_other(a, 2), 1'b0, '0);
+    prior = slc_mem[set];
+    tree = 15'h0f0f;
+    seed_slc_plru(set, tree);
+    p = mk_pass(PASS_REQUEST, 20, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && dcmd_q.size() == 0,
+                "fill: memory read, no command yet");
+    expect_true(first.then_result && first.exp_mem && first.ctx.fill && !first.exp_slc,
+                "fill: result pass after the memory data");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "fill request");
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_cmd(0, SLC_DCMD_WRITE, 2, a, 1'b1, first.line, "fill");
+    expect_true(dcmd_q.size() == 1 && mem_q.size() == 0, "fill: one WRITE, no memory command");
+    expect_true(result.then_compdata && result.resp == RESP_UC && result.exp_slc,
+                "fill: CompData UC after the WRITE");
+    expect_true(result.slc_lock && result.slc_way == way_t'(2), "fill: way locked");
+    expect_slc_row(set, prior, 2, slc_line(a, 1'b0, '0), 1'b1, "fill");
+    expect_true(slcp_mem[set][PLRU_W-1:0] == ref_touch(tree, 2), "fill: pLRU turned from way 2");
+
+    // Victim-only and none groups, and an empty mask, read memory without a fill
+    for (int k = 0; k < 3; k++) begin
+      a = line_at(321 + k, 32);
+      set = slc_set_of(a);
+      place(321 + k, 0, '0);
+      slc_mem[set] = '0;
+      if (k == 0) slc_group(ALLOC_VICTIM, '1);
+      else if (k == 1) slc_group(ALLOC_NONE, '1);
+      else slc_group(ALLOC_ALL, '0);
+      run(2, mk_pass(PASS_REQUEST, 21, REQ_READ_CLEAN, a, REQ, 1), result);
+      expect_true(mem_q.size() == 1 && result.then_compdata && !result.ctx.fill &&
+                      dcmd_q.size() == 0, $sformatf("no fill under group setting %0d", k));
+    end
+
+    // The requester's group decides
+    cfg.group_of[REQ] = 2'd2;
+    cfg.policy[2] = ALLOC_ALL;
+    cfg.way_mask[2] = 16'h8000;
+    slc_group(ALLOC_NONE, '0);
+    a = line_at(324, 33);
+    set = slc_set_of(a);
+    place(324, 0, '0);
+    slc_mem[set] = '0;
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 22, REQ_READ_ONCE, a, REQ, 1);
+    run(2, p, first);
+    expect_true(first.ctx.fill, "group 2: fill asked for");
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_cmd(0, SLC_DCMD_WRITE, 15, a, 1'b1, first.line, "group 2 fill");
+    expect_true(result.resp == RESP_I, "group 2 fill: CompData I");
+    expect_slc_row(set, prior, 15, slc_line(a, 1'b0, '0), 1'b1, "group 2 fill");
+    cfg.group_of[REQ] = 2'd0;
+
+    // Every allowed way valid: pLRU among the unlocked ones, clean victim dropped
+    slc_group(ALLOC_ALL, 16'h0f00);
+    a = line_at(325, 34);
+    set = slc_set_of(a);
+    place(325, 0, '0);
+    slc_mem[set] = '0;
+    for (int w = 8; w < 12; w++) slc_mem[set][w] = slc_line(slc_other(a, w), 1'b0, '0);
+    prior = slc_mem[set];
+    tree = 15'h1234;
+    seed_slc_plru(set, tree);
+    slc_lock_tab[set] = 16'h0500;
+    cand = 16'h0a00;
+    way = ref_victim(tree, cand);
+    p = mk_pass(PASS_REQUEST, 23, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_true(dcmd_q.size() == 1 && mem_q.size() == 0, "clean victim: WRITE alone");
+    expect_cmd(0, SLC_DCMD_WRITE, way, a, 1'b1, first.line, "clean victim");
+    expect_slc_row(set, prior, way, slc_line(a, 1'b0, '0), 1'b1, "clean victim");
+
+    // Dirty victim: VICTIM, then WRITE, and a memory write that waits for the data
+    a = line_at(326, 35);
+    set = slc_set_of(a);
+    place(326, 0, '0);
+    slc_mem[set] = '0;
+    for (int w = 8; w < 12; w++) slc_mem[set][w] = slc_line(slc_other(a, w), 1'b1, '0);
+    prior = slc_mem[set];
+    seed_slc_plru(set, tree);
+    slc_lock_tab[set] = 16'h0500;
+    way = ref_victim(tree, cand);
+    v = slc_other(a, way);
+    p = mk_pass(PASS_REQUEST, 24, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_true(dcmd_q.size() == 2 && take_q.size() == 1, "dirty victim: two commands, one line");
+    if (take_q.size() == 1) begin
+      expect_cmd(0, SLC_DCMD_VICTIM, way, v, 1'b0, take_q[0].line, "dirty victim");
+      expect_cmd(1, SLC_DCMD_WRITE, way, a, 1'b1, first.line, "dirty victim");
+      expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].data_pending &&
+                      mem_q[0].addr == v && mem_q[0].line == take_q[0].line,
+                  "dirty victim: memory write of the victim line");
+    end
+    expect_true(result.has_line && result.line == first.line && !result.line_handed,
+                "dirty victim: entry keeps its own line");
+    expect_slc_row(set, prior, way, slc_line(a, 1'b0, '0), 1'b1, "dirty victim");
+
+    // No write slot for the dirty victim: the fill is skipped
+    a = line_at(327, 36);
+    set = slc_set_of(a);
+    place(327, 0, '0);
+    slc_mem[set] = '0;
+    for (int w = 8; w < 12; w++) slc_mem[set][w] = slc_line(slc_other(a, w), 1'b1, '0);
+    prior = slc_mem[set];
+    slc_lock_tab[set] = '0;
+    p = mk_pass(PASS_REQUEST, 25, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    wr_slots = 0;
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_true(!result.replay && result.then_compdata && result.resp == RESP_UC &&
+                    !result.exp_slc && dcmd_q.size() == 0 && mem_q.size() == 0,
+                "no write slot: CompData without a fill");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "no write slot");
+    wr_slots = MEM_WR_MAX;
+
+    // Every allowed way locked: the fill is skipped
+    a = line_at(328, 37);
+    set = slc_set_of(a);
+    place(328, 0, '0);
+    slc_mem[set] = '0;
+    for (int w = 8; w < 12; w++) slc_mem[set][w] = slc_line(slc_other(a, w), 1'b0, '0);
+    slc_lock_tab[set] = 16'h0f00;
+    p = mk_pass(PASS_REQUEST, 26, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
+    expect_true(result.then_compdata && dcmd_q.size() == 0 && slcw_set_q.size() == 0,
+                "all ways locked: no fill");
+    slc_lock_tab[set] = '0;
+
+    // ReadUnique whose memory read went with the snoop fills in its result pass
+    slc_group(ALLOC_ALL, 16'h0003);
+    a = line_at(329, 38);
+    set = slc_set_of(a);
+    place(329, 2, entry_of(SF_SHARED, bit_of(SH1), 0, a));
+    slc_mem[set] = '0;
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 27, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, first);
+    expect_true(first.ctx.mem_rd && mem_q.size() == 1, "ReadUnique miss: read beside the snoop");
+    run_result(p, first, 1'b1, snp_res('0, 1'b0, 1'b0, RESP_I, 0), 1'b0, RESP_I, result);
+    expect_cmd(0, SLC_DCMD_WRITE, 0, a, 1'b1, first.line, "ReadUnique fill");
+    expect_true(result.then_compdata && result.resp == RESP_UC, "ReadUnique fill: CompData UC");
+    expect_slc_row(set, prior, 0, slc_line(a, 1'b0, '0), 1'b1, "ReadUnique fill");
+    slc_group(ALLOC_ALL, '0);
+  endtask
+
+  // Data the slice takes updates a hit or is allocated by policy
+  task automatic test_slc_writes();
+    pass_out_t result;
+    pass_out_t first;
+    pass_req_t p;
+    line_addr_t a;
+    int set;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    $display("tb_tagpipe: SLC updates and allocation of taken data");
+    refill_resources();
+    slc_group(ALLOC_ALL, '1);
+
+    // Full write hit: WRITE, the line turns dirty and its poison clears
+    a = line_at(340, 41);
+    set = slc_set_of(a);
+    place(340, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][6] = slc_line(a, 1'b0, 8'h10);
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 30, REQ_WRITE_UNIQUE_FULL, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
+    expect_true(mem_q.size() == 0 && result.exp_slc && !result.line_handed && result.has_line,
+                "write hit: no memory write");
+    expect_cmd(0, SLC_DCMD_WRITE, 6, a, 1'b1, first.line, "write hit");
+    expect_slc_row(set, prior, 6, slc_line(a, 1'b1, '0), 1'b1, "write hit");
+
+    // The same line written again: the row has not changed, so it is not written
+    prior = slc_mem[set];
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
+    expect_cmd(0, SLC_DCMD_WRITE, 6, a, 1'b1, first.line, "second write hit");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "second write hit");
+
+    // Partial write hit merges and keeps the poison bits
+    a = line_at(341, 42);
+    set = slc_set_of(a);
+    place(341, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][1] = slc_line(a, 1'b1, 8'h01);
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 31, REQ_WRITE_UNIQUE_PTL, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
+    expect_true(mem_q.size() == 0, "partial write hit: no memory write");
+    expect_cmd(0, SLC_DCMD_WRITE, 1, a, 1'b1, first.line, "partial write hit");
+    expect_slc_row(set, prior, -1, '0, 1'b0, "partial write hit");
+
+    // Partial write miss goes to memory and is never allocated
+    a = line_at(342, 43);
+    set = slc_set_of(a);
+    place(342, 0, '0);
+    slc_mem[set] = '0;
+    p = mk_pass(PASS_REQUEST, 32, REQ_WRITE_NO_SNP_PTL, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && dcmd_q.size() == 0 &&
+                    result.line_handed, "partial write miss: memory write");
+
+    // Full write miss: allocated under all, written to memory under victim only
+    for (int k = 0; k < 2; k++) begin
+      a = line_at(343 + k, 44);
+      set = slc_set_of(a);
+      place(343 + k, 0, '0);
+      slc_mem[set] = '0;
+      prior = slc_mem[set];
+      slc_group(k == 0 ? ALLOC_ALL : ALLOC_VICTIM, '1);
+      p = mk_pass(PASS_REQUEST, 33, REQ_WRITE_UNIQUE_FULL, a, REQ, 1);
+      run(2, p, first);
+      run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
+      if (k == 0) begin
+        expect_true(mem_q.size() == 0 && result.exp_slc, "full write miss: allocated");
+        expect_cmd(0, SLC_DCMD_WRITE, 0, a, 1'b1, first.line, "full write miss");
+        expect_slc_row(set, prior, 0, slc_line(a, 1'b1, '0), 1'b1, "full write miss");
+      end else begin
+        expect_true(mem_q.size() == 1 && mem_q[0].write && dcmd_q.size() == 0,
+                    "full write miss, victim only: memory write");
+      end
+    end
+
+    // Dirty copy-back miss: allocated under victim only, memory under none
+    for (int k = 0; k < 2; k++) begin
+      a = line_at(345 + k, 45);
+      set = slc_set_of(a);
+      place(345 + k, 3, entry_of(SF_UNIQUE, bit_of(REQ), REQ, a));
+      slc_mem[set] = '0;
+      prior = slc_mem[set];
+      slc_group(k == 0 ? ALLOC_VICTIM : ALLOC_NONE, 16'h0030);
+      p = mk_pass(PASS_REQUEST, 34, REQ_WRITE_BACK_FULL, a, REQ, 1);
+      run(2, p, first);
+      run_result(p, first, 1'b0, '0, 1'b1, RESP_UD_PD, result);
+      if (k == 0) begin
+        expect_true(mem_q.size() == 0 && result.exp_slc, "dirty copy-back miss: allocated");
+        expect_cmd(0, SLC_DCMD_WRITE, 4, a, 1'b1, first.line, "dirty copy-back miss");
+        expect_slc_row(set, prior, 4, slc_line(a, 1'b1, '0), 1'b1, "dirty copy-back miss");
+      end else begin
+        expect_true(mem_q.size() == 1 && mem_q[0].write && dcmd_q.size() == 0,
+                    "dirty copy-back miss, none: memory write");
+      end
+    end
+
+    // Clean copy-backs: WriteEvictFull allocates, a clean WriteBackFull does not
+    slc_group(ALLOC_VICTIM, '1);
+    for (int k = 0; k < 2; k++) begin
+      a = line_at(347 + k, 46);
+      set = slc_set_of(a);
+      place(347 + k, 3, entry_of(SF_UNIQUE, bit_of(REQ), REQ, a));
+      slc_mem[set] = '0;
+      prior = slc_mem[set];
+      p = mk_pass(PASS_REQUEST, 35, k == 0 ? REQ_WRITE_EVICT_FULL : REQ_WRITE_BACK_FULL, a, REQ, 1);
+      run(2, p, first);
+      run_result(p, first, 1'b0, '0, 1'b1, RESP_UC, result);
+      expect_true(mem_q.size() == 0, "clean copy-back: no memory write");
+      if (k == 0) begin
+        expect_cmd(0, SLC_DCMD_WRITE, 0, a, 1'b1, first.line, "WriteEvictFull");
+        expect_slc_row(set, prior, 0, slc_line(a, 1'b0, '0), 1'b1, "WriteEvictFull");
+      end else begin
+        expect_true(dcmd_q.size() == 0 && slcw_set_q.size() == 0, "clean WriteBackFull dropped");
+      end
+    end
+
+    // Dirty snoop data of a CleanUnique updates a hit
+    slc_group(ALLOC_ALL, '1);
+    a = line_at(349, 47);
+    set = slc_set_of(a);
+    place(349, 3, entry_of(SF_OWNED, bit_of(REQ) | bit_of(OWN), OWN, a));
+    slc_mem[set] = '0;
+    slc_mem[set][11] = slc_line(a, 1'b0, '0);
+    prior = slc_mem[set];
+    p = mk_pass(PASS_REQUEST, 36, REQ_CLEAN_UNIQUE, a, REQ, 1);
+    run(2, p, first);
+    run_result(p, first, 1'b1, snp_res('0, 1'b1, 1'b1, RESP_I, OWN), 1'b0, RESP_I, result);
+    expect_true(mem_q.size() == 0 && result.then_comp && result.exp_slc,
+                "CleanUnique dirty data: SLC updated");
+    expect_cmd(0, SLC_DCMD_WRITE, 11, a, 1'b1, first.line, "CleanUnique dirty data");
+    expect_slc_row(set, prior, 11, slc_line(a, 1'b1, '0), 1'b1, "CleanUnique dirty data");
+    slc_group(ALLOC_ALL, '0);
+  endtask
+
+  // Cache maintenance, maintenance passes and back-invalidation data
+  task automatic test_slc_maint();
+    pass_out_t result;
+    pass_out_t first;
+    pass_req_t p;
+    line_addr_t a;
+    int set;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    slc_tag_entry_t changed;
+    $display("tb_tagpipe: SLC maintenance");
+    refill_resources();
+
+    // CleanShared writes the dirty copy to memory through a VICTIM and keeps it clean
+    a = line_at(360, 51);
+    set = slc_set_of(a);
+    place(360, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][13] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    run(2, mk_pass(PASS_REQUEST, 40, REQ_CLEAN_SHARED, a, REQ, 1), result);
+    expect_true(result.then_comp && !result.exp_slc && take_q.size() == 1, "CleanShared: Comp");
+    if (take_q.size() == 1) begin
+      expect_cmd(0, SLC_DCMD_VICTIM, 13, a, 1'b0, take_q[0].line, "CleanShared");
+      expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].data_pending &&
+                      mem_q[0].addr == a && mem_q[0].line == take_q[0].line,
+                  "CleanShared: memory write of the SLC copy");
+    end
+    expect_slc_row(set, prior, 13, slc_line(a, 1'b0, '0), 1'b1, "CleanShared");
+
+    // CleanInvalid of a clean copy only drops it
+    a = line_at(361, 52);
+    set = slc_set_of(a);
+    place(361, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][2] = slc_line(a, 1'b0, '0);
+    prior = slc_mem[set];
+    run(2, mk_pass(PASS_REQUEST, 41, REQ_CLEAN_INVALID, a, REQ, 1), result);
+    expect_true(dcmd_q.size() == 0 && mem_q.size() == 0 && result.then_comp,
+                "CleanInvalid clean: nothing written");
+    expect_slc_row(set, prior, 2, '0, 1'b1, "CleanInvalid clean");
+
+    // MakeInvalid drops a dirty copy without writing it
+    a = line_at(362, 53);
+    set = slc_set_of(a);
+    place(362, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][2] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    run(2, mk_pass(PASS_REQUEST, 42, REQ_MAKE_INVALID, a, 20, 0), result);
+    expect_true(dcmd_q.size() == 0 && mem_q.size() == 0, "MakeInvalid: nothing written");
+    expect_slc_row(set, prior, 2, '0, 1'b1, "MakeInvalid");
+
+    // Poison bits set only while the way holds the line
+    for (int k = 0; k < 2; k++) begin
+      a = line_at(363, 54);
+      set = slc_set_of(a);
+      slc_mem[set] = '0;
+      slc_mem[set][5] = slc_line(a, 1'b0, 8'h01);
+      prior = slc_mem[set];
+      clear_logs();
+      @(negedge clk);
+      maint_valid = 1'b1;
+      maint = '0;
+      maint.kind = MAINT_POISON;
+      maint.set = SLC_SET_W_MAX'(set);
+      maint.way = 4'd5;
+      maint.addr = (k == 0) ? a : slc_other(a, 3);
+      maint.bad = 8'h30;
+      do @(posedge clk); while (!maint_ready);
+      @(negedge clk);
+      maint_valid = 1'b0;
+      repeat (8) @(negedge clk);
+      changed = slc_line(a, 1'b0, 8'h31);
+      expect_slc_row(set, prior, 5, changed, k == 0, $sformatf("poison pass %0d", k));
+      expect_true(out_q.size() == 0 && dcmd_q.size() == 0, "poison pass: no outcome or command");
+    end
+
+    // Scrub steps: a valid unlocked way is scrubbed, a locked or invalid one is not
+    for (int k = 0; k < 3; k++) begin
+      a = line_at(364, 55);
+      set = slc_set_of(a);
+      slc_mem[set] = '0;
+      if (k != 2) slc_mem[set][9] = slc_line(a, 1'b1, '0);
+      slc_lock_tab[set] = (k == 1) ? 16'h0200 : '0;
+      clear_logs();
+      @(negedge clk);
+      maint_valid = 1'b1;
+      maint = '0;
+      maint.kind = MAINT_SCRUB;
+      maint.set = SLC_SET_W_MAX'(set);
+      maint.way = 4'd9;
+      do @(posedge clk); while (!maint_ready);
+      @(negedge clk);
+      maint_valid = 1'b0;
+      repeat (8) @(negedge clk);
+      if (k == 0) begin
+        expect_true(dcmd_q.size() == 1, "scrub: one command");
+        expect_cmd(0, SLC_DCMD_SCRUB, 9, a, 1'b0, '0, "scrub");
+      end else begin
+        expect_true(dcmd_q.size() == 0, $sformatf("scrub step %0d: no command", k));
+      end
+      expect_true(slcw_set_q.size() == 0 && out_q.size() == 0, "scrub: no row write, no outcome");
+      slc_lock_tab[set] = '0;
+    end
+
+    // Back-invalidation data goes to memory and drops the older SLC copy
+    a = line_at(365, 56);
+    set = slc_set_of(a);
+    slc_mem[set] = '0;
+    slc_mem[set][14] = slc_line(a, 1'b0, '0);
+    prior = slc_mem[set];
+    vb_live[6] = 1'b1;
+    vb_line_addr[6] = a;
+    clear_logs();
+    @(negedge clk);
+    vpass_valid = 1'b1;
+    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33};
+    @(negedge clk);
+    while (accept_q.size() == 0) @(negedge clk);
+    vpass_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].addr == a && dcmd_q.size() == 0,
+                "back-invalidation data to memory");
+    expect_slc_row(set, prior, 14, '0, 1'b1, "back-invalidation");
+    vb_live[6] = 1'b0;
+  endtask
+
   // Random traffic: a small tracker model drives both ports, and every pass is
   // checked against the hazard rules and its own outcome
 
@@ -2413,6 +3074,10 @@ module tb_tagpipe;
     test_arbitration();
     test_errors();
     test_snoop_queue();
+    test_slc_hits();
+    test_slc_fills();
+    test_slc_writes();
+    test_slc_maint();
     test_random();
 
     repeat (10) @(negedge clk);
