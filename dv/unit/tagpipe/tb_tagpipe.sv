@@ -1946,7 +1946,7 @@ module tb_tagpipe;
   endtask
 
   task automatic slc_group(input alloc_policy_e policy, input way_mask_t mask);
-    cfg.policy[0] = policy;
+    cfg.policy[0]   = policy;
     cfg.way_mask[0] = mask;
   endtask
 
@@ -1975,10 +1975,10 @@ module tb_tagpipe;
     if (dcmd_q.size() > idx) begin
       expect_true(dcmd_q[idx].op == op, $sformatf(
                   "%s: command %s, expected %s", what, dcmd_q[idx].op.name(), op.name()));
-      expect_true(dcmd_q[idx].way == way_t'(way) && dcmd_q[idx].addr == addr &&
-                      int'(dcmd_q[idx].set) == slc_set_of(addr),
-                  $sformatf("%s: command way %0d addr %h", what, dcmd_q[idx].way,
-                            dcmd_q[idx].addr));
+      expect_true(
+          dcmd_q[idx].way == way_t'(way) && dcmd_q[idx].addr == addr &&
+                      int'(dcmd_q[idx].set) == slc_set_of(
+          addr), $sformatf("%s: command way %0d addr %h", what, dcmd_q[idx].way, dcmd_q[idx].addr));
       expect_true(dcmd_q[idx].trk_valid == trk_valid, {what, ": command names the entry"});
       if (op != SLC_DCMD_SCRUB) begin
         expect_true(dcmd_q[idx].line == line, $sformatf(
@@ -2018,7 +2018,7 @@ module tb_tagpipe;
     slc_group(ALLOC_ALL, '1);
 
     // Clean hit with no holder: READ at S5, four cycles after S1
-    a = line_at(300, 21);
+    a   = line_at(300, 21);
     set = slc_set_of(a);
     place(300, 0, '0);
     slc_mem[set] = '0;
@@ -2031,7 +2031,7 @@ module tb_tagpipe;
     run(2, p, result);
     expect_true(mem_q.size() == 0, "hit: no memory read");
     expect_true(dcmd_q.size() == 1, "hit: one SLC command");
-    expect_cmd(0, SLC_DCMD_READ, 5, a, 1'b1, take_q.size() ? take_q[0].line : '0, "hit");
+    expect_cmd(0, SLC_DCMD_READ, 5, a, 1'b1, (take_q.size() != 0) ? take_q[0].line : '0, "hit");
     if (dcmd_q.size() == 1) expect_true(dcmd_q[0].trk == trk_id_t'(12), "hit: command entry");
     expect_true(dcmd_cycle_q.size() == 1 && dcmd_cycle_q[0] == accept_q[0].cycle + 4,
                 "hit: READ leaves S5 four cycles after S1");
@@ -2043,7 +2043,7 @@ module tb_tagpipe;
     expect_true(slcp_mem[set][PLRU_W-1:0] == ref_touch(tree, 5), "hit: pLRU turned from way 5");
 
     // Dirty hit: the grant still carries no PassDirty and the line stays dirty
-    a = line_at(301, 22);
+    a   = line_at(301, 22);
     set = slc_set_of(a);
     place(301, 0, '0);
     slc_mem[set] = '0;
@@ -2052,11 +2052,12 @@ module tb_tagpipe;
     run(2, mk_pass(PASS_REQUEST, 13, REQ_READ_ONCE, a, REQ, 1), result);
     expect_true(mem_q.size() == 0 && result.then_compdata && result.resp == RESP_I,
                 "dirty hit: CompData I from the SLC");
-    expect_cmd(0, SLC_DCMD_READ, 2, a, 1'b1, take_q.size() ? take_q[0].line : '0, "dirty hit");
+    expect_cmd(0, SLC_DCMD_READ, 2, a, 1'b1, (take_q.size() != 0) ? take_q[0].line : '0,
+               "dirty hit");
     expect_slc_row(set, prior, -1, '0, 1'b0, "dirty hit");
 
     // ReadUnique with a sharer: no memory read beside the snoop, READ in the result pass
-    a = line_at(302, 23);
+    a   = line_at(302, 23);
     set = slc_set_of(a);
     place(302, 4, entry_of(SF_SHARED, bit_of(SH1), 0, a));
     slc_mem[set] = '0;
@@ -2068,12 +2069,13 @@ module tb_tagpipe;
     expect_true(first.then_result && !first.ctx.mem_rd && !first.exp_mem,
                 "ReadUnique hit: data source left to the result pass");
     run_result(p, first, 1'b1, snp_res('0, 1'b0, 1'b0, RESP_I, 0), 1'b0, RESP_I, result);
-    expect_true(mem_q.size() == 0 && result.then_compdata && result.exp_slc &&
-                    result.resp == RESP_UC, "ReadUnique hit: CompData UC from the SLC");
+    expect_true(
+        mem_q.size() == 0 && result.then_compdata && result.exp_slc && result.resp == RESP_UC,
+        "ReadUnique hit: CompData UC from the SLC");
     expect_cmd(0, SLC_DCMD_READ, 7, a, 1'b1, first.line, "ReadUnique hit");
 
     // Owner snooped without data: the result pass serves the hit
-    a = line_at(303, 24);
+    a   = line_at(303, 24);
     set = slc_set_of(a);
     place(303, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
     slc_mem[set] = '0;
@@ -2088,7 +2090,7 @@ module tb_tagpipe;
     expect_cmd(0, SLC_DCMD_READ, 0, a, 1'b1, first.line, "owner gave no data");
 
     // Dirty data passed to the requester makes the SLC copy stale, so it is dropped
-    a = line_at(304, 25);
+    a   = line_at(304, 25);
     set = slc_set_of(a);
     place(304, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
     slc_mem[set] = '0;
@@ -2101,7 +2103,7 @@ module tb_tagpipe;
     expect_slc_row(set, prior, 3, '0, 1'b1, "I_PD");
 
     // A corrected bit is written back even when nothing else changes
-    a = line_at(305, 26);
+    a   = line_at(305, 26);
     set = slc_set_of(a);
     place(305, 0, '0);
     slc_mem[set] = '0;
@@ -2112,7 +2114,7 @@ module tb_tagpipe;
     expect_slc_row(set, prior, -1, '0, 1'b1, "corrected row");
 
     // No room for the command: the pass replays and takes nothing
-    a = line_at(306, 27);
+    a   = line_at(306, 27);
     set = slc_set_of(a);
     place(306, 0, '0);
     slc_mem[set] = '0;
@@ -2143,7 +2145,7 @@ module tb_tagpipe;
 
     // Lowest allowed invalid way
     slc_group(ALLOC_ALL, 16'h00f6);
-    a = line_at(320, 31);
+    a   = line_at(320, 31);
     set = slc_set_of(a);
     place(320, 0, '0);
     slc_mem[set] = '0;
@@ -2170,7 +2172,7 @@ module tb_tagpipe;
 
     // Victim-only and none groups, and an empty mask, read memory without a fill
     for (int k = 0; k < 3; k++) begin
-      a = line_at(321 + k, 32);
+      a   = line_at(321 + k, 32);
       set = slc_set_of(a);
       place(321 + k, 0, '0);
       slc_mem[set] = '0;
@@ -2178,8 +2180,9 @@ module tb_tagpipe;
       else if (k == 1) slc_group(ALLOC_NONE, '1);
       else slc_group(ALLOC_ALL, '0);
       run(2, mk_pass(PASS_REQUEST, 21, REQ_READ_CLEAN, a, REQ, 1), result);
-      expect_true(mem_q.size() == 1 && result.then_compdata && !result.ctx.fill &&
-                      dcmd_q.size() == 0, $sformatf("no fill under group setting %0d", k));
+      expect_true(
+          mem_q.size() == 1 && result.then_compdata && !result.ctx.fill && dcmd_q.size() == 0,
+          $sformatf("no fill under group setting %0d", k));
     end
 
     // The requester's group decides
@@ -2187,7 +2190,7 @@ module tb_tagpipe;
     cfg.policy[2] = ALLOC_ALL;
     cfg.way_mask[2] = 16'h8000;
     slc_group(ALLOC_NONE, '0);
-    a = line_at(324, 33);
+    a   = line_at(324, 33);
     set = slc_set_of(a);
     place(324, 0, '0);
     slc_mem[set] = '0;
@@ -2203,13 +2206,13 @@ module tb_tagpipe;
 
     // Every allowed way valid: pLRU among the unlocked ones, clean victim dropped
     slc_group(ALLOC_ALL, 16'h0f00);
-    a = line_at(325, 34);
+    a   = line_at(325, 34);
     set = slc_set_of(a);
     place(325, 0, '0);
     slc_mem[set] = '0;
     for (int w = 8; w < 12; w++) slc_mem[set][w] = slc_line(slc_other(a, w), 1'b0, '0);
     prior = slc_mem[set];
-    tree = 15'h1234;
+    tree  = 15'h1234;
     seed_slc_plru(set, tree);
     slc_lock_tab[set] = 16'h0500;
     cand = 16'h0a00;
@@ -2222,7 +2225,7 @@ module tb_tagpipe;
     expect_slc_row(set, prior, way, slc_line(a, 1'b0, '0), 1'b1, "clean victim");
 
     // Dirty victim: VICTIM, then WRITE, and a memory write that waits for the data
-    a = line_at(326, 35);
+    a   = line_at(326, 35);
     set = slc_set_of(a);
     place(326, 0, '0);
     slc_mem[set] = '0;
@@ -2239,16 +2242,17 @@ module tb_tagpipe;
     if (take_q.size() == 1) begin
       expect_cmd(0, SLC_DCMD_VICTIM, way, v, 1'b0, take_q[0].line, "dirty victim");
       expect_cmd(1, SLC_DCMD_WRITE, way, a, 1'b1, first.line, "dirty victim");
-      expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].data_pending &&
+      expect_true(
+          mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].data_pending &&
                       mem_q[0].addr == v && mem_q[0].line == take_q[0].line,
-                  "dirty victim: memory write of the victim line");
+          "dirty victim: memory write of the victim line");
     end
     expect_true(result.has_line && result.line == first.line && !result.line_handed,
                 "dirty victim: entry keeps its own line");
     expect_slc_row(set, prior, way, slc_line(a, 1'b0, '0), 1'b1, "dirty victim");
 
     // No write slot for the dirty victim: the fill is skipped
-    a = line_at(327, 36);
+    a   = line_at(327, 36);
     set = slc_set_of(a);
     place(327, 0, '0);
     slc_mem[set] = '0;
@@ -2259,9 +2263,10 @@ module tb_tagpipe;
     run(2, p, first);
     wr_slots = 0;
     run_result(p, first, 1'b0, '0, 1'b0, RESP_I, result);
-    expect_true(!result.replay && result.then_compdata && result.resp == RESP_UC &&
+    expect_true(
+        !result.replay && result.then_compdata && result.resp == RESP_UC &&
                     !result.exp_slc && dcmd_q.size() == 0 && mem_q.size() == 0,
-                "no write slot: CompData without a fill");
+        "no write slot: CompData without a fill");
     expect_slc_row(set, prior, -1, '0, 1'b0, "no write slot");
     wr_slots = MEM_WR_MAX;
 
@@ -2281,7 +2286,7 @@ module tb_tagpipe;
 
     // ReadUnique whose memory read went with the snoop fills in its result pass
     slc_group(ALLOC_ALL, 16'h0003);
-    a = line_at(329, 38);
+    a   = line_at(329, 38);
     set = slc_set_of(a);
     place(329, 2, entry_of(SF_SHARED, bit_of(SH1), 0, a));
     slc_mem[set] = '0;
@@ -2309,7 +2314,7 @@ module tb_tagpipe;
     slc_group(ALLOC_ALL, '1);
 
     // Full write hit: WRITE, the line turns dirty and its poison clears
-    a = line_at(340, 41);
+    a   = line_at(340, 41);
     set = slc_set_of(a);
     place(340, 0, '0);
     slc_mem[set] = '0;
@@ -2331,7 +2336,7 @@ module tb_tagpipe;
     expect_slc_row(set, prior, -1, '0, 1'b0, "second write hit");
 
     // Partial write hit merges and keeps the poison bits
-    a = line_at(341, 42);
+    a   = line_at(341, 42);
     set = slc_set_of(a);
     place(341, 0, '0);
     slc_mem[set] = '0;
@@ -2345,19 +2350,21 @@ module tb_tagpipe;
     expect_slc_row(set, prior, -1, '0, 1'b0, "partial write hit");
 
     // Partial write miss goes to memory and is never allocated
-    a = line_at(342, 43);
+    a   = line_at(342, 43);
     set = slc_set_of(a);
     place(342, 0, '0);
     slc_mem[set] = '0;
     p = mk_pass(PASS_REQUEST, 32, REQ_WRITE_NO_SNP_PTL, a, REQ, 1);
     run(2, p, first);
     run_result(p, first, 1'b0, '0, 1'b1, RESP_I, result);
-    expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && dcmd_q.size() == 0 &&
-                    result.line_handed, "partial write miss: memory write");
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && dcmd_q.size() == 0 &&
+                    result.line_handed,
+        "partial write miss: memory write");
 
     // Full write miss: allocated under all, written to memory under victim only
     for (int k = 0; k < 2; k++) begin
-      a = line_at(343 + k, 44);
+      a   = line_at(343 + k, 44);
       set = slc_set_of(a);
       place(343 + k, 0, '0);
       slc_mem[set] = '0;
@@ -2378,7 +2385,7 @@ module tb_tagpipe;
 
     // Dirty copy-back miss: allocated under victim only, memory under none
     for (int k = 0; k < 2; k++) begin
-      a = line_at(345 + k, 45);
+      a   = line_at(345 + k, 45);
       set = slc_set_of(a);
       place(345 + k, 3, entry_of(SF_UNIQUE, bit_of(REQ), REQ, a));
       slc_mem[set] = '0;
@@ -2400,7 +2407,7 @@ module tb_tagpipe;
     // Clean copy-backs: WriteEvictFull allocates, a clean WriteBackFull does not
     slc_group(ALLOC_VICTIM, '1);
     for (int k = 0; k < 2; k++) begin
-      a = line_at(347 + k, 46);
+      a   = line_at(347 + k, 46);
       set = slc_set_of(a);
       place(347 + k, 3, entry_of(SF_UNIQUE, bit_of(REQ), REQ, a));
       slc_mem[set] = '0;
@@ -2419,7 +2426,7 @@ module tb_tagpipe;
 
     // Dirty snoop data of a CleanUnique updates a hit
     slc_group(ALLOC_ALL, '1);
-    a = line_at(349, 47);
+    a   = line_at(349, 47);
     set = slc_set_of(a);
     place(349, 3, entry_of(SF_OWNED, bit_of(REQ) | bit_of(OWN), OWN, a));
     slc_mem[set] = '0;
@@ -2448,7 +2455,7 @@ module tb_tagpipe;
     refill_resources();
 
     // CleanShared writes the dirty copy to memory through a VICTIM and keeps it clean
-    a = line_at(360, 51);
+    a   = line_at(360, 51);
     set = slc_set_of(a);
     place(360, 0, '0);
     slc_mem[set] = '0;
@@ -2458,14 +2465,15 @@ module tb_tagpipe;
     expect_true(result.then_comp && !result.exp_slc && take_q.size() == 1, "CleanShared: Comp");
     if (take_q.size() == 1) begin
       expect_cmd(0, SLC_DCMD_VICTIM, 13, a, 1'b0, take_q[0].line, "CleanShared");
-      expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].data_pending &&
+      expect_true(
+          mem_q.size() == 1 && mem_q[0].write && mem_q[0].data_pending &&
                       mem_q[0].addr == a && mem_q[0].line == take_q[0].line,
-                  "CleanShared: memory write of the SLC copy");
+          "CleanShared: memory write of the SLC copy");
     end
     expect_slc_row(set, prior, 13, slc_line(a, 1'b0, '0), 1'b1, "CleanShared");
 
     // CleanInvalid of a clean copy only drops it
-    a = line_at(361, 52);
+    a   = line_at(361, 52);
     set = slc_set_of(a);
     place(361, 0, '0);
     slc_mem[set] = '0;
@@ -2477,7 +2485,7 @@ module tb_tagpipe;
     expect_slc_row(set, prior, 2, '0, 1'b1, "CleanInvalid clean");
 
     // MakeInvalid drops a dirty copy without writing it
-    a = line_at(362, 53);
+    a   = line_at(362, 53);
     set = slc_set_of(a);
     place(362, 0, '0);
     slc_mem[set] = '0;
