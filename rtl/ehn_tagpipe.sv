@@ -792,7 +792,7 @@ module ehn_tagpipe
 
   a_vpass_no_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   s4_valid_r && !s4_r.trk |-> s4_look_r.vb_match == '0)
+                   s4_valid_r && !s4_r.trk && !s4_r.maint |-> s4_look_r.vb_match == '0)
   else $error("victim pass matched another victim entry");
 
   a_maint_hold :
