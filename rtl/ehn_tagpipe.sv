@@ -130,6 +130,7 @@ module ehn_tagpipe
   stage_t s4_r;
   stage_t s5_r;
   logic s6_trk_r;
+  logic s6_maint_r;
   logic s6_arrays_r;
   line_addr_t s6_addr_r;
   vb_id_t s6_vb_r;
@@ -427,6 +428,7 @@ module ehn_tagpipe
     s4_r <= s3_r;
     s5_r <= s4_r;
     s6_trk_r <= s5_r.trk;
+    s6_maint_r <= s5_r.maint;
     s6_arrays_r <= s5_r.arrays;
     s6_addr_r <= s5_r.pass.addr;
     s6_vb_r <= s5_r.vb;
@@ -659,6 +661,7 @@ module ehn_tagpipe
       .i_s5              (s5_r),
       .i_s6_valid        (s6_valid_r),
       .i_s6_trk          (s6_trk_r),
+      .i_s6_maint        (s6_maint_r),
       .i_s6_addr         (s6_addr_r),
       .i_s6_vb           (s6_vb_r),
       .i_init_busy       (init_busy_r),

@@ -24,6 +24,7 @@ module ehn_tagpipe_dispatch
     input stage_t i_s5,
     input logic i_s6_valid,
     input logic i_s6_trk,
+    input logic i_s6_maint,
     input line_addr_t i_s6_addr,
     input vb_id_t i_s6_vb,
 
@@ -356,7 +357,7 @@ module ehn_tagpipe_dispatch
   assign o_out_valid = i_s6_valid && i_s6_trk;
   assign o_out = s6_out;
 
-  assign o_vb_done_valid = i_s6_valid && !i_s6_trk;
+  assign o_vb_done_valid = i_s6_valid && !i_s6_trk && !i_s6_maint;
   assign o_vb_done_idx = i_s6_vb;
 
   assign o_sf_wr_valid = i_s6_valid && s6_upd_r.sf_wr;

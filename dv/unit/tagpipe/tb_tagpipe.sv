@@ -2517,7 +2517,8 @@ module tb_tagpipe;
       repeat (8) @(negedge clk);
       changed = slc_line(a, 1'b0, 8'h31);
       expect_slc_row(set, prior, 5, changed, k == 0, $sformatf("poison pass %0d", k));
-      expect_true(out_q.size() == 0 && dcmd_q.size() == 0, "poison pass: no outcome or command");
+      expect_true(out_q.size() == 0 && dcmd_q.size() == 0 && vbd_q.size() == 0,
+                  "poison pass: no outcome, command or victim done");
     end
 
     // Scrub steps: a valid unlocked way is scrubbed, a locked or invalid one is not
@@ -2544,7 +2545,8 @@ module tb_tagpipe;
       end else begin
         expect_true(dcmd_q.size() == 0, $sformatf("scrub step %0d: no command", k));
       end
-      expect_true(slcw_set_q.size() == 0 && out_q.size() == 0, "scrub: no row write, no outcome");
+      expect_true(slcw_set_q.size() == 0 && out_q.size() == 0 && vbd_q.size() == 0,
+                  "scrub: no row write, outcome or victim done");
       slc_lock_tab[set] = '0;
     end
 
@@ -2595,6 +2597,9 @@ module tb_tagpipe;
     bit lock_valid;
     int lock_set;
     way_t lock_way;
+    bit slc_lock_valid;
+    int slc_lock_set;
+    way_t slc_lock_way;
   } rand_ent_t;
 
   const int rand_set_pool[RAND_SETS] = '{320, 321, 322, 324, 336, 352};
@@ -2644,6 +2649,17 @@ module tb_tagpipe;
     end
   end
   int rand_retired;
+  int slc_expected[TRK_ENTRIES];
+  int slc_seen[TRK_ENTRIES];
+  int slc_victim_cmds;
+  int slc_reads;
+  int slc_victim_writes;
+  int slc_maint_passes;
+  bit slc_wb_last;
+  bit maint_taken;
+  int slc_lock_set_q[$];
+  int slc_lock_way_q[$];
+  bit slc_lock_value_q[$];
 
   function automatic int ent_of(input trk_id_t trk);
     return int'(trk) - 1;
@@ -2701,10 +2717,18 @@ module tb_tagpipe;
     lock_value_q.push_back(value);
   endfunction
 
+  function automatic void slc_lock_change(input int set, input way_t way, input bit value);
+    slc_lock_set_q.push_back(set);
+    slc_lock_way_q.push_back(int'(way));
+    slc_lock_value_q.push_back(value);
+  endfunction
+
   function automatic void retire(input int e);
     if (rent[e].pass.has_line) line_free_q.push_back(int'(rent[e].pass.line));
     if (rent[e].lock_valid) lock_change(rent[e].lock_set, rent[e].lock_way, 1'b0);
+    if (rent[e].slc_lock_valid) slc_lock_change(rent[e].slc_lock_set, rent[e].slc_lock_way, 1'b0);
     rent[e].lock_valid = 1'b0;
+    rent[e].slc_lock_valid = 1'b0;
     rent[e].state = ENT_FREE;
     rand_retired++;
   endfunction
@@ -2773,8 +2797,20 @@ module tb_tagpipe;
           expect_true(mem_mine == (out.exp_mem || out.line_handed), $sformatf(
                       "entry %0d: memory command matches the outcome", e));
           if (mem_mine) expect_true(mem_last.write == out.line_handed, "read or write as told");
-          expect_true(takes_mine == int'((out.has_line || out.line_handed) && !rent[e].had_line),
-                      $sformatf("entry %0d: line taken exactly when the entry gained one", e));
+          expect_true(
+              takes_mine == int'((out.has_line || out.line_handed) && !rent[e].had_line) +
+                                        int'(slc_wb_last),
+              $sformatf("entry %0d: line taken exactly when the entry gained one", e));
+          if (out.exp_slc) slc_expected[out.trk]++;
+          if (out.slc_lock) begin
+            if (rent[e].slc_lock_valid) begin
+              slc_lock_change(rent[e].slc_lock_set, rent[e].slc_lock_way, 1'b0);
+            end
+            rent[e].slc_lock_valid = 1'b1;
+            rent[e].slc_lock_set   = int'(rent[e].pass.addr[SLC_SET_W-1:0]);
+            rent[e].slc_lock_way   = out.slc_way;
+            slc_lock_change(rent[e].slc_lock_set, rent[e].slc_lock_way, 1'b1);
+          end
           if (out.exp_snoop) snoops_expected[out.trk]++;
           rent[e].pass.ctx = out.ctx;
           rent[e].pass.has_line = out.has_line;
@@ -2802,8 +2838,19 @@ module tb_tagpipe;
         end
       end
 
+      // SLC commands by entry, and SLC victims, whose lines memif frees after the write
+      if (slc_dcmd_valid && slc_dcmd.trk_valid) slc_seen[slc_dcmd.trk]++;
+      if (slc_dcmd_valid && slc_dcmd.op == SLC_DCMD_VICTIM) slc_victim_cmds++;
+      if (slc_dcmd_valid && slc_dcmd.op == SLC_DCMD_READ) slc_reads++;
+      if (maint_valid && maint_ready) slc_maint_passes++;
+      slc_wb_last = mem_valid && mem.data_pending;
+      if (slc_wb_last) begin
+        slc_victim_writes++;
+        line_free_q.push_back(int'(mem.line));
+      end
+
       // Keep the commands of this cycle for the outcome of the next
-      mem_last_valid = mem_valid && !(mem.write && mem.trk == '0);
+      mem_last_valid = mem_valid && !(mem.write && mem.trk == '0) && !mem.data_pending;
       mem_last = mem;
       take_last.delete();
       for (int k = 0; k < 2; k++) begin
@@ -2819,6 +2866,12 @@ module tb_tagpipe;
       int pick;
       foreach (line_free_q[i]) db_busy[line_free_q[i]] = 1'b0;
       foreach (lock_set_q[i]) lock_tab[lock_set_q[i]][lock_way_q[i]] = lock_value_q[i];
+      foreach (slc_lock_set_q[i]) begin
+        slc_lock_tab[slc_lock_set_q[i]][slc_lock_way_q[i]] = slc_lock_value_q[i];
+      end
+      slc_lock_set_q.delete();
+      slc_lock_way_q.delete();
+      slc_lock_value_q.delete();
       foreach (vb_free_q[i]) vb_live[vb_free_q[i]] = 1'b0;
       line_free_q.delete();
       lock_set_q.delete();
@@ -2892,8 +2945,25 @@ module tb_tagpipe;
       if (wr_slots < MEM_WR_MAX && $urandom_range(3) == 0) wr_slots++;
       if ($urandom_range(39) == 0) resv = ($urandom_range(3) == 0) ? 4'($urandom) : '0;
       snp_ready = ($urandom_range(3) != 0);
+      slc_dcmd_ready = ($urandom_range(7) != 0);
+
+      // Maintenance passes: poison a line of the pool or scrub a way
+      if (maint_valid && maint_taken) maint_valid = 1'b0;
+      if (!maint_valid && $urandom_range(40) == 0) begin
+        line_addr_t addr;
+        addr = line_at(rand_set_pool[$urandom_range(RAND_SETS-1)], $urandom_range(RAND_TAGS - 1));
+        maint = '0;
+        maint.kind = ($urandom_range(1) == 0) ? MAINT_POISON : MAINT_SCRUB;
+        maint.set = SLC_SET_W_MAX'(slc_set_of(addr));
+        maint.way = way_t'($urandom_range(WAYS - 1));
+        maint.addr = addr;
+        maint.bad = 8'($urandom);
+        maint_valid = 1'b1;
+      end
     end
   end
+
+  always @(posedge clk) maint_taken <= maint_valid && maint_ready;
 
   always @(posedge clk) begin
     if (random_on && vpass_valid && vpass_ready) vb_pass_wanted[vpass.vb] = 1'b0;
@@ -2920,7 +2990,23 @@ module tb_tagpipe;
     foreach (rent[e]) begin
       rent[e].state = ENT_FREE;
       rent[e].lock_valid = 1'b0;
+      rent[e].slc_lock_valid = 1'b0;
     end
+    for (int s = 0; s < RAND_SETS; s++) begin
+      slc_mem[slc_set_of(line_at(rand_set_pool[s], 0))] = '0;
+      slc_lock_tab[slc_set_of(line_at(rand_set_pool[s], 0))] = '0;
+    end
+    foreach (slc_expected[t]) slc_expected[t] = 0;
+    foreach (slc_seen[t]) slc_seen[t] = 0;
+    slc_victim_cmds = 0;
+    slc_reads = 0;
+    slc_victim_writes = 0;
+    slc_maint_passes = 0;
+    slc_wb_last = 1'b0;
+    slc_group(ALLOC_ALL, 16'h00ff);
+    cfg.policy[1]   = ALLOC_VICTIM;
+    cfg.way_mask[1] = 16'h0f0f;
+    for (int r = 0; r < NUM_RNF; r += 3) cfg.group_of[r] = 2'd1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
       vb_timer[v] = -1;
@@ -2983,9 +3069,44 @@ module tb_tagpipe;
                   "entry %0d: %0d snoops expected, %0d sent", t, snoops_expected[t], snoops_seen[t]
                   ));
     end
+    maint_valid = 1'b0;
+    slc_dcmd_ready = 1'b1;
+    repeat (20) @(negedge clk);
+    foreach (slc_expected[t]) begin
+      expect_true(slc_expected[t] == slc_seen[t], $sformatf(
+                  "entry %0d: %0d SLC commands expected, %0d sent", t, slc_expected[t], slc_seen[t]
+                  ));
+    end
+    expect_true(slc_victim_cmds == slc_victim_writes, $sformatf(
+                "%0d VICTIM commands, %0d memory writes waiting for them",
+                slc_victim_cmds,
+                slc_victim_writes
+                ));
+
+    // No line is held twice in an SLC set
+    for (int s = 0; s < RAND_SETS; s++) begin
+      int set;
+      set = slc_set_of(line_at(rand_set_pool[s], 0));
+      for (int w = 0; w < WAYS; w++) begin
+        for (int x = w + 1; x < WAYS; x++) begin
+          expect_true(
+              !(slc_mem[set][w].valid && slc_mem[set][x].valid &&
+                        slc_mem[set][w].tag == slc_mem[set][x].tag),
+              $sformatf("SLC set %0d holds a line in ways %0d and %0d", set, w, x));
+        end
+      end
+    end
+    slc_group(ALLOC_ALL, '0);
+    cfg.policy[1] = ALLOC_ALL;
+    cfg.way_mask[1] = '0;
+    cfg.group_of = '0;
     degraded_set[rand_set_pool[RAND_SETS-1]] = 1'b0;
     $display("tb_tagpipe: random traffic done, %0d outcomes, %0d retired", rand_outcomes,
              rand_retired);
+    $display("tb_tagpipe: %0d SLC reads, %0d SLC victims written back, %0d maintenance passes",
+             slc_reads, slc_victim_writes, slc_maint_passes);
+    expect_true(slc_reads > 0 && slc_victim_writes > 0 && slc_maint_passes > 0,
+                "random traffic hit the SLC, wrote back victims and ran maintenance passes");
     expect_true(rand_retired > 200, "random traffic made progress");
   endtask
 
