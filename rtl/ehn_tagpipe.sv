@@ -106,6 +106,10 @@ module ehn_tagpipe
   localparam int SNPQ_DEPTH = 8;
   localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1);
 
+  // Fenced SLC sets
+  localparam int FENCES = 8;
+  localparam int FENCE_IDX_W = $clog2(FENCES);
+
   // SLC data commands wait here when the SLC has no room
   localparam int DQ_DEPTH = 4;
   localparam int DQ_COUNT_W = $clog2(DQ_DEPTH + 1);
@@ -131,6 +135,17 @@ module ehn_tagpipe
   stage_t s5_r;
   logic s6_trk_r;
   logic s6_maint_r;
+  logic s6_slc_bad_r;
+  logic s5_slc_bad_r;
+
+  // Fences
+  logic [FENCES-1:0] fence_valid_r;
+  logic [FENCES-1:0][SLC_SET_W-1:0] fence_set_r;
+  logic fence_all_r;
+  logic [FENCES-1:0] fence_hit;
+  logic [FENCES-1:0] fence_free;
+  logic [FENCE_IDX_W-1:0] fence_slot;
+  logic fence_add;
   logic s6_arrays_r;
   line_addr_t s6_addr_r;
   vb_id_t s6_vb_r;
@@ -195,6 +210,9 @@ module ehn_tagpipe
   logic [PLRU_W-1:0] unused_s3_tree;
   rnf_vec_t s3_req_bit;
   slc_tag_entry_t [WAYS-1:0] s3_slc_row;
+  logic s3_slc_bad;
+  way_mask_t s3_slc_keep;
+  logic s3_fenced;
   way_mask_t s3_slc_valid;
   way_mask_t s3_allow;
   way_mask_t s3_slc_free;
@@ -429,6 +447,7 @@ module ehn_tagpipe
     s5_r <= s4_r;
     s6_trk_r <= s5_r.trk;
     s6_maint_r <= s5_r.maint;
+    s6_slc_bad_r <= s5_slc_bad_r;
     s6_arrays_r <= s5_r.arrays;
     s6_addr_r <= s5_r.pass.addr;
     s6_vb_r <= s5_r.vb;
@@ -475,6 +494,16 @@ module ehn_tagpipe
 
   // S3 check
 
+  // Keep the good ways of the SLC row. After a double-bit error in a tag only the dirty
+  // lines with good tags stay, because memory still holds the clean ones.
+  assign s3_slc_bad = (i_slc_double != '0);
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s3_slc_keep[w] = i_slc_row[w].valid && !i_slc_double[w] &&
+          (!s3_slc_bad || i_slc_row[w].dirty);
+    end
+  end
+
   // Compare tags; a way with a double-bit error counts as invalid
   always_comb begin
     for (int w = 0; w < WAYS; w++) begin
@@ -487,7 +516,7 @@ module ehn_tagpipe
           !s3_req_bit[i_sf_row[w].owner];
       s3_sf_hit[w] = s3_sf_live[w] &&
                      (i_sf_row[w].tag == SF_TAG_W'(s3_r.pass.addr[LINE_ADDR_W-1:SF_SET_W]));
-      s3_slc_hit[w] = i_slc_row[w].valid && !i_slc_double[w] &&
+      s3_slc_hit[w] = s3_slc_keep[w] &&
                       (i_slc_row[w].tag == SLC_TAG_W'(s3_r.pass.addr[LINE_ADDR_W-1:SLC_SET_W]));
     end
   end
@@ -528,12 +557,11 @@ module ehn_tagpipe
       .o_tree        (unused_s3_tree)
   );
 
-  // Check the SLC row. A way with a double-bit error reads as invalid, and any row
-  // write drops it.
+  // Select the hit entry and the row that a write would keep
   always_comb begin
     s3_slc_entry = '0;
     for (int w = 0; w < WAYS; w++) begin
-      s3_slc_row[w]   = i_slc_double[w] ? '0 : i_slc_row[w];
+      s3_slc_row[w]   = s3_slc_keep[w] ? i_slc_row[w] : '0;
       s3_slc_valid[w] = s3_slc_row[w].valid;
       if (s3_slc_hit[w]) s3_slc_entry = s3_slc_entry | i_slc_row[w];
     end
@@ -583,6 +611,9 @@ module ehn_tagpipe
     s3_look.slc_row = s3_slc_row;
     s3_look.slc_fix = (i_slc_single != '0) || (i_slc_double != '0);
     s3_look.slc_lock = s3_lock_slc_r;
+    s3_look.slc_bad = s3_slc_bad;
+    // The pass that finds the error treats its set as fenced already
+    s3_look.fenced = s3_fenced || s3_slc_bad;
     s3_look.slc_hit_any = |s3_slc_hit;
     s3_look.slc_hit_way = first_way(s3_slc_hit);
     s3_look.slc_hit_entry = s3_slc_entry;
@@ -610,6 +641,7 @@ module ehn_tagpipe
 
   always_ff @(posedge i_clk) begin
     s4_look_r <= s3_look;
+    s5_slc_bad_r <= s4_look_r.slc_bad;
   end
 
   // S4 decide
@@ -716,11 +748,60 @@ module ehn_tagpipe
   assign o_idle = o_init_done && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r &&
                   !s6_valid_r && !snpq_valid && (dq_count == '0);
 
-  // Fences are not kept in this build
+  // Fence table
+
+  // Fence the set of a pass that found a double-bit error in a tag, once. When the
+  // table is full the whole SLC is fenced.
+  always_comb begin
+    fence_hit  = '0;
+    fence_free = '0;
+    for (int f = 0; f < FENCES; f++) begin
+      fence_hit[f]  = fence_valid_r[f] && (fence_set_r[f] == s6_addr_r[SLC_SET_W-1:0]);
+      fence_free[f] = !fence_valid_r[f];
+    end
+    fence_slot = '0;
+    for (int f = FENCES - 1; f >= 0; f--) begin
+      if (fence_free[f]) fence_slot = FENCE_IDX_W'(f);
+    end
+  end
+
+  assign fence_add = s6_valid_r && s6_slc_bad_r && (fence_hit == '0) && !fence_all_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fence_valid_r <= '0;
+      fence_all_r   <= 1'b0;
+    end else if (i_fence_clear) begin
+      fence_valid_r <= '0;
+      fence_all_r   <= 1'b0;
+    end else if (fence_add) begin
+      if (fence_free == '0) begin
+        fence_all_r <= 1'b1;
+      end else begin
+        fence_valid_r[fence_slot] <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fence_add && (fence_free != '0)) begin
+      fence_set_r[fence_slot] <= s6_addr_r[SLC_SET_W-1:0];
+    end
+  end
+
+  // Look the pass's set up in S3
+  always_comb begin
+    s3_fenced = fence_all_r;
+    for (int f = 0; f < FENCES; f++) begin
+      if (fence_valid_r[f] && fence_set_r[f] == s3_r.pass.addr[SLC_SET_W-1:0]) s3_fenced = 1'b1;
+    end
+  end
+
+  assign o_fence_any = (fence_valid_r != '0) || fence_all_r;
+  assign o_fence_all = fence_all_r;
+
   logic unused_inputs;
-  assign o_fence_any   = 1'b0;
-  assign o_fence_all   = 1'b0;
-  assign unused_inputs = ^{i_slc_ddone_valid, i_slc_ddone, i_fence_clear, i_vb_avail, i_vb_alloc_idx, i_cfg};
+  assign unused_inputs = ^{i_slc_ddone_valid, i_slc_ddone, i_vb_avail, i_vb_alloc_idx, i_cfg};
 
   // Assertions
 

@@ -45,6 +45,8 @@ package ehn_tagpipe_pkg;
     logic owner_other;  // the entry has an owner other than the requester
     slc_tag_entry_t [WAYS-1:0] slc_row;  // ways with a double-bit error read as invalid
     logic slc_fix;
+    logic slc_bad;  // a tag had a double-bit error, and the row keeps only dirty good lines
+    logic fenced;
     way_mask_t slc_lock;
     logic slc_hit_any;
     way_t slc_hit_way;
@@ -70,6 +72,7 @@ package ehn_tagpipe_pkg;
     way_t cmd_way;
     logic exp_slc;
     logic write_back;  // a dirty copy goes to memory through a VICTIM command
+    logic poisoned;  // memory data in a fenced set, sent with DERR
     logic row_valid;
     way_t row_way;
     slc_tag_entry_t row_entry;

@@ -312,7 +312,7 @@ module ehn_tagpipe_s4
     o_act.taken.then_compdata = slc.then_compdata;
     o_act.taken.then_comp = dec_then_comp;
     o_act.taken.resp = dec_resp;
-    o_act.taken.resp_err = dec_resp_err;
+    o_act.taken.resp_err = slc.poisoned ? RESP_ERR_DERR : dec_resp_err;
     o_act.taken.ctx = slc.ctx;
     o_act.taken.line_handed = slc.mem_wr && !slc_alloc;
     o_act.taken.exp_slc = slc.exp_slc || slc_alloc;

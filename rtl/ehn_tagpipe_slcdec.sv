@@ -57,8 +57,8 @@ module ehn_tagpipe_slcdec
   assign data_valid = i_pass.wdata_valid && (i_pass.wdata.resp[1:0] != RESP_I[1:0]);
   assign copy_back = is_copy_back(i_pass.opcode);
   assign cmo = i_pass.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
-  assign may_alloc_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any;
-  assign may_alloc_dirty = (i_look.policy != ALLOC_NONE) && i_look.allow_any;
+  assign may_alloc_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
+  assign may_alloc_dirty = (i_look.policy != ALLOC_NONE) && i_look.allow_any && !i_look.fenced;
 
   // A ReadUnique whose memory read went with the snoops holds memory data when no snoop
   // data came back
@@ -170,6 +170,9 @@ module ehn_tagpipe_slcdec
       end else if (copy_back && !first && data_valid && ctx.listed && !hit) begin
         o_dec.alloc_want = (i_pass.opcode == REQ_WRITE_EVICT_FULL) && may_alloc_dirty;
       end
+
+      // Memory may hold a stale copy of a line lost with a tag, so its data is not trusted
+      o_dec.poisoned = i_look.fenced && o_dec.then_compdata && (o_dec.mem_rd || fill_now);
     end
   end
 

@@ -89,6 +89,7 @@ module tb_tagpipe;
   logic maint_ready;
   logic fence_any;
   logic fence_all;
+  logic fence_clear;
   logic slcp_re;
   logic [SLC_SET_W-1:0] slcp_raddr;
   logic [PLRU_ROW_W-1:0] slcp_rdata;
@@ -180,7 +181,7 @@ module tb_tagpipe;
       .i_maint_valid     (maint_valid),
       .i_maint           (maint),
       .o_maint_ready     (maint_ready),
-      .i_fence_clear     (1'b0),
+      .i_fence_clear     (fence_clear),
       .o_fence_any       (fence_any),
       .o_fence_all       (fence_all),
       .o_slcp_re         (slcp_re),
@@ -2572,6 +2573,95 @@ module tb_tagpipe;
     vb_live[6] = 1'b0;
   endtask
 
+  // A double-bit error in a tag keeps only the dirty good lines and fences the set
+  task automatic test_slc_fences();
+    pass_out_t result;
+    line_addr_t a;
+    line_addr_t b;
+    line_addr_t c;
+    line_addr_t d;
+    int set;
+    slc_tag_entry_t [WAYS-1:0] want;
+    $display("tb_tagpipe: SLC tag errors and fences");
+    refill_resources();
+    slc_group(ALLOC_ALL, '1);
+    expect_true(!fence_any && !fence_all, "no fence after reset");
+
+    a   = line_at(370, 61);
+    b   = slc_other(a, 1);
+    c   = slc_other(a, 2);
+    d   = slc_other(a, 3);
+    set = slc_set_of(a);
+    place(370, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][0] = slc_line(a, 1'b0, '0);
+    slc_mem[set][1] = slc_line(b, 1'b1, '0);
+    slc_mem[set][2] = slc_line(c, 1'b1, '0);
+    slc_mem[set][3] = slc_line(d, 1'b0, '0);
+    slc_inj_double[set] = 16'h0004;
+    want = '0;
+    want[1] = slc_mem[set][1];
+
+    // The clean line read in the pass that finds the error comes from memory with DERR
+    run(2, mk_pass(PASS_REQUEST, 44, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && dcmd_q.size() == 0,
+                "tag error: clean line dropped, memory read");
+    expect_true(result.then_compdata && !result.ctx.fill && result.resp_err == RESP_ERR_DERR,
+                "tag error: CompData with DERR, no fill");
+    expect_true(slcw_set_q.size() == 1 && slcw_row_q.size() == 1 && slcw_row_q[0] == want,
+                "tag error: row keeps only the dirty good line");
+    repeat (2) @(negedge clk);
+    expect_true(fence_any && !fence_all, "set fenced");
+
+    // The dirty line kept is still served
+    place(370, 0, '0);
+    run(2, mk_pass(PASS_REQUEST, 45, REQ_READ_ONCE, b, REQ, 1), result);
+    expect_cmd(0, SLC_DCMD_READ, 1, b, 1'b1, (take_q.size() != 0) ? take_q[0].line : '0,
+               "fenced hit");
+    expect_true(result.resp_err == RESP_ERR_OK && mem_q.size() == 0, "fenced hit: OK");
+
+    // Another miss in the fenced set is poisoned and not allocated
+    place(370, 0, '0);
+    run(2, mk_pass(PASS_REQUEST, 46, REQ_READ_ONCE, d, REQ, 1), result);
+    expect_true(result.resp_err == RESP_ERR_DERR && !result.ctx.fill && mem_q.size() == 1,
+                "fenced miss: DERR, no fill");
+    place(370, 0, '0);
+    run(2, mk_pass(PASS_REQUEST, 47, REQ_WRITE_UNIQUE_FULL, d, REQ, 1), result);
+    run_result(mk_pass(PASS_REQUEST, 47, REQ_WRITE_UNIQUE_FULL, d, REQ, 1), result, 1'b0, '0, 1'b1,
+               RESP_I, result);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && dcmd_q.size() == 0,
+                "fenced write miss: memory, no allocation");
+
+    // Eight more sets fill the table and fence the whole SLC
+    for (int k = 0; k < 8; k++) begin
+      a   = line_at(371 + k, 62);
+      set = slc_set_of(a);
+      place(371 + k, 0, '0);
+      slc_mem[set] = '0;
+      slc_mem[set][5] = slc_line(a, 1'b0, '0);
+      slc_inj_double[set] = 16'h0020;
+      run(2, mk_pass(PASS_REQUEST, 48, REQ_READ_ONCE, a, REQ, 1), result);
+      expect_true(result.resp_err == RESP_ERR_DERR, $sformatf("tag error %0d: DERR", k));
+    end
+    repeat (2) @(negedge clk);
+    expect_true(fence_all, "table overflow fences the whole SLC");
+    a = line_at(390, 63);
+    place(390, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    run(2, mk_pass(PASS_REQUEST, 49, REQ_READ_ONCE, a, REQ, 1), result);
+    expect_true(result.resp_err == RESP_ERR_DERR, "whole SLC fenced: miss gets DERR");
+
+    // The clear command lifts every fence
+    @(negedge clk);
+    fence_clear = 1'b1;
+    @(negedge clk);
+    fence_clear = 1'b0;
+    expect_true(!fence_any && !fence_all, "fences cleared");
+    run(2, mk_pass(PASS_REQUEST, 50, REQ_READ_ONCE, a, REQ, 1), result);
+    expect_true(result.resp_err == RESP_ERR_OK && result.ctx.fill, "after the clear: fill again");
+    slc_group(ALLOC_ALL, '0);
+  endtask
+
   // Random traffic: a small tracker model drives both ports, and every pass is
   // checked against the hazard rules and its own outcome
 
@@ -3127,6 +3217,7 @@ module tb_tagpipe;
     vpass = '0;
     maint_valid = 1'b0;
     maint = '0;
+    fence_clear = 1'b0;
     slc_dcmd_ready = 1'b1;
     slc_init_rows = 0;
     for (int s = 0; s < SLC_SETS; s++) begin
@@ -3207,6 +3298,7 @@ module tb_tagpipe;
     test_slc_fills();
     test_slc_writes();
     test_slc_maint();
+    test_slc_fences();
     test_random();
 
     repeat (10) @(negedge clk);
