@@ -2485,6 +2485,24 @@ module tb_tagpipe;
                 "CleanInvalid clean: nothing written");
     expect_slc_row(set, prior, 2, '0, 1'b1, "CleanInvalid clean");
 
+    // CleanInvalid of a dirty copy writes it back and drops it
+    a   = line_at(367, 57);
+    set = slc_set_of(a);
+    place(367, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][8] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    run(2, mk_pass(PASS_REQUEST, 43, REQ_CLEAN_INVALID, a, 20, 0), result);
+    expect_true(result.then_comp && take_q.size() == 1, "CleanInvalid dirty: Comp");
+    if (take_q.size() == 1) begin
+      expect_cmd(0, SLC_DCMD_VICTIM, 8, a, 1'b0, take_q[0].line, "CleanInvalid dirty");
+      expect_true(
+          mem_q.size() == 1 && mem_q[0].write && mem_q[0].data_pending &&
+                      mem_q[0].addr == a && mem_q[0].line == take_q[0].line,
+          "CleanInvalid dirty: memory write of the SLC copy");
+    end
+    expect_slc_row(set, prior, 8, '0, 1'b1, "CleanInvalid dirty");
+
     // MakeInvalid drops a dirty copy without writing it
     a   = line_at(362, 53);
     set = slc_set_of(a);
@@ -2496,12 +2514,13 @@ module tb_tagpipe;
     expect_true(dcmd_q.size() == 0 && mem_q.size() == 0, "MakeInvalid: nothing written");
     expect_slc_row(set, prior, 2, '0, 1'b1, "MakeInvalid");
 
-    // Poison bits set only while the way holds the line
-    for (int k = 0; k < 2; k++) begin
+    // Poison bits set only while the way holds the line, and a row already poisoned is
+    // not written again
+    for (int k = 0; k < 3; k++) begin
       a = line_at(363, 54);
       set = slc_set_of(a);
       slc_mem[set] = '0;
-      slc_mem[set][5] = slc_line(a, 1'b0, 8'h01);
+      slc_mem[set][5] = slc_line(a, 1'b0, (k == 2) ? 8'h31 : 8'h01);
       prior = slc_mem[set];
       clear_logs();
       @(negedge clk);
@@ -2510,7 +2529,7 @@ module tb_tagpipe;
       maint.kind = MAINT_POISON;
       maint.set = SLC_SET_W_MAX'(set);
       maint.way = 4'd5;
-      maint.addr = (k == 0) ? a : slc_other(a, 3);
+      maint.addr = (k != 1) ? a : slc_other(a, 3);
       maint.bad = 8'h30;
       do @(posedge clk); while (!maint_ready);
       @(negedge clk);
