@@ -569,7 +569,7 @@ module ehn_tagpipe
 
   // Pick the way an allocation would take: the lowest allowed invalid way, else the
   // pLRU choice among the allowed ways with no live transaction
-  assign s3_group = i_cfg.group_of[s3_r.pass.rn];
+  assign s3_group = (32'(s3_r.pass.rn) < NUM_RN) ? i_cfg.group_of[s3_r.pass.rn] : 2'd0;
   assign s3_allow = i_cfg.way_mask[s3_group];
   assign s3_slc_free = s3_allow & ~s3_slc_valid;
   assign s3_slcp_base = s3_slcp_double_r ? '0 : s3_slcp_tree_r;
