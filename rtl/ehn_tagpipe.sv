@@ -209,6 +209,7 @@ module ehn_tagpipe
   way_t s3_victim_way;
   logic [PLRU_W-1:0] unused_s3_tree;
   rnf_vec_t s3_req_bit;
+  rnf_vec_t s3_owner_vec;
   slc_tag_entry_t [WAYS-1:0] s3_slc_row;
   logic s3_slc_bad;
   way_mask_t s3_slc_keep;
@@ -521,11 +522,16 @@ module ehn_tagpipe
     end
   end
 
-  // Select the hit entry here, where the stage has room for the mux
+  // Select the hit entry here, where the stage has room for the mux, and decode its
+  // owner beside the compare
   always_comb begin
     s3_entry = '0;
+    s3_owner_vec = '0;
     for (int w = 0; w < WAYS; w++) begin
       if (s3_sf_hit[w]) s3_entry = s3_entry | i_sf_row[w];
+      if (s3_sf_hit[w] && (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED)) begin
+        s3_owner_vec = s3_owner_vec | (rnf_vec_t'(1) << i_sf_row[w].owner);
+      end
     end
   end
 
@@ -637,6 +643,8 @@ module ehn_tagpipe
     // Give S4 the facts about the other holders, worked out for every way beside the compare
     s3_look.others_any = (s3_sf_hit & s3_sf_others) != '0;
     s3_look.owner_other = (s3_sf_hit & s3_sf_owner_other) != '0;
+    s3_look.owner_vec = s3_owner_vec;
+    s3_look.sd_vec = rnf_vec_t'(1) << s3_r.pass.snp.sd_owner;
   end
 
   always_ff @(posedge i_clk) begin

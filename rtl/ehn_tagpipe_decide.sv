@@ -14,6 +14,8 @@ module ehn_tagpipe_decide
     input rnf_vec_t i_req_bit,
     input logic i_others_any,
     input logic i_owner_other,
+    input rnf_vec_t i_owner_vec,
+    input rnf_vec_t i_sd_vec,
     output logic o_need_line,
     output logic o_snp_valid,
     output snp_op_e o_snp_op,
@@ -70,15 +72,16 @@ module ehn_tagpipe_decide
 
   // Build an entry from a presence vector and an optional owner
   function automatic sf_entry_t shape(input rnf_vec_t holders, input logic owned,
-                                      input rnf_idx_t owner, input logic [SF_TAG_W-1:0] tag);
+                                      input rnf_idx_t owner, input rnf_vec_t owner_vec,
+                                      input logic [SF_TAG_W-1:0] tag);
     sf_entry_t entry;
     entry = '0;
     if (holders != '0) begin
       entry.tag = tag;
       entry.presence = holders;
-      if (owned && holders[owner]) begin
+      if (owned && ((holders & owner_vec) != '0)) begin
         entry.owner = owner;
-        entry.state = (holders == (rnf_vec_t'(1) << owner)) ? SF_UNIQUE : SF_OWNED;
+        entry.state = (holders == owner_vec) ? SF_UNIQUE : SF_OWNED;
       end else begin
         entry.state = SF_SHARED;
       end
@@ -136,7 +139,7 @@ module ehn_tagpipe_decide
 
     presence = current.presence;
     has_owner = (current.state == SF_UNIQUE || current.state == SF_OWNED);
-    owner_bit = has_owner ? (rnf_vec_t'(1) << current.owner) : '0;
+    owner_bit = i_owner_vec;
     owner_other = i_owner_other;
     others = presence & ~req_bit;
     all_others = ~req_bit;
@@ -171,9 +174,9 @@ module ehn_tagpipe_decide
     first_holder = first_rnf(after);
     several = more_than_one(after);
     if (has_owner && !owner_other) begin
-      rebuilt = shape(after, 1'b1, current.owner, i_tag);
+      rebuilt = shape(after, 1'b1, current.owner, i_owner_vec, i_tag);
     end else if (i_pass.snp.sd_kept) begin
-      rebuilt = shape(after, 1'b1, i_pass.snp.sd_owner, i_tag);
+      rebuilt = shape(after, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
     end else begin
       rebuilt = '0;
       if (after != '0) begin
@@ -240,7 +243,8 @@ module ehn_tagpipe_decide
               o_then_compdata = 1'b1;
             end
           end else begin
-            next_entry = blind ? rebuilt : shape(after, has_owner, current.owner, i_tag);
+            next_entry = blind ? rebuilt :
+                shape(after, has_owner, current.owner, i_owner_vec, i_tag);
             o_then_compdata = 1'b1;
             if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
               o_mem_rd  = 1'b1;
@@ -278,7 +282,7 @@ module ehn_tagpipe_decide
               o_then_compdata = 1'b1;
               if (i_others_any) begin
                 o_resp = RESP_SC;
-                next_entry = shape(presence | req_bit, 1'b0, '0, i_tag);
+                next_entry = shape(presence | req_bit, 1'b0, '0, '0, i_tag);
               end else begin
                 o_resp = RESP_UC;
                 if (i_pass.is_rnf) begin
@@ -291,7 +295,7 @@ module ehn_tagpipe_decide
             if (data_dirty) begin
               // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
               o_resp = alone ? RESP_UD_PD : RESP_SD_PD;
-              next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+              next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
             end else begin
               if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
                 o_mem_rd  = 1'b1;
@@ -299,13 +303,13 @@ module ehn_tagpipe_decide
               end
               if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
                 o_resp = RESP_SC;
-                next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_tag);
+                next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
               end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
                 o_resp = RESP_UC;
                 next_entry = sole;
               end else begin
                 o_resp = RESP_SC;
-                next_entry = shape(after | req_bit, 1'b0, '0, i_tag);
+                next_entry = shape(after | req_bit, 1'b0, '0, '0, i_tag);
               end
             end
           end
@@ -342,7 +346,8 @@ module ehn_tagpipe_decide
           end else begin
             o_then_compdata = 1'b1;
             o_resp = data_dirty ? RESP_UD_PD : RESP_UC;
-            next_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], i_tag);
+            next_entry =
+                shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
             if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
               o_mem_rd  = 1'b1;
               o_exp_mem = 1'b1;
@@ -367,12 +372,17 @@ module ehn_tagpipe_decide
             o_then_comp = 1'b1;
             o_mem_wr = !first && data_dirty && cleaning;
             if (!upgrade) begin
-              next_entry = first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, i_tag);
+              next_entry = first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
             end else begin
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
-                next_entry = shape(req_bit | (first ? '0 : i_pass.snp.kept), 1'b1,
-                                   i_pass.rn[RNF_IDX_W-1:0], i_tag);
+                next_entry = shape(
+                  req_bit | (first ? '0 : i_pass.snp.kept),
+                  1'b1,
+                  i_pass.rn[RNF_IDX_W-1:0],
+                  req_bit,
+                  i_tag
+                );
               end
             end
           end
@@ -381,7 +391,7 @@ module ehn_tagpipe_decide
         // Silent drop made visible
         REQ_EVICT: begin
           o_then_comp = 1'b1;
-          next_entry  = shape(others, owner_other, current.owner, i_tag);
+          next_entry  = shape(others, owner_other, current.owner, i_owner_vec, i_tag);
         end
 
         // Copy-backs; without a trusted entry the data flit's own state decides
@@ -397,10 +407,10 @@ module ehn_tagpipe_decide
             o_ctx.untrusted = blind;
             if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
               if (has_owner && !owner_other && current.state == SF_OWNED) begin
-                next_entry = shape(presence, 1'b0, '0, i_tag);
+                next_entry = shape(presence, 1'b0, '0, '0, i_tag);
               end
             end else begin
-              next_entry = shape(others, owner_other, current.owner, i_tag);
+              next_entry = shape(others, owner_other, current.owner, i_owner_vec, i_tag);
             end
           end else begin
             o_mem_wr   = (ctx.listed || blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
@@ -432,9 +442,9 @@ module ehn_tagpipe_decide
           end else begin
             o_mem_wr = 1'b1;
             if (ctx.phase == CTX_SNOOP_WDATA) begin
-              next_entry = shape(i_pass.snp.kept, 1'b0, '0, i_tag);
+              next_entry = shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
             end else begin
-              next_entry = shape(others, 1'b0, '0, i_tag);
+              next_entry = shape(others, 1'b0, '0, '0, i_tag);
             end
           end
         end
@@ -457,7 +467,7 @@ module ehn_tagpipe_decide
             if (!first) begin
               o_mem_wr = data_dirty;
               next_entry = blind ? rebuilt :
-                  shape(after, current.state == SF_UNIQUE, current.owner, i_tag);
+                  shape(after, current.state == SF_UNIQUE, current.owner, i_owner_vec, i_tag);
             end
           end
         end
@@ -541,6 +551,12 @@ module ehn_tagpipe_decide
                    i_valid |-> i_others_any == (others != '0) &&
                    i_owner_other == (has_owner && (owner_bit & ~req_bit) != '0))
   else $error("line facts from S3 differ from the entry");
+
+  a_owner_vec :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_owner_vec == (has_owner ? (rnf_vec_t'(1) << current.owner) : '0) &&
+                   i_sd_vec == (rnf_vec_t'(1) << i_pass.snp.sd_owner))
+  else $error("owner vectors from S3 differ from the entry");
 
   a_miss_no_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_hit |-> i_entry == '0)

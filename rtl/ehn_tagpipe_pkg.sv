@@ -43,6 +43,8 @@ package ehn_tagpipe_pkg;
     rnf_vec_t req_bit;  // the requester's presence bit, zero for an I/O requester
     logic others_any;  // the entry lists a holder other than the requester
     logic owner_other;  // the entry has an owner other than the requester
+    rnf_vec_t owner_vec;  // the hit entry's owner as a bit, zero without an owner
+    rnf_vec_t sd_vec;  // the owner that kept SD after the snoop, as a bit
     slc_tag_entry_t [WAYS-1:0] slc_row;  // ways with a double-bit error read as invalid
     logic slc_fix;
     logic slc_bad;  // a tag had a double-bit error, and the row keeps only dirty good lines

@@ -116,6 +116,8 @@ module ehn_tagpipe_s4
       .i_req_bit      (i_look.req_bit),
       .i_others_any   (i_look.others_any),
       .i_owner_other  (i_look.owner_other),
+      .i_owner_vec    (i_look.owner_vec),
+      .i_sd_vec       (i_look.sd_vec),
       .o_need_line    (dec_need_line),
       .o_snp_valid    (dec_snp_valid),
       .o_snp_op       (dec_snp_op),
