@@ -89,14 +89,21 @@ module ehn_tagpipe_decide
     return entry;
   endfunction
 
-  // Lowest set bit, as an index
+  // Lowest set bit, as an index, by a tree of (found, index) pairs so the depth is log2
   function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
-    rnf_idx_t index;
-    index = '0;
-    for (int i = NUM_RNF - 1; i >= 0; i--) begin
-      if (vec[i]) index = rnf_idx_t'(i);
+    logic [NUM_RNF-1:0] found;
+    rnf_idx_t index[NUM_RNF];
+    found = vec;
+    for (int i = 0; i < NUM_RNF; i++) begin
+      index[i] = rnf_idx_t'(i);
     end
-    return index;
+    for (int span = 1; span < NUM_RNF; span = span * 2) begin
+      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
+        if (!found[i]) index[i] = index[i+span];
+        found[i] = found[i] || found[i+span];
+      end
+    end
+    return index[0];
   endfunction
 
   // More than one bit set, as a tree of (any, more) pairs
