@@ -35,6 +35,14 @@ module ehn_databuf
     output logic o_txdat_valid,
     output dat_flit_t o_txdat,
     input logic i_txdat_ready,
+    input logic i_slc_rd_valid,
+    input db_line_t i_slc_rd_line,
+    output logic o_slc_rd_ready,
+    output slc_db_rdata_t o_slc_rd_data,
+    input logic [BEATS_PER_LINE-1:0] i_slc_wr_valid,
+    input db_line_t i_slc_wr_line,
+    input slc_db_wdata_t i_slc_wr_data,
+    output logic [BEATS_PER_LINE-1:0] o_slc_wr_ready,
     output logic [1:0] o_ram_re,
     output logic [1:0][DB_LINE_W-1:0] o_ram_raddr,
     input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
@@ -47,7 +55,7 @@ module ehn_databuf
     output logic o_idle
 );
 
-  localparam int ERR_IN = 3;
+  localparam int ERR_IN = 4;
 
   // Only the poison policy is read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -100,6 +108,8 @@ module ehn_databuf
   err_rpt_t [ERR_IN-1:0] err_in;
   logic ce_merge;
   logic ce_send;
+  logic ce_slc;
+  logic [1:0] slc_wr;
   logic idle_wr;
   logic idle_tx;
 
@@ -114,6 +124,8 @@ module ehn_databuf
       .i_take_valid     (i_take_valid),
       .i_take_line      (o_take_line),
       .i_take_owner     (i_take_owner),
+      .i_slc_wr_valid   (slc_wr),
+      .i_slc_wr_line    (i_slc_wr_line),
       .o_beat_any       (beat_any),
       .o_line_err       (line_err),
       .o_rd_valid       (merge_rd_valid),
@@ -137,6 +149,7 @@ module ehn_databuf
   // Sends
   logic send_rd_valid;
   db_line_t send_rd_line;
+  logic slc_rd_grant;
 
   ehn_databuf_tx u_tx (
       .i_clk             (i_clk),
@@ -153,7 +166,7 @@ module ehn_databuf
       .o_msend_ready     (o_msend_ready),
       .o_msend_done_valid(o_msend_done_valid),
       .o_msend_done_tag  (o_msend_done_tag),
-      .i_port_busy       (merge_rd_valid),
+      .i_port_busy       (merge_rd_valid || slc_rd_grant),
       .o_rd_valid        (send_rd_valid),
       .o_rd_line         (send_rd_line),
       .i_ram_rdata       (i_ram_rdata),
@@ -170,71 +183,83 @@ module ehn_databuf
       .o_idle            (idle_tx)
   );
 
-  // RAM ports
+  // SLC line reads and writes
+  logic [1:0] inbound_wr;
+  logic [1:0][DB_ROW_W-1:0] slc_wr_row;
+
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      o_ram_re[b] = send_rd_valid || (merge_rd_valid && (merge_rd_beat == b[0]));
-      o_ram_raddr[b] = merge_rd_valid ? merge_rd_line : send_rd_line;
-      o_ram_we[b] = wr_valid && (wr_beat == b[0]);
-      o_ram_waddr[b] = wr_line;
-      o_ram_wdata[b] = wr_row;
+      inbound_wr[b] = wr_valid && (wr_beat == b[0]);
     end
   end
 
-  // Hold each error source for one record per cycle
-  logic [ERR_IN-1:0] pend_valid_r;
-  err_rpt_t [ERR_IN-1:0] pend_r;
-  logic [ERR_IN-1:0] emit;
+  ehn_databuf_slc u_slc (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (i_slc_rd_valid),
+      .i_rd_line   (i_slc_rd_line),
+      .o_rd_ready  (o_slc_rd_ready),
+      .o_rd_data   (o_slc_rd_data),
+      .i_wr_valid  (i_slc_wr_valid),
+      .i_wr_line   (i_slc_wr_line),
+      .i_wr_data   (i_slc_wr_data),
+      .o_wr_ready  (o_slc_wr_ready),
+      .i_merge_busy(merge_rd_valid),
+      .i_send_want (i_tsend_valid || i_msend_valid),
+      .o_grant     (slc_rd_grant),
+      .i_wr_busy   (inbound_wr),
+      .o_ram_we    (slc_wr),
+      .o_ram_wdata (slc_wr_row),
+      .i_beat_any  (beat_any),
+      .i_ram_rdata (i_ram_rdata),
+      .o_err_valid (err_in_valid[3]),
+      .o_err       (err_in[3]),
+      .o_ce        (ce_slc)
+  );
 
+  // RAM ports. An inbound merge reads first, then an SLC line read or a send.
   always_comb begin
-    emit = '0;
-    for (int s = ERR_IN - 1; s >= 0; s--) begin
-      if (pend_valid_r[s]) begin
-        emit = '0;
-        emit[s] = 1'b1;
+    for (int b = 0; b < 2; b++) begin
+      o_ram_re[b] = send_rd_valid || slc_rd_grant || (merge_rd_valid && (merge_rd_beat == b[0]));
+      o_ram_raddr[b] = send_rd_line;
+      if (merge_rd_valid) begin
+        o_ram_raddr[b] = merge_rd_line;
+      end else if (slc_rd_grant) begin
+        o_ram_raddr[b] = i_slc_rd_line;
       end
+      o_ram_we[b] = inbound_wr[b] || slc_wr[b];
+      o_ram_waddr[b] = inbound_wr[b] ? wr_line : i_slc_wr_line;
+      o_ram_wdata[b] = inbound_wr[b] ? wr_row : slc_wr_row[b];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= '0;
-    end else begin
-      for (int s = 0; s < ERR_IN; s++) begin
-        pend_valid_r[s] <= (pend_valid_r[s] && !emit[s]) || err_in_valid[s];
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    for (int s = 0; s < ERR_IN; s++) begin
-      if (err_in_valid[s] && !(pend_valid_r[s] && !emit[s])) begin
-        pend_r[s] <= err_in[s];
-      end
-    end
-  end
-
-  always_comb begin
-    o_err = '0;
-    for (int s = 0; s < ERR_IN; s++) begin
-      if (emit[s]) begin
-        o_err = pend_r[s];
-      end
-    end
-  end
-
-  assign o_err_valid = (pend_valid_r != '0);
+  // Merge the error records
+  ehn_err_merge #(
+      .N(ERR_IN)
+  ) u_err_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_in_valid),
+      .i_rpt  (err_in),
+      .o_valid(o_err_valid),
+      .o_rpt  (o_err)
+  );
 
   always_comb begin
     o_ce = '0;
-    o_ce[CE_DB] = ce_merge || ce_send;
+    o_ce[CE_DB] = ce_merge || ce_send || ce_slc;
   end
 
   assign o_idle = all_free && idle_wr && idle_tx;
 
   // Assertions
   a_port_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(send_rd_valid && merge_rd_valid));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {send_rd_valid, merge_rd_valid, slc_rd_grant}
+  ));
+
+  a_write_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inbound_wr & slc_wr) == '0);
 
   a_send_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -262,17 +262,31 @@ module ehn_databuf_pool
     end else begin
       owner_has_r <= owner_has_r & ~owner_clear;
       for (int k = 0; k < 2; k++) begin
+        for (int o = 0; o < OWNERS; o++) begin
+          if (i_take_valid[k] && i_take_owner[k] == OWNER_W'(o)) begin
+            owner_has_r[o]  <= 1'b1;
+            owner_line_r[o] <= take_line_r[k];
+          end
+        end
         if (i_take_valid[k]) begin
-          owner_has_r[i_take_owner[k]]  <= 1'b1;
-          owner_line_r[i_take_owner[k]] <= take_line_r[k];
-          line_owner_r[take_line_r[k]]  <= i_take_owner[k];
+          line_owner_r[take_line_r[k]] <= i_take_owner[k];
         end
       end
     end
   end
 
-  assign o_look_has  = owner_has_r[i_look_owner];
-  assign o_look_line = owner_line_r[i_look_owner];
+  // Look an owner up by compare, so that no owner code past the last entry
+  // indexes the arrays
+  always_comb begin
+    o_look_has  = 1'b0;
+    o_look_line = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (i_look_owner == OWNER_W'(o)) begin
+        o_look_has  = owner_has_r[o];
+        o_look_line = owner_line_r[o];
+      end
+    end
+  end
 
   // Assertions
   a_take_free :

@@ -20,6 +20,10 @@ module ehn_databuf_wr
     input db_line_t [1:0] i_take_line,
     input owner_t [1:0] i_take_owner,
 
+    // Beats written whole by the SLC
+    input logic [1:0] i_slc_wr_valid,
+    input db_line_t i_slc_wr_line,
+
     // Line state for sends
     output logic [DB_LINES-1:0][1:0] o_beat_any,
     output logic [DB_LINES-1:0][1:0] o_line_err,
@@ -162,6 +166,19 @@ module ehn_databuf_wr
   localparam int MSG_CLASSES = 3;
 
   logic [OWNERS-1:0][MSG_CLASSES-1:0] beat_odd_r;
+  // Padded to four classes, so that no class code reads past the end
+  logic [3:0] a_beat_odd;
+
+  // Read an owner's beat parity by compare, so that no owner code past the
+  // last entry indexes the array
+  always_comb begin
+    a_beat_odd = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (a_r.owner == OWNER_W'(o)) begin
+        a_beat_odd = 4'(beat_odd_r[o]);
+      end
+    end
+  end
 
   // Route by TxnID and find the owner's line (stage A)
   assign o_look_owner = (i_dat.txn_id < OWNER_LIMIT) ? OWNER_W'(i_dat.txn_id) : '0;
@@ -221,7 +238,7 @@ module ehn_databuf_wr
     b_nxt.resp = a_r.resp;
     b_nxt.src_id = a_r.src_id;
     b_nxt.resp_err = a_r.resp_err;
-    b_nxt.last = beat_odd_r[a_r.owner][b_class];
+    b_nxt.last = a_beat_odd[b_class];
     b_nxt.poison = a_r.poison;
     b_nxt.mask = b_mask;
     b_nxt.data = a_r.data;
@@ -260,15 +277,27 @@ module ehn_databuf_wr
           err_r[a_r.line] <= a_r.resp_err;
         end
       end
-      if (a_valid_r && a_r.route) begin
-        beat_odd_r[a_r.owner][b_class] <= !beat_odd_r[a_r.owner][b_class];
+      for (int o = 0; o < OWNERS; o++) begin
+        if (a_valid_r && a_r.route && a_r.owner == OWNER_W'(o)) begin
+          beat_odd_r[o][b_class] <= !a_beat_odd[b_class];
+        end
+      end
+      for (int b = 0; b < 2; b++) begin
+        if (i_slc_wr_valid[b]) begin
+          any_r[i_slc_wr_line][b] <= 1'b1;
+          all_r[i_slc_wr_line][b] <= 1'b1;
+        end
       end
       for (int k = 0; k < 2; k++) begin
         if (i_take_valid[k]) begin
           any_r[i_take_line[k]] <= '0;
           all_r[i_take_line[k]] <= '0;
           err_r[i_take_line[k]] <= '0;
-          beat_odd_r[i_take_owner[k]] <= '0;
+          for (int o = 0; o < OWNERS; o++) begin
+            if (i_take_owner[k] == OWNER_W'(o)) begin
+              beat_odd_r[o] <= '0;
+            end
+          end
         end
       end
     end

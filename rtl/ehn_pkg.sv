@@ -657,6 +657,7 @@ package ehn_pkg;
     way_t way;
     line_addr_t addr;
     db_line_t line;
+    logic [GRANS_PER_LINE-1:0] poison;  // the way's poison bits as the pass read them
   } slc_dcmd_t;
 
   // SLC data access finished (SLC to tracker, tag pipe and memif)
@@ -671,6 +672,19 @@ package ehn_pkg;
     logic [GRANS_PER_LINE-1:0] bad;
     logic [GRANS_PER_LINE-1:0] corrected;
   } slc_ddone_t;
+
+  // Line written by the SLC into a data-buffer line, granules in ECC form
+  typedef struct packed {
+    logic [GRANS_PER_LINE-1:0] poison;
+    logic [GRANS_PER_LINE-1:0][GRAN_ECC_W-1:0] gran;
+  } slc_db_wdata_t;
+
+  // Data-buffer line read by the SLC, checked and corrected, bad granules poisoned
+  typedef struct packed {
+    logic [GRANS_PER_LINE-1:0] poison;
+    logic [BEATS_PER_LINE*BE_W-1:0] be;
+    logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] data;
+  } slc_db_rdata_t;
 
   // Maintenance pass request (SLC to tag pipe)
   typedef enum logic [1:0] {

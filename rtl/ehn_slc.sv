@@ -1,4 +1,4 @@
-// System-level cache, bypassed in this build
+// System-level cache arrays
 
 module ehn_slc
   import ehn_pkg::*;
@@ -11,6 +11,7 @@ module ehn_slc
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
+    input logic i_drain_req,
     input logic i_rd_valid,
     input slc_rd_t i_rd,
     output slc_tag_entry_t [WAYS-1:0] o_row,
@@ -28,6 +29,14 @@ module ehn_slc
     output logic o_maint_valid,
     output slc_maint_t o_maint,
     input logic i_maint_ready,
+    output logic o_dbrd_valid,
+    output db_line_t o_dbrd_line,
+    input logic i_dbrd_ready,
+    input slc_db_rdata_t i_dbrd_data,
+    output logic [BEATS_PER_LINE-1:0] o_dbwr_valid,
+    output db_line_t o_dbwr_line,
+    output slc_db_wdata_t o_dbwr_data,
+    input logic [BEATS_PER_LINE-1:0] i_dbwr_ready,
     output logic [TAG_BANKS-1:0] o_tag_ce,
     output logic [TAG_BANKS-1:0] o_tag_we,
     output logic [TAG_BANKS-1:0][SLC_TAG_BANK_AW-1:0] o_tag_addr,
@@ -46,38 +55,105 @@ module ehn_slc
     output logic o_idle
 );
 
-  logic unused_inputs;
+  // Tag arrays
+  logic tag_ce;
 
-  // Miss every lookup and keep the arrays idle. Tag and init writes are dropped.
-  assign o_row = '0;
-  assign o_single = '0;
-  assign o_double = '0;
-  assign o_dcmd_ready = 1'b1;
-  assign o_ddone_valid = 1'b0;
-  assign o_ddone = '0;
-  assign o_maint_valid = 1'b0;
-  assign o_maint = '0;
-  assign o_tag_ce = '0;
-  assign o_tag_we = '0;
-  assign o_tag_addr = '0;
-  assign o_tag_wdata = '0;
-  assign o_data_ce = '0;
-  assign o_data_we = '0;
-  assign o_data_addr = '0;
-  assign o_data_wdata = '0;
-  assign o_tag_err_valid = 1'b0;
-  assign o_tag_err = '0;
-  assign o_data_err_valid = 1'b0;
-  assign o_data_err = '0;
-  assign o_ce = '0;
-  assign o_idle = 1'b1;
+  ehn_slc_tag #(
+      .SLC_SETS(SLC_SETS)
+  ) u_tag (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (i_rd_valid),
+      .i_rd        (i_rd),
+      .o_row       (o_row),
+      .o_single    (o_single),
+      .o_double    (o_double),
+      .i_wr_valid  (i_wr_valid),
+      .i_wr        (i_wr),
+      .i_init_valid(i_init_valid),
+      .i_init_idx  (i_init_idx),
+      .o_ram_ce    (o_tag_ce),
+      .o_ram_we    (o_tag_we),
+      .o_ram_addr  (o_tag_addr),
+      .o_ram_wdata (o_tag_wdata),
+      .i_ram_rdata (i_tag_rdata),
+      .o_err_valid (o_tag_err_valid),
+      .o_err       (o_tag_err),
+      .o_ce        (tag_ce)
+  );
 
-  assign unused_inputs = ^{i_cfg, i_rd_valid, i_rd, i_wr_valid, i_wr, i_init_valid, i_init_idx,
-                           i_dcmd, i_tag_rdata, i_data_rdata, i_maint_ready};
+  // Data banks
+  logic poison_valid;
+  slc_maint_t poison;
+  logic poison_ready;
+  logic data_ce;
+  logic data_idle;
 
-  // Assertions
-  a_no_data_cmd :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_dcmd_valid)
-  else $error("SLC data command in a build without SLC");
+  ehn_slc_data #(
+      .SLC_SETS(SLC_SETS)
+  ) u_data (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_dcmd_valid  (i_dcmd_valid),
+      .i_dcmd        (i_dcmd),
+      .o_dcmd_ready  (o_dcmd_ready),
+      .o_ddone_valid (o_ddone_valid),
+      .o_ddone       (o_ddone),
+      .o_poison_valid(poison_valid),
+      .o_poison      (poison),
+      .i_poison_ready(poison_ready),
+      .o_ram_ce      (o_data_ce),
+      .o_ram_we      (o_data_we),
+      .o_ram_addr    (o_data_addr),
+      .o_ram_wdata   (o_data_wdata),
+      .i_ram_rdata   (i_data_rdata),
+      .o_dbrd_valid  (o_dbrd_valid),
+      .o_dbrd_line   (o_dbrd_line),
+      .i_dbrd_ready  (i_dbrd_ready),
+      .i_dbrd_data   (i_dbrd_data),
+      .o_dbwr_valid  (o_dbwr_valid),
+      .o_dbwr_line   (o_dbwr_line),
+      .o_dbwr_data   (o_dbwr_data),
+      .i_dbwr_ready  (i_dbwr_ready),
+      .o_err_valid   (o_data_err_valid),
+      .o_err         (o_data_err),
+      .o_ce          (data_ce),
+      .o_idle        (data_idle)
+  );
+
+  // Scrubber and maintenance requests
+  logic scrub_idle;
+
+  ehn_slc_scrub #(
+      .SLC_SETS(SLC_SETS)
+  ) u_scrub (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_scrub_en      (i_cfg.scrub_en),
+      .i_scrub_interval(i_cfg.scrub_interval),
+      .i_drain_req     (i_drain_req),
+      .i_poison_valid  (poison_valid),
+      .i_poison        (poison),
+      .o_poison_ready  (poison_ready),
+      .o_maint_valid   (o_maint_valid),
+      .o_maint         (o_maint),
+      .i_maint_ready   (i_maint_ready),
+      .o_idle          (scrub_idle)
+  );
+
+  always_comb begin
+    o_ce = '0;
+    o_ce[CE_SLC_TAG] = tag_ce;
+    o_ce[CE_SLC_DATA] = data_ce;
+  end
+
+  assign o_idle = data_idle && scrub_idle;
+
+  // Only the scrubber settings are read here
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_cfg = ^i_cfg;
 
 endmodule

@@ -19,12 +19,16 @@ rtl/ehn_tagpipe_dispatch.sv
 rtl/ehn_tagpipe.sv
 rtl/ehn_sf_vb.sv
 rtl/ehn_sf.sv
+rtl/ehn_slc_tag.sv
+rtl/ehn_slc_data.sv
+rtl/ehn_slc_scrub.sv
 rtl/ehn_slc.sv
 rtl/ehn_snoop_gather.sv
 rtl/ehn_snoop.sv
 rtl/ehn_databuf_pool.sv
 rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
+rtl/ehn_databuf_slc.sv
 rtl/ehn_databuf.sv
 rtl/ehn_memif.sv
 rtl/ehn_ras_csr.sv

@@ -211,6 +211,14 @@ module ehn_top
   logic slc_maint_valid;
   slc_maint_t slc_maint;
   logic slc_maint_ready;
+  logic slc_dbrd_valid;
+  db_line_t slc_dbrd_line;
+  logic slc_dbrd_ready;
+  slc_db_rdata_t slc_dbrd_data;
+  logic [BEATS_PER_LINE-1:0] slc_dbwr_valid;
+  db_line_t slc_dbwr_line;
+  slc_db_wdata_t slc_dbwr_data;
+  logic [BEATS_PER_LINE-1:0] slc_dbwr_ready;
   logic fence_clear;
   logic fence_any;
   logic fence_all;
@@ -573,6 +581,7 @@ module ehn_top
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_cfg           (cfg),
+      .i_drain_req     (drain_req),
       .i_rd_valid      (slc_rd_valid),
       .i_rd            (slc_rd),
       .o_row           (slc_row),
@@ -590,6 +599,14 @@ module ehn_top
       .o_maint_valid   (slc_maint_valid),
       .o_maint         (slc_maint),
       .i_maint_ready   (slc_maint_ready),
+      .o_dbrd_valid    (slc_dbrd_valid),
+      .o_dbrd_line     (slc_dbrd_line),
+      .i_dbrd_ready    (slc_dbrd_ready),
+      .i_dbrd_data     (slc_dbrd_data),
+      .o_dbwr_valid    (slc_dbwr_valid),
+      .o_dbwr_line     (slc_dbwr_line),
+      .o_dbwr_data     (slc_dbwr_data),
+      .i_dbwr_ready    (slc_dbwr_ready),
       .o_tag_ce        (o_slct_ce),
       .o_tag_we        (o_slct_we),
       .o_tag_addr      (o_slct_addr),
@@ -684,6 +701,14 @@ module ehn_top
       .o_txdat_valid     (tx_dat_valid),
       .o_txdat           (tx_dat),
       .i_txdat_ready     (tx_dat_ready),
+      .i_slc_rd_valid    (slc_dbrd_valid),
+      .i_slc_rd_line     (slc_dbrd_line),
+      .o_slc_rd_ready    (slc_dbrd_ready),
+      .o_slc_rd_data     (slc_dbrd_data),
+      .i_slc_wr_valid    (slc_dbwr_valid),
+      .i_slc_wr_line     (slc_dbwr_line),
+      .i_slc_wr_data     (slc_dbwr_data),
+      .o_slc_wr_ready    (slc_dbwr_ready),
       .o_ram_re          (o_db_re),
       .o_ram_raddr       (o_db_raddr),
       .i_ram_rdata       (i_db_rdata),

@@ -1,0 +1,593 @@
+// SLC data banks and command pipeline
+
+module ehn_slc_data
+  import ehn_pkg::*;
+#(
+    parameter int SLC_SETS = SLC_SETS_FULL,
+    localparam int SLC_SET_W = $clog2(SLC_SETS),
+    localparam int SLC_DATA_AW = SLC_SET_W - 2 + WAY_W
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Commands from the tag pipe
+    input logic i_dcmd_valid,
+    input slc_dcmd_t i_dcmd,
+    output logic o_dcmd_ready,
+    output logic o_ddone_valid,
+    output slc_ddone_t o_ddone,
+
+    // Poison requests toward the maintenance port
+    output logic o_poison_valid,
+    output slc_maint_t o_poison,
+    input logic i_poison_ready,
+
+    // Data banks
+    output logic [SLC_DATA_BANKS-1:0] o_ram_ce,
+    output logic [SLC_DATA_BANKS-1:0] o_ram_we,
+    output logic [SLC_DATA_BANKS-1:0][SLC_DATA_AW-1:0] o_ram_addr,
+    output logic [SLC_DATA_BANKS-1:0][SLC_DATA_ROW_W-1:0] o_ram_wdata,
+    input logic [SLC_DATA_BANKS-1:0][SLC_DATA_ROW_W-1:0] i_ram_rdata,
+
+    // Data-buffer line read, data one cycle after the grant
+    output logic o_dbrd_valid,
+    output db_line_t o_dbrd_line,
+    input logic i_dbrd_ready,
+    input slc_db_rdata_t i_dbrd_data,
+
+    // Data-buffer line write, one beat bank each
+    output logic [BEATS_PER_LINE-1:0] o_dbwr_valid,
+    output db_line_t o_dbwr_line,
+    output slc_db_wdata_t o_dbwr_data,
+    input logic [BEATS_PER_LINE-1:0] i_dbwr_ready,
+
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_ce,
+    output logic o_idle
+);
+
+  localparam int BANK_W = $clog2(SLC_DATA_BANKS);
+  localparam int QUEUE_DEPTH = 8;
+  localparam int QUEUE_ROOM = 4;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int CHECKED_DEPTH = 5;
+  localparam int CHECKED_W = $clog2(CHECKED_DEPTH);
+  localparam int WDATA_DEPTH = 4;
+  localparam int WDATA_COUNT_W = $clog2(WDATA_DEPTH + 1);
+  localparam int GRAN_BYTES = GRAN_W / 8;
+  localparam logic [CHECKED_W-1:0] CHECKED_LAST = CHECKED_W'(CHECKED_DEPTH - 1);
+
+  typedef logic [GRANS_PER_LINE-1:0] gran_mask_t;
+  typedef logic [GRANS_PER_LINE-1:0][GRAN_ECC_W-1:0] line_words_t;
+  typedef logic [BANK_W-1:0] bank_t;
+  typedef logic [SLC_DATA_AW-1:0] row_t;
+
+  // Command in the bank access stages
+  typedef struct packed {
+    slc_dcmd_t cmd;
+    logic cancel;
+  } flight_t;
+
+  // Command with its checked line, waiting for the output stage
+  typedef struct packed {
+    slc_dcmd_t cmd;
+    logic cancel;
+    gran_mask_t corrected;
+    gran_mask_t uncorrectable;
+    line_words_t word;
+  } checked_t;
+
+  // Row and bank of a command, which read only its set and way
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bank_t bank_of(input slc_dcmd_t cmd);
+    return cmd.set[BANK_W-1:0];
+  endfunction
+
+  function automatic row_t row_of(input slc_dcmd_t cmd);
+    return {cmd.set[SLC_SET_W-1:BANK_W], cmd.way};
+  endfunction
+
+  function automatic logic same_row(input slc_dcmd_t first, input slc_dcmd_t second);
+    return first.set[SLC_SET_W-1:0] == second.set[SLC_SET_W-1:0] && first.way == second.way;
+  endfunction
+
+  // A demand write that arrives while a scrub of its line is past its read
+  // cancels the scrub's write-back
+  function automatic logic cancels(input slc_dcmd_t scrub, input logic valid, input slc_dcmd_t cmd);
+    return valid && i_dcmd_valid && (cmd.op == SLC_DCMD_WRITE) && (scrub.op == SLC_DCMD_SCRUB) &&
+        same_row(scrub, cmd);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Command queue
+  logic queue_push;
+  logic queue_push_ready;
+  logic head_valid;
+  slc_dcmd_t head;
+  logic issue;
+  logic [COUNT_W-1:0] queue_count;
+
+  assign queue_push   = i_dcmd_valid;
+  assign o_dcmd_ready = (queue_count <= COUNT_W'(QUEUE_DEPTH - QUEUE_ROOM));
+
+  ehn_fifo #(
+      .WIDTH($bits(slc_dcmd_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(queue_push),
+      .o_push_ready(queue_push_ready),
+      .i_push_data (i_dcmd),
+      .o_pop_valid (head_valid),
+      .i_pop_ready (issue),
+      .o_pop_data  (head),
+      .o_count     (queue_count)
+  );
+
+  // Fetch the data-buffer line of a write at the head
+  logic fetch_wait_r;
+  logic fetch_have_r;
+  logic wdata_push;
+  logic wdata_push_ready;
+  logic wdata_valid;
+  logic wdata_pop;
+  slc_db_rdata_t wdata;
+  logic [WDATA_COUNT_W-1:0] wdata_count;
+  logic head_write;
+
+  assign head_write = head_valid && (head.op == SLC_DCMD_WRITE);
+  assign o_dbrd_valid = head_write && !fetch_wait_r && !fetch_have_r &&
+      (wdata_count != WDATA_COUNT_W'(WDATA_DEPTH));
+  assign o_dbrd_line = head.line;
+  assign wdata_push = fetch_wait_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fetch_wait_r <= 1'b0;
+      fetch_have_r <= 1'b0;
+    end else begin
+      fetch_wait_r <= o_dbrd_valid && i_dbrd_ready;
+      if (fetch_wait_r) begin
+        fetch_have_r <= 1'b1;
+      end else if (issue) begin
+        fetch_have_r <= 1'b0;
+      end
+    end
+  end
+
+  ehn_fifo #(
+      .WIDTH($bits(slc_db_rdata_t)),
+      .DEPTH(WDATA_DEPTH)
+  ) u_wdata (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(wdata_push),
+      .o_push_ready(wdata_push_ready),
+      .i_push_data (i_dbrd_data),
+      .o_pop_valid (wdata_valid),
+      .i_pop_ready (wdata_pop),
+      .o_pop_data  (wdata),
+      .o_count     (wdata_count)
+  );
+
+  // Stage registers
+  logic a1_valid_r;
+  flight_t a1_r;
+  logic a2_valid_r;
+  flight_t a2_r;
+  logic c_valid_r;
+  flight_t c_r;
+  logic [SLC_DATA_ROW_W-1:0] c_raw_r;
+
+  // Checked lines
+  logic [CHECKED_DEPTH-1:0] cf_valid_r;
+  checked_t [CHECKED_DEPTH-1:0] cf_r;
+  logic [CHECKED_W-1:0] cf_head_r;
+  logic [CHECKED_W-1:0] cf_tail_r;
+  logic [CHECKED_W:0] cf_count_r;
+  logic cf_push;
+  logic cf_pop;
+  checked_t cf_in;
+  checked_t out;
+  logic out_valid;
+
+  // Bank write-back register
+  logic wb_valid_r;
+  bank_t wb_bank_r;
+  row_t wb_row_r;
+  logic [SLC_DATA_ROW_W-1:0] wb_data_r;
+  logic wb_go;
+  logic wb_load;
+  logic [SLC_DATA_ROW_W-1:0] wb_data_nxt;
+
+  logic [SLC_DATA_BANKS-1:0] bank_busy_r;
+  logic [SLC_DATA_BANKS-1:0] bank_access;
+
+  // Hold the head while an older command to its row is in flight, which keeps
+  // every read behind the write-back of the same line
+  logic hazard;
+  logic in_flight_full;
+  bank_t head_bank;
+
+  assign head_bank = bank_of(head);
+
+  always_comb begin
+    hazard = (a1_valid_r && same_row(a1_r.cmd, head)) || (a2_valid_r && same_row(a2_r.cmd, head)) ||
+        (c_valid_r && same_row(c_r.cmd, head)) ||
+        (wb_valid_r && wb_bank_r == head_bank && wb_row_r == row_of(head));
+    for (int i = 0; i < CHECKED_DEPTH; i++) begin
+      if (cf_valid_r[i] && same_row(cf_r[i].cmd, head)) begin
+        hazard = 1'b1;
+      end
+    end
+  end
+
+  assign in_flight_full = (32'(a1_valid_r) + 32'(a2_valid_r) + 32'(c_valid_r) + 32'(cf_count_r)) >=
+      CHECKED_DEPTH;
+
+  // Issue the head to its bank. A pending write-back keeps its bank.
+  assign issue = head_valid && (!head_write || fetch_have_r) && !hazard && !in_flight_full &&
+      !bank_busy_r[head_bank] && !(wb_valid_r && wb_bank_r == head_bank);
+
+  assign wb_go = wb_valid_r && !bank_busy_r[wb_bank_r];
+
+  always_comb begin
+    for (int bank = 0; bank < SLC_DATA_BANKS; bank++) begin
+      bank_access[bank] = 1'b0;
+      o_ram_ce[bank] = 1'b0;
+      o_ram_we[bank] = 1'b0;
+      o_ram_addr[bank] = row_of(head);
+      o_ram_wdata[bank] = wb_data_r;
+      if (wb_go && wb_bank_r == BANK_W'(bank)) begin
+        o_ram_ce[bank] = 1'b1;
+        o_ram_we[bank] = 1'b1;
+        o_ram_addr[bank] = wb_row_r;
+        bank_access[bank] = 1'b1;
+      end else if (issue && head_bank == BANK_W'(bank)) begin
+        o_ram_ce[bank] = 1'b1;
+        bank_access[bank] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bank_busy_r <= '0;
+    end else begin
+      bank_busy_r <= bank_access;
+    end
+  end
+
+  // Advance the access stages
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a1_valid_r <= 1'b0;
+      a2_valid_r <= 1'b0;
+      c_valid_r  <= 1'b0;
+    end else begin
+      a1_valid_r <= issue;
+      a2_valid_r <= a1_valid_r;
+      c_valid_r  <= a2_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    a1_r.cmd <= head;
+    a1_r.cancel <= cancels(head, 1'b1, i_dcmd);
+    a2_r.cmd <= a1_r.cmd;
+    a2_r.cancel <= a1_r.cancel || cancels(a1_r.cmd, a1_valid_r, i_dcmd);
+    c_r.cmd <= a2_r.cmd;
+    c_r.cancel <= a2_r.cancel || cancels(a2_r.cmd, a2_valid_r, i_dcmd);
+  end
+
+  // Capture the row two cycles after the address
+  always_ff @(posedge i_clk) begin
+    if (a2_valid_r) begin
+      c_raw_r <= i_ram_rdata[bank_of(a2_r.cmd)];
+    end
+  end
+
+  // Check every granule
+  logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] dec_data;
+  gran_mask_t dec_single;
+  gran_mask_t dec_double;
+  logic [GRANS_PER_LINE-1:0][GRAN_CHK_W-1:0] dec_syndrome;
+  line_words_t dec_word;
+
+  for (genvar g = 0; g < GRANS_PER_LINE; g++) begin : g_check
+    logic [GRAN_CHK_W-1:0] raw_check;
+
+    assign raw_check = c_raw_r[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W];
+
+    ehn_secded_dec #(
+        .DATA_W(GRAN_W)
+    ) u_dec (
+        .i_data    (c_raw_r[g*GRAN_ECC_W+:GRAN_W]),
+        .i_check   (raw_check),
+        .o_data    (dec_data[g]),
+        .o_single  (dec_single[g]),
+        .o_double  (dec_double[g]),
+        .o_syndrome(dec_syndrome[g])
+    );
+
+    // A flipped check bit shows as a one-hot syndrome
+    assign dec_word[g] = {
+      raw_check ^ ($onehot(dec_syndrome[g]) ? dec_syndrome[g] : GRAN_CHK_W'(0)), dec_data[g]
+    };
+  end
+
+  always_comb begin
+    cf_in.cmd = c_r.cmd;
+    cf_in.cancel = c_r.cancel || cancels(c_r.cmd, c_valid_r, i_dcmd);
+    cf_in.corrected = dec_single;
+    cf_in.uncorrectable = dec_double;
+    cf_in.word = dec_word;
+  end
+
+  assign cf_push = c_valid_r;
+
+  // Report errors as the line is checked
+  gran_mask_t new_bad;
+  logic [GRAN_CHK_W-1:0] bad_syndrome;
+  logic err_valid_r;
+  err_rpt_t err_r;
+  logic ce_r;
+
+  assign new_bad = dec_double & ~c_r.cmd.poison;
+
+  always_comb begin
+    bad_syndrome = '0;
+    for (int g = GRANS_PER_LINE - 1; g >= 0; g--) begin
+      if (new_bad[g]) begin
+        bad_syndrome = dec_syndrome[g];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      ce_r <= 1'b0;
+    end else begin
+      err_valid_r <= c_valid_r && (new_bad != '0);
+      ce_r <= c_valid_r && (dec_single != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_valid_r) begin
+      err_r.sev  <= ERR_SEV_UNCORR;
+      err_r.addr <= {c_r.cmd.addr, LINE_OFF_W'(0)};
+      err_r.info <= {c_r.cmd.op, 6'd0, new_bad, 4'd0, c_r.cmd.way, 8'(bad_syndrome)};
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+  assign o_ce = ce_r;
+
+  // Checked-line queue. Entries are updated in place by scrub cancels.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cf_valid_r <= '0;
+      cf_head_r  <= '0;
+      cf_tail_r  <= '0;
+      cf_count_r <= '0;
+    end else begin
+      if (cf_push) begin
+        cf_valid_r[cf_tail_r] <= 1'b1;
+        cf_tail_r <= (cf_tail_r == CHECKED_LAST) ? '0 : cf_tail_r + 1'b1;
+      end
+      if (cf_pop) begin
+        cf_valid_r[cf_head_r] <= 1'b0;
+        cf_head_r <= (cf_head_r == CHECKED_LAST) ? '0 : cf_head_r + 1'b1;
+      end
+      cf_count_r <= cf_count_r + (CHECKED_W + 1)'(cf_push) - (CHECKED_W + 1)'(cf_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < CHECKED_DEPTH; i++) begin
+      if (cf_push && cf_tail_r == CHECKED_W'(i)) begin
+        cf_r[i] <= cf_in;
+      end else if (cancels(cf_r[i].cmd, cf_valid_r[i], i_dcmd)) begin
+        cf_r[i].cancel <= 1'b1;
+      end
+    end
+  end
+
+  // Output stage on the oldest checked line
+  always_comb begin
+    out = '0;
+    for (int i = 0; i < CHECKED_DEPTH; i++) begin
+      if (cf_head_r == CHECKED_W'(i)) begin
+        out = cf_r[i];
+      end
+    end
+  end
+
+  assign out_valid = (cf_count_r != '0);
+
+  logic out_to_db;
+  logic out_write;
+  logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] merged;
+  gran_mask_t full;
+  gran_mask_t touched;
+  gran_mask_t poison_after;
+  gran_mask_t out_bad;
+  logic need_wb;
+
+  assign out_to_db = (out.cmd.op == SLC_DCMD_READ) || (out.cmd.op == SLC_DCMD_VICTIM);
+  assign out_write = (out.cmd.op == SLC_DCMD_WRITE);
+
+  // Merge a write by its byte enables. A granule keeps its poison unless all
+  // eight bytes are written with clean data.
+  always_comb begin
+    for (int g = 0; g < GRANS_PER_LINE; g++) begin
+      full[g] = (wdata.be[g*GRAN_BYTES+:GRAN_BYTES] == '1);
+      touched[g] = (wdata.be[g*GRAN_BYTES+:GRAN_BYTES] != '0);
+      for (int byte_idx = 0; byte_idx < GRAN_BYTES; byte_idx++) begin
+        merged[g][byte_idx*8+:8] = wdata.be[g*GRAN_BYTES+byte_idx] ?
+            wdata.data[g][byte_idx*8+:8] : out.word[g][byte_idx*8+:8];
+      end
+      poison_after[g] = full[g] ? wdata.poison[g] :
+          (out.cmd.poison[g] || out.uncorrectable[g] || (touched[g] && wdata.poison[g]));
+    end
+  end
+
+  for (genvar g = 0; g < GRANS_PER_LINE; g++) begin : g_merge
+    logic [GRAN_CHK_W-1:0] check;
+
+    ehn_secded_enc #(
+        .DATA_W(GRAN_W)
+    ) u_enc (
+        .i_data (merged[g]),
+        .o_check(check)
+    );
+
+    // Keep an untouched granule as it was, a double-bit error included
+    assign wb_data_nxt[g*GRAN_ECC_W+:GRAN_ECC_W] = (out_write && touched[g]) ?
+        {check, merged[g]} : out.word[g];
+  end
+
+  assign out_bad = out_write ? (poison_after & ~out.cmd.poison) : (out.uncorrectable & ~out.cmd.poison);
+
+  always_comb begin
+    case (out.cmd.op)
+      SLC_DCMD_WRITE: need_wb = 1'b1;
+      SLC_DCMD_READ: need_wb = (out.corrected != '0);
+      SLC_DCMD_SCRUB: need_wb = (out.corrected != '0) && !out.cancel;
+      default: need_wb = 1'b0;
+    endcase
+  end
+
+  // Steps of the output stage: both beats into the data buffer, the bank
+  // write-back, the poison request, then the done
+  logic [BEATS_PER_LINE-1:0] db_done_r;
+  logic wb_done_r;
+  logic maint_done_r;
+  logic [BEATS_PER_LINE-1:0] db_need;
+  logic [BEATS_PER_LINE-1:0] db_now;
+  logic db_all;
+  logic wb_all;
+  logic maint_ok;
+
+  assign db_need = (out_valid && out_to_db) ? '1 : '0;
+  assign o_dbwr_valid = db_need & ~db_done_r;
+  assign o_dbwr_line = out.cmd.line;
+  assign db_now = o_dbwr_valid & i_dbwr_ready;
+  assign db_all = ((db_need & ~db_done_r & ~db_now) == '0);
+
+  always_comb begin
+    for (int g = 0; g < GRANS_PER_LINE; g++) begin
+      o_dbwr_data.gran[g] = out.uncorrectable[g] ? '0 : out.word[g];
+    end
+    o_dbwr_data.poison = out.uncorrectable | out.cmd.poison;
+  end
+
+  assign wb_load = out_valid && need_wb && !wb_done_r && (!wb_valid_r || wb_go);
+  assign wb_all = !need_wb || wb_done_r || wb_load;
+
+  assign o_poison_valid = out_valid && (out_bad != '0) && !maint_done_r;
+  assign maint_ok = (out_bad == '0) || maint_done_r;
+
+  always_comb begin
+    o_poison = '0;
+    o_poison.kind = MAINT_POISON;
+    o_poison.set = out.cmd.set;
+    o_poison.way = out.cmd.way;
+    o_poison.addr = out.cmd.addr;
+    o_poison.bad = out_bad;
+  end
+
+  assign cf_pop = out_valid && db_all && wb_all && maint_ok;
+  assign wdata_pop = cf_pop && out_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      db_done_r <= '0;
+      wb_done_r <= 1'b0;
+      maint_done_r <= 1'b0;
+    end else if (cf_pop) begin
+      db_done_r <= '0;
+      wb_done_r <= 1'b0;
+      maint_done_r <= 1'b0;
+    end else begin
+      db_done_r <= db_done_r | db_now;
+      wb_done_r <= wb_done_r || wb_load;
+      maint_done_r <= maint_done_r || (o_poison_valid && i_poison_ready);
+    end
+  end
+
+  // Bank write-back
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wb_valid_r <= 1'b0;
+    end else begin
+      wb_valid_r <= wb_load || (wb_valid_r && !wb_go);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (wb_load) begin
+      wb_bank_r <= bank_of(out.cmd);
+      wb_row_r  <= row_of(out.cmd);
+      wb_data_r <= wb_data_nxt;
+    end
+  end
+
+  // Done
+  assign o_ddone_valid = cf_pop;
+
+  always_comb begin
+    o_ddone = '0;
+    o_ddone.op = out.cmd.op;
+    o_ddone.trk = out.cmd.trk;
+    o_ddone.trk_valid = out.cmd.trk_valid;
+    o_ddone.set = out.cmd.set;
+    o_ddone.way = out.cmd.way;
+    o_ddone.addr = out.cmd.addr;
+    o_ddone.line = out.cmd.line;
+    o_ddone.bad = out_bad;
+    o_ddone.corrected = out.corrected;
+  end
+
+  assign o_idle = !head_valid && !a1_valid_r && !a2_valid_r && !c_valid_r && !out_valid &&
+      !wb_valid_r && !fetch_wait_r && !wdata_valid;
+
+  // Assertions
+  a_queue_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_dcmd_valid |-> queue_push_ready)
+  else $error("SLC data command with the queue full");
+
+  a_wdata_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) wdata_push |-> wdata_push_ready);
+
+  a_write_has_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cf_pop && out_write |-> wdata_valid);
+
+  a_checked_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cf_push |-> 32'(cf_count_r) < CHECKED_DEPTH ||
+                   cf_pop);
+
+  a_bank_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_access & bank_busy_r) == '0);
+
+  a_one_bank_user :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(wb_go && issue && wb_bank_r == head_bank));
+
+  a_poison_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_poison_valid && !i_poison_ready |=> o_poison_valid && $stable(
+      o_poison
+  ));
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_dcmd_valid, i_dbrd_ready, i_dbwr_ready, i_poison_ready}
+  ));
+
+endmodule

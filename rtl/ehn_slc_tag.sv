@@ -1,0 +1,234 @@
+// SLC tag arrays
+
+module ehn_slc_tag
+  import ehn_pkg::*;
+#(
+    parameter int SLC_SETS = SLC_SETS_FULL,
+    localparam int SLC_SET_W = $clog2(SLC_SETS),
+    localparam int SLC_TAG_BANK_AW = SLC_SET_W - 2
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic i_rd_valid,
+    input slc_rd_t i_rd,
+    output slc_tag_entry_t [WAYS-1:0] o_row,
+    output way_mask_t o_single,
+    output way_mask_t o_double,
+    input logic i_wr_valid,
+    input slc_wr_t i_wr,
+    input logic i_init_valid,
+    input logic [SLC_TAG_BANK_AW-1:0] i_init_idx,
+    output logic [TAG_BANKS-1:0] o_ram_ce,
+    output logic [TAG_BANKS-1:0] o_ram_we,
+    output logic [TAG_BANKS-1:0][SLC_TAG_BANK_AW-1:0] o_ram_addr,
+    output logic [TAG_BANKS-1:0][SLC_TAG_ROW_W-1:0] o_ram_wdata,
+    input logic [TAG_BANKS-1:0][SLC_TAG_ROW_W-1:0] i_ram_rdata,
+    output logic o_err_valid,
+    output err_rpt_t o_err,
+    output logic o_ce
+);
+
+  localparam int BANK_W = $clog2(TAG_BANKS);
+
+  localparam ehn_secded_pkg::columns_t TAG_COLUMNS = ehn_secded_pkg::columns(
+      SLC_TAG_ENTRY_W, SLC_TAG_CHK_W
+  );
+
+  typedef logic [SLC_TAG_CHK_W-1:0] tag_check_t;
+  typedef logic [WAYS-1:0][SLC_TAG_WAY_W-1:0] tag_word_row_t;
+
+  logic [SLC_SET_W-1:0] rd_set;
+  logic [SLC_SET_W-1:0] wr_set;
+  slc_tag_entry_t [WAYS-1:0] wr_entries;
+  tag_word_row_t wr_words;
+
+  logic rd_valid_s2_r;
+  logic [SLC_SET_W-1:0] set_s2_r;
+  logic [BANK_W-1:0] bank_s2;
+  tag_word_row_t words_s2;
+  tag_check_t [WAYS-1:0] syndrome_s2;
+
+  logic valid_s3_r;
+  logic [SLC_SET_W-1:0] set_s3_r;
+  tag_word_row_t words_s3_r;
+  tag_check_t [WAYS-1:0] syndrome_s3_r;
+
+  logic [WAYS-1:0][SLC_TAG_ENTRY_W-1:0] flip;
+  way_mask_t single;
+  way_mask_t double;
+  way_t first_double;
+  logic [SLC_TAG_W-1:0] first_double_tag;
+  line_addr_t bad_line;
+  logic [11:0] set_info;
+
+  logic err_valid_r;
+  err_rpt_t err_r;
+  logic ce_r;
+
+  assign rd_set = i_rd.set[SLC_SET_W-1:0];
+  assign wr_set = i_wr.set[SLC_SET_W-1:0];
+
+  // Encode the row to write, all invalid during the init walk
+  assign wr_entries = i_init_valid ? '0 : i_wr.row;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_encode
+    tag_check_t check;
+
+    ehn_secded_enc #(
+        .DATA_W(SLC_TAG_ENTRY_W)
+    ) u_enc (
+        .i_data (wr_entries[way]),
+        .o_check(check)
+    );
+
+    assign wr_words[way] = {check, wr_entries[way]};
+  end
+
+  // Drive the bank ports
+  always_comb begin
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      o_ram_ce[bank] = 1'b0;
+      o_ram_we[bank] = 1'b0;
+      o_ram_addr[bank] = rd_set[SLC_SET_W-1:BANK_W];
+      o_ram_wdata[bank] = wr_words;
+      if (i_init_valid) begin
+        o_ram_ce[bank]   = 1'b1;
+        o_ram_we[bank]   = 1'b1;
+        o_ram_addr[bank] = i_init_idx;
+      end else if (i_wr_valid && wr_set[BANK_W-1:0] == BANK_W'(bank)) begin
+        o_ram_ce[bank]   = 1'b1;
+        o_ram_we[bank]   = 1'b1;
+        o_ram_addr[bank] = wr_set[SLC_SET_W-1:BANK_W];
+      end else if (i_rd_valid && rd_set[BANK_W-1:0] == BANK_W'(bank)) begin
+        o_ram_ce[bank] = 1'b1;
+      end
+    end
+  end
+
+  // Track the read into S2
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_s2_r <= 1'b0;
+    end else begin
+      rd_valid_s2_r <= i_rd_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_rd_valid) begin
+      set_s2_r <= rd_set;
+    end
+  end
+
+  assign bank_s2  = set_s2_r[BANK_W-1:0];
+  assign words_s2 = i_ram_rdata[bank_s2];
+
+  // Compute the syndromes in S2
+  for (genvar way = 0; way < WAYS; way++) begin : g_check
+    tag_check_t check;
+
+    ehn_secded_enc #(
+        .DATA_W(SLC_TAG_ENTRY_W)
+    ) u_enc (
+        .i_data (words_s2[way][SLC_TAG_ENTRY_W-1:0]),
+        .o_check(check)
+    );
+
+    assign syndrome_s2[way] = check ^ words_s2[way][SLC_TAG_WAY_W-1:SLC_TAG_ENTRY_W];
+  end
+
+  // Hold the raw row and its syndromes until the next read, so that a pass
+  // held in S3 keeps its row
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_s3_r <= 1'b0;
+    end else begin
+      valid_s3_r <= rd_valid_s2_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (rd_valid_s2_r) begin
+      set_s3_r <= set_s2_r;
+      words_s3_r <= words_s2;
+      syndrome_s3_r <= syndrome_s2;
+    end
+  end
+
+  // Locate, classify and correct every way in S3
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      for (int bit_idx = 0; bit_idx < SLC_TAG_ENTRY_W; bit_idx++) begin
+        flip[way][bit_idx] = (syndrome_s3_r[way] == TAG_COLUMNS[bit_idx][SLC_TAG_CHK_W-1:0]);
+      end
+      o_row[way]  = words_s3_r[way][SLC_TAG_ENTRY_W-1:0] ^ flip[way];
+      single[way] = $onehot(syndrome_s3_r[way]) || (flip[way] != '0);
+      double[way] = (syndrome_s3_r[way] != '0) && !single[way];
+    end
+  end
+
+  assign o_single = single;
+  assign o_double = double;
+
+  // Pick the first uncorrectable way for the report
+  always_comb begin
+    first_double = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (double[way]) begin
+        first_double = WAY_W'(way);
+      end
+    end
+  end
+
+  // Rebuild the line address from the tag bits as read
+  assign first_double_tag = words_s3_r[first_double][SLC_TAG_W-1:0];
+  assign bad_line = LINE_ADDR_W'({first_double_tag, set_s3_r});
+
+  always_comb begin
+    set_info = '0;
+    set_info[SLC_SET_W-1:0] = set_s3_r;
+  end
+
+  // Report one cycle after S3, once per pass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_valid_r <= 1'b0;
+      ce_r <= 1'b0;
+    end else begin
+      err_valid_r <= valid_s3_r && (|double);
+      ce_r <= valid_s3_r && (|single);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (valid_s3_r) begin
+      err_r.sev  <= ERR_SEV_UNCORR;
+      err_r.addr <= {bad_line, LINE_OFF_W'(0)};
+      err_r.info <= {double, set_info, first_double};
+    end
+  end
+
+  assign o_err_valid = err_valid_r;
+  assign o_err = err_r;
+  assign o_ce = ce_r;
+
+  // Assertions
+  a_rd_wr_same_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_valid && i_wr_valid |-> rd_set[BANK_W-1:0] != wr_set[BANK_W-1:0])
+  else $error("SLC tag read and write to one bank in one cycle");
+
+  a_init_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_init_valid |-> !i_rd_valid && !i_wr_valid)
+  else $error("SLC tag init write overlaps a pass");
+
+  a_ram_single_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
+
+  a_control_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+      {i_rd_valid, i_wr_valid, i_init_valid}
+  ));
+
+endmodule
