@@ -75,45 +75,12 @@ module ehn_databuf_pool
     return result;
   endfunction
 
-  // The lower of two candidates, a valid one first
-  function automatic cand_t lower(input cand_t first, input cand_t second);
-    return (first.valid && (!second.valid || (first.line < second.line))) ? first : second;
-  endfunction
-
-  // The two lowest of the lines freed in one cycle, which are distinct. An
-  // invalid line counts as above every valid one.
-  function automatic cand_t [1:0] lowest_freed(input cand_t [FREES-1:0] lines);
-    logic [FREES-1:0][DB_LINE_W:0] key;
-    cand_t [1:0] result;
-    for (int f = 0; f < FREES; f++) begin
-      key[f] = {!lines[f].valid, lines[f].line};
-    end
-    if ((key[0] < key[1]) && (key[0] < key[2])) begin
-      result = {lower(lines[1], lines[2]), lines[0]};
-    end else if (key[1] < key[2]) begin
-      result = {lower(lines[0], lines[2]), lines[1]};
-    end else begin
-      result = {lower(lines[0], lines[1]), lines[2]};
-    end
-    return result;
-  endfunction
-
-  // The two lowest lines of two sets that share none, each given by its
-  // two lowest lines in order
-  function automatic cand_t [1:0] merge_two(input cand_t [1:0] left, input cand_t [1:0] right);
-    cand_t [1:0] result;
-    if (left[0].valid && (!right[0].valid || (left[0].line < right[0].line))) begin
-      result = {lower(left[1], right[0]), left[0]};
-    end else begin
-      result = {lower(left[0], right[1]), right[0]};
-    end
-    return result;
-  endfunction
-
   logic [DB_LINES-1:0] free_r;
   logic [DB_LINES-1:0] free_nxt;
   logic [DB_LINE_W:0] count_r;
   logic [DB_LINE_W:0] count_nxt;
+  logic [DB_LINE_W:0] avail_r;
+  logic [DB_LINE_W:0] avail_nxt;
   db_line_t [1:0] take_line_r;
   db_line_t [1:0] take_line_nxt;
   logic freed_r;
@@ -131,10 +98,6 @@ module ehn_databuf_pool
   logic [DB_LINES-1:0] take_mask;
   logic [DB_LINES-1:0] free_mask;
   logic [DB_LINES-1:0] beyond_mask;
-  cand_t [1:0] beyond;
-  cand_t [1:0] held;
-  cand_t [FREES-1:0] freed;
-  cand_t [1:0] freed_low;
   cand_t [2:0][1:0] pick;
   logic [OWNERS-1:0] owner_clear;
 
@@ -169,25 +132,16 @@ module ehn_databuf_pool
     end
   end
 
-  // Pick the two lowest free lines for the next cycle. The search runs on
-  // registers only, over the free lines above the two offered now. The lines
-  // freed now are merged in by compares, once for each number of lines taken
-  // now, and the takes from the tag pipe only select the result.
+  // Offer the two lowest lines that were free before this cycle's frees.
+  // The search runs on registers only, once for each number of lines taken
+  // now, so the takes only select the result. A line freed now is offered from
+  // the cycle after next, and the count offered to the tag pipe leaves it out
+  // until then.
   always_comb begin
-    beyond_mask = free_r & ~(DB_LINES'(1) << take_line_r[0]) & ~(DB_LINES'(1) << take_line_r[1]);
-    beyond = lowest_two(beyond_mask);
-    held[0] = '{valid: (free_r != '0), line: take_line_r[0]};
-    held[1] = '{
-        valid: ((free_r & ~(DB_LINES'(1) << take_line_r[0])) != '0),
-        line: take_line_r[1]
-    };
-    for (int f = 0; f < FREES; f++) begin
-      freed[f] = '{valid: free_valid[f], line: free_line[f]};
-    end
-    freed_low = lowest_freed(freed);
-    pick[0]   = merge_two(held, freed_low);
-    pick[1]   = merge_two({beyond[0], held[1]}, freed_low);
-    pick[2]   = merge_two(beyond, freed_low);
+    beyond_mask = free_r & ~(DB_LINES'(1) << take_line_r[0]);
+    pick[0] = lowest_two(free_r);
+    pick[1] = lowest_two(beyond_mask);
+    pick[2] = lowest_two(beyond_mask & ~(DB_LINES'(1) << take_line_r[1]));
     for (int k = 0; k < 2; k++) begin
       take_line_nxt[k] = pick[0][k].valid ? pick[0][k].line : '0;
       if (i_take_valid[1]) begin
@@ -198,10 +152,18 @@ module ehn_databuf_pool
     end
   end
 
+  always_comb begin
+    avail_nxt = count_r;
+    for (int k = 0; k < 2; k++) begin
+      avail_nxt = avail_nxt - (DB_LINE_W + 1)'(i_take_valid[k]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       free_r <= '1;
       count_r <= ALL_LINES;
+      avail_r <= ALL_LINES;
       take_line_r[0] <= DB_LINE_W'(0);
       take_line_r[1] <= DB_LINE_W'(1);
       freed_r <= 1'b0;
@@ -209,6 +171,7 @@ module ehn_databuf_pool
     end else begin
       free_r <= free_nxt;
       count_r <= count_nxt;
+      avail_r <= avail_nxt;
       take_line_r <= take_line_nxt;
       freed_r <= (owed_sat != '0);
       owed_r <= owed_sat - (DB_LINE_W + 1)'(owed_sat != '0);
@@ -225,7 +188,7 @@ module ehn_databuf_pool
     owed_sat = owed_total[DB_LINE_W+1] ? '1 : owed_total[DB_LINE_W:0];
   end
 
-  assign o_free_count = count_r;
+  assign o_free_count = avail_r;
   assign o_take_line = take_line_r;
   assign o_freed = freed_r;
   assign o_all_free = (count_r == ALL_LINES);
@@ -291,11 +254,11 @@ module ehn_databuf_pool
   // Assertions
   a_take_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_take_valid[0] |-> free_r[take_line_r[0]] && count_r != '0);
+                   i_take_valid[0] |-> free_r[take_line_r[0]] && avail_r != '0);
 
   a_take_pair :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_take_valid[1] |-> i_take_valid[0] && free_r[take_line_r[1]] && count_r >= 2);
+                   i_take_valid[1] |-> i_take_valid[0] && free_r[take_line_r[1]] && avail_r >= 2);
 
   a_take_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -70,7 +70,9 @@ module ehn_databuf_tx
     dat_op_e opcode;
     resp_t resp;
     logic [1:0] base_err;
-    logic [1:0][GRANS_PER_BEAT-1:0] bad;
+    logic [1:0] present;
+    logic [1:0] meta_double;
+    logic [1:0][GRANS_PER_BEAT-1:0] uncorrectable;
     txn_id_t dbid;
     beat_t [1:0] beat;
   } slot_t;
@@ -172,10 +174,10 @@ module ehn_databuf_tx
     );
   end
 
-  // Correct both beats and poison bad granules. The poison policy and the
-  // response code are applied on the way out, off the check path.
+  // Correct both beats. Bad granules are poisoned, and the poison policy and
+  // the response code applied, on the way out, which keeps the wide OR of the
+  // check off the RAM read path.
   logic [1:0] present;
-  logic [1:0][GRANS_PER_BEAT-1:0] bad;
   logic [1:0] meta_bad;
   logic any_single;
   logic [1:0] base_err;
@@ -183,8 +185,7 @@ module ehn_databuf_tx
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      present[b] = rd_any_r[b] && !rd_send_r.zero;
-      bad[b] = present[b] ? (dec_double[b] | {GRANS_PER_BEAT{dec_meta_double[b]}}) : '0;
+      present[b]  = rd_any_r[b] && !rd_send_r.zero;
       meta_bad[b] = present[b] && dec_meta_double[b];
     end
     any_single = (present[0] && ((dec_single[0] != '0) || dec_meta_single[0])) ||
@@ -199,7 +200,7 @@ module ehn_databuf_tx
     fill.dbid = rd_send_r.dbid;
     for (int b = 0; b < 2; b++) begin
       fill.beat[b].data   = present[b] ? dec_data[b] : '0;
-      fill.beat[b].poison = present[b] ? (bad[b] | (meta_bad[b] ? '1 : dec_meta[b].poison)) : '0;
+      fill.beat[b].poison = present[b] ? (meta_bad[b] ? '1 : dec_meta[b].poison) : '0;
 
       // A bad meta word sets every byte enable on the way out, which keeps
       // its wide fan-out off the RAM read path
@@ -219,7 +220,9 @@ module ehn_databuf_tx
       base_err = rd_line_err_r;
     end
     fill.base_err = base_err;
-    fill.bad = bad;
+    fill.present = present;
+    fill.meta_double = dec_meta_double;
+    fill.uncorrectable = dec_double;
   end
 
   // Register the check results and report errors from them a cycle after the
@@ -351,9 +354,16 @@ module ehn_databuf_tx
   logic any_poison;
   logic [1:0] out_err;
 
+  logic [1:0][GRANS_PER_BEAT-1:0] head_bad;
+  logic [1:0][GRANS_PER_BEAT-1:0] head_poison;
+
   always_comb begin
-    error_mode = i_poison_mode_err && (head.bad != '0);
-    any_poison = (head.beat[0].poison != '0) || (head.beat[1].poison != '0);
+    for (int b = 0; b < 2; b++) begin
+      head_bad[b] = head.present[b] ? (head.uncorrectable[b] | {GRANS_PER_BEAT{head.meta_double[b]}}) : '0;
+      head_poison[b] = head.beat[b].poison | head_bad[b];
+    end
+    error_mode = i_poison_mode_err && (head_bad != '0);
+    any_poison = (head_poison != '0);
     out_err = head.base_err;
     if ((any_poison || error_mode) && !out_err[1]) begin
       out_err = RESP_ERR_DERR;
@@ -368,7 +378,7 @@ module ehn_databuf_tx
     o_txdat.resp = head.resp;
     o_txdat.dbid = head.dbid;
     o_txdat.data_id = beat_r;
-    o_txdat.poison = error_mode ? '1 : head.beat[beat_r].poison;
+    o_txdat.poison = error_mode ? '1 : head_poison[beat_r];
     o_txdat.be = head.beat[beat_r].be | {BE_W{head.beat[beat_r].be_all}};
     o_txdat.data = error_mode ? '0 : head.beat[beat_r].data;
   end

@@ -70,18 +70,21 @@ module ehn_databuf_pool_fv
 `ifdef FORMAL
   wire [DB_LINES-1:0] peek_free;
   wire [DB_LINE_W:0] peek_owed;
+  wire [DB_LINE_W:0] peek_count;
   wire [OWNERS-1:0] peek_owner_has;
   wire db_line_t [OWNERS-1:0] peek_owner_line;
   wire owner_t [DB_LINES-1:0] peek_line_owner;
 `else
   logic [DB_LINES-1:0] peek_free;
   logic [DB_LINE_W:0] peek_owed;
+  logic [DB_LINE_W:0] peek_count;
   logic [OWNERS-1:0] peek_owner_has;
   db_line_t [OWNERS-1:0] peek_owner_line;
   owner_t [DB_LINES-1:0] peek_line_owner;
 
   assign peek_free = u_dut.free_r;
   assign peek_owed = u_dut.owed_r;
+  assign peek_count = u_dut.count_r;
   assign peek_owner_has = u_dut.owner_has_r;
   assign peek_owner_line = u_dut.owner_line_r;
   assign peek_line_owner = u_dut.line_owner_r;
@@ -181,7 +184,22 @@ module ehn_databuf_pool_fv
     end
   end
 
-  // Lowest and second-lowest free lines of the reference
+  // Lines offered: those free in the previous cycle and not taken then
+  logic [DB_LINES-1:0] offer_r;
+  logic [DB_LINE_W:0] model_avail_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      offer_r <= '1;
+      model_avail_r <= ALL_LINES;
+    end else begin
+      offer_r <= ~held_r & ~take_mask;
+      model_avail_r <= model_free_r - (DB_LINE_W + 1)'(i_take_valid[0]) -
+          (DB_LINE_W + 1)'(i_take_valid[1]);
+    end
+  end
+
+  // Lowest and second-lowest offered lines of the reference
   db_line_t first_free;
   db_line_t second_free;
 
@@ -189,7 +207,7 @@ module ehn_databuf_pool_fv
     first_free  = '0;
     second_free = '0;
     for (int l = DB_LINES - 1; l >= 0; l--) begin
-      if (!held_r[l]) begin
+      if (offer_r[l]) begin
         second_free = first_free;
         first_free  = DB_LINE_W'(l);
       end
@@ -210,10 +228,10 @@ module ehn_databuf_pool_fv
   assign take_fresh = (!i_take_valid[0] || !held_r[take_line[0]]) &&
       (!i_take_valid[1] || (!held_r[take_line[1]] && take_line[1] != take_line[0]));
   assign mask_right = (peek_free == ~held_r);
-  assign count_right = (free_count == model_free_r);
-  assign mask_count_right = (32'(free_count) == $countones(peek_free));
-  assign lines_left = (held_r != '1);
-  assign two_lines_left = ((~held_r & (~held_r - 1'b1)) != '0);
+  assign count_right = (free_count == model_avail_r);
+  assign mask_count_right = (32'(free_count) == $countones(peek_free & offer_r));
+  assign lines_left = (offer_r != '0);
+  assign two_lines_left = ((offer_r & (offer_r - 1'b1)) != '0);
   assign picks_right = (take_line[0] == first_free) && (take_line[1] == second_free);
   assign owed_right = (owed_r == OWED_W'(peek_owed) + OWED_W'(freed));
   assign look_right = !look_has || (held_r[look_line] && held_owner_r[look_line] == i_look_owner);
@@ -281,6 +299,10 @@ module ehn_databuf_pool_fv
       f_take_fresh : assert (take_fresh);
       f_mask : assert (mask_right);
       f_count : assert (count_right);
+      f_count_free : assert (peek_count == model_free_r);
+      f_model_free : assert (32'(model_free_r) == $countones(~held_r));
+      f_offer_held : assert ((offer_r & held_r) == '0);
+      f_offer_count : assert (32'(model_avail_r) == $countones(offer_r));
       f_count_mask : assert (mask_count_right);
       f_all_free : assert (all_free == (held_r == '0));
       f_picks : assert (picks_right);
@@ -303,7 +325,17 @@ module ehn_databuf_pool_fv
 
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_right)
-  else $error("free count %0d, expected %0d", free_count, model_free_r);
+  else $error("free count %0d, expected %0d", free_count, model_avail_r);
+
+  a_count_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) peek_count == model_free_r)
+  else $error("free lines counted %0d, expected %0d", peek_count, model_free_r);
+
+  a_offer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(model_free_r) == $countones(~held_r) && (offer_r & held_r) == '0 &&
+                   32'(model_avail_r) == $countones(offer_r))
+  else $error("offered lines %h disagree with the lines handed out", offer_r);
 
   a_count_mask :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mask_count_right)
