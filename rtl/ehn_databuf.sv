@@ -15,6 +15,7 @@ module ehn_databuf
     output db_line_t [1:0] o_take_line,
     input logic [1:0] i_take_valid,
     input owner_t [1:0] i_take_owner,
+    input line_addr_t [1:0] i_take_addr,
     input logic i_trk_free_valid,
     input db_line_t i_trk_free_line,
     input logic i_vb_free_valid,
@@ -233,6 +234,32 @@ module ehn_databuf
     end
   end
 
+  // Keep the line address of every line from its take
+  line_addr_t [DB_LINES-1:0] line_addr_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (i_take_valid[k]) begin
+        line_addr_r[o_take_line[k]] <= i_take_addr[k];
+      end
+    end
+  end
+
+  // Log a checked line's errors with its address. The line field of a record
+  // sits in info bits 29:24, and a routing error names no line.
+  localparam int INFO_LINE_LSB = 24;
+
+  err_rpt_t [ERR_IN-1:0] err_addressed;
+
+  always_comb begin
+    err_addressed = err_in;
+    for (int s = 1; s < ERR_IN; s++) begin
+      err_addressed[s].addr = {
+        line_addr_r[err_in[s].info[INFO_LINE_LSB+:DB_LINE_W]], LINE_OFF_W'(0)
+      };
+    end
+  end
+
   // Merge the error records
   ehn_err_merge #(
       .N(ERR_IN)
@@ -240,7 +267,7 @@ module ehn_databuf
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_valid(err_in_valid),
-      .i_rpt  (err_in),
+      .i_rpt  (err_addressed),
       .o_valid(o_err_valid),
       .o_rpt  (o_err)
   );

@@ -247,6 +247,7 @@ module ehn_top
   db_line_t [1:0] db_take_line;
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
+  line_addr_t [1:0] db_take_addr;
   logic db_freed;
   logic trk_free_valid;
   db_line_t trk_free_line;
@@ -668,6 +669,12 @@ module ehn_top
   // Shared data buffer. A posted memory write takes over its line.
   assign mem_handoff = mem_valid && mem.write;
 
+  // Name the line of each take for the error records. A tracker entry takes
+  // for its pass, whose address the memory command carries in S5, and the
+  // victim buffer for the victim's line.
+  assign db_take_addr[0] = (32'(db_take_owner[0]) < TRK_ENTRIES) ? mem.addr : vb_alloc.addr;
+  assign db_take_addr[1] = vb_alloc.addr;
+
   ehn_databuf u_databuf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -681,6 +688,7 @@ module ehn_top
       .o_take_line       (db_take_line),
       .i_take_valid      (db_take_valid),
       .i_take_owner      (db_take_owner),
+      .i_take_addr       (db_take_addr),
       .i_trk_free_valid  (trk_free_valid),
       .i_trk_free_line   (trk_free_line),
       .i_vb_free_valid   (vb_free_valid),
