@@ -63,15 +63,18 @@ module ehn_databuf_slc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
+      rd_any_r   <= '0;
     end else begin
       rd_valid_r <= o_grant;
+      if (o_grant) begin
+        rd_any_r <= i_beat_any[i_rd_line];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (o_grant) begin
       rd_line_r <= i_rd_line;
-      rd_any_r  <= i_beat_any[i_rd_line];
     end
   end
 

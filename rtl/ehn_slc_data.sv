@@ -109,7 +109,7 @@ module ehn_slc_data
   logic [COUNT_W-1:0] queue_count;
 
   assign queue_push   = i_dcmd_valid;
-  assign o_dcmd_ready = (queue_count <= COUNT_W'(QUEUE_DEPTH - QUEUE_ROOM));
+  assign o_dcmd_ready = i_rst_n && (queue_count <= COUNT_W'(QUEUE_DEPTH - QUEUE_ROOM));
 
   ehn_fifo #(
       .WIDTH($bits(slc_dcmd_t)),
