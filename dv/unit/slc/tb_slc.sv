@@ -435,8 +435,8 @@ module tb_slc;
             end
           end
           latency_seen.push_back(cycle - e.sent);
-          busy_line[ddone.set][ddone.way]--;
-          if (ddone.op == SLC_DCMD_WRITE) write_busy[ddone.set][ddone.way]--;
+          busy_line[ddone.set[SET_W-1:0]][ddone.way]--;
+          if (ddone.op == SLC_DCMD_WRITE) write_busy[ddone.set[SET_W-1:0]][ddone.way]--;
           db_busy[ddone.line] = 1'b0;
         end
         poison_for_head = 1'b0;
@@ -452,7 +452,7 @@ module tb_slc;
                 maint.set == expect_q[0].done.set && maint.way == expect_q[0].done.way &&
                         maint.addr == expect_q[0].done.addr && maint.bad == expect_q[0].done.bad,
                 $sformatf("poison request %p for done %p", maint, expect_q[0].done));
-            tag_poison[maint.set][maint.way] |= maint.bad;
+            tag_poison[maint.set[SET_W-1:0]][maint.way] |= maint.bad;
           end
           poison_for_head = 1'b1;
         end else if (maint.kind == MAINT_SCRUB) begin

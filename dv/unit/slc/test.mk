@@ -1,11 +1,12 @@
 # SLC unit test
 
 SLC_FILES := dv/unit/slc/files.f
+SLC_DB_FILES := dv/unit/slc/files_databuf.f
 SLC_SEED := 1
 
-TESTS += test-slc test-slc-verilator
+TESTS += test-slc test-slc-verilator test-slc-databuf
 
-.PHONY: test-slc test-slc-verilator
+.PHONY: test-slc test-slc-verilator test-slc-databuf
 
 test-slc:
 	@mkdir -p $(BUILD)/$@
@@ -17,3 +18,8 @@ test-slc-verilator:
 	@echo "$@: Verilator build, seed $(SLC_SEED)"
 	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(SLC_FILES) --top-module tb_slc > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SLC_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
+test-slc-databuf:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(SLC_SEED)"
+	$(SIM_RUN) -f $(SLC_DB_FILES) --top tb_slc_databuf --seed $(SLC_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
