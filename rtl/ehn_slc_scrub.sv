@@ -35,7 +35,7 @@ module ehn_slc_scrub
   logic scrub_valid_r;
 
   // Count the interval while the scrubber is on and no drain is requested
-  assign step_due = i_scrub_en && !i_drain_req && (wait_r >= i_scrub_interval);
+  assign step_due = i_scrub_en && !i_drain_req && ((17'(wait_r) + 17'd1) >= 17'(i_scrub_interval));
 
   // Raise a scrub step only while no poison request is shown, so that a
   // request shown stays as it is until it is taken

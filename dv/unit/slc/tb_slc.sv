@@ -791,7 +791,7 @@ module tb_slc;
     cfg.scrub_en = 1'b1;
     steps = scrub_taken;
     repeat (200) @(negedge clk);
-    expect_true(scrub_taken - steps >= 20 && scrub_taken - steps <= 34, $sformatf(
+    expect_true(scrub_taken - steps >= 32 && scrub_taken - steps <= 34, $sformatf(
                 "%0d scrub steps in 200 cycles at interval 6", scrub_taken - steps));
     drain_req = 1'b1;
     repeat (3) @(negedge clk);
