@@ -303,10 +303,11 @@ module ehn_databuf_tx
   logic  push;
   logic  pop;
   logic  present_beat;
+  slot_t head_stored;
   slot_t head;
 
   assign head_slot = head_r;
-  assign head = slot_r[head_slot];
+  assign head_stored = slot_r[head_slot];
   assign tail_slot = head_r ^ (count_r != 2'd0);
   assign push = rd_valid_r;
   assign present_beat = o_txdat_valid && i_txdat_ready;
@@ -355,15 +356,20 @@ module ehn_databuf_tx
   logic [1:0] out_err;
 
   logic [1:0][GRANS_PER_BEAT-1:0] head_bad;
-  logic [1:0][GRANS_PER_BEAT-1:0] head_poison;
+
+  // Poison the bad granules of the line at the head
+  always_comb begin
+    head = head_stored;
+    for (int b = 0; b < 2; b++) begin
+      head_bad[b] = head.present[b] ?
+          (head.uncorrectable[b] | {GRANS_PER_BEAT{head.meta_double[b]}}) : '0;
+      head.beat[b].poison = head.beat[b].poison | head_bad[b];
+    end
+  end
 
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      head_bad[b] = head.present[b] ? (head.uncorrectable[b] | {GRANS_PER_BEAT{head.meta_double[b]}}) : '0;
-      head_poison[b] = head.beat[b].poison | head_bad[b];
-    end
     error_mode = i_poison_mode_err && (head_bad != '0);
-    any_poison = (head_poison != '0);
+    any_poison = (head.beat[0].poison != '0) || (head.beat[1].poison != '0);
     out_err = head.base_err;
     if ((any_poison || error_mode) && !out_err[1]) begin
       out_err = RESP_ERR_DERR;
@@ -378,7 +384,7 @@ module ehn_databuf_tx
     o_txdat.resp = head.resp;
     o_txdat.dbid = head.dbid;
     o_txdat.data_id = beat_r;
-    o_txdat.poison = error_mode ? '1 : head_poison[beat_r];
+    o_txdat.poison = error_mode ? '1 : head.beat[beat_r].poison;
     o_txdat.be = head.beat[beat_r].be | {BE_W{head.beat[beat_r].be_all}};
     o_txdat.data = error_mode ? '0 : head.beat[beat_r].data;
   end
