@@ -39,40 +39,77 @@ module ehn_databuf_pool
   // A line that may be offered next
   typedef struct packed {
     logic valid;
+    logic [DB_LINES-1:0] onehot;
     db_line_t line;
   } cand_t;
 
+  localparam int SEARCH_GROUPS = 8;
+  localparam int GROUP_LINES = DB_LINES / SEARCH_GROUPS;
+  localparam int GROUP_W = $clog2(GROUP_LINES);
+
+  typedef logic [GROUP_LINES-1:0] group_mask_t;
+
   // Prefix OR, where bit i is set when any bit at or below i is set
-  function automatic logic [DB_LINES-1:0] prefix_or(input logic [DB_LINES-1:0] value);
-    logic [DB_LINES-1:0] result;
+  function automatic group_mask_t prefix_or(input group_mask_t value);
+    group_mask_t result;
     result = value;
-    for (int span = 1; span < DB_LINES; span = span * 2) begin
+    for (int span = 1; span < GROUP_LINES; span = span * 2) begin
       result = result | (result << span);
     end
     return result;
   endfunction
 
-  function automatic db_line_t encode(input logic [DB_LINES-1:0] onehot);
-    db_line_t result;
+  function automatic logic [GROUP_W-1:0] encode(input group_mask_t onehot);
+    logic [GROUP_W-1:0] result;
     result = '0;
-    for (int i = 0; i < DB_LINES; i++) begin
-      result = result | ({DB_LINE_W{onehot[i]}} & DB_LINE_W'(i));
+    for (int i = 0; i < GROUP_LINES; i++) begin
+      result = result | ({GROUP_W{onehot[i]}} & GROUP_W'(i));
     end
     return result;
   endfunction
 
-  // The two lowest set bits, as candidate lines
-  function automatic cand_t [1:0] lowest_two(input logic [DB_LINES-1:0] lines);
-    logic [DB_LINES-1:0] first;
-    logic [DB_LINES-1:0] rest;
-    logic [DB_LINES-1:0] second;
+  // The two lower of two candidate pairs, the first pair from lower lines
+  function automatic cand_t [1:0] merge_two(input cand_t [1:0] low, input cand_t [1:0] high);
     cand_t [1:0] result;
-    first = lines & ~(prefix_or(lines) << 1);
-    rest = lines & ~first;
-    second = rest & ~(prefix_or(rest) << 1);
-    result[0] = '{valid: (lines != '0), line: encode(first)};
-    result[1] = '{valid: (rest != '0), line: encode(second)};
+    result[0] = low[0].valid ? low[0] : high[0];
+    result[1] = low[1].valid ? low[1] : (low[0].valid ? high[0] : high[1]);
     return result;
+  endfunction
+
+  // The two lowest set bits, as candidate lines. Each group of lines is
+  // searched apart and the groups are merged as a tree, which keeps the two
+  // chained searches short.
+  function automatic cand_t [1:0] lowest_two(input logic [DB_LINES-1:0] lines);
+    group_mask_t part;
+    group_mask_t first;
+    group_mask_t rest;
+    group_mask_t second;
+    cand_t [SEARCH_GROUPS-1:0][1:0] group_pick;
+    cand_t [3:0][1:0] quarter;
+    cand_t [1:0][1:0] half;
+    for (int g = 0; g < SEARCH_GROUPS; g++) begin
+      part = lines[g*GROUP_LINES+:GROUP_LINES];
+      first = part & ~(prefix_or(part) << 1);
+      rest = part & ~first;
+      second = rest & ~(prefix_or(rest) << 1);
+      group_pick[g][0] = '{
+          valid: (part != '0),
+          onehot: DB_LINES'(first) << (g * GROUP_LINES),
+          line: DB_LINE_W'(g * GROUP_LINES) | DB_LINE_W'(encode(first))
+      };
+      group_pick[g][1] = '{
+          valid: (rest != '0),
+          onehot: DB_LINES'(second) << (g * GROUP_LINES),
+          line: DB_LINE_W'(g * GROUP_LINES) | DB_LINE_W'(encode(second))
+      };
+    end
+    for (int pair = 0; pair < 4; pair++) begin
+      quarter[pair] = merge_two(group_pick[2*pair], group_pick[2*pair+1]);
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      half[pair] = merge_two(quarter[2*pair], quarter[2*pair+1]);
+    end
+    return merge_two(half[0], half[1]);
   endfunction
 
   logic [DB_LINES-1:0] free_r;
@@ -83,6 +120,8 @@ module ehn_databuf_pool
   logic [DB_LINE_W:0] avail_nxt;
   db_line_t [1:0] take_line_r;
   db_line_t [1:0] take_line_nxt;
+  logic [1:0][DB_LINES-1:0] take_onehot_r;
+  logic [1:0][DB_LINES-1:0] take_onehot_nxt;
   logic freed_r;
   logic [DB_LINE_W:0] owed_r;
   logic [DB_LINE_W+1:0] owed_total;
@@ -110,7 +149,7 @@ module ehn_databuf_pool
     free_mask = '0;
     for (int k = 0; k < 2; k++) begin
       if (i_take_valid[k]) begin
-        take_mask[take_line_r[k]] = 1'b1;
+        take_mask = take_mask | take_onehot_r[k];
       end
     end
     for (int f = 0; f < FREES; f++) begin
@@ -136,18 +175,22 @@ module ehn_databuf_pool
   // The search runs on registers only, once for each number of lines taken
   // now, so the takes only select the result. A line freed now is offered from
   // the cycle after next, and the count offered to the tag pipe leaves it out
-  // until then.
+  // until then. The offered lines are also kept one-hot, so that no decoder
+  // sits in front of the search.
   always_comb begin
-    beyond_mask = free_r & ~(DB_LINES'(1) << take_line_r[0]);
+    beyond_mask = free_r & ~take_onehot_r[0];
     pick[0] = lowest_two(free_r);
     pick[1] = lowest_two(beyond_mask);
-    pick[2] = lowest_two(beyond_mask & ~(DB_LINES'(1) << take_line_r[1]));
+    pick[2] = lowest_two(beyond_mask & ~take_onehot_r[1]);
     for (int k = 0; k < 2; k++) begin
-      take_line_nxt[k] = pick[0][k].valid ? pick[0][k].line : '0;
+      take_line_nxt[k]   = pick[0][k].valid ? pick[0][k].line : '0;
+      take_onehot_nxt[k] = pick[0][k].onehot;
       if (i_take_valid[1]) begin
-        take_line_nxt[k] = pick[2][k].valid ? pick[2][k].line : '0;
+        take_line_nxt[k]   = pick[2][k].valid ? pick[2][k].line : '0;
+        take_onehot_nxt[k] = pick[2][k].onehot;
       end else if (i_take_valid[0]) begin
-        take_line_nxt[k] = pick[1][k].valid ? pick[1][k].line : '0;
+        take_line_nxt[k]   = pick[1][k].valid ? pick[1][k].line : '0;
+        take_onehot_nxt[k] = pick[1][k].onehot;
       end
     end
   end
@@ -166,6 +209,8 @@ module ehn_databuf_pool
       avail_r <= ALL_LINES;
       take_line_r[0] <= DB_LINE_W'(0);
       take_line_r[1] <= DB_LINE_W'(1);
+      take_onehot_r[0] <= DB_LINES'(1);
+      take_onehot_r[1] <= DB_LINES'(2);
       freed_r <= 1'b0;
       owed_r <= '0;
     end else begin
@@ -173,6 +218,7 @@ module ehn_databuf_pool
       count_r <= count_nxt;
       avail_r <= avail_nxt;
       take_line_r <= take_line_nxt;
+      take_onehot_r <= take_onehot_nxt;
       freed_r <= (owed_sat != '0);
       owed_r <= owed_sat - (DB_LINE_W + 1)'(owed_sat != '0);
     end
@@ -277,6 +323,11 @@ module ehn_databuf_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == (DB_LINE_W + 1)'($countones(
       free_r
   )));
+
+  a_onehot_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (avail_r == '0 || take_onehot_r[0] == (DB_LINES'(1) << take_line_r[0])) &&
+                   (avail_r < 2 || take_onehot_r[1] == (DB_LINES'(1) << take_line_r[1])));
 
   a_look_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_look_owner) < OWNERS);

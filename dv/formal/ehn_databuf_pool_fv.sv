@@ -71,6 +71,7 @@ module ehn_databuf_pool_fv
   wire [DB_LINES-1:0] peek_free;
   wire [DB_LINE_W:0] peek_owed;
   wire [DB_LINE_W:0] peek_count;
+  wire [1:0][DB_LINES-1:0] peek_onehot;
   wire [OWNERS-1:0] peek_owner_has;
   wire db_line_t [OWNERS-1:0] peek_owner_line;
   wire owner_t [DB_LINES-1:0] peek_line_owner;
@@ -78,6 +79,7 @@ module ehn_databuf_pool_fv
   logic [DB_LINES-1:0] peek_free;
   logic [DB_LINE_W:0] peek_owed;
   logic [DB_LINE_W:0] peek_count;
+  logic [1:0][DB_LINES-1:0] peek_onehot;
   logic [OWNERS-1:0] peek_owner_has;
   db_line_t [OWNERS-1:0] peek_owner_line;
   owner_t [DB_LINES-1:0] peek_line_owner;
@@ -85,6 +87,7 @@ module ehn_databuf_pool_fv
   assign peek_free = u_dut.free_r;
   assign peek_owed = u_dut.owed_r;
   assign peek_count = u_dut.count_r;
+  assign peek_onehot = u_dut.take_onehot_r;
   assign peek_owner_has = u_dut.owner_has_r;
   assign peek_owner_line = u_dut.owner_line_r;
   assign peek_line_owner = u_dut.line_owner_r;
@@ -223,6 +226,7 @@ module ehn_databuf_pool_fv
   logic count_right;
   logic picks_right;
   logic owed_right;
+  logic onehot_right;
   logic look_right;
 
   assign take_fresh = (!i_take_valid[0] || !held_r[take_line[0]]) &&
@@ -233,6 +237,8 @@ module ehn_databuf_pool_fv
   assign lines_left = (offer_r != '0);
   assign two_lines_left = ((offer_r & (offer_r - 1'b1)) != '0);
   assign picks_right = (take_line[0] == first_free) && (take_line[1] == second_free);
+  assign onehot_right = (!lines_left || (peek_onehot[0] == (DB_LINES'(1) << take_line[0]))) &&
+      (!two_lines_left || (peek_onehot[1] == (DB_LINES'(1) << take_line[1])));
   assign owed_right = (owed_r == OWED_W'(peek_owed) + OWED_W'(freed));
   assign look_right = !look_has || (held_r[look_line] && held_owner_r[look_line] == i_look_owner);
 
@@ -300,6 +306,7 @@ module ehn_databuf_pool_fv
       f_mask : assert (mask_right);
       f_count : assert (count_right);
       f_count_free : assert (peek_count == model_free_r);
+      f_onehot : assert (onehot_right);
       f_model_free : assert (32'(model_free_r) == $countones(~held_r));
       f_offer_held : assert ((offer_r & held_r) == '0);
       f_offer_count : assert (32'(model_avail_r) == $countones(offer_r));
@@ -326,6 +333,11 @@ module ehn_databuf_pool_fv
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_right)
   else $error("free count %0d, expected %0d", free_count, model_avail_r);
+
+  a_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) onehot_right)
+  else $error("offered lines kept one-hot as %h, expected lines %0d and %0d", peek_onehot,
+               take_line[0], take_line[1]);
 
   a_count_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) peek_count == model_free_r)
