@@ -65,6 +65,23 @@ module ehn_databuf
 
   assign unused_cfg = ^i_cfg;
 
+  // Drop the owner link of a handed-off line a cycle late, which keeps the
+  // tag pipe's dispatch off the owner map. The line stays taken meanwhile.
+  logic handoff_valid_r;
+  db_line_t handoff_line_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      handoff_valid_r <= 1'b0;
+    end else begin
+      handoff_valid_r <= i_handoff_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    handoff_line_r <= i_handoff_line;
+  end
+
   // Line pool
   owner_t look_owner;
   logic look_has;
@@ -84,8 +101,8 @@ module ehn_databuf
       .i_trk_free_line (i_trk_free_line),
       .i_vb_free_valid (i_vb_free_valid),
       .i_vb_free_line  (i_vb_free_line),
-      .i_handoff_valid (i_handoff_valid),
-      .i_handoff_line  (i_handoff_line),
+      .i_handoff_valid (handoff_valid_r),
+      .i_handoff_line  (handoff_line_r),
       .i_rel_valid     (rel_valid),
       .i_rel_line      (rel_line),
       .o_freed         (o_freed),
