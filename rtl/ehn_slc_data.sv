@@ -52,11 +52,12 @@ module ehn_slc_data
   localparam int QUEUE_ROOM = 4;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
   localparam int CHECKED_DEPTH = 5;
-  localparam int CHECKED_W = $clog2(CHECKED_DEPTH);
+  localparam int BACK_DEPTH = CHECKED_DEPTH - 1;
+  localparam int BACK_W = $clog2(BACK_DEPTH);
   localparam int WDATA_DEPTH = 4;
   localparam int WDATA_COUNT_W = $clog2(WDATA_DEPTH + 1);
   localparam int GRAN_BYTES = GRAN_W / 8;
-  localparam logic [CHECKED_W-1:0] CHECKED_LAST = CHECKED_W'(CHECKED_DEPTH - 1);
+  localparam logic [BACK_W-1:0] BACK_LAST = BACK_W'(BACK_DEPTH - 1);
 
   typedef logic [GRANS_PER_LINE-1:0] gran_mask_t;
   typedef logic [GRANS_PER_LINE-1:0][GRAN_ECC_W-1:0] line_words_t;
@@ -80,6 +81,19 @@ module ehn_slc_data
 
   // Row and bank of a command, which read only its set and way
   /* verilator lint_off UNUSEDSIGNAL */
+  // Bytes of a write's data-buffer line
+  typedef struct packed {
+    logic [BEATS_PER_LINE*BE_W-1:0] be;
+    logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] data;
+  } write_line_t;
+
+  // Byte-enable and poison summary of a write's data-buffer line
+  typedef struct packed {
+    gran_mask_t full;
+    gran_mask_t touched;
+    gran_mask_t poison;
+  } write_sum_t;
+
   function automatic bank_t bank_of(input slc_dcmd_t cmd);
     return cmd.set[BANK_W-1:0];
   endfunction
@@ -133,7 +147,8 @@ module ehn_slc_data
   logic wdata_push_ready;
   logic wdata_valid;
   logic wdata_pop;
-  slc_db_rdata_t wdata;
+  write_line_t wdata;
+  write_line_t wdata_in;
   logic [WDATA_COUNT_W-1:0] wdata_count;
   logic head_write;
 
@@ -157,15 +172,49 @@ module ehn_slc_data
     end
   end
 
+  // Keep the write's summary in a narrow queue of its own, so that the done
+  // logic never waits on the select of the wide one
+  write_sum_t sum_in;
+  write_sum_t wsum;
+  logic sum_push_ready;
+  logic sum_valid;
+  logic [WDATA_COUNT_W-1:0] sum_count;
+
+  always_comb begin
+    for (int g = 0; g < GRANS_PER_LINE; g++) begin
+      sum_in.full[g] = (i_dbrd_data.be[g*GRAN_BYTES+:GRAN_BYTES] == '1);
+      sum_in.touched[g] = (i_dbrd_data.be[g*GRAN_BYTES+:GRAN_BYTES] != '0);
+    end
+    sum_in.poison = i_dbrd_data.poison;
+  end
+
   ehn_fifo #(
-      .WIDTH($bits(slc_db_rdata_t)),
+      .WIDTH($bits(write_sum_t)),
+      .DEPTH(WDATA_DEPTH)
+  ) u_wsum (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(wdata_push),
+      .o_push_ready(sum_push_ready),
+      .i_push_data (sum_in),
+      .o_pop_valid (sum_valid),
+      .i_pop_ready (wdata_pop),
+      .o_pop_data  (wsum),
+      .o_count     (sum_count)
+  );
+
+  assign wdata_in.be   = i_dbrd_data.be;
+  assign wdata_in.data = i_dbrd_data.data;
+
+  ehn_fifo #(
+      .WIDTH($bits(write_line_t)),
       .DEPTH(WDATA_DEPTH)
   ) u_wdata (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
       .i_push_valid(wdata_push),
       .o_push_ready(wdata_push_ready),
-      .i_push_data (i_dbrd_data),
+      .i_push_data (wdata_in),
       .o_pop_valid (wdata_valid),
       .i_pop_ready (wdata_pop),
       .o_pop_data  (wdata),
@@ -181,17 +230,23 @@ module ehn_slc_data
   flight_t c_r;
   logic [SLC_DATA_ROW_W-1:0] c_raw_r;
 
-  // Checked lines
-  logic [CHECKED_DEPTH-1:0] cf_valid_r;
-  checked_t [CHECKED_DEPTH-1:0] cf_r;
-  logic [CHECKED_W-1:0] cf_head_r;
-  logic [CHECKED_W-1:0] cf_tail_r;
-  logic [CHECKED_W:0] cf_count_r;
+  // Checked lines: the oldest in a register of its own, the others behind it
+  logic out_valid_r;
+  checked_t out_r;
+  checked_t out;
+  logic out_valid;
+  logic [BACK_DEPTH-1:0] back_valid_r;
+  checked_t [BACK_DEPTH-1:0] back_r;
+  logic [BACK_W-1:0] back_head_r;
+  logic [BACK_W-1:0] back_tail_r;
+  logic [BACK_W:0] back_count_r;
+  logic back_push;
+  logic back_pop;
+  logic out_load;
+  checked_t back_head;
   logic cf_push;
   logic cf_pop;
   checked_t cf_in;
-  checked_t out;
-  logic out_valid;
 
   // Bank write-back register
   logic wb_valid_r;
@@ -217,15 +272,18 @@ module ehn_slc_data
     hazard = (a1_valid_r && same_row(a1_r.cmd, head)) || (a2_valid_r && same_row(a2_r.cmd, head)) ||
         (c_valid_r && same_row(c_r.cmd, head)) ||
         (wb_valid_r && wb_bank_r == head_bank && wb_row_r == row_of(head));
-    for (int i = 0; i < CHECKED_DEPTH; i++) begin
-      if (cf_valid_r[i] && same_row(cf_r[i].cmd, head)) begin
+    if (out_valid_r && same_row(out_r.cmd, head)) begin
+      hazard = 1'b1;
+    end
+    for (int i = 0; i < BACK_DEPTH; i++) begin
+      if (back_valid_r[i] && same_row(back_r[i].cmd, head)) begin
         hazard = 1'b1;
       end
     end
   end
 
-  assign in_flight_full = (32'(a1_valid_r) + 32'(a2_valid_r) + 32'(c_valid_r) + 32'(cf_count_r)) >=
-      CHECKED_DEPTH;
+  assign in_flight_full = (32'(a1_valid_r) + 32'(a2_valid_r) + 32'(c_valid_r) +
+                           32'(back_count_r) + 32'(out_valid_r)) >= CHECKED_DEPTH;
 
   // Issue the head to its bank. A pending write-back keeps its bank.
   assign issue = head_valid && (!head_write || fetch_have_r) && !hazard && !in_flight_full &&
@@ -368,47 +426,69 @@ module ehn_slc_data
   assign o_err = err_r;
   assign o_ce = ce_r;
 
-  // Checked-line queue. Entries are updated in place by scrub cancels.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      cf_valid_r <= '0;
-      cf_head_r  <= '0;
-      cf_tail_r  <= '0;
-      cf_count_r <= '0;
-    end else begin
-      if (cf_push) begin
-        cf_valid_r[cf_tail_r] <= 1'b1;
-        cf_tail_r <= (cf_tail_r == CHECKED_LAST) ? '0 : cf_tail_r + 1'b1;
+  // Checked-line queue. A line goes straight to the output register when it
+  // and the queue behind it are empty. Entries are updated in place by scrub
+  // cancels.
+  assign out_load = !out_valid_r || cf_pop;
+  assign back_pop = out_load && (back_count_r != '0);
+  assign back_push = cf_push && !(out_load && (back_count_r == '0));
+
+  always_comb begin
+    back_head = '0;
+    for (int i = 0; i < BACK_DEPTH; i++) begin
+      if (back_head_r == BACK_W'(i)) begin
+        back_head = back_r[i];
       end
-      if (cf_pop) begin
-        cf_valid_r[cf_head_r] <= 1'b0;
-        cf_head_r <= (cf_head_r == CHECKED_LAST) ? '0 : cf_head_r + 1'b1;
-      end
-      cf_count_r <= cf_count_r + (CHECKED_W + 1)'(cf_push) - (CHECKED_W + 1)'(cf_pop);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < CHECKED_DEPTH; i++) begin
-      if (cf_push && cf_tail_r == CHECKED_W'(i)) begin
-        cf_r[i] <= cf_in;
-      end else if (cancels(cf_r[i].cmd, cf_valid_r[i], i_dcmd)) begin
-        cf_r[i].cancel <= 1'b1;
+    if (!i_rst_n) begin
+      out_valid_r  <= 1'b0;
+      back_valid_r <= '0;
+      back_head_r  <= '0;
+      back_tail_r  <= '0;
+      back_count_r <= '0;
+    end else begin
+      if (out_load) begin
+        out_valid_r <= back_pop || cf_push;
+      end
+      if (back_push) begin
+        back_valid_r[back_tail_r] <= 1'b1;
+        back_tail_r <= (back_tail_r == BACK_LAST) ? '0 : back_tail_r + 1'b1;
+      end
+      if (back_pop) begin
+        back_valid_r[back_head_r] <= 1'b0;
+        back_head_r <= (back_head_r == BACK_LAST) ? '0 : back_head_r + 1'b1;
+      end
+      back_count_r <= back_count_r + (BACK_W + 1)'(back_push) - (BACK_W + 1)'(back_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (back_pop) begin
+      out_r <= back_head;
+      out_r.cancel <= back_head.cancel || cancels(back_head.cmd, 1'b1, i_dcmd);
+    end else if (out_load && cf_push) begin
+      out_r <= cf_in;
+    end else if (cancels(out_r.cmd, out_valid_r, i_dcmd)) begin
+      out_r.cancel <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < BACK_DEPTH; i++) begin
+      if (back_push && back_tail_r == BACK_W'(i)) begin
+        back_r[i] <= cf_in;
+      end else if (cancels(back_r[i].cmd, back_valid_r[i], i_dcmd)) begin
+        back_r[i].cancel <= 1'b1;
       end
     end
   end
 
   // Output stage on the oldest checked line
-  always_comb begin
-    out = '0;
-    for (int i = 0; i < CHECKED_DEPTH; i++) begin
-      if (cf_head_r == CHECKED_W'(i)) begin
-        out = cf_r[i];
-      end
-    end
-  end
-
-  assign out_valid = (cf_count_r != '0);
+  assign out = out_r;
+  assign out_valid = out_valid_r;
 
   logic out_to_db;
   logic out_write;
@@ -426,14 +506,14 @@ module ehn_slc_data
   // eight bytes are written with clean data.
   always_comb begin
     for (int g = 0; g < GRANS_PER_LINE; g++) begin
-      full[g] = (wdata.be[g*GRAN_BYTES+:GRAN_BYTES] == '1);
-      touched[g] = (wdata.be[g*GRAN_BYTES+:GRAN_BYTES] != '0);
+      full[g] = wsum.full[g];
+      touched[g] = wsum.touched[g];
       for (int byte_idx = 0; byte_idx < GRAN_BYTES; byte_idx++) begin
         merged[g][byte_idx*8+:8] = wdata.be[g*GRAN_BYTES+byte_idx] ?
             wdata.data[g][byte_idx*8+:8] : out.word[g][byte_idx*8+:8];
       end
-      poison_after[g] = full[g] ? wdata.poison[g] :
-          (out.cmd.poison[g] || out.uncorrectable[g] || (touched[g] && wdata.poison[g]));
+      poison_after[g] = full[g] ? wsum.poison[g] :
+          (out.cmd.poison[g] || out.uncorrectable[g] || (touched[g] && wsum.poison[g]));
     end
   end
 
@@ -569,8 +649,12 @@ module ehn_slc_data
   assert property (@(posedge i_clk) disable iff (!i_rst_n) cf_pop && out_write |-> wdata_valid);
 
   a_checked_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) cf_push |-> 32'(cf_count_r) < CHECKED_DEPTH ||
-                   cf_pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) back_push |-> 32'(back_count_r) < BACK_DEPTH ||
+                   back_pop);
+
+  a_summary_with_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   sum_valid == wdata_valid && sum_count == wdata_count && (!wdata_push || sum_push_ready));
 
   a_bank_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_access & bank_busy_r) == '0);
