@@ -323,6 +323,7 @@ void Env::reset_models() {
   cfg_started_ = false;
   req_credit_seen_ = false;
   req_sent_cycles_.clear();
+  req_sampled_.clear();
   slcd_pipe_.clear();
   vb_valid_ = 0;
 }
@@ -628,6 +629,7 @@ void Env::link_cycle() {
     } else {
       DatFlit f = DatFlit::unpack(payload);
       if (f.tgt_id == cfg.mem_nid) {
+        counters["dat_to_mem"]++;
         mem->on_dat(f);
         continue;
       }
@@ -667,7 +669,11 @@ void Env::link_cycle() {
       il.credits--;
       il.valid_next = true;
       il.sent++;
-      if (ch == CH_REQ) req_sent_cycles_.push_back(now + 1);
+      if (ch == CH_REQ) {
+        req_sent_cycles_.push_back(now + 1);
+        ReqFlit rf = ReqFlit::unpack(il.flit_next);
+        req_sampled_[rf.src_id << 8 | rf.txn_id] = now + 1;
+      }
     }
   }
 
@@ -680,7 +686,7 @@ void Env::link_cycle() {
       ol.return_at.pop_front();
       ol.to_return++;
     }
-    if (ol.to_return > 0 && rng.chance(0.8)) {
+    if (ol.to_return > 0 && rng.chance(cfg.credit_return_prob)) {
       ol.to_return--;
       ol.held_by_slice++;
       ol.lcrdv_next = true;

@@ -52,6 +52,7 @@ struct Config {
   int tx_credits_min = 1;
   int tx_credits_max = 16;
   int credit_delay_max = 8;
+  double credit_return_prob = 0.8;
 
   // Memory
   int mem_lat_min = 40;
@@ -164,6 +165,7 @@ struct Txn {
   uint32_t home = 0;
   LineState state_at_issue = LS_I;
   bool snooped = false;
+  uint64_t first_data_at = 0;  // cycle the first CompData beat left the slice
 };
 
 struct CacheLine {
@@ -199,6 +201,7 @@ class Requester {
             uint64_t addr_override = 0);
   void store(uint64_t line, bool full);
   void set_write_poison(int txn_id, uint8_t poison);
+  void set_write_data(int txn_id, const LineData& data, uint64_t mask);
   const Txn* txn(int txn_id) const;
   bool busy(uint64_t line) const { return busy_lines_.count(line) != 0; }
   int pending_op(uint64_t line) const;
@@ -213,6 +216,7 @@ class Requester {
   bool random_traffic = false;
   int qos_class = 0;
   int max_outstanding = -1;  // -1: the configuration's
+  std::vector<uint64_t> footprint;  // lines of its own for random traffic, empty: the configuration's
   uint64_t completed = 0, retried = 0, snoops = 0, crossing_cb = 0, crossing_cu = 0;
   uint64_t max_grant_wait = 0;
   std::map<int, uint64_t> op_count;
@@ -264,6 +268,8 @@ class Memory {
   // Test hooks: a read is answered only once read_gate allows it, and on_read may change its two beats
   std::function<bool(uint64_t line, uint32_t txn)> read_gate;
   std::function<void(uint64_t line, uint32_t txn, DatFlit* beats)> on_read;
+  // Called for every write request, when it arrives
+  std::function<void(uint64_t line, bool full)> on_write;
 
  private:
   struct Op {
@@ -335,6 +341,7 @@ class RefModel {
 
   LineRef& ref(uint64_t line);
   LineData current(uint64_t line);
+  std::vector<uint64_t> lines() const;
   uint64_t sf_checks = 0, grants = 0;
 
  private:
@@ -426,6 +433,11 @@ class Env {
   bool req_credit_seen() const { return req_credit_seen_; }
   uint64_t first_req_credit_cycle() const { return first_req_credit_; }
   uint64_t req_sent_cycle(size_t i) const { return i < req_sent_cycles_.size() ? req_sent_cycles_[i] : 0; }
+  // Cycle in which link RX sampled the last REQ flit with this source and TxnID, 0 if none
+  uint64_t req_sample_cycle(uint32_t src, uint32_t txn) const {
+    auto it = req_sampled_.find(src << 8 | txn);
+    return it == req_sampled_.end() ? 0 : it->second;
+  }
 
   // SF observation
   bool sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const;
@@ -486,6 +498,7 @@ class Env {
   bool req_credit_seen_ = false;
   uint64_t first_req_credit_ = 0;
   std::vector<uint64_t> req_sent_cycles_;
+  std::map<uint32_t, uint64_t> req_sampled_;
   // SRAM read pipelines
   std::vector<Bits> sf_rdata_, slct_rdata_, slcd_rdata_, db_rdata_;
   Bits sfp_rdata_, slcp_rdata_;
@@ -500,6 +513,21 @@ class Env {
   uint32_t vb_valid_ = 0;
   uint64_t vb_addr_[VB_ENTRIES] = {};
   uint32_t vb_presence_[VB_ENTRIES] = {};
+};
+
+// CleanInvalid of every line the reference model knows, from one requester that holds none of them.
+// Memory may be older than a dirty SLC copy, so a test runs this before it compares memory with the reference.
+class LineCleaner {
+ public:
+  void start(Env& env, std::vector<uint64_t> lines);
+  void start_all(Env& env);
+  bool step(Env& env);  // true once every line is clean and the slice is quiet
+  uint64_t issued = 0;
+
+ private:
+  std::deque<uint64_t> todo_;
+  Requester* by_ = nullptr;
+  uint64_t quiet_since_ = 0;
 };
 
 // Register programming from the register header

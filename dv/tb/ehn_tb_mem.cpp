@@ -71,6 +71,7 @@ void Memory::on_req(const ReqFlit& f) {
     o.dbid = id;
     o.ready = env_.now + rng_.range(4, 40);
     writes++;
+    if (on_write) on_write(l, o.full);
   } else {
     o.ready = env_.now + rng_.range(cfg.mem_lat_min, cfg.mem_lat_max);
     reads++;

@@ -19,6 +19,12 @@ RefModel::LineRef& RefModel::ref(uint64_t line) {
   return it->second;
 }
 
+std::vector<uint64_t> RefModel::lines() const {
+  std::vector<uint64_t> v;
+  for (auto& kv : lines_) v.push_back(kv.first);
+  return v;
+}
+
 LineData RefModel::current(uint64_t line) {
   LineRef& r = ref(line);
   LineData d = r.base;
@@ -314,6 +320,33 @@ void RefModel::final_check() {
              (unsigned long long)line, diff, m.b[diff], r.base.b[diff], hex_line(m).c_str(), hex_line(r.base).c_str());
     }
   }
+}
+
+void LineCleaner::start(Env& env, std::vector<uint64_t> lines) {
+  todo_.assign(lines.begin(), lines.end());
+  by_ = !env.rni.empty() ? env.rni[0].get() : env.rnf.empty() ? nullptr : env.rnf[0].get();
+  if (!by_ && !todo_.empty()) fail("no requester to send CleanInvalid");
+  for (uint64_t l : todo_)
+    if (by_ && by_->caching && by_->state_of(l) != LS_I)
+      fail("RN-F %d still holds line %llx, so it cannot clean it", by_->index, (unsigned long long)l);
+}
+
+void LineCleaner::start_all(Env& env) { start(env, env.refm->lines()); }
+
+bool LineCleaner::step(Env& env) {
+  // Keep a few requests in flight, so that the tracker is not held full
+  while (by_ && !todo_.empty() && by_->outstanding() < 16) {
+    uint64_t l = todo_.front();
+    if (by_->busy(l) || by_->issue(REQ_CLEAN_INVALID, l, false, by_->qos_class) < 0) break;
+    todo_.pop_front();
+    issued++;
+  }
+  if (!todo_.empty() || !env.quiesced()) {
+    quiet_since_ = 0;
+    return false;
+  }
+  if (!quiet_since_) quiet_since_ = env.now;
+  return env.now - quiet_since_ >= 100;
 }
 
 }  // namespace ehn

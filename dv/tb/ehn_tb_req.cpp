@@ -223,6 +223,16 @@ void Requester::set_write_poison(int txn_id, uint8_t poison) {
   it->second.wpoison = poison;
 }
 
+void Requester::set_write_data(int txn_id, const LineData& data, uint64_t mask) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end() || it->second.data_sent || !is_write_unique(it->second.op)) {
+    fail("RN %u: no write txn %02x waiting to send data", node_id, txn_id);
+    return;
+  }
+  it->second.wdata = data;
+  it->second.wmask = mask;
+}
+
 const Txn* Requester::txn(int txn_id) const {
   auto it = txns_.find(txn_id);
   return it == txns_.end() ? nullptr : &it->second;
@@ -301,7 +311,7 @@ static bool ack_required(int op) {
 }
 
 void Requester::random_request() {
-  const auto& fp = env_.cfg.footprint;
+  const auto& fp = footprint.empty() ? env_.cfg.footprint : footprint;
   if (fp.empty()) return;
   uint64_t line = fp[rng_.below((uint32_t)fp.size())];
   if (busy(line)) return;
@@ -644,6 +654,7 @@ void Requester::on_dat(const DatFlit& f) {
   if (f.poison && f.resp_err == ERR_OK)
     fail("RN %u: CompData beat with poison %x and RespErr OK", node_id, f.poison);
   if (f.be != 0xffffffffu) fail("RN %u: CompData beat %u with byte enables %08x", node_id, f.data_id, f.be);
+  if (!t.beat_seen[0] && !t.beat_seen[1]) t.first_data_at = env_.now;
   t.beat_seen[f.data_id] = true;
   t.rresp = f.resp;
   t.dbid = f.dbid;

@@ -32,6 +32,7 @@ struct RandomTest : Test {
   uint64_t cycles = 40000;
   int phase = 0;
   uint64_t phase_start = 0;
+  LineCleaner cleaner;
 
   void configure(Config& cfg) override {
     default_weights(cfg);
@@ -92,6 +93,12 @@ struct RandomTest : Test {
         return false;
       case 4:
         if (!env.quiesced()) return false;
+        cleaner.start_all(env);
+        phase = 7;
+        return false;
+      case 7:
+        // Write dirty SLC copies to memory for the final check
+        if (!cleaner.step(env)) return false;
         phase_start = env.now;
         phase = 5;
         return false;
