@@ -36,6 +36,66 @@ sf-degrade               every request type to a line whose SF entry was lost, i
 registers                reset values, access rules and error records of the register block
 ======================== =====================================================================================
 
+System-level cache tests
+------------------------
+
+These tests are written from the specification's sections on the system-level cache, errors and the targets.
+Expected values come from the reference model, from the memory model's read and write counts per line, and from
+the SLC tag and data rows that the SRAM models hold behind the RAM ports. A test that flips bits uses the SRAM
+models' stored upsets. Before memory is compared with the reference, every known line is cleaned with
+CleanInvalid, which writes dirty SLC copies to memory. The same cleaning runs before the final memory check of
+every other top-level test.
+
+Whether a line is in the SLC is shown by a ReadOnce from a requester of a group with policy none: a hit makes no
+memory read.
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+latency-slc-hit          ReadOnce and ReadShared of lines filled by an earlier read, on an idle slice: no
+                         memory read, no snoop, and the first DAT flit at most 18 cycles after the REQ flit is
+                         sampled. Prints the hit and miss latencies
+throughput               32 RN-Fs, each with 16 lines of its own warmed into the SLC, 70 % ReadOnce and 30 %
+                         WriteUniqueFull for 20,000 cycles after 2,000 cycles of warm-up. The figure is CompData
+                         beats per cycle (limit 0.85). Memory reads in the window must stay under 1 % of reads
+read miss and hit        ``slc-hit``: a miss fills way 0 of an empty set and the data row, then ReadOnce and
+                         ReadShared hit (grant UC)
+policies and way masks   ``slc-policy``: read misses, full-line writes, dirty copy-backs and WriteEvictFull from
+                         groups with policy all, victim only and none, an update of a hit from group none, and a
+                         way mask of 0x0f00 (fills in ways 8 to 11 in order, data rows only in those ways)
+victim race              ``slc-victim-race``: a one-way mask makes each second write replace a dirty line, and a
+                         read of the victim's line follows after 0 to 23 cycles. Memory holds the victim, the read
+                         returns it, and the memory model checks the per-line order
+data taken in            ``slc-pull``: dirty copy-back, WriteEvictFull, the dirty snoop data of a CleanUnique and
+                         of a back-invalidation, all under victim-only allocation, then read back from the SLC
+read-modify-write        ``slc-rmw``: a partial write that hits a line with poisoned granules, with poisoned write
+                         data, over a clean line, and into a granule with a double-bit error (logged, poisoned).
+                         Memory receives the poison after CleanInvalid
+corrected errors         ``slc-ce``: one bit flipped in a data row and in a tag row, corrected, written back and
+                         counted once in CE_COUNT
+data double-bit error    ``slc-data-ue``: poison with DERR on both beats, logged with the address, poison bits set
+                         in the tag, a second read poisoned and not logged again. The poison of a dirty line
+                         reaches memory
+tag double-bit error     ``slc-tag-ue``: two check bits of a dirty way flipped. The record holds the lost line's
+                         address, the set is fenced, misses there return a line poisoned whole with DERR, the
+                         kept dirty line hits, a partial write leaves its unwritten granules poisoned in memory,
+                         and a read after the fence clear is clean
+scrubber                 ``slc-scrub``: SCRUB_INTERVAL 2 corrects a data bit and a tag bit and poisons a granule
+                         with two flipped bits, each counted or logged once
+modes                    ``slc-modes``: policy, way mask, group map, scrub interval and SCRUB_EN writes refused
+                         outside the drained state, then policy none, a way mask of 0x0100 and a move to a
+                         victim-only group taking effect after the drain handshake
+maintenance              ``slc-cmo``: CleanShared, CleanInvalid and MakeInvalid of a dirty SLC line (memory
+                         written or not, line kept clean or dropped) and Evict leaving the SLC copy
+random, 8 RN-F           ``slc-random-8``: 8 RN-F and 2 RN-I, policy all, thirty lines in two SLC sets
+random, 32 RN-F          ``slc-random-32``: 32 RN-F and 8 RN-I, groups with policy all, victim only in ways 0 to
+                         7, none, and all in ways 12 to 15
+======================== =====================================================================================
+
+The make target of each test is ``test-top-<name>``. The tests fail until the SLC is built, and stand in the
+known-issues list until then. The fence status and clear registers are not yet in the register map, so
+``slc-tag-ue`` also needs them.
+
 Planned cases
 -------------
 

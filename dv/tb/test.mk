@@ -37,6 +37,25 @@ TOP_SEED_credit-fairness-floors := 77
 TOP_SEED_sf-degrade := 78
 TOP_SEED_registers := 79
 
+# System-level cache: targets, directed cases and random traffic
+TOP_TESTS += latency-slc-hit throughput slc-hit slc-policy slc-victim-race slc-pull slc-rmw slc-ce slc-data-ue \
+  slc-tag-ue slc-scrub slc-modes slc-cmo slc-random-8 slc-random-32
+TOP_SEED_latency-slc-hit := 81
+TOP_SEED_throughput := 82
+TOP_SEED_slc-hit := 83
+TOP_SEED_slc-policy := 84
+TOP_SEED_slc-victim-race := 85
+TOP_SEED_slc-pull := 86
+TOP_SEED_slc-rmw := 87
+TOP_SEED_slc-ce := 88
+TOP_SEED_slc-data-ue := 89
+TOP_SEED_slc-tag-ue := 90
+TOP_SEED_slc-scrub := 91
+TOP_SEED_slc-modes := 92
+TOP_SEED_slc-cmo := 93
+TOP_SEED_slc-random-8 := 94
+TOP_SEED_slc-random-32 := 95
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
