@@ -284,10 +284,20 @@ struct SlcTest : Test {
         return;
       }
       const ReadSeen& s = it->second;
-      int want = derr ? ERR_DERR : ERR_OK;
-      if (s.poison != poison || s.err[0] != want || s.err[1] != want)
-        fail("%s: line %llx read with poison %02x and RespErr %d/%d, expected poison %02x and RespErr %d on both beats",
-             what.c_str(), (unsigned long long)line, s.poison, s.err[0], s.err[1], poison, want);
+
+      // A beat with a poisoned granule carries DERR, and a beat without may carry either
+      bool ok = s.poison == poison;
+      for (int b = 0; b < 2; b++) {
+        bool beat_poisoned = (poison >> (4 * b) & 0xf) != 0;
+        if (!derr && s.err[b] != ERR_OK) ok = false;
+        if (derr && beat_poisoned && s.err[b] != ERR_DERR) ok = false;
+        if (derr && s.err[b] != ERR_OK && s.err[b] != ERR_DERR) ok = false;
+      }
+      if (derr && s.err[0] != ERR_DERR && s.err[1] != ERR_DERR) ok = false;
+      if (!ok)
+        fail("%s: line %llx read with poison %02x and RespErr %d/%d, expected poison %02x%s", what.c_str(),
+             (unsigned long long)line, s.poison, s.err[0], s.err[1], poison,
+             derr ? " with DERR on each poisoned beat" : " and RespErr OK");
       seen.erase(it);
     });
   }
