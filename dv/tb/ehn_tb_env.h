@@ -265,11 +265,11 @@ class Memory {
   uint8_t& poison(uint64_t l) { return poison_[l]; }
   bool idle() const { return ops_.empty(); }
   uint64_t reads = 0, writes = 0, poisoned_writes = 0;
+  // Called for every write request, when it arrives
+  std::function<void(uint64_t line, bool full)> on_write;
   // Test hooks: a read is answered only once read_gate allows it, and on_read may change its two beats
   std::function<bool(uint64_t line, uint32_t txn)> read_gate;
   std::function<void(uint64_t line, uint32_t txn, DatFlit* beats)> on_read;
-  // Called for every write request, when it arrives
-  std::function<void(uint64_t line, bool full)> on_write;
 
  private:
   struct Op {
@@ -529,6 +529,9 @@ class LineCleaner {
   Requester* by_ = nullptr;
   uint64_t quiet_since_ = 0;
 };
+
+// Test step that cleans the given lines, or every line the reference model knows
+std::function<bool(Env&)> clean_step(std::vector<uint64_t> lines = {});
 
 // Register programming from the register header
 void program_registers(Env& env);

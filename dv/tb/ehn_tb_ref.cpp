@@ -349,4 +349,20 @@ bool LineCleaner::step(Env& env) {
   return env.now - quiet_since_ >= 100;
 }
 
+std::function<bool(Env&)> clean_step(std::vector<uint64_t> lines) {
+  auto cleaner = std::make_shared<LineCleaner>();
+  auto started = std::make_shared<bool>(false);
+  return [cleaner, started, lines](Env& e) {
+    if (!*started) {
+      *started = true;
+      if (lines.empty()) {
+        cleaner->start_all(e);
+      } else {
+        cleaner->start(e, lines);
+      }
+    }
+    return cleaner->step(e);
+  };
+}
+
 }  // namespace ehn

@@ -158,21 +158,8 @@ struct ErrTest : Test {
     wait_cycles(200);
     act("", [](Env& e) { check_error_records(e, 0); });
     wait_apb();
-    clean_lines({});
+    then("", clean_step());
     act("", [](Env& e) { e.refm->final_check(); });
-  }
-
-  // Write dirty SLC copies to memory before memory is compared directly, every known line if none is given
-  void clean_lines(std::vector<uint64_t> lines) {
-    auto cleaner = std::make_shared<LineCleaner>();
-    act("", [cleaner, lines](Env& e) {
-      if (lines.empty()) {
-        cleaner->start_all(e);
-      } else {
-        cleaner->start(e, lines);
-      }
-    });
-    then("", [cleaner](Env& e) { return cleaner->step(e); });
   }
 
   // Change CTRL modes through the drain handshake
@@ -319,7 +306,7 @@ struct MemErrorsTest : ErrTest {
   }
 
   void expect_memory_poison(uint64_t line, uint8_t poison) {
-    clean_lines({line});
+    then("", clean_step({line}));
     act("", [line, poison](Env& e) {
       if (e.mem->poison(line) != poison)
         fail("memory line %llx holds poison %02x, expected %02x", (unsigned long long)line, e.mem->poison(line),
@@ -395,7 +382,7 @@ struct MemErrorsTest : ErrTest {
       *ptl_mask = i1->txn(id)->wmask;
     });
     wait_quiet();
-    clean_lines({lines[3]});
+    then("", clean_step({lines[3]}));
     act("", [ptl_mask, this](Env& e) {
       uint8_t want = (uint8_t)granules_touched(*ptl_mask);
       if (e.mem->poison(lines[3]) != want)
@@ -619,7 +606,7 @@ struct LinkParityTest : ErrTest {
       if (e.rni[0]->issue(REQ_WRITE_UNIQUE_FULL, lines[4], false, 0) < 0) fail("WriteUniqueFull not issued");
     });
     wait_quiet();
-    clean_lines({lines[4]});
+    then("", clean_step({lines[4]}));
     act("", [this, link, all_info](Env& e) {
       if (write_dbid < 0) {
         fail("the write data was not corrupted");

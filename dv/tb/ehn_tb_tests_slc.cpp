@@ -175,18 +175,8 @@ struct SlcTest : Test {
     wait_for("register programming", [](Env& e) { return e.config_done(); }, 400000);
   }
 
-  // Write every dirty SLC copy to memory, then compare memory with the reference
-  void clean_lines(std::vector<uint64_t> lines) {
-    auto cleaner = std::make_shared<LineCleaner>();
-    act("", [cleaner, lines](Env& e) {
-      if (lines.empty()) {
-        cleaner->start_all(e);
-      } else {
-        cleaner->start(e, lines);
-      }
-    });
-    then("", [cleaner](Env& e) { return cleaner->step(e); });
-  }
+  // Write every dirty SLC copy of the lines to memory
+  void clean_lines(std::vector<uint64_t> lines) { then("", clean_step(lines)); }
 
   void epilogue() {
     act("draining", [this](Env& e) { traffic(e, false); });

@@ -24,19 +24,6 @@ TOP_SEED_reset := 51
 TOP_SEED_rand-init := 52
 TOP_SEED_errors := 61
 
-# Error paths
-TOP_TESTS += mem-errors link-parity sram-flips error-mode watchdog drain credit-fairness-floors sf-degrade \
-  registers
-TOP_SEED_mem-errors := 71
-TOP_SEED_link-parity := 72
-TOP_SEED_sram-flips := 73
-TOP_SEED_error-mode := 74
-TOP_SEED_watchdog := 75
-TOP_SEED_drain := 76
-TOP_SEED_credit-fairness-floors := 77
-TOP_SEED_sf-degrade := 78
-TOP_SEED_registers := 79
-
 # System-level cache: targets, directed cases and random traffic
 TOP_TESTS += latency-slc-hit throughput slc-hit slc-policy slc-victim-race slc-pull slc-rmw slc-ce slc-data-ue \
   slc-tag-ue slc-scrub slc-modes slc-cmo slc-random-8 slc-random-32
@@ -55,6 +42,19 @@ TOP_SEED_slc-modes := 92
 TOP_SEED_slc-cmo := 93
 TOP_SEED_slc-random-8 := 94
 TOP_SEED_slc-random-32 := 95
+
+# Error paths
+TOP_TESTS += mem-errors link-parity sram-flips error-mode watchdog drain credit-fairness-floors sf-degrade \
+  registers
+TOP_SEED_mem-errors := 71
+TOP_SEED_link-parity := 72
+TOP_SEED_sram-flips := 73
+TOP_SEED_error-mode := 74
+TOP_SEED_watchdog := 75
+TOP_SEED_drain := 76
+TOP_SEED_credit-fairness-floors := 77
+TOP_SEED_sf-degrade := 78
+TOP_SEED_registers := 79
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
