@@ -330,6 +330,25 @@ struct SlcTest : Test {
     });
   }
 
+  // A record that a corrected error may have filled must say corrected, and is then cleared
+  void clear_corrected(std::vector<uint32_t> sources) {
+    auto status = std::make_shared<std::vector<uint32_t>>(sources.size());
+    act("", [sources, status](Env& e) {
+      for (size_t i = 0; i < sources.size(); i++) e.apb.push_read(EHN_ERR_STATUS(sources[i]), &(*status)[i]);
+    });
+    wait_apb();
+    act("", [sources, status](Env& e) {
+      for (size_t i = 0; i < sources.size(); i++) {
+        uint32_t st = (*status)[i];
+        uint32_t sev = st >> EHN_ERR_STATUS_SEV_SHIFT & EHN_ERR_STATUS_SEV_MASK;
+        if ((st & EHN_ERR_STATUS_VALID) && sev != EHN_ERR_SEV_CORRECTED)
+          fail("error record %u holds severity %u after corrected errors only", sources[i], sev);
+        e.apb.push_write(EHN_ERR_STATUS(sources[i]), EHN_ERR_STATUS_VALID);
+      }
+    });
+    wait_apb();
+  }
+
   void clear_records(std::vector<uint32_t> sources) {
     act("", [sources](Env& e) {
       for (uint32_t s : sources) e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
@@ -979,6 +998,7 @@ struct CorrectedTest : SlcTest {
       e.apb.push_check(EHN_CE_COUNT(EHN_CE_SLC_DATA), EHN_CE_COUNT_MASK, 1);
     });
     wait_apb();
+    clear_corrected({EHN_ERR_SRC_SLC_TAG, EHN_ERR_SRC_SLC_DATA});
     epilogue();
   }
 };
@@ -1163,8 +1183,9 @@ struct ScrubTest : SlcTest {
 
   void build(Env& env) override {
     Requester* i0 = env.rni[0].get();
-    uint64_t x = region_line(env.cfg, 0), y = region_line(env.cfg, 1), z = region_line(env.cfg, 2);
+    uint64_t y = region_line(env.cfg, 0), x = region_line(env.cfg, 1), z = region_line(env.cfg, 2);
     auto data_saved = std::make_shared<Bits>();
+    auto record = std::make_shared<std::array<uint32_t, 2>>();
     auto tag_saved = std::make_shared<Bits>();
     prologue();
     read_line(i0, x);
@@ -1195,13 +1216,29 @@ struct ScrubTest : SlcTest {
                       e.slct[pz.bank]->peek(pz.tag_row) == *tag_saved && tag_way(e, py.set, wy).poison == 0x08;
              },
              300000);
-    act("", [this, y](Env& e) {
+    act("", [this, record](Env& e) {
       note("scrubber done after %llu cycles", (unsigned long long)(e.now - enabled_at));
-      uint64_t a = e.line_addr(y);
       e.apb.push_check(EHN_CE_COUNT(EHN_CE_SLC_DATA), EHN_CE_COUNT_MASK, 1);
       e.apb.push_check(EHN_CE_COUNT(EHN_CE_SLC_TAG), EHN_CE_COUNT_MASK, 1);
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_SLC_DATA), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_SLC_DATA), ~0u, (uint32_t)a);
+      e.apb.push_read(EHN_ERR_STATUS(EHN_ERR_SRC_SLC_DATA), &(*record)[0]);
+      e.apb.push_read(EHN_ERR_ADDR_LO(EHN_ERR_SRC_SLC_DATA), &(*record)[1]);
+    });
+    wait_apb();
+
+    // The record holds the double-bit error, or a corrected one first with the double-bit error counted after it
+    act("", [y, record](Env& e) {
+      uint32_t st = (*record)[0];
+      uint32_t sev = st >> EHN_ERR_STATUS_SEV_SHIFT & EHN_ERR_STATUS_SEV_MASK;
+      uint32_t more = st >> EHN_ERR_STATUS_OVF_SHIFT & EHN_ERR_STATUS_OVF_MASK;
+      if (!(st & EHN_ERR_STATUS_VALID)) {
+        fail("the double-bit error found by the scrubber was not logged");
+      } else if (sev == EHN_ERR_SEV_UNCORR && (*record)[1] != (uint32_t)e.line_addr(y)) {
+        fail("the SLC data record holds address %08x, expected %08x", (*record)[1], (uint32_t)e.line_addr(y));
+      } else if (sev == EHN_ERR_SEV_CORRECTED && more == 0) {
+        fail("the SLC data record holds a corrected error and counts no later error");
+      } else if (sev != EHN_ERR_SEV_UNCORR && sev != EHN_ERR_SEV_CORRECTED) {
+        fail("the SLC data record has severity %u", sev);
+      }
       e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_SLC_DATA), EHN_ERR_STATUS_VALID);
     });
     wait_apb();
@@ -1219,6 +1256,7 @@ struct ScrubTest : SlcTest {
       e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_SLC_DATA), EHN_ERR_STATUS_VALID, 0);
     });
     wait_apb();
+    clear_corrected({EHN_ERR_SRC_SLC_TAG});
     epilogue();
   }
 };
