@@ -43,6 +43,9 @@ TOP_SEED_slc-cmo := 93
 TOP_SEED_slc-random-8 := 94
 TOP_SEED_slc-random-32 := 95
 
+# Rebuild the harness when the register map changes
+$(TB_BIN): $(wildcard sw/*.h)
+
 # Error paths
 TOP_TESTS += mem-errors link-parity sram-flips error-mode watchdog drain credit-fairness-floors sf-degrade \
   registers
