@@ -93,8 +93,8 @@ random, 32 RN-F          ``slc-random-32``: 32 RN-F and 8 RN-I, groups with poli
 ======================== =====================================================================================
 
 The make target of each test is ``test-top-<name>``. The tests fail until the SLC is built, and stand in the
-known-issues list until then. The fence status and clear registers are not yet in the register map, so
-``slc-tag-ue`` also needs them.
+known-issues list until then. ``slc-tag-ue`` takes the fence status bit and the fence clear command from the
+register header, and fails where the header lacks them.
 
 Planned cases
 -------------
