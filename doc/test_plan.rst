@@ -36,6 +36,34 @@ sf-degrade               every request type to a line whose SF entry was lost, i
 registers                reset values, access rules and error records of the register block
 ======================== =====================================================================================
 
+Planned cases
+-------------
+
+These cases belong to parts that are not built yet. Each becomes a directed test when its part lands.
+
+============================================================ =====================================================
+Case                                                         Part
+============================================================ =====================================================
+DMT reads with CompAck under load, with memif IDs reused     DMT
+A tag double-bit error on a dirty SLC way, then a read of    SLC tag errors and fences
+that line and of another line of the set
+A DMT read and a partial DWT write in a fenced set return    SLC fences, DMT, DWT
+or leave the data poisoned
+Double-bit errors on a partial-write merge, on a read hit    SLC data, maintenance passes, scrubber
+and found by the scrubber
+A dropped snoop response, the watchdog expiry, traffic to    watchdog error completion and absorbing entries
+the same line and to others, and a drain afterwards
+A watchdog expiry after a DMT read or a forwarding snoop     watchdog error completion, DMT, DCT
+has been sent: no error completion, and late data is not
+taken as good
+An exclusive store after an exclusive load that hit in the   exclusives
+requester's own cache: the first store fails and sets the
+slot, the retry passes
+A lost back-invalidation response: the victim entry expires, victim-buffer absorbing records
+its slot is freed, and drain completes
+The counterexamples of the protocol and tag-pipe models      Murphi models
+============================================================ =====================================================
+
 System-level cache tests
 ------------------------
 
@@ -95,31 +123,3 @@ random, 32 RN-F          ``slc-random-32``: 32 RN-F and 8 RN-I, groups with poli
 The make target of each test is ``test-top-<name>``. The tests fail until the SLC is built, and stand in the
 known-issues list until then. ``slc-tag-ue`` takes the fence status bit and the fence clear command from the
 register header, and fails where the header lacks them.
-
-Planned cases
--------------
-
-These cases belong to parts that are not built yet. Each becomes a directed test when its part lands.
-
-============================================================ =====================================================
-Case                                                         Part
-============================================================ =====================================================
-DMT reads with CompAck under load, with memif IDs reused     DMT
-A tag double-bit error on a dirty SLC way, then a read of    SLC tag errors and fences
-that line and of another line of the set
-A DMT read and a partial DWT write in a fenced set return    SLC fences, DMT, DWT
-or leave the data poisoned
-Double-bit errors on a partial-write merge, on a read hit    SLC data, maintenance passes, scrubber
-and found by the scrubber
-A dropped snoop response, the watchdog expiry, traffic to    watchdog error completion and absorbing entries
-the same line and to others, and a drain afterwards
-A watchdog expiry after a DMT read or a forwarding snoop     watchdog error completion, DMT, DCT
-has been sent: no error completion, and late data is not
-taken as good
-An exclusive store after an exclusive load that hit in the   exclusives
-requester's own cache: the first store fails and sets the
-slot, the retry passes
-A lost back-invalidation response: the victim entry expires, victim-buffer absorbing records
-its slot is freed, and drain completes
-The counterexamples of the protocol and tag-pipe models      Murphi models
-============================================================ =====================================================
