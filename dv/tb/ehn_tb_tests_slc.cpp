@@ -190,30 +190,35 @@ struct SlcTest : Test {
     act("", [](Env& e) { e.refm->final_check(); });
   }
 
+  // Change CTRL modes through the drain handshake. The drain request keeps the present modes, because a CTRL
+  // write that changes a mode outside the drained state is refused.
+  uint32_t ctrl_modes = 0;
+  void set_ctrl(uint32_t modes, std::function<void(Env&)> more = nullptr) {
+    act("", [this, modes, more](Env& e) {
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | ctrl_modes);
+      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
+      ctrl_modes = modes;
+      if (more) more(e);
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | modes);
+      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ | modes);
+      e.apb.push_write(EHN_CTRL, modes);
+      e.apb.push_check(EHN_CTRL, ~0u, modes);
+    });
+    wait_apb();
+  }
+
   // Program the partition groups through the drain handshake
   void set_groups(std::map<int, int> group_of, uint32_t policies, std::array<uint32_t, 4> masks) {
-    act("", [group_of, policies, masks](Env& e) {
-      program_drain(e, true);
+    act("", [this, group_of, policies, masks](Env& e) {
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | ctrl_modes);
+      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
       for (int w = 0; w < 3; w++) e.apb.push_write(EHN_GROUP_MAP(16 * w), group_map_word(group_of, w));
       e.apb.push_write(EHN_GROUP_POLICY, policies);
       for (int g = 0; g < 4; g++) e.apb.push_write(EHN_WAY_MASK(g), masks[g]);
       for (int w = 0; w < 3; w++) e.apb.push_check(EHN_GROUP_MAP(16 * w), ~0u, group_map_word(group_of, w));
       e.apb.push_check(EHN_GROUP_POLICY, 0xff, policies);
       for (int g = 0; g < 4; g++) e.apb.push_check(EHN_WAY_MASK(g), EHN_WAY_MASK_MASK, masks[g]);
-      program_drain(e, false);
-    });
-    wait_apb();
-  }
-
-  // Change CTRL modes through the drain handshake
-  void set_ctrl(uint32_t modes, std::function<void(Env&)> more = nullptr) {
-    act("", [modes, more](Env& e) {
-      program_drain(e, true);
-      if (more) more(e);
-      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | modes);
-      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ | modes);
-      e.apb.push_write(EHN_CTRL, modes);
-      e.apb.push_check(EHN_CTRL, ~0u, modes);
+      e.apb.push_write(EHN_CTRL, ctrl_modes);
     });
     wait_apb();
   }
