@@ -184,9 +184,14 @@ The slice's own TxnIDs and DBIDs are 8 bits and name their owner:
 Range           Owner
 =============== ===================================================================
 0x00 to 0x3f    tracker entry. Its DBIDs, the TxnIDs of its snoops and memory reads
-0x40 to 0x47    victim-buffer entry. The TxnIDs of its back-invalidation snoops
+0x40 to 0x4f    victim-buffer entry. Entry e (0 to 7) sends its back-invalidation snoops under
+                0x40 + e or 0x48 + e
 0x80 to 0x8f    memory-interface write slot. The TxnIDs of posted memory writes
 =============== ===================================================================
+
+Each victim-buffer entry has two TxnIDs. It uses one of them until an absorbing record takes it (see
+`Victim-buffer watchdog`_), and then the other. An entry whose two TxnIDs are both held by records is not used
+until you clear the records.
 
 Every inbound RSP and DAT flit is routed by its TxnID alone. Write data carries the DBID given in the
 CompDBIDResp or DBIDResp. A snoop response carries the snoop's TxnID. CompAck carries, in its TxnID field, the
@@ -242,6 +247,40 @@ this page does not define is illegal and gets Comp with NDERR.
 Caches use the states I, SC, SD, UC, UCE and UD with the slice in this build. The partial dirty state UDP,
 and with it SnpRespDataPtl, is not yet supported, and a cache must not enter it.
 
+Exclusive monitor and atomic operations
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The rules below fix the exclusive monitor and the atomic arithmetic that the slice will apply when it serves
+these requests. They are built and tested as a unit (``ehn_atomic``), which is not yet connected in this build.
+
+The monitor has 64 slots, one per logical processor, numbered {RN-F index, ``lpid[0]``}. Each slot is empty or
+holds one line. Reset empties every slot. Requests take effect in the slice's order, so two exclusive stores to
+one line are decided one after the other.
+
+- An exclusive read sets its slot to the line. The line the slot held before is forgotten, and no other slot
+  changes.
+- An exclusive store passes with EXOK when its slot holds the line. Every other slot holding the line is
+  emptied, and the storer's own slot keeps it.
+- An exclusive store whose slot does not hold the line fails, completes without EXOK, and sets its own slot to
+  the line, so that a retry passes unless another store or a grant of unique ownership empties the slot first.
+  No other slot and no cache is changed.
+- Every other store that reaches the slice (WriteUnique, WriteNoSnp and the atomics) and every grant of unique
+  ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for an atomic)
+  empties every slot holding the line. Copy-backs and evictions change no slot.
+
+Atomic operations are little-endian and naturally aligned, so an operand never crosses a 32-byte beat.
+AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, and AtomicCompare takes 2, 4, 8 or 16 bytes of
+outbound data, half of it the compare value and half the swap value. The operand sits in the data beat at the
+bytes its address names, and the byte enables must be exactly those bytes. For AtomicCompare the address must
+be aligned to half the size, the compare value sits at the address and the swap value in the other half of the
+size-aligned window. Only the bytes at the address change, and they are written even when a compare does not
+match. AtomicLoad, AtomicSwap and AtomicCompare return the old value in place in their CompData. A poisoned old
+granule, operand granule or (for a matching compare) swap granule poisons the result granule and the response
+carries RespErr DERR. A full 8-byte AtomicSwap takes only the swap value's poison into the new granule. A
+request with an illegal size, alignment or byte enables changes nothing and completes with NDERR. The reference
+documents give no data placement for atomics (AMBA CHI Architecture Specification, "Atomic access"), so these
+placement rules are the house's own.
+
 Snoop filter states
 ~~~~~~~~~~~~~~~~~~~
 
@@ -269,7 +308,9 @@ line. Every flow that would snoop a listed holder, read memory or complete witho
 32 RN-Fs except the requester, with ``ret_to_src = 1`` to every target wherever the flow needs data. It reads
 memory only after the gather has returned no data, never in parallel with the snoops. Because at most one cache
 can hold the line dirty, every data response carries the same value, and the slice uses the first. The entry is
-then rebuilt from the responses. Evict and the copy-backs in a degraded set follow the data flit's own state: a
+then rebuilt from the responses. The caches listed as keeping the line are exactly those whose response state
+is not I. The owner is the cache whose response, with or without data, left it in SD, or the cache that
+passed dirty data. A sharer is never named owner. Evict and the copy-backs in a degraded set follow the data flit's own state: a
 copy-back whose data carries PassDirty is written to memory even when its requester is not listed.
 
 The snoop filter is not exact in a degraded set. Degraded sets stay degraded until reset, or until you clear
@@ -588,6 +629,21 @@ of the tag pipe, so it never runs on a line that a transaction holds. A demand w
 scrub read and its write-back cancels the write-back. The scrubber finishes its step and pauses while a drain
 is requested.
 
+Victim-buffer watchdog
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every victim-buffer entry has a watchdog that counts in units of 256 cycles from the entry's allocation, up to
+``WDOG_LIMIT`` (0 turns it off). On expiry the entry is logged in the victim watchdog record and the interrupt
+is raised if enabled. An entry that waits for snoop responses then moves its line address and TxnID to an
+absorbing record. The entry and its data-buffer line are freed, and its gather is closed without a result, so
+requests to the line no longer wait for it. An entry whose snoop has not been queued yet is absorbed once it is
+queued. An entry that expires after its victim pass has been issued is kept until the pass completes.
+
+Records are shown in ``VB_ABSORBED`` and ``VB_ABSORB_ADDR``, are ignored by the drain, and are released together
+by ``ABSORB_CLEAR.VICTIM``. The caches that were snooped may still hold the line, and dirty data that they
+return later is lost, so the record gives the line's address. Clear the records only once the snooped caches
+can no longer answer, because a cleared TxnID may be used again.
+
 Memory side
 -----------
 
@@ -604,6 +660,9 @@ for the address. Memory never retries and is flow-controlled by link credits onl
   that line have completed (for a write, its Comp has arrived and its data has been sent). The write data of
   two writes to one line therefore never overlap at the memory node. Operations to different lines are
   unordered.
+- A write-back of a dirty SLC victim is posted like any write. It takes its place in the line's order when the
+  tag pipe issues it, and its WriteNoSnpFull is sent as usual. Its NonCopyBackWrData is sent only after the SLC
+  has read the victim into its data-buffer line, which can happen before or after the memory's DBIDResp.
 
 Errors
 ------
@@ -620,8 +679,10 @@ link parity error                    see `Link layer`_
 unmapped, misrouted or illegal       error flow
 request
 memory error response or poison      passed through to the requester unchanged, and logged
-watchdog expiry                      the entry's address and state are logged and the interrupt is raised
-protocol error (unexpected response) logged and dropped
+watchdog expiry                      logged with the entry's address and state, the interrupt is raised, and the
+                                     entry becomes absorbing. See `Watchdog expiry`_
+victim-buffer watchdog expiry        see `Victim-buffer watchdog`_
+protocol error (unexpected response) logged and dropped. See `Unexpected responses`_
 ==================================== ================================================================================
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
@@ -629,26 +690,52 @@ granules are delivered and the bad ones poisoned, with RespErr DERR. In error mo
 zeroed and poisoned, with RespErr DERR on both beats. Both beats of a line are checked before the first is
 sent, so the first beat's RespErr already reflects an error in the second.
 
+Watchdog expiry
+~~~~~~~~~~~~~~~
+
+Each tracker entry has a watchdog. When it expires, the entry's address and state are logged and the interrupt
+is raised, and the entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response
+that is already due is still sent. If no completion has been sent or is due, the entry completes its requester
+with RespErr NDERR:
+
+========================================== ===========================================================
+Request                                    Completion on expiry
+========================================== ===========================================================
+read                                       CompData, both beats zero, resp I
+write not yet given a DBID                 CompDBIDResp. The data is accepted and dropped
+write already given DBIDResp               Comp I
+dataless request                           Comp I
+========================================== ===========================================================
+
+The entry then stays allocated as an absorbing entry. It keeps its data-buffer line and way locks, and late
+RSP and DAT messages with its IDs reach it and are dropped. Every other request to its line, chained or new,
+completes at once through the error flow without a further log, and every other line is served. The drain
+counts an absorbing entry as idle once its completion has been sent. Absorbing entries leave only on reset or
+on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires each of them and frees its line and
+locks. Issue the clear only when no late message for them can still arrive, because their IDs are used again.
+
+Unexpected responses
+~~~~~~~~~~~~~~~~~~~~
+
+The following are dropped and logged in the protocol error record:
+
+- a CompAck whose TxnID names no tracker entry, or that reaches a free entry, an entry whose request had
+  ``exp_comp_ack = 0`` or already has its CompAck, or that comes from a node other than the entry's requester.
+  The record's address is zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source
+  node ID in bits 22:16 and the TxnID in bits 15:8.
+- a SnpResp or snoop data whose TxnID names no open gather, which includes every response to a TxnID that an
+  absorbing victim record holds. Snoop data for such a TxnID is written into no data-buffer line.
+
 Planned error handling
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The following rules are part of the specification and are not built yet.
 
-- A double-bit error in an SLC tag drops the clean lines of the set, keeps dirty lines with good tags, reports
-  the bad way as a possibly lost dirty line with its set, way and tag bits, and fences the set. A read in a
-  fenced set that misses the SLC returns its data poisoned with DERR, and a partial write there keeps its
-  unwritten granules poisoned. A fenced set never uses a direct memory transfer (DMT) for a read, nor a
-  direct write transfer (DWT) for a partial write, so that the data passes through the data buffer and is
-  poisoned there. When the fence table overflows, the whole SLC is fenced and the rule applies everywhere.
-- An expired watchdog entry completes its own requester with an error only if it still owes a completion and
-  no data can still reach the requester from elsewhere. Once a DMT read or a forwarding (DCT) snoop has been
-  sent, the entry does not complete the requester on expiry unless a response has shown that no data was
-  forwarded. It only logs, interrupts and stays allocated as an absorbing entry, so late messages still route
-  to it. Every other request to its line completes at once through the error flow, and every other line is
-  served.
-- A victim-buffer entry has its own watchdog. On expiry it logs and interrupts. In this build the entry then
-  stays allocated. The planned handling moves the line to an absorbing record that software can clear and
-  frees the buffer entry, and drain ignores that record.
+- A fenced SLC set never uses a direct memory transfer (DMT) for a read, nor a direct write transfer (DWT) for
+  a partial write, so that the data passes through the data buffer and is poisoned there.
+- Once a DMT read or a forwarding (DCT) snoop has been sent, an expired entry does not complete its requester
+  unless a response has shown that no data was forwarded. It only logs, interrupts and stays as an absorbing
+  entry.
 - A failed exclusive store sets its monitor slot to the line, so that a retry can pass unless another store
   clears the slot first. This covers an exclusive load that hit in the requester's own cache and never reached
   the slice.
