@@ -277,8 +277,8 @@ size-aligned window. Only the bytes at the address change, and they are written 
 match. AtomicLoad, AtomicSwap and AtomicCompare return the old value in place in their CompData. A poisoned old
 granule, operand granule or (for a matching compare) swap granule poisons the result granule and the response
 carries RespErr DERR. A full 8-byte AtomicSwap takes only the swap value's poison into the new granule. A
-request with an illegal size, alignment or byte enables changes nothing and completes with NDERR. The reference
-documents give no data placement for atomics (AMBA CHI Architecture Specification, "Atomic access"), so these
+request with an illegal size, alignment or byte enables changes nothing and completes with NDERR. The CHI
+protocol overview lists the four atomic types (section "Atomic access") but gives no data placement, so these
 placement rules are the house's own.
 
 Snoop filter states
