@@ -3,7 +3,8 @@ Formal proofs
 
 SymbiYosys proves a small set of properties on the units where simulation is weakest: order through the
 shared FIFO, progress through the round-robin arbiter, lines handed out once by the data-buffer pool, one
-memory operation per line in the memory interface, and protocol credits in ingress. The same properties
+memory operation per line in the memory interface, protocol credits in ingress, and the pass or fail of
+exclusive stores in the exclusive monitor. The same properties
 run as concurrent assertions in the simulator, under random traffic, so that a property that holds only
 because of a proof assumption shows up there.
 
@@ -19,8 +20,8 @@ Running
 
 ``make formal`` runs every proof and every simulation. ``make formal-prove-<unit>`` and
 ``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. Each proof file runs
-its tasks on one core, so ``make -j2 formal`` uses two cores. The whole target took 93 seconds with
-``-j2``.
+its tasks on one core. The whole target took 88 seconds with ``-j3``. The exclusive monitor's proof is run
+by ``make formal-atomic`` from ``dv/unit/atomic``, which ``make formal`` includes.
 
 The target fails when a task fails, when an induction step is not proved (status UNKNOWN), when a cover
 point is not reached, and when a task runs past its timeout (900 seconds in each ``.sby`` file, 1,200
@@ -46,14 +47,16 @@ script stop with an error, and the target fails.
 ============================  ===========================================================================
 Wrapper                       Registers read
 ============================  ===========================================================================
-``ehn_databuf_pool_fv``       ``free_r``, ``owed_r``, ``owner_has_r``, ``owner_line_r``, ``line_owner_r``
+``ehn_databuf_pool_fv``       ``free_r``, ``owed_r``, ``count_r``, ``take_onehot_r``, ``owner_has_r``,
+                              ``owner_line_r``, ``line_owner_r``
 ============================  ===========================================================================
 
 Results
 -------
 
-All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 72 owners, 32 read and 16 write
-memory slots, 48 requesters, 4 QoS classes and 64 tracker entries.
+All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 80 owners (64 tracker entries and 16
+victim-buffer TxnIDs), 32 read and 16 write memory slots, 48 requesters, 4 QoS classes and 64 tracker
+entries. The data-buffer pool tasks run with the bitwuzla solver, and the others with yices.
 
 ======================  ========================  ==================================================  ==================  =====
 Unit                    Size                      Property                                            Result              Time
@@ -65,27 +68,33 @@ Unit                    Size                      Property                      
 ``ehn_rr_arb``          ``N`` 4 and 5             valid when any request, grant one-hot, a subset of  unbounded (PDR)     1 s
                                                   the requests and equal to its index, a held
                                                   request granted within ``N-1`` other grants
-``ehn_databuf_pool``    full                      a taken line is never held, two takes differ, the   unbounded           12 s
+``ehn_databuf_pool``    full                      a taken line is never held, two takes differ, the   unbounded           24 s
                                                   free mask is the complement of the held set, the    (k-induction,
-                                                  count equals a reference count, the next picks are  depth 1)
-                                                  the two lowest free lines, ``o_freed`` pulses once
-                                                  per freed line
-``ehn_databuf_pool``    full                      an owner lookup returns a line that owner holds     unbounded           27 s
+                                                  count equals a reference count, the offered lines   depth 1)
+                                                  are free and one-hot, the next picks are offered
+                                                  lines, ``o_freed`` pulses once per freed line
+``ehn_databuf_pool``    full                      an owner lookup returns a line that owner holds     unbounded           45 s
                                                                                                       (k-induction,
                                                                                                       depth 1)
-``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    62 s
-                                                  of set bits of the free mask, and ``o_all_free``
-``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    41 s
+``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    69 s
+                                                  of set bits of the free mask, the offered count,
+                                                  and ``o_all_free``
+``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    67 s
                                                   is in flight, a marked command is sent after every
                                                   older one to its line, a read is sent once per
-                                                  command, write data once per DBID
-``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    39 s
+                                                  command, write data once per DBID, and the write
+                                                  data of an SLC victim only after its line has
+                                                  filled
+``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    52 s
                                                   a RetryAck owed to it
+``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   6 s
+                                                  model of the slots says its slot holds the line
+``ehn_atomic_mon``      64 slots, two lines       as above                                            bounded, depth 8    16 s
 ======================  ========================  ==================================================  ==================  =====
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
-are checked by cover tasks (``reach``), which take 48 and 34 seconds.
+are checked by cover tasks (``reach``), which take 79 and 71 seconds.
 
 Assumptions
 -----------
@@ -93,7 +102,7 @@ Assumptions
 The unit's inputs are free except for the rules below. Each is a rule of the interface specification or a
 limit of the proof, and each is met by the simulator testbench.
 
-* ``ehn_databuf_pool``: a take only within ``o_free_count``, two takes for two different owners below 72,
+* ``ehn_databuf_pool``: a take only within ``o_free_count``, two takes for two different owners below 80,
   a free or hand-off only of a line that is held, and three frees in one cycle name three different lines.
   The unbounded task also requires that a take finds a free line in the reference set, which follows from
   the first rule once the count and the mask agree (checked by the bounded task and by the simulator).
@@ -121,5 +130,7 @@ What is not proved
   48 grants is measured by the fairness test and is not proved.
 * No property here states progress for the data-buffer pool, the memory interface or ingress. A lost wake
   or a request that never issues is found only by the tests.
+* The exclusive monitor is proved only to depth 10 with 4 slots and depth 8 with 64. An unbounded run (PDR)
+  did not finish within 10 minutes.
 * ``ehn_snoop_gather`` has no wrapper. Its merge of up to 32 snoop responses per owner is checked by the
   snoop unit testbench against its model.
