@@ -30,3 +30,9 @@ KNOWN_FAIL += test-top-slc-random-32  # needs the SLC: the data banks are never 
 # every class-1 retirement is reserved for the single class-1 requester, so a
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
+# The stash requests are not built and complete with NDERR.
+KNOWN_FAIL += test-top-stash-declined-with-own-request
+# An SD owner's SnpRespData I_PD to SnpClean is taken instead of logged and dropped, and DCT is not built.
+KNOWN_FAIL += test-top-sd-owner-keeps-sd
+# DCT is not built, so a sole UD owner gets SnpUnique instead of SnpUniqueFwd.
+KNOWN_FAIL += test-top-dct-readunique-sole-holder

@@ -773,9 +773,17 @@ int Env::run(Test& test) {
   t.eval();
   test.start(*this);
 
+  // Stop a run that outlasts the cycle limit, as a failure
+  const char* limit_text = getenv("EHN_TB_CYCLE_LIMIT");
+  uint64_t cycle_limit = limit_text ? strtoull(limit_text, nullptr, 0) : 0;
+
   bool done = false;
   while (!done && !g_log.failed) {
     g_log.cycle = now;
+    if (cycle_limit && now >= cycle_limit) {
+      fail("cycle limit of %llu reached", (unsigned long long)cycle_limit);
+      break;
+    }
     drive_inputs();
     t.i_clk = 0;
     t.eval();

@@ -223,6 +223,18 @@ class Requester {
   // CompAcks and write data not yet delivered to the slice, by line
   std::map<uint64_t, int> acks_in_flight;
 
+  // Test hooks: a snoop the test answers itself, the answer and its delay, write-data and REQ delays,
+  // and inbound RSP flits held back for some cycles (-1 or 0 keeps the model's choice)
+  std::function<bool(const SnpFlit&)> snoop_override;
+  std::function<int(const SnpFlit&, const std::vector<SnpAnswer>&)> snoop_pick;
+  std::function<int(const SnpFlit&)> snoop_delay;
+  std::function<void(const SnpFlit&, const SnpAnswer&, uint64_t at)> snoop_answered;
+  std::function<int(const Txn&)> wdata_delay;
+  std::function<int(const Txn&)> req_delay;
+  std::function<int(const RspFlit&)> rsp_hold;
+  int stash_nid = -1;  // stash target of the next request, -1 for none
+  uint64_t early_grants = 0;
+
  private:
   void random_request();
   void finish(Txn& t);
@@ -251,6 +263,8 @@ class Requester {
     bool is_ack;
   };
   std::deque<Delayed> delayed_;
+  std::deque<std::pair<uint64_t, RspFlit>> held_rsp_;
+  void take_rsp(const RspFlit& f);
 };
 
 // Memory node (SN-F)
@@ -270,6 +284,8 @@ class Memory {
   // Test hooks: a read is answered only once read_gate allows it, and on_read may change its two beats
   std::function<bool(uint64_t line, uint32_t txn)> read_gate;
   std::function<void(uint64_t line, uint32_t txn, DatFlit* beats)> on_read;
+  // RespErr of the completion of a write to the line
+  std::function<int(uint64_t line)> write_resp_err;
 
  private:
   struct Op {

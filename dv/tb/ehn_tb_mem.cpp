@@ -162,6 +162,7 @@ void Memory::cycle() {
         r.txn_id = o.txn_id;
         r.dbid = o.dbid;
         r.opcode = split ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+        if (!split && write_resp_err) r.resp_err = (uint32_t)write_resp_err(o.line);
         env_.send(CH_RSP, r.pack());
         o.state = 1;
         o.comp_sent = !split;
@@ -173,6 +174,7 @@ void Memory::cycle() {
           r.src_id = env_.cfg.mem_nid;
           r.txn_id = o.txn_id;
           r.opcode = RSP_COMP;
+          if (write_resp_err) r.resp_err = (uint32_t)write_resp_err(o.line);
           env_.send(CH_RSP, r.pack());
         }
         remove = true;

@@ -105,6 +105,7 @@ void Requester::reset() {
   busy_lines_.clear();
   cache_.clear();
   delayed_.clear();
+  held_rsp_.clear();
   acks_in_flight.clear();
   for (int c = 0; c < 4; c++) {
     credits_[c] = 0;
@@ -197,7 +198,17 @@ void Requester::send_req(Txn& t) {
   f.allow_retry = t.with_credit ? 0 : 1;
   f.pcrd_type = t.with_credit ? t.pcrd_type : 0;
   f.exp_comp_ack = t.exp_comp_ack;
+  if (stash_nid >= 0) {
+    f.stash_nid = (uint32_t)stash_nid;
+    f.stash_nid_valid = 1;
+    stash_nid = -1;
+  }
   t.issue = env_.now;
+  int hold = req_delay ? req_delay(t) : 0;
+  if (hold > 0) {
+    delayed_.push_back({env_.now + hold, CH_REQ, f.pack(), t.line, false});
+    return;
+  }
   env_.send(CH_REQ, f.pack());
   debug("RN%s%d req %s txn %02x line %llx ack %d retry %d", caching ? "F" : "I", index, req_op_name(t.op), t.id,
         (unsigned long long)t.line, t.exp_comp_ack, f.allow_retry);
@@ -396,6 +407,13 @@ void Requester::random_request() {
 }
 
 void Requester::cycle() {
+  // Deliver held responses
+  while (!held_rsp_.empty() && held_rsp_.front().first <= env_.now) {
+    RspFlit f = held_rsp_.front().second;
+    held_rsp_.pop_front();
+    take_rsp(f);
+  }
+
   // Release delayed messages
   for (auto it = delayed_.begin(); it != delayed_.end();) {
     if (it->at <= env_.now) {
@@ -499,6 +517,15 @@ void Requester::send_wdata(Txn& t) {
 }
 
 void Requester::on_rsp(const RspFlit& f) {
+  int hold = rsp_hold ? rsp_hold(f) : 0;
+  if (hold > 0) {
+    held_rsp_.push_back({env_.now + hold, f});
+    return;
+  }
+  take_rsp(f);
+}
+
+void Requester::take_rsp(const RspFlit& f) {
   if (f.src_id != env_.cfg.slice_nid) {
     fail("RN %u: RSP %s from node %u, not the slice", node_id, rsp_op_name(f.opcode), f.src_id);
     return;
@@ -507,8 +534,11 @@ void Requester::on_rsp(const RspFlit& f) {
   if (f.opcode == RSP_PCRD_GRANT) {
     env_.count_grant();
     int c = f.pcrd_type & 3;
+
+    // Keep a grant that overtook its RetryAck, and use it when the RetryAck arrives
     if (credit_wait_[c].empty()) {
-      fail("RN %u: PCrdGrant class %d with no retried request of that class", node_id, c);
+      credits_[c]++;
+      early_grants++;
       return;
     }
     int id = credit_wait_[c].front();
@@ -562,6 +592,14 @@ void Requester::on_rsp(const RspFlit& f) {
     }
     credit_wait_[cls].push_back(t.id);
     env_.note_progress();
+    if (credits_[cls] > 0) {
+      credits_[cls]--;
+      credit_wait_[cls].pop_back();
+      t.waiting_credit = false;
+      t.with_credit = true;
+      t.pcrd_type = cls;
+      send_req(t);
+    }
     return;
   }
 
@@ -585,6 +623,7 @@ void Requester::on_rsp(const RspFlit& f) {
     t.comp_seen = true;
     t.ack_dbid = f.dbid;
     t.data_send_at = env_.now + rng_.below(env_.cfg.wdata_delay_max + 1);
+    if (wdata_delay && wdata_delay(t) >= 0) t.data_send_at = env_.now + wdata_delay(t);
     if (is_write_unique(t.op) && !t.expect_error) env_.refm->close_overlays(t.line);
     env_.note_progress();
     return;
@@ -708,6 +747,7 @@ void Requester::on_snp(const SnpFlit& f) {
     return;
   }
   if (f.src_id != env_.cfg.slice_nid) fail("RN %u: snoop from node %u", node_id, f.src_id);
+  if (snoop_override && snoop_override(f)) return;
   if (f.opcode < SNP_ONCE || f.opcode > SNP_MAKE_INVALID) {
     fail("RN %u: snoop opcode %s is not used in this build", node_id, snp_op_name(f.opcode));
     return;
@@ -738,7 +778,10 @@ void Requester::answer_snoop(const SnpFlit& f) {
     fail("RN %u: no legal answer to %s in state %s", node_id, snp_op_name(f.opcode), state_name(st));
     return;
   }
-  SnpAnswer a = answers[env_.cfg.snoop_keep ? 0 : rng_.below((uint32_t)answers.size())];
+  int pick = snoop_pick ? snoop_pick(f, answers) : -1;
+  if (pick < 0 || pick >= (int)answers.size())
+    pick = env_.cfg.snoop_keep ? 0 : (int)rng_.below((uint32_t)answers.size());
+  SnpAnswer a = answers[pick];
   LineData data;
   uint64_t mask = ~0ull;
   uint32_t poison = 0;
@@ -758,6 +801,8 @@ void Requester::answer_snoop(const SnpFlit& f) {
         state_name(st), a.data ? "SnpRespData" : "SnpResp", resp_name(a.resp));
 
   uint64_t at = env_.now + rng_.below(env_.cfg.snoop_delay_max + 1);
+  if (snoop_delay && snoop_delay(f) >= 0) at = env_.now + snoop_delay(f);
+  if (snoop_answered) snoop_answered(f, a, at);
   if (a.data) {
     int first = (int)rng_.below(2);
     for (int k = 0; k < 2; k++) {

@@ -2,255 +2,14 @@
 
 #include <memory>
 
-#include "ehn_regs.h"
-#include "ehn_tb_env.h"
+#include "ehn_tb_steps.h"
 
 namespace ehn {
 
 namespace {
 
-int severity(int err) { return err == ERR_NDERR ? 3 : err == ERR_DERR ? 2 : 0; }
-
-uint64_t region_line(const Config& cfg, uint64_t offset) { return (cfg.region_base >> 6) + offset; }
-
-void mixed_weights(Config& cfg) {
-  cfg.rnf_weights = {{REQ_READ_SHARED, 10},     {REQ_READ_CLEAN, 5},        {REQ_READ_NOT_SHARED_DIRTY, 5},
-                     {REQ_READ_UNIQUE, 8},      {REQ_MAKE_UNIQUE, 3},       {REQ_READ_ONCE, 3},
-                     {REQ_READ_NO_SNP, 2},      {REQ_WRITE_UNIQUE_FULL, 2}, {REQ_WRITE_UNIQUE_PTL, 2},
-                     {REQ_WRITE_NO_SNP_FULL, 1}, {REQ_WRITE_NO_SNP_PTL, 1}, {REQ_CLEAN_SHARED, 2},
-                     {REQ_CLEAN_INVALID, 1},    {REQ_MAKE_INVALID, 1},      {REQ_CLEAN_UNIQUE, 6},
-                     {REQ_EVICT, 3},            {REQ_WRITE_BACK_FULL, 5},   {REQ_WRITE_BACK_PTL, 3},
-                     {REQ_WRITE_CLEAN_FULL, 3}, {REQ_WRITE_EVICT_FULL, 2},  {OP_STORE, 15},
-                     {OP_DROP, 2}};
-  cfg.rni_weights = {{REQ_READ_ONCE, 4},        {REQ_READ_NO_SNP, 3},       {REQ_WRITE_UNIQUE_FULL, 2},
-                     {REQ_WRITE_UNIQUE_PTL, 3}, {REQ_WRITE_NO_SNP_FULL, 1}, {REQ_WRITE_NO_SNP_PTL, 2},
-                     {REQ_CLEAN_SHARED, 1},     {REQ_CLEAN_INVALID, 1},     {REQ_MAKE_INVALID, 1}};
-}
-
-// Lines that share SF sets, then lines in sets of their own
-void mixed_footprint(Config& cfg) {
-  for (int k = 0; k < 16; k++) cfg.footprint.push_back(region_line(cfg, 5 + (uint64_t)k * cfg.sf_sets));
-  for (int k = 0; k < 8; k++) cfg.footprint.push_back(region_line(cfg, 6 + (uint64_t)(k + 3) * cfg.sf_sets));
-  for (int i = 0; i < 24; i++) cfg.footprint.push_back(region_line(cfg, 100 + 37 * i));
-}
-
-// Directed lines, away from the random footprint and each in its own SF set
-uint64_t spare_line(const Config& cfg, int k) { return region_line(cfg, 3000 + 11 * k); }
-
-// Test driven by a list of steps, each called once per cycle until it reports done
-struct ErrTest : Test {
-  using Step = std::function<bool(Env&)>;
-  struct Entry {
-    std::string label;
-    Step run;
-  };
-  std::deque<Entry> steps;
-  bool entered = false;
-  int traffic_rnf = -1;  // RN-Fs that run random traffic, -1 for every one
-  bool log_mem_reads = false;
-
-  struct MemRead {
-    uint64_t cycle;
-    uint64_t line;
-    int err[2];
-    uint8_t poison;
-  };
-  std::map<uint32_t, MemRead> mem_reads;  // by TxnID
-  uint64_t mem_reads_checked = 0, mem_reads_bad = 0;
-  bool first_mem_error_seen = false;
-  uint64_t first_mem_error_line = 0;
-
-  void then(const std::string& label, Step s) { steps.push_back({label, std::move(s)}); }
-
-  void act(const std::string& label, std::function<void(Env&)> f) {
-    then(label, [f](Env& e) {
-      f(e);
-      return true;
-    });
-  }
-
-  void wait_cycles(uint64_t n) {
-    auto start = std::make_shared<uint64_t>(~0ull);
-    then("", [n, start](Env& e) {
-      if (*start == ~0ull) *start = e.now;
-      return e.now - *start >= n;
-    });
-  }
-
-  void wait_for(const std::string& what, std::function<bool(Env&)> cond, uint64_t limit = 60000) {
-    auto start = std::make_shared<uint64_t>(~0ull);
-    then("", [what, cond, limit, start](Env& e) {
-      if (*start == ~0ull) *start = e.now;
-      if (cond(e)) return true;
-      if (e.now - *start > limit) {
-        fail("%s: not reached within %llu cycles", what.c_str(), (unsigned long long)limit);
-        return true;
-      }
-      return false;
-    });
-  }
-
-  // Quiet for a while, so that the slice has also passed the last data on to memory
-  void wait_quiet() {
-    auto since = std::make_shared<uint64_t>(~0ull);
-    wait_for("quiet slice", [since](Env& e) {
-      if (!e.quiesced() || !e.apb.idle()) {
-        *since = ~0ull;
-        return false;
-      }
-      if (*since == ~0ull) *since = e.now;
-      return e.now - *since >= 100;
-    });
-  }
-
-  void wait_apb() {
-    wait_for("register accesses", [](Env& e) { return e.apb.idle(); }, 400000);
-  }
-
-  void traffic(Env& env, bool on) {
-    for (auto& r : env.rnf) r->random_traffic = on && (traffic_rnf < 0 || r->index < traffic_rnf);
-    for (auto& r : env.rni) r->random_traffic = on;
-  }
-
-  void flush(Env& env) {
-    for (auto& r : env.rnf) {
-      std::vector<std::pair<uint64_t, LineState>> lines;
-      for (auto& kv : r->cache()) lines.push_back({kv.first, kv.second.state});
-      for (auto& l : lines) {
-        if (l.second == LS_UD || l.second == LS_SD) {
-          r->issue(REQ_WRITE_BACK_FULL, l.first, false, r->qos_class);
-        } else if (l.second == LS_UDP) {
-          r->issue(REQ_WRITE_BACK_PTL, l.first, false, r->qos_class);
-        } else {
-          r->issue(REQ_EVICT, l.first, false, r->qos_class);
-        }
-      }
-    }
-  }
-
-  uint64_t completed(Env& env) {
-    uint64_t n = 0;
-    for (auto& r : env.rnf) n += r->completed;
-    for (auto& r : env.rni) n += r->completed;
-    return n;
-  }
-
-  // Reset, register programming, then random traffic for the given cycles
-  void prologue(uint64_t traffic_cycles) {
-    then("", [](Env& e) { return !e.in_reset(); });
-    act("", [](Env& e) { e.start_config(); });
-    wait_for("register programming", [](Env& e) { return e.config_done(); }, 400000);
-    if (traffic_cycles) {
-      act("registers programmed, traffic starts", [this](Env& e) { traffic(e, true); });
-      wait_cycles(traffic_cycles);
-      act("traffic stops", [this](Env& e) { traffic(e, false); });
-      wait_quiet();
-    }
-  }
-
-  // Flush every cache, check that no error record is left and compare memory with the reference
-  void epilogue() {
-    act("draining", [this](Env& e) { traffic(e, false); });
-    wait_quiet();
-    act("", [this](Env& e) { flush(e); });
-    wait_quiet();
-    act("caches flushed", [this](Env& e) { after_flush(e); });
-    wait_cycles(200);
-    act("", [](Env& e) { check_error_records(e, 0); });
-    wait_apb();
-    then("", clean_step());
-    act("", [](Env& e) { e.refm->final_check(); });
-  }
-
-  // Change CTRL modes through the drain handshake
-  void set_ctrl(uint32_t modes) {
-    act("", [modes](Env& e) {
-      program_drain(e, true);
-      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | modes);
-      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ | modes);
-      e.apb.push_write(EHN_CTRL, modes);
-      e.apb.push_check(EHN_CTRL, ~0u, modes);
-    });
-    wait_apb();
-  }
-
-  // Check one error record, then clear it
-  static void expect_record(Env& e, uint32_t s, uint32_t sev, bool check_addr, uint64_t addr, uint32_t info_mask,
-                            uint32_t info) {
-    e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID | EHN_ERR_STATUS_SEV_MASK << EHN_ERR_STATUS_SEV_SHIFT,
-                     EHN_ERR_STATUS_VALID | sev << EHN_ERR_STATUS_SEV_SHIFT);
-    if (check_addr) {
-      e.apb.push_check(EHN_ERR_ADDR_LO(s), ~0u, (uint32_t)addr);
-      e.apb.push_check(EHN_ERR_ADDR_HI(s), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
-    }
-    if (info_mask) e.apb.push_check(EHN_ERR_INFO(s), info_mask, info);
-    e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_SRC(s), EHN_IRQ_SRC(s));
-    e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
-    e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, 0);
-  }
-
-  void start(Env& env) override {
-    if (log_mem_reads) {
-      env.mem->on_read = [this, &env](uint64_t line, uint32_t txn, DatFlit* beats) {
-        memory_read(env, line, txn, beats);
-        MemRead m{env.now, line, {(int)beats[0].resp_err, (int)beats[1].resp_err},
-                  (uint8_t)(beats[0].poison | beats[1].poison << 4)};
-        mem_reads[txn] = m;
-        bool bad = m.poison || m.err[0] != ERR_OK || m.err[1] != ERR_OK;
-        if (bad) mem_reads_bad++;
-        if (bad && !first_mem_error_seen) {
-          first_mem_error_seen = true;
-          first_mem_error_line = line;
-        }
-      };
-    }
-    build(env);
-  }
-
-  virtual void build(Env& env) = 0;
-  virtual void after_flush(Env&) {}
-  virtual void memory_read(Env&, uint64_t, uint32_t, DatFlit*) {}
-  virtual void read_checked(Env&, Requester&, const Txn&) {}
-
-  // Check that a read served from memory carries its poison exactly and a RespErr at least as bad
-  void read_done(Env& env, Requester& r, const Txn& t) override {
-    if (log_mem_reads && !t.expect_error) {
-      auto it = mem_reads.find((uint32_t)t.dbid);
-      if (it != mem_reads.end() && it->second.line == t.line && it->second.cycle >= t.first_issue) {
-        const MemRead& m = it->second;
-        mem_reads_checked++;
-        if (t.rpoison != m.poison)
-          fail("RN %u: %s txn %02x line %llx: poison %02x, memory sent %02x", r.node_id, req_op_name(t.op), t.id,
-               (unsigned long long)t.line, t.rpoison, m.poison);
-        for (int b = 0; b < 2; b++) {
-          if (severity(t.rerr_beat[b]) < severity(m.err[b]))
-            fail("RN %u: %s txn %02x line %llx: beat %d RespErr %d, memory sent %d", r.node_id, req_op_name(t.op),
-                 t.id, (unsigned long long)t.line, b, t.rerr_beat[b], m.err[b]);
-        }
-        mem_reads.erase(it);
-      }
-    }
-    read_checked(env, r, t);
-  }
-
-  bool step(Env& env) override {
-    while (!steps.empty()) {
-      Entry& s = steps.front();
-      if (!entered) {
-        if (!s.label.empty()) note("%s", s.label.c_str());
-        entered = true;
-      }
-      if (!s.run(env)) return false;
-      steps.pop_front();
-      entered = false;
-      if (g_log.failed) return true;
-    }
-    return true;
-  }
-};
-
 // Memory error responses and poison, passed through to the requesters
-struct MemErrorsTest : ErrTest {
+struct MemErrorsTest : StepTest {
   std::map<uint64_t, std::pair<int, uint8_t>> forced;  // line: RespErr and transient poison
   bool random_faults = true;
   Rng faults{1};
@@ -422,7 +181,7 @@ struct MemErrorsTest : ErrTest {
 };
 
 // Inbound parity errors: header errors drop the flit, data-only errors poison the granule
-struct LinkParityTest : ErrTest {
+struct LinkParityTest : StepTest {
   uint64_t lines[8] = {};
   int corrupt_write_src = -1;  // node whose next write-data beat 1 gets a data parity error
   int corrupt_read_txn = -1;   // memory read TxnID whose beat 0 gets a data parity error
@@ -478,7 +237,7 @@ struct LinkParityTest : ErrTest {
       }
       return 0;
     };
-    ErrTest::start(env);
+    StepTest::start(env);
   }
 
   void build(Env& env) override {
@@ -656,7 +415,7 @@ struct LinkParityTest : ErrTest {
 };
 
 // SRAM bit flips in the data buffer and snoop filter under random traffic
-struct SramFlipsTest : ErrTest {
+struct SramFlipsTest : StepTest {
   uint64_t cycles = 200000;
   uint32_t regs[8] = {};
   uint64_t sf_double_rows = 0;
@@ -764,7 +523,7 @@ struct SramFlipsTest : ErrTest {
 };
 
 // Error mode: a double-bit error in beat 1 alone returns the whole line zeroed and poisoned
-struct ErrorModeTest : ErrTest {
+struct ErrorModeTest : StepTest {
   int armed = -1;  // granule of data-buffer bank 1 to corrupt on every write
   uint64_t corrupted = 0;
   bool error_mode = false;
@@ -852,7 +611,7 @@ struct ErrorModeTest : ErrTest {
 };
 
 // A memory read held past the watchdog limit
-struct WatchdogTest : ErrTest {
+struct WatchdogTest : StepTest {
   uint64_t held_line = 0;
   bool hold = true, held_seen = false;
   uint64_t issued_at = 0, done_before = 0;
@@ -925,7 +684,7 @@ struct WatchdogTest : ErrTest {
 };
 
 // Drain handshake under traffic, and mode writes in and out of the drained state
-struct DrainTest : ErrTest {
+struct DrainTest : StepTest {
   uint64_t held_line = 0;
   bool hold = false, held_seen = false;
   uint64_t done_at_drain = 0, out_at_drain[CH_COUNT] = {};
@@ -1025,7 +784,7 @@ struct DrainTest : ErrTest {
 
 // Floors 32, 32, 0, 0: RN-F 15 alone in class 1, every other requester in class 0, and
 // memory answers reads of the two classes in turn so that their entries retire alternately
-struct CreditFloorsTest : ErrTest {
+struct CreditFloorsTest : StepTest {
   uint64_t cycles = 30000;
   int next_class = 0;
   uint64_t last_release = 0, class_wait_since = 0;
@@ -1108,7 +867,7 @@ struct CreditFloorsTest : ErrTest {
 };
 
 // Requests to a line whose SF entry was lost in a degraded set must snoop every other RN-F
-struct SfDegradeTest : ErrTest {
+struct SfDegradeTest : StepTest {
   std::vector<int> ops = {REQ_CLEAN_INVALID, REQ_MAKE_INVALID,       REQ_CLEAN_SHARED,          REQ_READ_ONCE,
                           REQ_READ_SHARED,   REQ_READ_CLEAN,         REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
                           REQ_MAKE_UNIQUE,   REQ_WRITE_UNIQUE_FULL,  REQ_WRITE_UNIQUE_PTL,      REQ_READ_NO_SNP};
@@ -1222,7 +981,7 @@ struct SfDegradeTest : ErrTest {
 
 // Register map: reset values, field masks, refusal outside the drained state, byte strobes,
 // unused addresses, the slice-hash check and the interrupt enables
-struct RegsTest : ErrTest {
+struct RegsTest : StepTest {
   struct Reg {
     uint32_t addr;
     uint32_t mask;
@@ -1496,11 +1255,6 @@ struct RegsTest : ErrTest {
     epilogue();
   }
 };
-
-template <typename T>
-TestMaker maker() {
-  return [] { return std::make_unique<T>(); };
-}
 
 TestRegistration reg_mem("mem-errors", maker<MemErrorsTest>());
 TestRegistration reg_link("link-parity", maker<LinkParityTest>());

@@ -59,6 +59,18 @@ TOP_SEED_credit-fairness-floors := 77
 TOP_SEED_sf-degrade := 78
 TOP_SEED_registers := 79
 
+# Protocol-model counterexamples
+TOP_TESTS += copyback-listed-until-data pcrdgrant-before-retryack writeclean-keeps-owner readonce-snapshot \
+  stash-declined-with-own-request readunique-waits-for-sharers sd-owner-keeps-sd dct-readunique-sole-holder
+TOP_SEED_copyback-listed-until-data := 81
+TOP_SEED_pcrdgrant-before-retryack := 82
+TOP_SEED_writeclean-keeps-owner := 83
+TOP_SEED_readonce-snapshot := 84
+TOP_SEED_stash-declined-with-own-request := 85
+TOP_SEED_readunique-waits-for-sharers := 86
+TOP_SEED_sd-owner-keeps-sd := 87
+TOP_SEED_dct-readunique-sole-holder := 88
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
