@@ -71,6 +71,14 @@ TOP_SEED_readunique-waits-for-sharers := 86
 TOP_SEED_sd-owner-keeps-sd := 87
 TOP_SEED_dct-readunique-sole-holder := 88
 
+# Victim buffer, write merges, memory write errors, floors and RSP backpressure
+TOP_TESTS += vb-full write-merge mem-write-errors floor-change rsp-backpressure
+TOP_SEED_vb-full := 91
+TOP_SEED_write-merge := 92
+TOP_SEED_mem-write-errors := 93
+TOP_SEED_floor-change := 94
+TOP_SEED_rsp-backpressure := 95
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
