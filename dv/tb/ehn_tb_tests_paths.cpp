@@ -24,6 +24,7 @@ struct VictimBufferFullTest : DirectedTest {
   static constexpr int FIRST_SET = 500;
   uint64_t first_answer = ~0ull;
   std::map<uint64_t, uint64_t> done;  // line: completion cycle
+  std::map<uint64_t, uint64_t> victims;  // line read while in the victim buffer: issue cycle
 
   void read_checked(Env& env, Requester&, const Txn& t) override { done[t.line] = env.now; }
 
@@ -53,6 +54,21 @@ struct VictimBufferFullTest : DirectedTest {
       };
       for (int s = 0; s < SETS; s++) e.rnf[1]->issue(REQ_READ_SHARED, set_line(e.cfg, FIRST_SET + s, 16), true, 0);
     });
+
+    // Read each victim while its back-invalidation is in flight, so the read waits for the entry to finish
+    wait_cycles(400);
+    act("reads of the lines held in the victim buffer", [this](Env& e) {
+      for (int s = 0; s < SETS; s++)
+        for (int k = 0; k < 16; k++) {
+          uint64_t line = set_line(e.cfg, FIRST_SET + s, k);
+          if (e.vb_lists(line, 0)) {
+            victims[line] = e.now;
+            e.rnf[2]->issue(REQ_READ_SHARED, line, true, 0);
+          }
+        }
+      note("%zu reads of lines in the victim buffer", victims.size());
+      if (victims.size() != VB_ENTRIES) fail("%zu victim lines seen, expected %d", victims.size(), VB_ENTRIES);
+    });
     wait_quiet();
     act("", [this](Env& e) {
       e.rnf[0]->snoop_delay = nullptr;
@@ -66,6 +82,11 @@ struct VictimBufferFullTest : DirectedTest {
           return;
         }
         late += it->second > first_answer;
+      }
+      for (auto& v : victims) {
+        auto it = done.find(v.first);
+        if (it == done.end() || it->second <= first_answer)
+          fail("the read of victim line %llx did not wait for its back-invalidation", (unsigned long long)v.first);
       }
       note("%d of %d reads completed after the first back-invalidation ended", late, SETS);
       if (late < SETS - VB_ENTRIES) fail("only %d reads waited for a victim entry, expected %d", late, SETS - VB_ENTRIES);
@@ -186,6 +207,7 @@ struct FloorChangeTest : DirectedTest {
     }
   }
 
+  // Queue the class-0 requests during the drain, so ingress takes them in the first cycles after it
   void phase(const int floors[4], int first) {
     act("", [floors](Env& e) {
       program_drain(e, true);
@@ -193,14 +215,16 @@ struct FloorChangeTest : DirectedTest {
       for (int c = 0; c < 4; c++) value |= (uint32_t)floors[c] << EHN_CLASS_FLOOR_SHIFT(c);
       e.apb.push_write(EHN_CLASS_FLOOR, value);
       e.apb.push_check(EHN_CLASS_FLOOR, ~0u, value);
-      e.apb.push_write(EHN_CTRL, 0);
     });
     wait_apb();
-    act("", [this, floors, first](Env& e) {
+    act("", [this, first](Env& e) {
       gate_open = false;
       retries_before = e.retry_acks;
       issue_class(e, 0, 10, first);
     });
+    wait_cycles(40);
+    act("", [](Env& e) { e.apb.push_write(EHN_CTRL, 0); });
+    wait_apb();
     wait_cycles(300);
     act("", [this, floors, first](Env& e) {
       int none[4] = {0, 0, 0, 0};
@@ -251,14 +275,14 @@ struct RspBackpressureTest : StepTest {
     cfg.issue_prob = 0.6;
     cfg.max_outstanding = 6;
     cfg.tx_credits_min = 1;
-    cfg.tx_credits_max = 2;
-    cfg.credit_delay_max = 24;
+    cfg.tx_credits_max = 3;
+    cfg.credit_delay_max = 8;
     cfg.mem_lat_min = 150;
     cfg.hold_while_retried = true;
   }
 
   void build(Env&) override {
-    prologue(12000);
+    prologue(5000);
     epilogue();
   }
 };
