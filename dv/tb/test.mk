@@ -79,6 +79,10 @@ TOP_SEED_mem-write-errors := 93
 TOP_SEED_floor-change := 94
 TOP_SEED_rsp-backpressure := 95
 
+# Register block
+TOP_TESTS += register-records
+TOP_SEED_register-records := 96
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
