@@ -22,45 +22,52 @@ Findings
      - high
      - A memory request made for a tracker entry carries the entry's own ID. Ordering per line is kept by
        address, whatever the ID.
-     - Memory reads carry the entry ID in this build (``test-top-random``). DMT is not built yet, so the test
-       with DMT reads and reused memory IDs does not exist yet.
+     - Partly. The memory model of every top-level test refuses a read whose TxnID is not a tracker entry
+       (``test-top-random``). DMT is not built, so no test yet covers DMT reads with reused memory IDs.
    * - R2. Replays that outrank victim passes starve a full victim buffer, and a victim pass that matches its
        own entry waits for itself.
      - high
      - Victim and maintenance passes rank above replays. A victim pass skips its own entry in the compare. A
        replay waits for the resource it lacked, and the oldest replay has the first claim on it.
      - ``test-tagpipe`` (arbitration order, victim pass against its own entry, reservation rule) and
-       ``test-tracker`` (oldest-first wake-up). ``test-top-sf-thrash`` at the top level.
+       ``test-tracker`` (oldest-first wake-up). At the top level, ``test-top-sf-thrash`` and
+       ``test-top-vb-full``, in which twelve SF evictions meet a full victim buffer with dirty
+       back-invalidations answered late, and the last four replay until an entry frees.
    * - R3. While a back-invalidation is in flight, the victim's holders are listed in no SF row, so an
        exactness check of the rows alone fails on a correct design.
      - medium
      - Exactness is defined over the SF rows together with the live victim-buffer entries, which the
        testbench reads through the observation port.
-     - The exactness invariant of the top-level harness, through every SF eviction of ``test-top-sf-thrash``.
+     - The exactness invariant of the top-level harness, checked every cycle through the SF evictions of
+       ``test-top-sf-thrash``, ``test-top-vb-full`` and ``test-top-bi-wb``, and through the copy-back window
+       of ``test-top-copyback-listed-until-data``.
    * - R4. A double-bit error in the tag of a line that is dirty only in the SLC loses the line, and a later
        read returns stale memory data with OK.
      - high
      - The set is fenced. A read that misses in a fenced set returns poisoned data with DERR, and a partial
        write keeps its unwritten granules poisoned, until software clears the fence.
-     - Not built yet (the SLC is bypassed in this build). No test exists yet.
+     - None. The SLC is bypassed in this build, and no test exists yet.
    * - R5. A double-bit error found by a bank access after S6 (a partial-write merge, a read hit, the
        scrubber) cannot set the line's poison bits.
      - high
      - A maintenance pass sets the poison bits after the fact. An entry that touches SLC data retires only
        after its bank access has reported back. The scrubber steps are maintenance passes.
-     - Not built yet. No test exists yet.
+     - None. The SLC data path and the scrubber are not built, and no test exists yet.
    * - R6. An expired watchdog entry keeps its line, so every later request to that line chains behind it
        until the tracker fills and drain never completes.
      - high
      - The expired entry completes its requester with an error where it safely can, then stays as an
        absorbing entry. Other requests to the line complete through the error flow. Drain counts absorbing
        entries as idle.
-     - Not built yet. In this build the watchdog only logs. No test exists yet.
+     - None. In this build the watchdog only logs and interrupts (``test-top-watchdog`` checks that). No
+       test yet covers the error completion, the absorbing entry or the drain afterwards.
    * - R7. Grants by class priority let a lone requester in a class at its floor wait about 100 grants.
      - high
      - Floors only gate new requests. Grants go to the oldest queued (requester, class) pair whose class may
        take the free entry (see case 4 below).
-     - ``test-top-retry-one-class`` and ``test-top-retry-classes`` (the fairness bound).
+     - ``test-top-retry-one-class`` and ``test-top-retry-classes`` (the fairness bound),
+       ``test-top-floor-change`` (the acceptance rule after floors change through the drain) and
+       ``test-top-pcrdgrant-before-retryack``.
    * - R8. In error mode, beat 0 leaves with OK before a double-bit error in beat 1 is found.
      - medium
      - Both beats are read together and checked before beat 0 is sent.
@@ -69,12 +76,12 @@ Findings
        throughput target.
      - high
      - S6 writes a row only when the pass changed it or corrected a bit in it.
-     - ``test-tagpipe`` checks that unchanged rows are not written. The throughput measurement needs the SLC
-       and has not been run.
+     - Partly. ``test-tagpipe`` checks that unchanged rows are not written. The throughput measurement needs
+       the SLC, and no test measures it yet.
    * - R10. The layout build is well past 40,000 cells.
      - high
      - ``make pnr`` takes the layout build unit by unit from one configuration and one SDC.
-     - Not run yet.
+     - None. ``make pnr`` is not part of the flow yet.
    * - 1. After a DMT read or forwarding snoop, a watchdog error completion lets late data reach the requester
        under a reused TxnID as good data.
      - high

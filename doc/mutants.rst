@@ -5,8 +5,8 @@ A mutant is a deliberate one-line fault in the unit RTL. It is applied to a copy
 to ``rtl/``, and the product has no switch that turns it on. The test named for the mutant must fail on that
 copy. Each mutant that passes shows a gap in the tests, or a change that does not alter the design.
 
-The slice carries 30 mutants. They are kept in one table, ``dv/mutants/table.tsv``, which is committed
-before any run. The table is the only list of mutants. This page does not repeat it.
+The slice carries 34 mutants, drawn as 30 and then 4 more. They are kept in one table,
+``dv/mutants/table.tsv``, which is committed before any run. The table is the only list of mutants. This page does not repeat it.
 
 Drawing the lines
 -----------------
@@ -87,7 +87,7 @@ new         the line with the fault
 kind        ``control`` or ``data``
 test        make target that must fail: the unit's own test (``test-tracker``, ``test-tagpipe``,
             ``test-snoop``, ``test-common``), or ``test-top-random`` for a unit without one
-status      ``open``, ``waived``, ``equivalent``, ``gone`` or ``no-build``
+status      ``open`` (not run yet), ``killed``, ``survived``, ``waived``, ``equivalent``, ``gone`` or ``no-build``
 operator    name from the operator list
 note        reason for a waiver, or the proof of an equivalent mutant
 =========== ==============================================================================================
@@ -101,49 +101,59 @@ To draw the table for the first time, or to add rows later, run from the reposit
     python3 dv/mutants/draw.py --count 30
     python3 dv/mutants/draw.py --count 2 --units slc
 
-Each call first marks every row whose line is gone. ``--check`` does only that. ``--table`` writes
-elsewhere, for a dry run under ``build/mutants/``.
+``--table`` writes elsewhere, for a dry run under ``build/mutants/``. The draw does not mark rows whose
+line is gone; ``run.py`` reports them.
+
+The present ``draw.py`` reproduces the committed table. Run on the RTL of the first draw with an empty table
+and ``--count 30``, it gives rows M01 to M30 exactly as they were committed, test column included. Run on the
+RTL of the second draw with the rows before it and ``--count 4``, it gives M31 to M34 with the same unit, file,
+old and new text, kind and operator (their test and status columns were set after that draw). Both were
+compared with ``diff``. On the present RTL it also gives the same 30 further rows as the longer script it
+replaced.
 
 Running
 -------
 
-``dv/mutants/run.py`` runs the open rows of the table, or those of the units or ids you give::
+``dv/mutants/run.py`` runs the rows of the table whose status is ``open``, ``killed`` or ``survived``, or
+those of the units or ids you give::
 
     python3 dv/mutants/run.py --units "snoop common"
-    python3 dv/mutants/run.py --ids M03,M17 --keep
+    python3 dv/mutants/run.py --ids M03,M17 --record
 
-It first copies the repository to ``build/mutants/baseline/`` and checks that each module to be changed
-elaborates and each named test passes there unchanged. If either fails, no mutant of that run is judged and
-the script exits with 2. Then, for each row, it copies ``Makefile``, ``tools/``, ``rtl/``, ``dv/`` and
-``sw/`` to ``build/mutants/<id>/tree/``, replaces the line (found exactly once by its text), elaborates the
-changed module with slang, and runs the row's make target there. At most two mutants run at once
-(``--jobs 2``).
+It first copies ``Makefile``, ``tools/``, ``rtl/``, ``dv/`` and ``sw/`` to ``build/mutants/baseline/`` and
+runs each named test there unchanged. If one fails, no mutant is judged and the script exits with 2. Then,
+for each row, it copies the same folders to ``build/mutants/<id>/tree/``, replaces the line (found exactly
+once by its text, keeping its indentation), elaborates the changed design with slang, builds the top-level
+harness where the test needs it, and runs the row's make target there. Two mutants run at once unless you
+give ``--jobs 1``.
+
+The top-level harness stops a run at 2,000,000 cycles (``EHN_TB_CYCLE_LIMIT``), and its no-progress
+watchdog stops a hang after 20,000 cycles without a completion. The unit testbenches have watchdogs of
+their own. Either is a failure of the test, so it kills the mutant.
 
 ========== =================================================================================================
 Verdict    Meaning
 ========== =================================================================================================
-killed     the test failed, by a check, an assertion or its own cycle watchdog
+killed     the test failed and the log holds the testbench's own failure report
 survived   the test passed
-timeout    the run passed its wall-clock limit, four times the baseline run and at least 120 s. A timeout
-           is not a kill and counts as a survivor.
-no-build   the changed module does not elaborate, or its line is found more than once
+timeout    the run passed the wall-clock limit of 1,800 s. A timeout is never a kill.
+no-build   the changed design does not elaborate or the harness does not build, or the line is found more
+           than once. A build error is never a kill.
+error      the test failed without a report of the testbench. It is never a kill.
 gone       the line is not in the file
 ========== =================================================================================================
 
-Each mutant's folder keeps ``mutant.diff``, ``build.log`` and ``test.log``. The copy of a killed mutant is
-deleted unless you give ``--keep``. ``build/mutants/results.tsv`` holds one line per row, and
-``build/mutants/summary.txt`` the counts and every row that was not killed. ``--mark`` writes ``gone`` and
-``no-build`` into the table for you to commit.
-
-The script exits with 1 when a run mutant survives or times out, and with 2 when it cannot judge the
-mutants (no table, no rows for a unit you named, more than two waivers, or a failing baseline).
+Each mutant's folder keeps ``elab.log``, ``build.log`` and ``test.log``. The copy of a killed mutant is
+deleted. ``build/mutants/results.tsv`` holds one line per row. ``--record`` writes each verdict into the
+status column for you to commit (``timeout`` and ``error`` as ``survived``). The script exits with 1 when a
+run mutant is not killed.
 
 In CI
 -----
 
 ``dv/mutants/test.mk`` adds ``test-mutants`` to ``make test``. It runs the rows of the units listed in
-``MUTANT_UNITS``, which are the units whose own tests pass. A unit is added to that list in the landing
-where its own tests first pass, and from then on its mutants must all be killed::
+``MUTANT_UNITS``. A unit is added to that list once every row of it is killed, waived, equivalent or gone,
+and from then on its mutants must all be killed::
 
     make test-mutants MUTANT_UNITS="snoop common tracker"
 
@@ -152,7 +162,7 @@ Survivors
 
 A surviving mutant is closed in one of three ways:
 
-1. A new or stronger test kills it. The row stays ``open``.
+1. A new or stronger test kills it. The row's test column names that test, and its status becomes ``killed``.
 2. It is proved equivalent to the RTL with eqy or mcy. The row becomes ``equivalent``, and note names the
    proof and where it is kept.
 3. It is waived, with its reason in note. At most two rows in the table may be waived.

@@ -34,7 +34,36 @@ watchdog                 a memory read held past the watchdog limit, with other 
 drain                    the drain handshake under traffic and refused mode writes
 sf-degrade               every request type to a line whose SF entry was lost, in a degraded set
 registers                reset values, access rules and error records of the register block
+vb-full                  twelve SF evictions against a full victim buffer with dirty back-invalidations answered
+                         late, replays that wait for a freed entry, and reads of lines held in the buffer
+write-merge              partial writes over a dirty owner, with the snoop data before and after the write data
+mem-write-errors         memory write completions with DERR, logged with the line address and an overflow count
+floor-change             tracker floors changed through the drain, with the acceptance rule checked at once
+rsp-backpressure         48 requesters with one to three credits on every outbound channel
 ======================== =====================================================================================
+
+Protocol-model cases
+--------------------
+
+The counterexamples of the protocol model are directed tests, one per case of ``dv/tests/cases/murphi_cases.txt``,
+with the same names. The expected outcome comes from the specification. Where the case and the specification
+differ, the specification decides: a copy-back's requester leaves the snoop filter at the request pass, so
+``copyback-listed-until-data`` checks that the later read waits for the data and that the exactness checker
+accepts the window, not that the filter still lists the requester.
+
+=============================== ================================================================================
+Test                            Result in this build
+=============================== ================================================================================
+copyback-listed-until-data      passes
+pcrdgrant-before-retryack       passes
+writeclean-keeps-owner          passes
+readonce-snapshot               passes
+stash-declined-with-own-request known failure: the stash requests are not built
+readunique-waits-for-sharers    passes
+sd-owner-keeps-sd               known failure: an SnpRespData I_PD from an SD owner is taken, not dropped, and
+                                DCT is not built
+dct-readunique-sole-holder      known failure: DCT is not built
+=============================== ================================================================================
 
 Planned cases
 -------------
@@ -61,7 +90,6 @@ requester's own cache: the first store fails and sets the
 slot, the retry passes
 A lost back-invalidation response: the victim entry expires, victim-buffer absorbing records
 its slot is freed, and drain completes
-The counterexamples of the protocol and tag-pipe models      Murphi models
 ============================================================ =====================================================
 
 System-level cache tests
