@@ -69,6 +69,24 @@ struct RecordsTest : StepTest {
     });
     wait_apb();
 
+    // A data-buffer line held for write data keeps the data buffer and the tracker busy
+    act("idle flags while a write waits for its data", [](Env& e) {
+      e.rni[1]->wdata_delay = [](const Txn&) { return 400; };
+      e.rni[1]->issue(REQ_WRITE_NO_SNP_FULL, spare_line(e.cfg, 70), false, 0);
+    });
+    wait_cycles(150);
+    act("", [](Env& e) {
+      uint32_t busy = 1u << 22 | 1u << 18;
+      e.apb.push_check(EHN_STATUS, busy, 0);
+    });
+    wait_quiet();
+    act("", [](Env& e) {
+      e.rni[1]->wdata_delay = nullptr;
+      uint32_t idle = EHN_STATUS_IDLE_MASK << EHN_STATUS_IDLE_SHIFT;
+      e.apb.push_check(EHN_STATUS, idle, idle);
+    });
+    wait_apb();
+
     // Request record: the first error is kept and the overflow count saturates at 255
     act("request record overflow", [this](Env& e) { first_txn = e.rni[0]->issue(REQ_READ_ONCE, unmapped, false, 0, true); });
     wait_quiet();
