@@ -208,7 +208,7 @@ struct FloorChangeTest : DirectedTest {
   }
 
   // Queue the class-0 requests during the drain, so ingress takes them in the first cycles after it
-  void phase(const int floors[4], int first) {
+  void phase(const int floors[4], int first, int class0 = 10) {
     act("", [floors](Env& e) {
       program_drain(e, true);
       uint32_t value = 0;
@@ -217,29 +217,29 @@ struct FloorChangeTest : DirectedTest {
       e.apb.push_check(EHN_CLASS_FLOOR, ~0u, value);
     });
     wait_apb();
-    act("", [this, first](Env& e) {
+    act("", [this, first, class0](Env& e) {
       gate_open = false;
       retries_before = e.retry_acks;
-      issue_class(e, 0, 10, first);
+      issue_class(e, 0, class0, first);
     });
     wait_cycles(40);
     act("", [](Env& e) { e.apb.push_write(EHN_CTRL, 0); });
     wait_apb();
     wait_cycles(300);
-    act("", [this, floors, first](Env& e) {
+    act("", [this, floors, first, class0](Env& e) {
       int none[4] = {0, 0, 0, 0};
-      int expect = 10 - accepted(floors, none, 0, 10);
+      int expect = class0 - accepted(floors, none, 0, class0);
       uint64_t seen = e.retry_acks - retries_before;
-      note("floors %d %d %d %d: %llu of 10 class-0 requests retried, %d expected", floors[0], floors[1], floors[2],
-           floors[3], (unsigned long long)seen, expect);
+      note("floors %d %d %d %d: %llu of %d class-0 requests retried, %d expected", floors[0], floors[1], floors[2],
+           floors[3], (unsigned long long)seen, class0, expect);
       if ((int)seen != expect) fail("class-0 requests retried %llu times, expected %d", (unsigned long long)seen, expect);
       retries_before = e.retry_acks;
       issue_class(e, 3, 6, first + 10);
     });
     wait_cycles(300);
-    act("", [this, floors](Env& e) {
+    act("", [this, floors, class0](Env& e) {
       int none[4] = {0, 0, 0, 0};
-      int occ[4] = {accepted(floors, none, 0, 10), 0, 0, 0};
+      int occ[4] = {accepted(floors, none, 0, class0), 0, 0, 0};
       int expect = 6 - accepted(floors, occ, 3, 6);
       uint64_t seen = e.retry_acks - retries_before;
       if ((int)seen != expect) fail("class-3 requests retried %llu times, expected %d", (unsigned long long)seen, expect);
@@ -253,11 +253,14 @@ struct FloorChangeTest : DirectedTest {
     prologue(0);
     static const int high[4] = {0, 0, 0, 60};
     static const int mixed[4] = {2, 0, 20, 40};
+    static const int full[4] = {0, 0, 0, 64};
     static const int none[4] = {0, 0, 0, 0};
     act("class 3 floor 60", [](Env&) {});
     phase(high, 100);
     act("floors 2, 0, 20 and 40", [](Env&) {});
     phase(mixed, 200);
+    act("class 3 floor 64, class-3 requests only", [](Env&) {});
+    phase(full, 250, 0);
     act("floors cleared", [](Env&) {});
     phase(none, 300);
     act("", [this](Env&) { gate_open = true; });
