@@ -38,8 +38,12 @@ vb-full                  twelve SF evictions against a full victim buffer with d
                          late, replays that wait for a freed entry, and reads of lines held in the buffer
 write-merge              partial writes over a dirty owner, with the snoop data before and after the write data
 mem-write-errors         memory write completions with DERR, logged with the line address and an overflow count
-floor-change             tracker floors changed through the drain, with the acceptance rule checked at once
+floor-change             tracker floors changed through the drain, with requests queued during it and the
+                         acceptance rule checked at once, including a lowered floor after a floor of 64
 rsp-backpressure         48 requesters with one to three credits on every outbound channel
+register-records         status and idle flags, CTRL changes refused outside the drain, the request record's
+                         overflow count saturating at 255, byte strobes on the W1C bit, the link, protocol and
+                         pLRU records, corrected-error counts and the interrupt enable width
 ======================== =====================================================================================
 
 Protocol-model cases
