@@ -609,6 +609,34 @@ victim-buffer absorbing record. The record address is zero.
      - Resp
      - Resp
 
+A protocol record for a CompAck that no tracker entry expects has 3 in INFO
+bits 31:28, the RSP opcode in bits 27:24, the source node ID in bits 22:16
+and the TxnID in bits 15:8. Its address is zero.
+
+A data-buffer record is uncorrected. It holds the address of the line that
+the data-buffer line was taken for, or zero for a data flit that names no
+owner.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - DB INFO bits
+     - Content
+   * - 31:30
+     - Where the error was found: 0 a line read by the SLC, 1 an outbound
+       send, 2 an inbound merge, 3 a data flit whose TxnID names no owner
+   * - 29:24
+     - Data-buffer line (zero for a flit that names no owner)
+   * - 23:16
+     - Bad granules, beat 0 in bits 19:16 and beat 1 in bits 23:20
+   * - 15:8
+     - Owner of the line for a merge, the send's tag for a send, the TxnID
+       for a flit that names no owner
+   * - 7:0
+     - SECDED syndrome of the lowest bad granule (beat 0 first), or of the
+       byte-enable and poison word when no granule is bad
+
 A victim-buffer watchdog record is uncorrected and holds the address of the
 line whose back-invalidation did not complete in time.
 
