@@ -108,7 +108,7 @@ TB_SLICE_PARAMS := $(PARAMS_layout)
 TB_SLICE_CFLAGS := -DEHN_TB_SLICE -DEHN_SLC_SETS=256 -DEHN_SF_SETS=512
 TB_SLICE_VFLAGS := $(subst --top-module ehn_top,--top-module ehn_slice,$(TB_VFLAGS)) --prefix Vehn_top \
   -CFLAGS "$(TB_SLICE_CFLAGS)" $(TB_SLICE_PARAMS)
-TB_SLICE_RTL := $(shell cat $(MACRO_MODELS) $(SLICE_FILES))
+TB_SLICE_RTL := $(filter %.sv,$(shell cat $(MACRO_MODELS) $(SLICE_FILES))) $(TB_RTL)
 
 .PHONY: tb-slice test-top-slice
 
