@@ -14,6 +14,11 @@ static svScope g_vb_scope = nullptr;
 
 void ehn_tb_vb_register() { g_vb_scope = svGetScope(); }
 
+// Scope of the stall counters, set when they start
+static svScope g_perf_scope = nullptr;
+
+void ehn_tb_perf_register() { g_perf_scope = svGetScope(); }
+
 #ifdef EHN_TB_SLICE
 // Scope of the SF RAM write observer, in the build whose RAMs are inside the design
 static svScope g_sf_scope = nullptr;
@@ -564,6 +569,17 @@ void Env::sram_cycle() {
   }
   uint64_t live = __builtin_popcount(vb_valid_);
   if (live > counters["vb_peak"]) counters["vb_peak"] = live;
+}
+
+std::vector<uint64_t> Env::perf_counts() {
+  std::vector<uint64_t> counts(PERF_COUNTS, 0);
+  if (!g_perf_scope) {
+    fail("the stall counters are not bound into the design");
+    return counts;
+  }
+  svSetScope(g_perf_scope);
+  for (int i = 0; i < PERF_COUNTS; i++) counts[i] = (uint64_t)ehn_tb_perf_count(i);
+  return counts;
 }
 
 void Env::link_cycle() {

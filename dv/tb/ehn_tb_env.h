@@ -13,6 +13,8 @@ class Env;
 // Pseudo operations of the traffic generator
 constexpr int OP_STORE = 0x40;
 constexpr int OP_DROP = 0x41;
+// Counters of the bound stall probe
+constexpr int PERF_COUNTS = 64;
 
 // Knobs of one test
 struct Config {
@@ -459,6 +461,9 @@ class Env {
   bool sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const;
   bool vb_lists(uint64_t line, int rn) const;
   int vb_live() const;
+
+  // Stall counters, read from the probe bound into the top level
+  std::vector<uint64_t> perf_counts();
 
   Requester* requester_by_node(uint32_t nid);
   uint64_t line_addr(uint64_t line) const { return line << 6; }

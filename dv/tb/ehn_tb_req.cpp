@@ -256,6 +256,11 @@ int Requester::pending_op(uint64_t line) const {
 }
 
 void Requester::finish(Txn& t) {
+  // Sum the REQ to completion latency by opcode
+  std::string op = req_op_name(t.op);
+  env_.counters["latency_count_" + op]++;
+  env_.counters["latency_sum_" + op] += env_.now - t.issue;
+  if (t.first_data_at) env_.counters["latency_data_sum_" + op] += t.first_data_at - t.issue;
   debug("RN%s%d done %s txn %02x line %llx", caching ? "F" : "I", index, req_op_name(t.op), t.id,
         (unsigned long long)t.line);
   busy_lines_.erase(t.line);

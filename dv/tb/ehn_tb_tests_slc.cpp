@@ -473,6 +473,8 @@ struct ThroughputTest : SlcTest {
   static constexpr double LIMIT = 0.85;
   static constexpr int LINES_EACH = 16;
   uint64_t dat0 = 0, mem_dat0 = 0, reads0 = 0, writes0 = 0, mem_reads0 = 0, start_cycle = 0;
+  std::vector<uint64_t> perf0;
+  std::map<std::string, uint64_t> counters0;
 
   void configure(Config& cfg) override {
     idle_link(cfg);
@@ -513,6 +515,8 @@ struct ThroughputTest : SlcTest {
       reads0 = count_ops(e, REQ_READ_ONCE);
       writes0 = count_ops(e, REQ_WRITE_UNIQUE_FULL);
       mem_reads0 = e.mem->reads;
+      perf0 = e.perf_counts();
+      counters0 = e.counters;
     });
     wait_cycles(WINDOW);
     act("", [this](Env& e) {
@@ -526,12 +530,88 @@ struct ThroughputTest : SlcTest {
            "%llu DAT beats to memory, %llu memory reads",
            (unsigned long long)cycles, (unsigned long long)reads, (unsigned long long)writes,
            (unsigned long long)comp_data, rate, LIMIT, (unsigned long long)mem_dat, (unsigned long long)mem_reads);
+      report_stalls(e);
       if (rate < LIMIT) fail("outbound data %.3f beats per cycle, under the limit of %.2f", rate, LIMIT);
       if (mem_reads * 100 > reads) fail("%llu memory reads for %llu reads of an SLC-resident footprint",
                                          (unsigned long long)mem_reads, (unsigned long long)reads);
       traffic(e, false);
     });
     epilogue();
+  }
+
+  // Print the stall counters over the window, each as a share of the cycles or of its events
+  void report_stalls(Env& e) {
+    std::vector<uint64_t> perf = e.perf_counts();
+    std::vector<double> d(PERF_COUNTS);
+    for (int i = 0; i < PERF_COUNTS; i++) d[i] = (double)(perf[i] - perf0[i]);
+    double cycles = d[0] > 0 ? d[0] : 1;
+    auto per = [&](const char* what, int i) { note("  %-46s %8.0f  %.3f per cycle", what, d[i], d[i] / cycles); };
+    auto mean = [&](const char* what, int i) { note("  %-46s %8.2f", what, d[i] / cycles); };
+    note("stall counters over %.0f cycles", cycles);
+    per("result passes", 1);
+    per("request passes", 2);
+    per("replay passes", 3);
+    per("victim passes", 4);
+    per("maintenance passes", 5);
+    per("S1 cycles with no pass", 6);
+    per("S1 cycles with nothing offered", 7);
+    per("result offer held: same set", 8);
+    per("result offer held: bank port", 9);
+    per("result offer held: snoop queue room", 10);
+    per("result offer held: other", 11);
+    per("request offer held: same set", 12);
+    per("request offer held: bank port", 13);
+    per("request offer held: snoop queue room", 14);
+    per("request offer held: lost to a higher pass", 15);
+    per("passes cancelled on a victim-buffer match", 16);
+    per("passes replayed", 17);
+    per("replays lacking a victim-buffer entry", 18);
+    per("replays lacking data-buffer lines", 19);
+    per("replays lacking a memory read slot", 20);
+    per("replays lacking a memory write slot", 21);
+    per("replays lacking SLC command room", 22);
+    per("tag-pipe outcomes", 23);
+    mean("mean tracker entries live", 24);
+    mean("mean entries ready for a request pass", 25);
+    mean("mean entries ready for a replay pass", 26);
+    mean("mean entries ready for a result pass", 27);
+    note("  %-46s %8llu", "peak tracker entries live", (unsigned long long)perf[28]);
+    mean("mean tag-pipe SLC command queue", 29);
+    mean("mean SLC data command queue", 30);
+    per("SLC data commands", 31);
+    per("SLC data queue not ready", 32);
+    per("SLC data commands issued to a bank", 33);
+    per("SLC data bank accesses", 34);
+    per("SLC data bank write-backs", 35);
+    per("SLC head waiting: write data fetch", 36);
+    per("SLC head waiting: same row in flight", 37);
+    per("SLC head waiting: checked lines full", 38);
+    per("SLC head waiting: bank busy", 39);
+    per("SLC head waiting: write-back holds the bank", 40);
+    per("SLC data-buffer write refused", 41);
+    per("SLC data-buffer read refused", 42);
+    per("tracker send offered", 43);
+    per("tracker send held: read port taken", 44);
+    per("tracker send held: send slots full", 45);
+    per("memory send held", 46);
+    per("data-buffer reads for a merge", 47);
+    per("data-buffer reads for the SLC", 48);
+    per("data-buffer beat writes from link RX", 49);
+    per("data-buffer beat writes from the SLC", 50);
+    per("DAT beat held for a link credit", 51);
+    per("DAT beats CompData", 52);
+    per("DAT beats write data to memory", 53);
+    per("DAT beats other", 54);
+    per("cycles with no DAT beat offered", 55);
+    for (const char* op : {"ReadOnce", "WriteUniqueFull"}) {
+      std::string name = op;
+      double count = (double)(e.counters["latency_count_" + name] - counters0["latency_count_" + name]);
+      double sum = (double)(e.counters["latency_sum_" + name] - counters0["latency_sum_" + name]);
+      double data = (double)(e.counters["latency_data_sum_" + name] - counters0["latency_data_sum_" + name]);
+      if (count > 0)
+        note("  %-16s %6.0f done, mean %.1f cycles REQ to completion, %.1f to first data", op, count, sum / count,
+             data / count);
+    }
   }
 };
 

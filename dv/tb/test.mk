@@ -4,7 +4,7 @@ TB_DIR := dv/tb
 TB_BUILD := $(BUILD)/tb-top
 TB_SRCS := $(wildcard $(TB_DIR)/*.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h)
-TB_SV := $(TB_DIR)/ehn_tb_vb_observer.sv
+TB_SV := $(TB_DIR)/ehn_tb_vb_observer.sv $(TB_DIR)/ehn_tb_perf_probe.sv
 TB_RTL := $(shell cat $(TOP_FILES))
 TB_CFLAGS := -std=c++17 -I$(abspath $(TB_DIR)) -I$(abspath sw)
 TB_VFLAGS := --cc --exe --build -j 2 --assert --top-module ehn_top -Wno-fatal \
