@@ -308,7 +308,7 @@ module ehn_databuf_pool
 
   a_take_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_take_valid[0] |-> 32'(i_take_owner[0]) < OWNERS);
+                   i_take_valid[0] |-> 32'(i_take_owner[0]) < OWNERS || i_take_owner[0] == OWNER_NONE);
 
   a_free_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (free_mask & free_r) == '0);

@@ -80,6 +80,9 @@ package ehn_pkg;
   typedef logic [TRK_ID_W-1:0] trk_id_t;
   typedef logic [VB_ID_W-1:0] vb_id_t;
   typedef logic [OWNER_W-1:0] owner_t;
+
+  // Owner of a data-buffer line that no inbound message is routed to
+  localparam owner_t OWNER_NONE = '1;
   typedef logic [DB_LINE_W-1:0] db_line_t;
   typedef logic [RNF_IDX_W-1:0] rnf_idx_t;
   typedef logic [RN_IDX_W-1:0] rn_idx_t;
@@ -686,11 +689,13 @@ package ehn_pkg;
     logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] data;
   } slc_db_rdata_t;
 
-  // Maintenance pass request (SLC to tag pipe)
+  // Maintenance pass request (SLC to tag pipe). POISON adds the bad granules to the
+  // line's poison bits, POISON_SET replaces them after a write.
   typedef enum logic [1:0] {
-    MAINT_POISON  = 2'd0,
-    MAINT_SCRUB   = 2'd1,
-    MAINT_TAG_FIX = 2'd2
+    MAINT_POISON     = 2'd0,
+    MAINT_SCRUB      = 2'd1,
+    MAINT_TAG_FIX    = 2'd2,
+    MAINT_POISON_SET = 2'd3
   } maint_kind_e;
 
   typedef struct packed {

@@ -68,6 +68,7 @@ module ehn_slc_data
   typedef struct packed {
     slc_dcmd_t cmd;
     logic cancel;
+    gran_mask_t written;
   } flight_t;
 
   // Command with its checked line, waiting for the output stage
@@ -157,6 +158,19 @@ module ehn_slc_data
       (wdata_count != WDATA_COUNT_W'(WDATA_DEPTH));
   assign o_dbrd_line = head.line;
   assign wdata_push = fetch_wait_r;
+
+  // Note the granules that the head write covers whole. Their old contents are never
+  // used, so they are not checked, and a write that covers the line reads no bank row.
+  gran_mask_t head_full_r;
+  logic head_plain;
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_wait_r) begin
+      head_full_r <= sum_in.full;
+    end
+  end
+
+  assign head_plain = head_write && (head_full_r == '1);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -304,7 +318,7 @@ module ehn_slc_data
         o_ram_addr[bank] = wb_row_r;
         bank_access[bank] = 1'b1;
       end else if (issue && head_bank == BANK_W'(bank)) begin
-        o_ram_ce[bank] = 1'b1;
+        o_ram_ce[bank] = !head_plain;
         bank_access[bank] = 1'b1;
       end
     end
@@ -334,9 +348,10 @@ module ehn_slc_data
   always_ff @(posedge i_clk) begin
     a1_r.cmd <= head;
     a1_r.cancel <= cancels(head, 1'b1, i_dcmd);
-    a2_r.cmd <= a1_r.cmd;
+    a1_r.written <= head_write ? head_full_r : '0;
+    a2_r <= a1_r;
     a2_r.cancel <= a1_r.cancel || cancels(a1_r.cmd, a1_valid_r, i_dcmd);
-    c_r.cmd <= a2_r.cmd;
+    c_r <= a2_r;
     c_r.cancel <= a2_r.cancel || cancels(a2_r.cmd, a2_valid_r, i_dcmd);
   end
 
@@ -351,6 +366,8 @@ module ehn_slc_data
   logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] dec_data;
   gran_mask_t dec_single;
   gran_mask_t dec_double;
+  gran_mask_t old_single;
+  gran_mask_t old_double;
   logic [GRANS_PER_LINE-1:0][GRAN_CHK_W-1:0] dec_syndrome;
   line_words_t dec_word;
 
@@ -376,11 +393,15 @@ module ehn_slc_data
     };
   end
 
+  // Count only errors in the old data that the command uses
+  assign old_single = dec_single & ~c_r.written;
+  assign old_double = dec_double & ~c_r.written;
+
   always_comb begin
     cf_in.cmd = c_r.cmd;
     cf_in.cancel = c_r.cancel || cancels(c_r.cmd, c_valid_r, i_dcmd);
-    cf_in.corrected = dec_single;
-    cf_in.uncorrectable = dec_double;
+    cf_in.corrected = old_single;
+    cf_in.uncorrectable = old_double;
     cf_in.word = dec_word;
   end
 
@@ -393,7 +414,7 @@ module ehn_slc_data
   err_rpt_t err_r;
   logic ce_r;
 
-  assign new_bad = dec_double & ~c_r.cmd.poison;
+  assign new_bad = old_double & ~c_r.cmd.poison;
 
   always_comb begin
     bad_syndrome = '0;
@@ -410,7 +431,7 @@ module ehn_slc_data
       ce_r <= 1'b0;
     end else begin
       err_valid_r <= c_valid_r && (new_bad != '0);
-      ce_r <= c_valid_r && (dec_single != '0);
+      ce_r <= c_valid_r && (old_single != '0);
     end
   end
 
@@ -570,16 +591,21 @@ module ehn_slc_data
   assign wb_load = out_valid && need_wb && !wb_done_r && (!wb_valid_r || wb_go);
   assign wb_all = !need_wb || wb_done_r || wb_load;
 
-  assign o_poison_valid = out_valid && (out_bad != '0) && !maint_done_r;
-  assign maint_ok = (out_bad == '0) || maint_done_r;
+  // A write sets the tag's poison bits to those of the merged line, which may also
+  // clear bits. A read or scrub only adds the granules it found bad.
+  logic poison_change;
+
+  assign poison_change = out_write ? (poison_after != out.cmd.poison) : (out_bad != '0);
+  assign o_poison_valid = out_valid && poison_change && !maint_done_r;
+  assign maint_ok = !poison_change || maint_done_r;
 
   always_comb begin
     o_poison = '0;
-    o_poison.kind = MAINT_POISON;
+    o_poison.kind = out_write ? MAINT_POISON_SET : MAINT_POISON;
     o_poison.set = out.cmd.set;
     o_poison.way = out.cmd.way;
     o_poison.addr = out.cmd.addr;
-    o_poison.bad = out_bad;
+    o_poison.bad = out_write ? poison_after : out_bad;
   end
 
   assign cf_pop = out_valid && db_all && wb_all && maint_ok;

@@ -96,6 +96,7 @@ module ehn_tagpipe
     input db_line_t [1:0] i_db_take_line,
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
+    output line_addr_t [1:0] o_db_take_addr,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic [CE_SOURCES-1:0] o_ce,
@@ -342,8 +343,8 @@ module ehn_tagpipe
   );
 
   // A scrub step names a set and a way but no line
-  assign maint_addr = (i_maint.kind == MAINT_POISON) ? i_maint.addr :
-                                                       line_addr_t'(i_maint.set[SLC_SET_W-1:0]);
+  assign maint_addr = (i_maint.kind inside {MAINT_POISON, MAINT_POISON_SET}) ?
+      i_maint.addr : line_addr_t'(i_maint.set[SLC_SET_W-1:0]);
   assign maint_held = held(
       maint_addr[SF_SET_W-1:0],
       maint_addr[SLC_SET_W-1:0],
@@ -728,6 +729,7 @@ module ehn_tagpipe
       .i_db_take_line    (i_db_take_line),
       .o_db_take_valid   (o_db_take_valid),
       .o_db_take_owner   (o_db_take_owner),
+      .o_db_take_addr    (o_db_take_addr),
       .i_vb_valid        (i_vb_valid),
       .i_vb_alloc_owner  (i_vb_alloc_owner),
       .o_vb_alloc_valid  (o_vb_alloc_valid),

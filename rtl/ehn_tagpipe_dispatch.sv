@@ -59,6 +59,7 @@ module ehn_tagpipe_dispatch
     input db_line_t [1:0] i_db_take_line,
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
+    output line_addr_t [1:0] o_db_take_addr,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
@@ -169,12 +170,30 @@ module ehn_tagpipe_dispatch
   assign s5_victim_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
   assign s5_slc_line = (s5_takes_entry || s5_takes_victim) ? i_db_take_line[1] : i_db_take_line[0];
 
+  // The SLC victim's line has no owner, because no inbound data is routed to it and
+  // the entry's own link must stay on the entry's line
   assign o_db_take_valid[0] = s5_takes_entry || s5_takes_victim || s5_takes_slc;
-  assign o_db_take_owner[0] = (s5_takes_victim && !s5_takes_entry) ?
-      i_vb_alloc_owner : owner_t'(i_s5.pass.trk);
   assign o_db_take_valid[1] = o_s5_take_count == 2'd2;
-  assign o_db_take_owner[1] = (s5_takes_entry && s5_takes_victim) ?
-      i_vb_alloc_owner : owner_t'(i_s5.pass.trk);
+
+  always_comb begin
+    if (s5_takes_entry) begin
+      o_db_take_owner[0] = owner_t'(i_s5.pass.trk);
+      o_db_take_addr[0]  = i_s5.pass.addr;
+    end else if (s5_takes_victim) begin
+      o_db_take_owner[0] = i_vb_alloc_owner;
+      o_db_take_addr[0]  = s5_act_r.victim.addr;
+    end else begin
+      o_db_take_owner[0] = OWNER_NONE;
+      o_db_take_addr[0]  = s5_act_r.slc_wb_addr;
+    end
+    if (s5_takes_entry && s5_takes_victim) begin
+      o_db_take_owner[1] = i_vb_alloc_owner;
+      o_db_take_addr[1]  = s5_act_r.victim.addr;
+    end else begin
+      o_db_take_owner[1] = OWNER_NONE;
+      o_db_take_addr[1]  = s5_act_r.slc_wb_addr;
+    end
+  end
 
   // Move the SF victim into the victim buffer
   assign o_vb_alloc_valid = s5_takes_victim;

@@ -279,6 +279,7 @@ module ehn_tagpipe_s4
       o_act.cmd[0].op = i_look.alloc_dirty ? SLC_DCMD_VICTIM : SLC_DCMD_WRITE;
       o_act.cmd[0].trk_valid = !i_look.alloc_dirty;
       o_act.cmd[0].addr = i_look.alloc_dirty ? i_look.alloc_addr : i_stage.pass.addr;
+      o_act.cmd[0].poison = i_look.alloc_dirty ? i_look.slc_row[i_look.alloc_way].poison : '0;
       o_act.cmd[1].op = SLC_DCMD_WRITE;
       o_act.cmd[1].trk_valid = 1'b1;
     end else begin
@@ -286,6 +287,10 @@ module ehn_tagpipe_s4
       o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
       o_act.cmd[0].op = slc.cmd_op;
       o_act.cmd[0].trk_valid = i_stage.trk && (slc.cmd_op != SLC_DCMD_VICTIM);
+
+      // A write merges into the poison bits that S6 writes, a read delivers the bits it found
+      o_act.cmd[0].poison = (slc.cmd_op == SLC_DCMD_WRITE || i_stage.maint) ?
+          slc.row_entry.poison : i_look.slc_hit_entry.poison;
       if (i_stage.maint) begin
         o_act.cmd[0].set = i_stage.m.set;
         o_act.cmd[0].addr = line_addr_t'({

@@ -88,11 +88,12 @@ module ehn_tagpipe_slcdec
       o_dec.cmd_way = i_m.way;
       o_dec.row_way = i_m.way;
       o_dec.row_entry = maint_entry;
-      if (i_m.kind == MAINT_POISON) begin
-        // Set poison bits only while the way still holds the line
+      if (i_m.kind inside {MAINT_POISON, MAINT_POISON_SET}) begin
+        // Change poison bits only while the way still holds the line
         if (maint_entry.valid && maint_entry.tag == maint_tag) begin
           o_dec.row_valid = 1'b1;
-          o_dec.row_entry.poison = maint_entry.poison | i_m.bad;
+          o_dec.row_entry.poison = (i_m.kind == MAINT_POISON_SET) ? i_m.bad :
+                                                                   maint_entry.poison | i_m.bad;
         end
       end else if (i_m.kind == MAINT_SCRUB) begin
         o_dec.cmd_valid = maint_entry.valid && !i_look.slc_lock[i_m.way];

@@ -510,6 +510,7 @@ module ehn_top
       .i_db_take_line    (db_take_line),
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
+      .o_db_take_addr    (db_take_addr),
       .o_err_valid       (err_valid[ERR_SRC_PLRU]),
       .o_err             (err[ERR_SRC_PLRU]),
       .o_ce              (ce_tagpipe),
@@ -669,12 +670,6 @@ module ehn_top
   // Shared data buffer. A posted memory write takes over its line.
   assign mem_handoff = mem_valid && mem.write;
 
-  // Name the line of each take for the error records. A tracker entry takes
-  // for its pass, whose address the memory command carries in S5, and the
-  // victim buffer for the victim's line.
-  assign db_take_addr[0] = (32'(db_take_owner[0]) < TRK_ENTRIES) ? mem.addr : vb_alloc.addr;
-  assign db_take_addr[1] = vb_alloc.addr;
-
   ehn_databuf u_databuf (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
@@ -807,8 +802,11 @@ module ehn_top
   a_take_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) db_take_valid[1] |-> db_take_valid[0]);
 
+  // Only an SLC victim's line, which has no owner, is handed off as it is taken
   a_handoff_line_taken :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) mem_handoff |-> !db_take_valid[0] ||
-                   db_take_line[0] != mem.line);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   mem_handoff |-> (!db_take_valid[0] || db_take_line[0] != mem.line ||
+                   db_take_owner[0] == OWNER_NONE) && (!db_take_valid[1] ||
+                   db_take_line[1] != mem.line || db_take_owner[1] == OWNER_NONE));
 
 endmodule

@@ -278,9 +278,9 @@ module ehn_databuf_pool_fv
     assume (!i_take_valid[1] || (i_take_valid[0] && free_count >= 2));
     assume (!i_take_valid[0] || lines_left);
     assume (!i_take_valid[1] || two_lines_left);
-    assume (!i_take_valid[0] || 32'(i_take_owner[0]) < OWNERS);
-    assume (!i_take_valid[1] || 32'(i_take_owner[1]) < OWNERS);
-    assume (!(&i_take_valid) || i_take_owner[0] != i_take_owner[1]);
+    assume (!i_take_valid[0] || 32'(i_take_owner[0]) < OWNERS || i_take_owner[0] == OWNER_NONE);
+    assume (!i_take_valid[1] || 32'(i_take_owner[1]) < OWNERS || i_take_owner[1] == OWNER_NONE);
+    assume (!(&i_take_valid) || i_take_owner[0] != i_take_owner[1] || i_take_owner[0] == OWNER_NONE);
     assume (32'(i_watch_owner) < OWNERS);
     assume (i_look_owner == watch_owner_r);
   end
