@@ -208,6 +208,9 @@ module tb_slc;
     gmask_t db_poison;
     logic [2*BE_W-1:0] be;
     int sent;
+    bit poison_req;
+    maint_kind_e maint_kind;
+    gmask_t maint_bad;
   } expect_t;
 
   sent_t to_read_q[$];
@@ -230,7 +233,13 @@ module tb_slc;
   int dbwr_ready_pct;
   int maint_ready_pct;
 
-  function automatic void classify(input sent_t sent, input logic [SLC_DATA_ROW_W-1:0] raw);
+  // A write whose data covers the whole line reads no bank row
+  function automatic bit plain_write(input sent_t sent);
+    return sent.cmd.op == SLC_DCMD_WRITE && db_be[sent.cmd.line] == '1;
+  endfunction
+
+  function automatic void classify(input sent_t sent, input logic [SLC_DATA_ROW_W-1:0] raw,
+                                   input bit plain);
     expect_t e;
     int set;
     int way;
@@ -247,6 +256,7 @@ module tb_slc;
     corrected = '0;
     uncorrectable = '0;
     for (int g = 0; g < GRANS_PER_LINE; g++) begin
+      if (plain) continue;
       cls = word_class(raw[g*GRAN_ECC_W+:GRAN_ECC_W], data);
       if (cls == 1) corrected[g] = 1'b1;
       if (cls == 2) uncorrectable[g] = 1'b1;
@@ -259,6 +269,15 @@ module tb_slc;
                     data,
                     ref_data[set][way][g]
                     ));
+      end
+    end
+    // Errors in granules that a write covers whole are not looked at
+    if (sent.cmd.op == SLC_DCMD_WRITE) begin
+      for (int g = 0; g < GRANS_PER_LINE; g++) begin
+        if (db_be[sent.cmd.line][g*8+:8] == '1) begin
+          corrected[g] = 1'b0;
+          uncorrectable[g] = 1'b0;
+        end
       end
     end
     e.done = '0;
@@ -277,6 +296,9 @@ module tb_slc;
     e.db_poison = uncorrectable | sent.cmd.poison;
     e.be = '1;
     e.sent = sent.sent;
+    e.poison_req = (e.done.bad != '0);
+    e.maint_kind = MAINT_POISON;
+    e.maint_bad = e.done.bad;
 
     // Apply a write to the reference by the merge and poison rules
     if (sent.cmd.op == SLC_DCMD_WRITE) begin
@@ -294,6 +316,9 @@ module tb_slc;
       end
       ref_data[set][way] = merged;
       e.done.bad = after & ~sent.cmd.poison;
+      e.poison_req = (after != sent.cmd.poison);
+      e.maint_kind = MAINT_POISON_SET;
+      e.maint_bad = after;
       tag_poison[set][way] = after;
     end
     expect_q.push_back(e);
@@ -313,6 +338,9 @@ module tb_slc;
           end else begin
             sent_t sent;
             bank_reads[b]++;
+            while (to_read_q.size() != 0 && plain_write(to_read_q[0])) begin
+              classify(to_read_q.pop_front(), '0, 1'b1);
+            end
             if (to_read_q.size() == 0) begin
               fail($sformatf("bank %0d read with no command outstanding", b));
             end else begin
@@ -327,7 +355,7 @@ module tb_slc;
                      sent.cmd.way
                      ));
               end
-              classify(sent, data_mem[b][data_addr[b]]);
+              classify(sent, data_mem[b][data_addr[b]], 1'b0);
             end
           end
         end
@@ -405,12 +433,15 @@ module tb_slc;
       if (ddone_valid) begin
         expect_t e;
         dones++;
+        if (expect_q.size() == 0 && to_read_q.size() != 0 && plain_write(to_read_q[0])) begin
+          classify(to_read_q.pop_front(), '0, 1'b1);
+        end
         if (expect_q.size() == 0) begin
           fail("done with no command read");
         end else begin
           e = expect_q.pop_front();
           expect_true(ddone == e.done, $sformatf("done %p, expected %p", ddone, e.done));
-          if (e.done.bad != '0)
+          if (e.poison_req)
             expect_true(poison_for_head, "done sent before its poison request was taken");
           if (ddone.op inside {SLC_DCMD_READ, SLC_DCMD_VICTIM}) begin
             expect_true(db_written[ddone.line] == 2'b11, $sformatf(
@@ -443,16 +474,20 @@ module tb_slc;
       end
 
       if (maint_valid && maint_ready) begin
-        if (maint.kind == MAINT_POISON) begin
+        if (maint.kind inside {MAINT_POISON, MAINT_POISON_SET}) begin
           poison_taken++;
+          if (expect_q.size() == 0 && to_read_q.size() != 0 && plain_write(to_read_q[0])) begin
+            classify(to_read_q.pop_front(), '0, 1'b1);
+          end
           if (expect_q.size() == 0) begin
             fail("poison request with no command outstanding");
           end else begin
             expect_true(
                 maint.set == expect_q[0].done.set && maint.way == expect_q[0].done.way &&
-                        maint.addr == expect_q[0].done.addr && maint.bad == expect_q[0].done.bad,
+                        maint.addr == expect_q[0].done.addr && maint.kind == expect_q[0].maint_kind &&
+                        maint.bad == expect_q[0].maint_bad && expect_q[0].poison_req,
                 $sformatf("poison request %p for done %p", maint, expect_q[0].done));
-            tag_poison[maint.set[SET_W-1:0]][maint.way] |= maint.bad;
+            if (maint.kind == MAINT_POISON) tag_poison[maint.set[SET_W-1:0]][maint.way] |= maint.bad;
           end
           poison_for_head = 1'b1;
         end else if (maint.kind == MAINT_SCRUB) begin
