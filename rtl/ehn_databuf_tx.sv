@@ -202,6 +202,12 @@ module ehn_databuf_tx
       fill.beat[b].data   = present[b] ? dec_data[b] : '0;
       fill.beat[b].poison = present[b] ? (meta_bad[b] ? '1 : dec_meta[b].poison) : '0;
 
+      // Poison every granule of data that the send itself marks DERR, such as memory data
+      // read in a fenced SLC set, which may be stale
+      if (present[b] && (rd_send_r.resp_err == RESP_ERR_DERR)) begin
+        fill.beat[b].poison = '1;
+      end
+
       // A bad meta word sets every byte enable on the way out, which keeps
       // its wide fan-out off the RAM read path
       fill.beat[b].be_all = meta_bad[b];
