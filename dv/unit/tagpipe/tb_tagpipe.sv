@@ -2888,6 +2888,7 @@ module tb_tagpipe;
         int e;
         bit mem_mine;
         int takes_mine;
+        int takes_none;
         e = ent_of(out.trk);
         rand_outcomes++;
         expect_true(e >= 0 && e < RAND_ENTRIES && rent[e].state == ENT_IN_PIPE,
@@ -2895,9 +2896,14 @@ module tb_tagpipe;
         expect_true(cycle == rent[e].accepted + PIPE_DEPTH, "outcome five cycles after S1");
         mem_mine   = mem_last_valid && mem_last.trk == out.trk;
         takes_mine = 0;
-        foreach (take_last[i]) if (take_last[i].owner == owner_t'(out.trk)) takes_mine++;
+        takes_none = 0;
+        foreach (take_last[i]) begin
+          if (take_last[i].owner == owner_t'(out.trk)) takes_mine++;
+          if (take_last[i].owner == OWNER_NONE) takes_none++;
+        end
         if (out.replay || out.vb_wait) begin
-          expect_true(!mem_mine && takes_mine == 0, "cancelled or replayed pass takes nothing");
+          expect_true(!mem_mine && takes_mine == 0 && takes_none == 0,
+                      "cancelled or replayed pass takes nothing");
           rent[e].state = ENT_WANT_REQ;
           rent[e].pass.lacked = out.lack;
           if (out.replay) rent[e].pass.kind = PASS_REPLAY;
@@ -2906,10 +2912,10 @@ module tb_tagpipe;
           expect_true(mem_mine == (out.exp_mem || out.line_handed), $sformatf(
                       "entry %0d: memory command matches the outcome", e));
           if (mem_mine) expect_true(mem_last.write == out.line_handed, "read or write as told");
-          expect_true(
-              takes_mine == int'((out.has_line || out.line_handed) && !rent[e].had_line) +
-                                        int'(slc_wb_last),
-              $sformatf("entry %0d: line taken exactly when the entry gained one", e));
+          expect_true(takes_mine == int'((out.has_line || out.line_handed) && !rent[e].had_line),
+                      $sformatf("entry %0d: line taken exactly when the entry gained one", e));
+          expect_true(takes_none == int'(slc_wb_last), $sformatf(
+                      "entry %0d: a line with no owner taken exactly for an SLC write-back", e));
           if (out.exp_slc) slc_expected[out.trk]++;
           if (out.slc_lock) begin
             if (rent[e].slc_lock_valid) begin
