@@ -12,7 +12,6 @@ KNOWN_FAIL += test-top-watchdog
 # exists in this build, where every lookup misses and nothing is allocated
 KNOWN_FAIL += test-top-throughput  # needs the SLC: reads go to memory, about 0.48 beats per cycle
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
-KNOWN_FAIL += test-top-slc-tag-ue  # a partial write in a fenced set leaves its unwritten granules unpoisoned
 
 # With floors 32, 32, 0 and 0 and class-0 and class-1 entries retiring in turn,
 # every class-1 retirement is reserved for the single class-1 requester, so a

@@ -16,6 +16,8 @@ module ehn_databuf
     input logic [1:0] i_take_valid,
     input owner_t [1:0] i_take_owner,
     input line_addr_t [1:0] i_take_addr,
+    input logic i_fence_valid,
+    input db_line_t i_fence_line,
     input logic i_trk_free_valid,
     input db_line_t i_trk_free_line,
     input logic i_vb_free_valid,
@@ -164,6 +166,24 @@ module ehn_databuf
       .o_idle           (idle_wr)
   );
 
+  // Lines of partial memory writes in fenced SLC sets, until the line is taken again
+  logic [DB_LINES-1:0] line_fence_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      line_fence_r <= '0;
+    end else begin
+      for (int k = 0; k < 2; k++) begin
+        if (i_take_valid[k]) begin
+          line_fence_r[o_take_line[k]] <= 1'b0;
+        end
+      end
+      if (i_fence_valid) begin
+        line_fence_r[i_fence_line] <= 1'b1;
+      end
+    end
+  end
+
   // Sends
   logic send_rd_valid;
   db_line_t send_rd_line;
@@ -190,6 +210,7 @@ module ehn_databuf
       .i_ram_rdata       (i_ram_rdata),
       .i_beat_any        (beat_any),
       .i_line_err        (line_err),
+      .i_line_fence      (line_fence_r),
       .o_rel_valid       (rel_valid),
       .o_rel_line        (rel_line),
       .o_txdat_valid     (o_txdat_valid),

@@ -29,6 +29,7 @@ module ehn_databuf_tx
     // Line state
     input logic [DB_LINES-1:0][1:0] i_beat_any,
     input logic [DB_LINES-1:0][1:0] i_line_err,
+    input logic [DB_LINES-1:0] i_line_fence,
 
     // Line released after its read
     output logic o_rel_valid,
@@ -83,6 +84,7 @@ module ehn_databuf_tx
   db_send_t rd_send_r;
   logic [1:0] rd_any_r;
   logic [1:0] rd_line_err_r;
+  logic rd_line_fence_r;
 
   // Output slots
   slot_t [SLOTS-1:0] slot_r;
@@ -131,6 +133,7 @@ module ehn_databuf_tx
       rd_send_r <= send;
       rd_any_r <= i_beat_any[send.line];
       rd_line_err_r <= i_line_err[send.line];
+      rd_line_fence_r <= i_line_fence[send.line];
     end
   end
 
@@ -217,6 +220,16 @@ module ehn_databuf_tx
         fill.beat[b].be = '0;
       end else begin
         fill.beat[b].be = dec_meta[b].be;
+      end
+
+      // Write a granule that a partial write in a fenced set leaves stale as poisoned
+      if (rd_line_fence_r && !rd_send_r.zero) begin
+        for (int g = 0; g < GRANS_PER_BEAT; g++) begin
+          if (fill.beat[b].be[g*8+:8] != '1) begin
+            fill.beat[b].poison[g] = 1'b1;
+            fill.beat[b].be[g*8+:8] = '1;
+          end
+        end
       end
     end
 

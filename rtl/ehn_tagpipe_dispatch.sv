@@ -60,6 +60,8 @@ module ehn_tagpipe_dispatch
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
     output line_addr_t [1:0] o_db_take_addr,
+    output logic o_db_fence_valid,
+    output db_line_t o_db_fence_line,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
@@ -210,6 +212,11 @@ module ehn_tagpipe_dispatch
   assign o_mem.trk = i_s5.pass.trk;
   assign o_mem.addr = s5_slc_wr ? s5_act_r.slc_wb_addr : i_s5.pass.addr;
   assign o_mem.line = s5_slc_wr ? s5_slc_line : s5_entry_line;
+
+  // Mark the line of a partial memory write in a fenced set, so that the data buffer
+  // poisons the granules that the write does not cover whole
+  assign o_db_fence_valid = s5_own_wr && i_s5.trk && s5_act_r.mem_fenced;
+  assign o_db_fence_line  = s5_entry_line;
 
   // Queue the SLC data commands, straight through when the queue is empty. A VICTIM
   // reads into the SLC victim's line, every other command uses the entry's line.

@@ -93,6 +93,7 @@ package ehn_tagpipe_pkg;
     logic mem_rd;
     logic mem_wr;
     logic mem_full;
+    logic mem_fenced;  // partial memory write in a fenced set
     logic take_entry;
     logic take_victim;
     vb_alloc_t victim;

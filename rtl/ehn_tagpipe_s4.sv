@@ -255,6 +255,7 @@ module ehn_tagpipe_s4
     o_act.mem_rd = mem_rd;
     o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
     o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
+    o_act.mem_fenced = i_stage.trk && !dec_mem_full && i_look.fenced;
     o_act.take_entry = dec_need_line && !i_stage.pass.has_line;
     o_act.take_victim = victim_move;
     o_act.victim.addr = line_addr_t'({

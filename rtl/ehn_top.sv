@@ -248,6 +248,8 @@ module ehn_top
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
   line_addr_t [1:0] db_take_addr;
+  logic db_fence_valid;
+  db_line_t db_fence_line;
   logic db_freed;
   logic trk_free_valid;
   db_line_t trk_free_line;
@@ -511,6 +513,8 @@ module ehn_top
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
       .o_db_take_addr    (db_take_addr),
+      .o_db_fence_valid  (db_fence_valid),
+      .o_db_fence_line   (db_fence_line),
       .o_err_valid       (err_valid[ERR_SRC_PLRU]),
       .o_err             (err[ERR_SRC_PLRU]),
       .o_ce              (ce_tagpipe),
@@ -684,6 +688,8 @@ module ehn_top
       .i_take_valid      (db_take_valid),
       .i_take_owner      (db_take_owner),
       .i_take_addr       (db_take_addr),
+      .i_fence_valid     (db_fence_valid),
+      .i_fence_line      (db_fence_line),
       .i_trk_free_valid  (trk_free_valid),
       .i_trk_free_line   (trk_free_line),
       .i_vb_free_valid   (vb_free_valid),
