@@ -326,6 +326,12 @@ module ehn_databuf
   a_write_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (inbound_wr & slc_wr) == '0);
 
+  // A line that the SLC writes takes no inbound data meanwhile
+  a_slc_line_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   slc_wr != '0 |-> !(merge_rd_valid && merge_rd_line == i_slc_wr_line) &&
+                   !(wr_valid && wr_line == i_slc_wr_line));
+
   a_send_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    send_rd_valid && wr_valid |-> send_rd_line != wr_line);
