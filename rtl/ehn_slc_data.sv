@@ -159,19 +159,6 @@ module ehn_slc_data
   assign o_dbrd_line = head.line;
   assign wdata_push = fetch_wait_r;
 
-  // Note the granules that the head write covers whole. Their old contents are never
-  // used, so they are not checked, and a write that covers the line reads no bank row.
-  gran_mask_t head_full_r;
-  logic head_plain;
-
-  always_ff @(posedge i_clk) begin
-    if (fetch_wait_r) begin
-      head_full_r <= sum_in.full;
-    end
-  end
-
-  assign head_plain = head_write && (head_full_r == '1);
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_wait_r <= 1'b0;
@@ -216,6 +203,19 @@ module ehn_slc_data
       .o_pop_data  (wsum),
       .o_count     (sum_count)
   );
+
+  // Note the granules that the head write covers whole. Their old contents are never
+  // used, so they are not checked, and a write that covers the line reads no bank row.
+  gran_mask_t head_full_r;
+  logic head_plain;
+
+  always_ff @(posedge i_clk) begin
+    if (fetch_wait_r) begin
+      head_full_r <= sum_in.full;
+    end
+  end
+
+  assign head_plain = head_write && (head_full_r == '1);
 
   assign wdata_in.be   = i_dbrd_data.be;
   assign wdata_in.data = i_dbrd_data.data;
