@@ -8,9 +8,9 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 # The expired entry now completes its held ReadOnce with CompData and NDERR and
 # absorbs the line, and the test still expects that read to complete from memory.
 KNOWN_FAIL += test-top-watchdog
-# System-level cache tests, written from the specification before the SLC RTL
-# exists in this build, where every lookup misses and nothing is allocated
-KNOWN_FAIL += test-top-throughput  # needs the SLC: reads go to memory, about 0.48 beats per cycle
+
+# System-level cache
+KNOWN_FAIL += test-top-throughput  # about 0.67 beats per cycle against the target of 0.85
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
 
 # With floors 32, 32, 0 and 0 and class-0 and class-1 entries retiring in turn,
