@@ -226,7 +226,7 @@ module ehn_databuf_tx
       if (rd_line_fence_r && !rd_send_r.zero) begin
         for (int g = 0; g < GRANS_PER_BEAT; g++) begin
           if (fill.beat[b].be[g*8+:8] != '1) begin
-            fill.beat[b].poison[g] = 1'b1;
+            fill.beat[b].poison[g]  = 1'b1;
             fill.beat[b].be[g*8+:8] = '1;
           end
         end

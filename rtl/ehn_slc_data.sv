@@ -217,7 +217,7 @@ module ehn_slc_data
 
   assign head_plain = head_write && (head_full_r == '1);
 
-  assign wdata_in.be   = i_dbrd_data.be;
+  assign wdata_in.be = i_dbrd_data.be;
   assign wdata_in.data = i_dbrd_data.data;
 
   ehn_fifo #(
@@ -589,7 +589,7 @@ module ehn_slc_data
   end
 
   assign wb_load = out_valid && need_wb && !wb_done_r && (!wb_valid_r || wb_go);
-  assign wb_all = !need_wb || wb_done_r || wb_load;
+  assign wb_all  = !need_wb || wb_done_r || wb_load;
 
   // A write sets the tag's poison bits to those of the merged line, which may also
   // clear bits. A read or scrub only adds the granules it found bad.

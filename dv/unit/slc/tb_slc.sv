@@ -338,7 +338,9 @@ module tb_slc;
           end else begin
             sent_t sent;
             bank_reads[b]++;
-            while (to_read_q.size() != 0 && plain_write(to_read_q[0])) begin
+            while (to_read_q.size() != 0 && plain_write(
+                to_read_q[0]
+            )) begin
               classify(to_read_q.pop_front(), '0, 1'b1);
             end
             if (to_read_q.size() == 0) begin
@@ -487,7 +489,8 @@ module tb_slc;
                         maint.addr == expect_q[0].done.addr && maint.kind == expect_q[0].maint_kind &&
                         maint.bad == expect_q[0].maint_bad && expect_q[0].poison_req,
                 $sformatf("poison request %p for done %p", maint, expect_q[0].done));
-            if (maint.kind == MAINT_POISON) tag_poison[maint.set[SET_W-1:0]][maint.way] |= maint.bad;
+            if (maint.kind == MAINT_POISON)
+              tag_poison[maint.set[SET_W-1:0]][maint.way] |= maint.bad;
           end
           poison_for_head = 1'b1;
         end else if (maint.kind == MAINT_SCRUB) begin
