@@ -13,10 +13,6 @@ KNOWN_FAIL += test-top-watchdog
 KNOWN_FAIL += test-top-throughput  # about 0.67 beats per cycle against the target of 0.85
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
 
-# With floors 32, 32, 0 and 0 and class-0 and class-1 entries retiring in turn,
-# every class-1 retirement is reserved for the single class-1 requester, so a
-# class-0 request waits for up to about 100 grants against the target of 48.
-KNOWN_FAIL += test-top-credit-fairness-floors
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request
 # An SD owner's SnpRespData I_PD to SnpClean is taken instead of logged and dropped, and DCT is not built.
