@@ -566,6 +566,10 @@ Data that the slice takes in updates the SLC copy whenever the line hits:
 - clean copy-back data (WriteEvictFull, or a copy-back whose data is clean) is dropped on a hit, because the
   SLC copy is already current.
 
+Dirty data that leaves the slice to a requester with PassDirty (UD_PD or SD_PD), and dirty snoop data taken by
+CleanShared or CleanInvalid, invalidates the SLC copy instead, because the SLC copy is then older than the
+line's dirty copy.
+
 Allocation
 ~~~~~~~~~~
 
@@ -612,12 +616,15 @@ SLC errors
   still locked.
 - A double-bit error in a tag way drops the clean lines of the set and keeps the dirty lines whose tags are
   good. The bad way is dropped and reported as a possibly lost dirty line with its set, way and the tag bits
-  read, and the set is fenced. A read in a fenced set that misses the SLC returns its data poisoned with
-  RespErr DERR, and a partial write there keeps its unwritten granules poisoned. The fence table holds 8 sets.
+  read, and the set is fenced. A read in a fenced set that misses the SLC returns its data with every granule
+  poisoned and RespErr DERR, and is not allocated. A partial write there is written to memory with all byte
+  enables set and every granule that it does not cover whole poisoned. The fence table holds 8 sets.
   When it overflows the whole SLC is fenced, and the rule applies everywhere. Fences are cleared by reset or
   by the fence clear command of the register block.
 - A poisoned line in the SLC keeps its poison bits until every byte of the poisoned granule is overwritten
-  with unpoisoned data.
+  with unpoisoned data. Memory data that arrives poisoned and is allocated sets the line's poison bits.
+- A write does not read, check or count the granules that it covers whole, so an error in a granule that is
+  overwritten is not reported.
 
 Scrubber
 ~~~~~~~~
@@ -626,8 +633,9 @@ With ``SCRUB_EN`` set, the scrubber takes one step every ``SCRUB_INTERVAL`` cycl
 (set by set, way by way, over every valid way) and, at way 0 of each set, the tag row. It corrects single-bit
 errors and writes the line or row back, and handles double-bit errors as above. A step is a maintenance pass
 of the tag pipe, so it never runs on a line that a transaction holds. A demand write to the line between the
-scrub read and its write-back cancels the write-back. The scrubber finishes its step and pauses while a drain
-is requested.
+scrub read and its write-back cancels the write-back. A line with a double-bit error is never written back. It
+stays uncorrectable in the array and is delivered poisoned through its tag. A step whose data command finds the
+SLC's command queue full is skipped. The scrubber finishes its step and pauses while a drain is requested.
 
 Victim-buffer watchdog
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -687,7 +695,8 @@ protocol error (unexpected response) logged and dropped. See `Unexpected respons
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
-zeroed and poisoned, with RespErr DERR on both beats. Both beats of a line are checked before the first is
+zeroed and poisoned, with RespErr DERR on both beats. Data that the slice itself marks DERR (a read that
+misses in a fenced SLC set, or snoop data returned with DERR) is delivered with every granule poisoned. Both beats of a line are checked before the first is
 sent, so the first beat's RespErr already reflects an error in the second.
 
 Watchdog expiry
@@ -845,3 +854,12 @@ tracker entry (when there is one), the data-buffer line and the granules found b
 bad granules also asks the tag pipe for a maintenance pass (``slc_maint_t``) that sets the line's poison bits,
 and its done is sent only once the tag pipe has taken that request, so the entry's line lock still holds. The
 tracker keeps an entry whose outcome has ``exp_slc`` until the done naming it arrives.
+
+A data command carries the way's tag poison bits (``slc_dcmd_t.poison``), which a READ or VICTIM adds to the
+data it copies. A WRITE reads only the granules that it does not cover whole, and no row at all when it covers
+the line. When the merged line's poison differs from the bits that the pass wrote to the tag, the WRITE asks
+for a maintenance pass (``MAINT_POISON_SET``) that sets the tag's poison bits to the merged line's, which can
+clear bits. The data-buffer line of an SLC victim is taken with no owner (``OWNER_NONE``), so no inbound message
+can reach it. An outcome with ``exp_slc`` counts one access, and an entry can have up to 3 outstanding. The
+tracker sends CompData and retires only after every access has been reported, and for a read hit its send
+request reaches the data buffer in the cycle after the last done.
