@@ -798,7 +798,8 @@ data buffer        64 per bank           one beat as 4 granules, then ``db_meta_
 ================== ===================== ================================================ ==========================
 
 The set of a line is the low bits of its line address (address bits 47:6), the bank is set bits 1:0, and the
-row within the bank is the set shifted right by two. The tag is the line address shifted right by the set
+row within the bank is the set shifted right by two. In the SLC data banks the row is (set >> 2) * 16 + way.
+Every row of ways (SF and SLC tag) holds way 0 in its low bits. The tag is the line address shifted right by the set
 width. An SF entry lists every holder of the line in ``presence``, the owner included, and gives the owner's
 index in ``owner`` for the unique and owned-shared states.
 

@@ -637,6 +637,41 @@ owner.
      - SECDED syndrome of the lowest bad granule (beat 0 first), or of the
        byte-enable and poison word when no granule is bad
 
+An SLC tag record is uncorrected. Its address is the line address rebuilt from
+the set and the tag bits as read from the first bad way, which names the line
+that may have been lost.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - SLC_TAG INFO bits
+     - Content
+   * - 31:16
+     - Ways with a double-bit error, bit i for way i
+   * - 15:4
+     - Set
+   * - 3:0
+     - First bad way
+
+An SLC data record is uncorrected and holds the address of the line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - SLC_DATA INFO bits
+     - Content
+   * - 31:30
+     - Data command: 0 read, 1 write, 2 scrub, 3 victim read
+   * - 23:16
+     - Granules newly found bad (granules already poisoned in the tag are
+       left out), bit i for granule i
+   * - 11:8
+     - Way
+   * - 7:0
+     - SECDED syndrome of the lowest bad granule
+
 A victim-buffer watchdog record is uncorrected and holds the address of the
 line whose back-invalidation did not complete in time.
 
