@@ -153,8 +153,11 @@ struct CopybackListedTest : CaseTest {
       }
       if (it->second.resp != RESP_UC) fail("B got CompData %s, expected UC", resp_name(it->second.resp));
       if (it->second.data != written) fail("B's CompData does not carry A's written data");
-      if (e.mem->line(x) != written) fail("memory does not hold A's written data");
       if (snoops_to(0, x, data_cycle)) fail("A was snooped for B's read after its write-back");
+    });
+    then("", clean_step({x}));
+    act("", [this](Env& e) {
+      if (e.mem->line(x) != written) fail("memory does not hold A's written data");
     });
     finish();
   }

@@ -114,9 +114,12 @@ struct WriteMergeTest : DirectedTest {
         e.rni[r % 2]->issue(r % 4 < 2 ? REQ_WRITE_UNIQUE_PTL : REQ_WRITE_NO_SNP_PTL, line, r % 5 == 0, 0);
       });
       wait_quiet();
-      act("", [line](Env& e) {
+      act("", [](Env& e) {
         e.rnf[0]->snoop_delay = nullptr;
         for (auto& w : e.rni) w->wdata_delay = nullptr;
+      });
+      then("", clean_step({line}));
+      act("", [line](Env& e) {
         if (e.mem->poison(line)) fail("memory holds line %llx poisoned after a merge", (unsigned long long)line);
         if (e.mem->line(line) != e.refm->current(line))
           fail("memory holds the wrong merge of line %llx", (unsigned long long)line);
@@ -133,6 +136,15 @@ struct MemWriteErrorTest : DirectedTest {
   void build(Env& env) override {
     env.mem->write_resp_err = [this](uint64_t line) { return bad.count(line) ? (int)ERR_DERR : (int)ERR_OK; };
     prologue(0);
+    act("groups allocate nothing, so every write reaches memory", [](Env& e) {
+      uint32_t none = 0;
+      for (int g = 0; g < 4; g++) none |= EHN_POLICY_NONE << EHN_GROUP_POLICY_SHIFT(g);
+      program_drain(e, true);
+      e.apb.push_write(EHN_GROUP_POLICY, none);
+      e.apb.push_check(EHN_GROUP_POLICY, 0xff, none);
+      program_drain(e, false);
+    });
+    wait_apb();
     for (int k = 0; k < 3; k++) {
       act(k ? "" : "writes whose memory completion carries DERR", [this, k](Env& e) {
         uint64_t line = spare_line(e.cfg, 40 + k);
