@@ -37,7 +37,8 @@ Findings
        exactness check of the rows alone fails on a correct design.
      - medium
      - Exactness is defined over the SF rows together with the live victim-buffer entries, which the
-       testbench reads through the observation port.
+       testbench reads through an observer bound into the victim buffer (the product has no observation
+       port).
      - The exactness invariant of the top-level harness, checked every cycle through the SF evictions of
        ``test-top-sf-thrash``, ``test-top-vb-full`` and ``test-top-bi-wb``, and through the copy-back window
        of ``test-top-copyback-listed-until-data``.
@@ -46,13 +47,19 @@ Findings
      - high
      - The set is fenced. A read that misses in a fenced set returns poisoned data with DERR, and a partial
        write keeps its unwritten granules poisoned, until software clears the fence.
-     - None. The SLC is bypassed in this build, and no test exists yet.
+     - ``test-top-slc-tag-ue``: a double-bit error in the tag of a dirty way, the lost-line record, the fence
+       status, a read of another line of the set that misses and returns every granule poisoned with DERR,
+       and the fence clear. ``test-tagpipe`` covers the fence table and its overflow. No top-level test yet
+       overflows the fence table.
    * - R5. A double-bit error found by a bank access after S6 (a partial-write merge, a read hit, the
        scrubber) cannot set the line's poison bits.
      - high
      - A maintenance pass sets the poison bits after the fact. An entry that touches SLC data retires only
        after its bank access has reported back. The scrubber steps are maintenance passes.
-     - None. The SLC data path and the scrubber are not built, and no test exists yet.
+     - ``test-top-slc-data-ue`` (a double-bit error found by a read hit: logged once, the line delivered
+       poisoned afterwards), ``test-top-slc-rmw`` (poison through a partial-write merge) and
+       ``test-top-slc-scrub`` (an error found by the scrubber). ``test-slc`` covers the maintenance-request
+       handshake and the scrub write-back cancel.
    * - R6. An expired watchdog entry keeps its line, so every later request to that line chains behind it
        until the tracker fills and drain never completes.
      - high
@@ -76,8 +83,8 @@ Findings
        throughput target.
      - high
      - S6 writes a row only when the pass changed it or corrected a bit in it.
-     - Partly. ``test-tagpipe`` checks that unchanged rows are not written. The throughput measurement needs
-       the SLC, and no test measures it yet.
+     - ``test-tagpipe`` checks that unchanged rows are not written, and ``test-top-throughput`` measures the
+       target and prints the pipe's bank-port stall cycles (0.4 % of cycles).
    * - R10. The layout build is well past 40,000 cells.
      - high
      - ``make pnr`` takes the layout build unit by unit from one configuration and one SDC.
