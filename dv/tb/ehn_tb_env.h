@@ -204,6 +204,8 @@ class Requester {
   void store(uint64_t line, bool full);
   void set_write_poison(int txn_id, uint8_t poison);
   void set_write_data(int txn_id, const LineData& data, uint64_t mask);
+  // A write that the slice will drop: its data is sent but not given to the reference model
+  void mark_dropped(int txn_id);
   const Txn* txn(int txn_id) const;
   bool busy(uint64_t line) const { return busy_lines_.count(line) != 0; }
   int pending_op(uint64_t line) const;
@@ -234,6 +236,8 @@ class Requester {
   std::function<int(const Txn&)> wdata_delay;
   std::function<int(const Txn&)> req_delay;
   std::function<int(const RspFlit&)> rsp_hold;
+  // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
+  std::function<bool(const RspFlit&)> rsp_take;
   int stash_nid = -1;  // stash target of the next request, -1 for none
   uint64_t early_grants = 0;
 

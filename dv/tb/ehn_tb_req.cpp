@@ -244,6 +244,15 @@ void Requester::set_write_data(int txn_id, const LineData& data, uint64_t mask) 
   it->second.wmask = mask;
 }
 
+void Requester::mark_dropped(int txn_id) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end()) {
+    fail("RN %u: no txn %02x to mark as dropped", node_id, txn_id);
+    return;
+  }
+  it->second.expect_error = true;
+}
+
 const Txn* Requester::txn(int txn_id) const {
   auto it = txns_.find(txn_id);
   return it == txns_.end() ? nullptr : &it->second;
@@ -522,6 +531,7 @@ void Requester::send_wdata(Txn& t) {
 }
 
 void Requester::on_rsp(const RspFlit& f) {
+  if (rsp_take && rsp_take(f)) return;
   int hold = rsp_hold ? rsp_hold(f) : 0;
   if (hold > 0) {
     held_rsp_.push_back({env_.now + hold, f});

@@ -1,6 +1,7 @@
 // Step-driven top-level tests
 #pragma once
 
+#include <cstdio>
 #include <deque>
 #include <memory>
 
@@ -48,6 +49,7 @@ struct StepTest : Test {
   bool entered = false;
   int traffic_rnf = -1;  // RN-Fs that run random traffic, -1 for every one
   bool log_mem_reads = false;
+  std::string deferred_failure;
 
   struct MemRead {
     uint64_t cycle;
@@ -160,6 +162,9 @@ struct StepTest : Test {
     wait_apb();
     then("", clean_step());
     act("", [](Env& e) { e.refm->final_check(); });
+    act("", [this](Env&) {
+      if (!deferred_failure.empty()) fail("%s", deferred_failure.c_str());
+    });
   }
 
   // Change CTRL modes through the drain handshake
@@ -172,6 +177,36 @@ struct StepTest : Test {
       e.apb.push_check(EHN_CTRL, ~0u, modes);
     });
     wait_apb();
+  }
+
+  // Request the drain and poll STATUS, naming the busy units if it does not complete in time. With defer set,
+  // the test goes on and fails at its end, so that the steps after the drain are still checked.
+  void drain_within(const std::string& label, uint64_t budget, bool defer = false) {
+    auto status = std::make_shared<uint32_t>(0);
+    auto start = std::make_shared<uint64_t>(~0ull);
+    act(label, [](Env& e) { e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ); });
+    then("", [this, status, start, budget, defer](Env& e) {
+      if (*start == ~0ull) *start = e.now;
+      if (!e.apb.idle()) return false;
+      if (*status & EHN_STATUS_DRAINED) {
+        note("drained after %llu cycles", (unsigned long long)(e.now - *start));
+        return true;
+      }
+      if (e.now - *start > budget) {
+        char text[160];
+        std::snprintf(text, sizeof text, "not drained %llu cycles after the request: STATUS %08x, idle flags %02x",
+                      (unsigned long long)budget, *status, *status >> EHN_STATUS_IDLE_SHIFT & EHN_STATUS_IDLE_MASK);
+        if (!defer) {
+          fail("%s", text);
+        } else {
+          note("ERROR (reported at the end): %s", text);
+          if (deferred_failure.empty()) deferred_failure = text;
+        }
+        return true;
+      }
+      e.apb.push_read(EHN_STATUS, status.get());
+      return false;
+    });
   }
 
   // Check one error record, then clear it

@@ -610,74 +610,194 @@ struct ErrorModeTest : StepTest {
   }
 };
 
-// A memory read held past the watchdog limit
+// Watchdog expiry of each request kind, the absorbing entries, the drain and the absorb clear
 struct WatchdogTest : StepTest {
-  uint64_t held_line = 0;
-  bool hold = true, held_seen = false;
-  uint64_t issued_at = 0, done_before = 0;
-  int held_txn = -1;
   const uint32_t limit = 8;
+  uint64_t read_line = 0, write_line = 0, late_line = 0, dataless_line = 0;
+  bool hold_read = true, read_seen = false;
+  int late_txn = -1;
+  uint64_t issued_at = 0, done_before = 0;
 
   void configure(Config& cfg) override {
     mixed_weights(cfg);
     for (int i = 0; i < 60; i++) cfg.footprint.push_back(region_line(cfg, 200 + 29 * i));
-    cfg.num_rnf = 4;
+    cfg.num_rnf = 5;
     cfg.num_rni = 2;
     cfg.max_outstanding = 3;
     cfg.issue_prob = 0.2;
     cfg.wdog_limit = limit;
     cfg.allow_irq = true;
-    held_line = spare_line(cfg, 0);
+    traffic_rnf = 3;
+    read_line = spare_line(cfg, 0);
+    write_line = spare_line(cfg, 1);
+    late_line = spare_line(cfg, 2);
+    dataless_line = spare_line(cfg, 3);
   }
 
-  void build(Env& env) override {
-    env.mem->read_gate = [this](uint64_t line, uint32_t) {
-      if (line != held_line) return true;
-      held_seen = true;
-      return !hold;
-    };
-    prologue(0);
-    act("traffic starts", [this](Env& e) { traffic(e, true); });
-    wait_cycles(3000);
-    act("holding one memory read", [this](Env& e) {
-      held_txn = e.rni[1]->issue(REQ_READ_ONCE, held_line, false, 0);
-      if (held_txn < 0) fail("ReadOnce not issued");
-      issued_at = e.now;
-      done_before = completed(e);
-    });
-    wait_for("the held read at memory", [this](Env&) { return held_seen; });
-    wait_for("the error interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
+  bool swallowed(const SnpFlit& f) {
+    uint64_t line = f.addr >> 3;
+    return line == write_line || line == dataless_line;
+  }
 
-    // The limit counts whole units, so expiry may come up to one unit early
-    act("interrupt raised", [this](Env& e) {
+  // Wait for the interrupt of one expiry, check the record's address and clear it
+  void expiry(const std::string& what, uint64_t* line) {
+    wait_for(what + ": error interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
+    act(what + ": interrupt raised", [this, line](Env& e) {
       uint64_t waited = e.now - issued_at;
-      note("interrupt %llu cycles after the held read was issued (limit %u x 256)", (unsigned long long)waited, limit);
+      note("interrupt %llu cycles after the request (limit %u x 256)", (unsigned long long)waited, limit);
       if (waited < 256ull * (limit - 1)) fail("the watchdog expired before its limit");
+      uint64_t addr = e.line_addr(*line);
       e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_WDOG), ~0u, (uint32_t)e.line_addr(held_line));
-      e.apb.push_check(EHN_ERR_ADDR_HI(EHN_ERR_SRC_WDOG), EHN_ERR_ADDR_HI_MASK, (uint32_t)(e.line_addr(held_line) >> 32));
+      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_WDOG), ~0u, (uint32_t)addr);
+      e.apb.push_check(EHN_ERR_ADDR_HI(EHN_ERR_SRC_WDOG), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
       e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, EHN_IRQ_SRC(EHN_ERR_SRC_WDOG));
-    });
-    wait_apb();
-    wait_cycles(8000);
-    act("other lines served while held", [this](Env& e) {
-      uint64_t n = completed(e) - done_before;
-      note("%llu requests completed while the read was held", (unsigned long long)n);
-      if (n < 100) fail("only %llu requests completed while one read was held", (unsigned long long)n);
-      if (!e.rni[1]->busy(held_line)) fail("the held read completed before memory answered it");
-      hold = false;
-    });
-    wait_for("the held read to complete", [this](Env& e) { return !e.rni[1]->busy(held_line); });
-    act("held read completed; clearing the record", [](Env& e) {
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
       e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID);
       e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, 0);
     });
     wait_apb();
-    wait_cycles(4);
-    act("", [](Env& e) {
-      if (e.irq()) fail("the interrupt stays high after the record was cleared");
+  }
+
+  // Requests that must complete within a few hundred cycles
+  void quick(Requester* r, int op, uint64_t line, bool ack, bool error) {
+    int id = r->issue(op, line, ack, 0, error);
+    if (id < 0) fail("RN %u: %s to line %llx not issued", r->node_id, req_op_name(op), (unsigned long long)line);
+  }
+
+  void wait_done(const std::string& what, std::vector<std::pair<Requester*, uint64_t>> pending, uint64_t bound) {
+    wait_for(what, [pending](Env&) {
+      for (auto& p : pending)
+        if (p.first->busy(p.second)) return false;
+      return true;
+    }, bound);
+  }
+
+  void build(Env& env) override {
+    Requester* holder = env.rnf[3].get();
+    Requester* directed = env.rnf[4].get();
+    Requester* io0 = env.rni[0].get();
+    Requester* io1 = env.rni[1].get();
+
+    env.mem->read_gate = [this](uint64_t line, uint32_t) {
+      if (line != read_line) return true;
+      read_seen = true;
+      return !hold_read;
+    };
+    // The slice drops the data of both expired writes, so the reference model must not take it
+    io0->wdata_delay = [this, io0](const Txn& t) {
+      if (t.line != late_line) return -1;
+      io0->mark_dropped(t.id);
+      return (int)(256 * limit + 1500);
+    };
+    directed->wdata_delay = [this, directed](const Txn& t) {
+      if (t.line == write_line) directed->mark_dropped(t.id);
+      return -1;
+    };
+    io0->rsp_take = [this, io0](const RspFlit& f) {
+      const Txn* t = io0->txn((int)f.txn_id);
+      if ((int)f.txn_id == late_txn && t && t->line == late_line && f.opcode != RSP_COMP_DBID_RESP)
+        fail("expired write: %s after its CompDBIDResp", rsp_op_name(f.opcode));
+      return false;
+    };
+
+    prologue(0);
+    act("the holder takes two lines", [this, holder](Env&) {
+      quick(holder, REQ_READ_SHARED, write_line, true, false);
+      quick(holder, REQ_READ_SHARED, dataless_line, true, false);
     });
+    wait_done("the holder's reads", {{holder, write_line}, {holder, dataless_line}}, 2000);
+    act("traffic starts", [this, holder](Env& e) {
+      holder->snoop_override = [this](const SnpFlit& f) { return swallowed(f); };
+      traffic(e, true);
+    });
+    wait_cycles(2000);
+
+    // Read held at memory, with a read and a write chained behind it
+    act("read: ReadOnce held at memory", [this, io1](Env& e) {
+      done_before = completed(e);
+      issued_at = e.now;
+      quick(io1, REQ_READ_ONCE, read_line, false, true);
+    });
+    wait_for("the held read at memory", [this](Env&) { return read_seen; });
+    wait_cycles(200);
+    act("read: ReadShared and WriteUniqueFull chained behind it", [this, directed, io0](Env&) {
+      quick(directed, REQ_READ_SHARED, read_line, true, true);
+      quick(io0, REQ_WRITE_UNIQUE_FULL, read_line, false, true);
+    });
+    expiry("read", &read_line);
+    wait_done("read: CompData NDERR to both reads, CompDBIDResp NDERR to the chained write",
+              {{io1, read_line}, {directed, read_line}, {io0, read_line}}, 400);
+    act("read: memory answers the absorbing entry late", [this](Env&) { hold_read = false; });
+
+    // A WriteUnique has its CompDBIDResp before its snoops complete, so it never expires without a DBID
+    act("write: WriteUniqueFull with its SnpMakeInvalid lost", [this, directed](Env& e) {
+      issued_at = e.now;
+      quick(directed, REQ_WRITE_UNIQUE_FULL, write_line, false, false);
+    });
+    expiry("write with its snoop lost", &write_line);
+    wait_cycles(400);
+    act("write: no completion after the CompDBIDResp", [this, directed](Env&) {
+      if (directed->busy(write_line)) fail("the write with its snoop lost is still outstanding");
+    });
+
+    // Write whose data comes after expiry
+    act("write: WriteUniqueFull whose data comes after expiry", [this, io0](Env& e) {
+      issued_at = e.now;
+      late_txn = io0->issue(REQ_WRITE_UNIQUE_FULL, late_line, false, 0);
+      if (late_txn < 0) fail("WriteUniqueFull not issued");
+    });
+    expiry("write waiting for data", &late_line);
+    wait_for("write: late data sent and dropped", [this, io0](Env&) { return !io0->busy(late_line); },
+             4 * 256 * limit);
+
+    // Dataless request whose snoop is never answered
+    act("dataless: MakeInvalid with its SnpMakeInvalid lost", [this, directed](Env& e) {
+      issued_at = e.now;
+      quick(directed, REQ_MAKE_INVALID, dataless_line, false, true);
+    });
+    expiry("dataless", &dataless_line);
+    wait_done("dataless: Comp I NDERR", {{directed, dataless_line}}, 400);
+
+    // New requests to the absorbed lines
+    act("new requests to the four absorbed lines", [this, directed, io1](Env&) {
+      quick(directed, REQ_READ_UNIQUE, read_line, true, true);
+      quick(directed, REQ_CLEAN_SHARED, write_line, false, true);
+      quick(directed, REQ_WRITE_UNIQUE_PTL, late_line, false, true);
+      quick(io1, REQ_READ_ONCE, dataless_line, false, true);
+    });
+    wait_done("the new requests complete with NDERR",
+              {{directed, read_line}, {directed, write_line}, {directed, late_line}, {io1, dataless_line}}, 400);
+    wait_cycles(2000);
+    act("other lines served, no further log", [this](Env& e) {
+      uint64_t n = completed(e) - done_before;
+      note("%llu requests completed since the first held request", (unsigned long long)n);
+      if (n < 100) fail("only %llu requests completed around the expired entries", (unsigned long long)n);
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, 0);
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_REQ), EHN_ERR_STATUS_VALID, 0);
+      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, 0);
+    });
+    wait_apb();
+
+    // Drain with four absorbing entries
+    act("traffic stops", [this](Env& e) { traffic(e, false); });
+    wait_for("requesters idle", [](Env& e) { return e.quiesced(); }, 20000);
+    drain_within("draining with four absorbing entries", 5000, true);
+    act("drained", [](Env& e) {
+      program_drain(e, false);
+      e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
+    });
+    wait_apb();
+
+    // Lines served normally after the clear
+    act("absorbing entries cleared; the four lines served normally", [this, holder, directed, io0, io1](Env&) {
+      holder->snoop_override = nullptr;
+      quick(directed, REQ_READ_SHARED, read_line, true, false);
+      quick(io0, REQ_READ_ONCE, write_line, false, false);
+      quick(io1, REQ_READ_ONCE, late_line, false, false);
+      quick(directed, REQ_READ_UNIQUE, dataless_line, true, false);
+    });
+    wait_done("reads after the clear",
+              {{directed, read_line}, {io0, write_line}, {io1, late_line}, {directed, dataless_line}}, 4000);
+    act("traffic again", [this](Env& e) { traffic(e, true); });
     wait_cycles(3000);
     epilogue();
   }

@@ -83,6 +83,13 @@ TOP_SEED_rsp-backpressure := 95
 TOP_TESTS += register-records
 TOP_SEED_register-records := 96
 
+# Lost responses, absorbing records and protocol records
+TOP_TESTS += watchdog-lost-snoop stray-compack vb-watchdog db-merge-syndrome
+TOP_SEED_watchdog-lost-snoop := 101
+TOP_SEED_stray-compack := 102
+TOP_SEED_vb-watchdog := 103
+TOP_SEED_db-merge-syndrome := 104
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
