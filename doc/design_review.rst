@@ -66,8 +66,13 @@ Findings
      - The expired entry completes its requester with an error where it safely can, then stays as an
        absorbing entry. Other requests to the line complete through the error flow. Drain counts absorbing
        entries as idle.
-     - None. In this build the watchdog only logs and interrupts (``test-top-watchdog`` checks that). No
-       test yet covers the error completion, the absorbing entry or the drain afterwards.
+     - ``test-top-watchdog``: a read held at memory, a write whose snoop is lost, a write whose data comes
+       after expiry and a MakeInvalid whose snoop is lost, each with its record and interrupt, chained and new
+       requests to the four lines completing with NDERR, the drain with the absorbing entries present,
+       ``ABSORB_CLEAR.TRACKER`` and the lines served afterwards. ``test-top-watchdog-lost-snoop``: the same for
+       a SnpResp dropped for a header parity error. Both fail in this build and are known issues, because the
+       drain does not complete while an absorbing entry is held and the entry's snoop gather stays open after
+       the clear.
    * - R7. Grants by class priority let a lone requester in a class at its floor wait about 100 grants.
      - high
      - Floors only gate new requests. Grants go to the oldest queued (requester, class) pair whose class may
@@ -118,9 +123,12 @@ Findings
    * - 5. A victim-buffer entry whose snoop response is lost waits forever, so drain never completes and the
        buffer can fill for good.
      - high
-     - Victim entries have a watchdog that logs and interrupts on expiry.
-     - Partly built. The watchdog logs, but the entry stays allocated (the absorbing record that frees the
-       slot is not built). Open, and listed as a known issue. No test exists yet.
+     - Victim entries have a watchdog. On expiry an entry that waits for snoop responses is logged, moves its
+       line address and TxnID to an absorbing record and is freed. The drain ignores the records, and
+       ``ABSORB_CLEAR.VICTIM`` releases them.
+     - ``test-top-vb-watchdog``: a back-invalidation that is never answered, the record, ``VB_ABSORBED`` and
+       ``VB_ABSORB_ADDR``, three more evictions in the set and a read of the absorbed line, the drain, a late
+       SnpResp logged as a protocol error, and the clear.
 
 Checked and found sound
 -----------------------

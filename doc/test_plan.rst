@@ -30,7 +30,17 @@ mem-errors               memory error responses and poison passed through, poiso
 link-parity              header and data parity errors on inbound flits
 sram-flips               single and double bit flips in the data buffer and SF arrays over 200,000 cycles
 error-mode               a double-bit error in beat 1 only, in poison mode and in error mode
-watchdog                 a memory read held past the watchdog limit, with other lines served meanwhile
+watchdog                 watchdog expiry of a read held at memory, of writes whose snoop or data is late and of
+                         a MakeInvalid, chained and new requests to the absorbed lines, the drain with four
+                         absorbing entries and the absorb clear (a known failure, see README)
+watchdog-lost-snoop      a SnpResp dropped for a header parity error, the expiry that follows, requests to the
+                         line and to others, the drain and the absorb clear (a known failure, see README)
+vb-watchdog              a back-invalidation that is never answered, the victim watchdog record and absorbing
+                         record, further evictions, the drain, a late SnpResp and the victim absorb clear
+stray-compack            CompAcks to no entry, to a free entry, to a request without CompAck, a second CompAck
+                         and one from another node, each dropped and logged in the protocol record
+db-merge-syndrome        double-bit errors in two granules of a data-buffer row under an inbound merge, with the
+                         record's address, line, bad granules, owner and syndrome
 drain                    the drain handshake under traffic and refused mode writes
 sf-degrade               every request type to a line whose SF entry was lost, in a degraded set
 registers                reset values, access rules and error records of the register block
@@ -84,16 +94,12 @@ A DMT read and a partial DWT write in a fenced set return    SLC fences, DMT, DW
 or leave the data poisoned
 Double-bit errors on a partial-write merge, on a read hit    SLC data, maintenance passes, scrubber
 and found by the scrubber
-A dropped snoop response, the watchdog expiry, traffic to    watchdog error completion and absorbing entries
-the same line and to others, and a drain afterwards
 A watchdog expiry after a DMT read or a forwarding snoop     watchdog error completion, DMT, DCT
 has been sent: no error completion, and late data is not
 taken as good
 An exclusive store after an exclusive load that hit in the   exclusives
 requester's own cache: the first store fails and sets the
 slot, the retry passes
-A lost back-invalidation response: the victim entry expires, victim-buffer absorbing records
-its slot is freed, and drain completes
 ============================================================ =====================================================
 
 System-level cache tests
