@@ -273,6 +273,8 @@ struct VictimWatchdogTest : StepTest {
   bool armed = false;
   int lost_txn = -1;
   uint64_t lost_line = 0, issued_at = 0;
+  bool absorbed = false;
+  int later_invalidations = 0;
 
   void configure(Config& cfg) override {
     mixed_weights(cfg);
@@ -315,6 +317,16 @@ struct VictimWatchdogTest : StepTest {
       return true;
     };
 
+    // Count later back-invalidations, none of them under the TxnID that the record holds
+    for (Requester* r : {holder, reader}) {
+      r->snoop_answered = [this](const SnpFlit& f, const SnpAnswer&, uint64_t) {
+        if (f.txn_id < 0x40 || f.txn_id > 0x4f || lost_txn < 0) return;
+        if ((int)f.txn_id == lost_txn && absorbed)
+          fail("back-invalidation under TxnID %02x, which an absorbing record holds", f.txn_id);
+        later_invalidations++;
+      };
+    }
+
     prologue(0);
     act("traffic starts; the holder fills one SF set", [this](Env& e) { traffic(e, true); });
     reads(holder, 0, 16);
@@ -332,6 +344,7 @@ struct VictimWatchdogTest : StepTest {
 
     wait_for("the victim watchdog interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
     act("victim watchdog record, VB_ABSORBED and VB_ABSORB_ADDR", [this, holder](Env& e) {
+      absorbed = true;
       uint64_t waited = e.now - issued_at;
       note("interrupt %llu cycles after the eviction (limit %u x 256)", (unsigned long long)waited, limit);
       if (waited < 256ull * (limit - 1)) fail("the victim watchdog expired before its limit");
@@ -356,6 +369,11 @@ struct VictimWatchdogTest : StepTest {
     });
     reads(reader, 17, 3);
     wait_for("the ReadOnce of the absorbed line", [this, io](Env&) { return !io->busy(lost_line); }, 2000);
+    act("", [this](Env&) {
+      note("%d back-invalidations answered after the expiry", later_invalidations);
+      if (later_invalidations < 3) fail("only %d back-invalidations after the expiry, 3 evictions expected",
+                                        later_invalidations);
+    });
 
     act("traffic stops", [this](Env& e) { traffic(e, false); });
     wait_for("requesters idle", [](Env& e) { return e.quiesced(); }, 20000);
@@ -381,6 +399,7 @@ struct VictimWatchdogTest : StepTest {
       e.apb.push_check(EHN_VB_ABSORBED, EHN_VB_ABSORBED_MASK, 0);
     });
     wait_apb();
+    act("", [this](Env&) { absorbed = false; });
     act("traffic again", [this](Env& e) { traffic(e, true); });
     wait_cycles(3000);
     epilogue();
