@@ -767,13 +767,11 @@ struct WatchdogTest : StepTest {
     wait_done("the new requests complete with NDERR",
               {{directed, read_line}, {directed, write_line}, {directed, late_line}, {io1, dataless_line}}, 400);
     wait_cycles(2000);
-    act("other lines served, no further log", [this](Env& e) {
+    act("other lines served; late data dropped and nothing further logged", [this](Env& e) {
       uint64_t n = completed(e) - done_before;
       note("%llu requests completed since the first held request", (unsigned long long)n);
       if (n < 100) fail("only %llu requests completed around the expired entries", (unsigned long long)n);
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, 0);
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_REQ), EHN_ERR_STATUS_VALID, 0);
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, 0);
+      check_error_records(e, 0);
     });
     wait_apb();
 
@@ -781,7 +779,7 @@ struct WatchdogTest : StepTest {
     act("traffic stops", [this](Env& e) { traffic(e, false); });
     wait_for("requesters idle", [](Env& e) { return e.quiesced(); }, 20000);
     drain_within("draining with four absorbing entries", 5000, true);
-    act("drained", [](Env& e) {
+    act("drain request cleared; absorb clear", [](Env& e) {
       program_drain(e, false);
       e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
     });

@@ -146,7 +146,7 @@ struct WatchdogLostSnoopTest : StepTest {
     act("traffic stops", [this](Env& e) { traffic(e, false); });
     wait_for("requesters idle", [](Env& e) { return e.quiesced(); }, 20000);
     drain_within("draining with the absorbing entry", 5000, true);
-    act("drained; absorb clear", [](Env& e) {
+    act("drain request cleared; absorb clear", [](Env& e) {
       program_drain(e, false);
       e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
     });
