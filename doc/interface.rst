@@ -712,7 +712,7 @@ Request                                    Completion on expiry
 ========================================== ===========================================================
 read                                       CompData, both beats zero, resp I
 write not yet given a DBID                 CompDBIDResp. The data is accepted and dropped
-write already given DBIDResp               Comp I
+write given DBIDResp without Comp          Comp I
 dataless request                           Comp I
 ========================================== ===========================================================
 

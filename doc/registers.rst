@@ -672,6 +672,38 @@ An SLC data record is uncorrected and holds the address of the line.
    * - 7:0
      - SECDED syndrome of the lowest bad granule
 
+A tracker watchdog record is uncorrected and holds the address of the
+expired entry's line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - WDOG INFO bits
+     - Content
+   * - 5:0
+     - Tracker entry
+   * - 11:6
+     - Request opcode
+   * - 14:12
+     - The entry's internal flow state, for diagnosis only
+   * - 15
+     - The request was in the error flow
+   * - 16
+     - Snoop responses were awaited
+   * - 17
+     - Memory data was awaited
+   * - 18
+     - Write data was awaited
+   * - 19
+     - CompAck was awaited
+   * - 20
+     - CompData was owed or being sent
+   * - 21
+     - A response (DBIDResp, CompDBIDResp or Comp) was owed or being sent
+   * - 22
+     - An SLC data access was outstanding
+
 A victim-buffer watchdog record is uncorrected and holds the address of the
 line whose back-invalidation did not complete in time.
 
