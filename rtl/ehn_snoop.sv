@@ -63,6 +63,10 @@ module ehn_snoop
   logic [PORTS-1:0] open_valid_r;
   owner_t [PORTS-1:0] open_owner_r;
   rnf_vec_t [PORTS-1:0] open_targets_r;
+  snp_op_e [PORTS-1:0] open_opcode_r;
+  logic [PORTS-1:0] open_ret_valid_r;
+  logic [PORTS-1:0] open_ret_all_r;
+  rnf_idx_t [PORTS-1:0] open_ret_rn_r;
 
   // Issue
   logic hold_r;
@@ -211,8 +215,12 @@ module ehn_snoop
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PORTS; p++) begin
       if (push[p]) begin
-        open_owner_r[p]   <= in_cmd[p].owner;
+        open_owner_r[p] <= in_cmd[p].owner;
         open_targets_r[p] <= in_cmd[p].targets;
+        open_opcode_r[p] <= in_cmd[p].opcode;
+        open_ret_valid_r[p] <= in_cmd[p].ret_valid;
+        open_ret_all_r[p] <= in_cmd[p].ret_all;
+        open_ret_rn_r[p] <= in_cmd[p].ret_rn;
       end
     end
   end
@@ -221,24 +229,28 @@ module ehn_snoop
   ehn_snoop_gather #(
       .PORTS(PORTS)
   ) u_gather (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_rnf_base     (i_cfg.rnf_base),
-      .i_open_valid   (open_valid_r),
-      .i_open_owner   (open_owner_r),
-      .i_open_targets (open_targets_r),
-      .i_rsp_valid    (i_rsp_valid),
-      .i_rsp          (i_rsp),
-      .i_dat_evt_valid(i_dat_evt_valid),
-      .i_dat_evt      (i_dat_evt),
-      .i_abort_valid  (i_abort_valid),
-      .i_abort_owner  (i_abort_owner),
-      .o_done_valid   (o_done_valid),
-      .o_done         (o_done),
-      .o_rsp_err      (rsp_err),
-      .o_rsp_err_flit (rsp_err_flit),
-      .o_dat_err      (dat_err),
-      .o_busy         (gather_busy)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_rnf_base      (i_cfg.rnf_base),
+      .i_open_valid    (open_valid_r),
+      .i_open_owner    (open_owner_r),
+      .i_open_targets  (open_targets_r),
+      .i_open_opcode   (open_opcode_r),
+      .i_open_ret_valid(open_ret_valid_r),
+      .i_open_ret_all  (open_ret_all_r),
+      .i_open_ret_rn   (open_ret_rn_r),
+      .i_rsp_valid     (i_rsp_valid),
+      .i_rsp           (i_rsp),
+      .i_dat_evt_valid (i_dat_evt_valid),
+      .i_dat_evt       (i_dat_evt),
+      .i_abort_valid   (i_abort_valid),
+      .i_abort_owner   (i_abort_owner),
+      .o_done_valid    (o_done_valid),
+      .o_done          (o_done),
+      .o_rsp_err       (rsp_err),
+      .o_rsp_err_flit  (rsp_err_flit),
+      .o_dat_err       (dat_err),
+      .o_busy          (gather_busy)
   );
 
   // Log protocol errors, RSP first. A DAT error that finds its slot still full is dropped.

@@ -11,6 +11,10 @@ module ehn_snoop_gather
     input logic [PORTS-1:0] i_open_valid,
     input owner_t [PORTS-1:0] i_open_owner,
     input rnf_vec_t [PORTS-1:0] i_open_targets,
+    input snp_op_e [PORTS-1:0] i_open_opcode,
+    input logic [PORTS-1:0] i_open_ret_valid,
+    input logic [PORTS-1:0] i_open_ret_all,
+    input rnf_idx_t [PORTS-1:0] i_open_ret_rn,
     input logic i_rsp_valid,
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
@@ -37,6 +41,54 @@ module ehn_snoop_gather
   localparam rank_t RANK_CLEAN = 2'd1;
   localparam rank_t RANK_KEPT = 2'd2;
   localparam rank_t RANK_DIRTY = 2'd3;
+
+  // Snoop kinds of the table of legal responses
+  typedef enum logic [2:0] {
+    KIND_NONE          = 3'd0,
+    KIND_ONCE          = 3'd1,
+    KIND_CLEAN         = 3'd2,
+    KIND_SHARED        = 3'd3,
+    KIND_UNIQUE        = 3'd4,
+    KIND_CLEAN_INVALID = 3'd5,
+    KIND_CLEAN_SHARED  = 3'd6,
+    KIND_MAKE_INVALID  = 3'd7
+  } snp_kind_e;
+
+  function automatic snp_kind_e kind_of(input snp_op_e opcode);
+    case (opcode)
+      SNP_ONCE: return KIND_ONCE;
+      SNP_CLEAN: return KIND_CLEAN;
+      SNP_SHARED, SNP_NOT_SHARED_DIRTY: return KIND_SHARED;
+      SNP_UNIQUE: return KIND_UNIQUE;
+      SNP_CLEAN_INVALID: return KIND_CLEAN_INVALID;
+      SNP_CLEAN_SHARED: return KIND_CLEAN_SHARED;
+      SNP_MAKE_INVALID: return KIND_MAKE_INVALID;
+      default: return KIND_NONE;
+    endcase
+  endfunction
+
+  // Legal SnpResp states. Only SnpCleanShared lets a holder keep a copy without data.
+  function automatic logic rsp_legal(input snp_kind_e kind, input resp_t resp);
+    case (kind)
+      KIND_NONE: return 1'b0;
+      KIND_CLEAN_SHARED: return resp inside {RESP_I, RESP_SC, RESP_UC};
+      default: return resp == RESP_I;
+    endcase
+  endfunction
+
+  // Legal SnpRespData states. A target not asked for data may only pass dirty
+  // data where every dirty holder must.
+  function automatic logic data_legal(input snp_kind_e kind, input logic asked, input resp_t resp);
+    case (kind)
+      KIND_ONCE: return asked && (resp inside {RESP_UC, RESP_SC, RESP_SD});
+      KIND_CLEAN: return asked && (resp inside {RESP_SD, RESP_SC, RESP_I});
+      KIND_SHARED: return asked && (resp inside {RESP_SD, RESP_SC, RESP_I, RESP_I_PD});
+      KIND_UNIQUE: return asked && (resp inside {RESP_I, RESP_I_PD});
+      KIND_CLEAN_INVALID: return resp == RESP_I_PD;
+      KIND_CLEAN_SHARED: return resp inside {RESP_UD_PD, RESP_SC_PD};
+      default: return 1'b0;
+    endcase
+  endfunction
 
   // Worse of two RespErr values
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
@@ -88,6 +140,12 @@ module ehn_snoop_gather
   resp_err_e [OWNERS-1:0] resp_err_r;
   resp_err_e [OWNERS-1:0] resp_err_nxt;
 
+  // Snoop kind and data target per owner, written when the gather opens
+  snp_kind_e [OWNERS-1:0] kind_r;
+  owner_mask_t ret_valid_r;
+  owner_mask_t ret_all_r;
+  rnf_idx_t [OWNERS-1:0] ret_rn_r;
+
   // Inbound decode
   logic rsp_snoop;
   node_id_t rsp_offset;
@@ -109,6 +167,7 @@ module ehn_snoop_gather
   owner_mask_t rsp_hit;
   owner_mask_t dat_beat_hit;
   owner_mask_t dat_msg_hit;
+  owner_mask_t dat_legal;
   owner_mask_t live;
 
   logic unused_fields;
@@ -135,7 +194,8 @@ module ehn_snoop_gather
 
   // Register the decoded response, so the match against every gather starts
   // from flops. The owner and the responder are kept one-hot, and the owner
-  // must be live both when the response arrives and when it is counted.
+  // must be live both when the response arrives and when it is counted. A
+  // response that the owner's snoop does not allow matches no gather.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rsp_snoop_r <= 1'b0;
@@ -148,7 +208,8 @@ module ehn_snoop_gather
     if (rsp_snoop) begin
       rsp_r <= i_rsp;
       for (int o = 0; o < OWNERS; o++) begin
-        rsp_owner_r[o] <= rsp_from_rnf && (i_rsp.txn_id == TXN_ID_W'(o)) && live[o];
+        rsp_owner_r[o] <= rsp_from_rnf && (i_rsp.txn_id == TXN_ID_W'(o)) && live[o] &&
+            rsp_legal(kind_r[o], i_rsp.resp);
       end
       rsp_src_r <= rsp_src;
       rsp_src_bit_r <= rnf_vec_t'(1) << rsp_src;
@@ -169,14 +230,18 @@ module ehn_snoop_gather
   assign unused_fields = ^{i_rsp, i_dat_evt};
 
   // Match responses to open gathers. Every target answers once. A SnpResp must
-  // come from a pending target, while a data message is counted whatever its
-  // source, which only names the holder that it reports.
+  // come from a pending target. A data message is counted whatever RN-F sent
+  // it, because beats of two senders can interleave and the data buffer marks
+  // the second beat of the pair as the last. Its source only names the holder
+  // that it reports and whether that holder was asked for data.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       live[o] = open_r[o] && !complete_r[o];
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
-      dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] &&
+      dat_legal[o] = dat_from_rnf && data_legal(
+          kind_r[o], ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src), i_dat_evt.resp);
+      dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
                         (!i_dat_evt.last || count_r[o] != count_t'(rsp_hit[o]));
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
     end
@@ -320,6 +385,20 @@ module ehn_snoop_gather
     end else begin
       open_r <= open_nxt;
       complete_r <= complete_nxt;
+    end
+  end
+
+  // Keep the snoop kind and data target of each gather that opens
+  always_ff @(posedge i_clk) begin
+    for (int o = 0; o < OWNERS; o++) begin
+      for (int p = 0; p < PORTS; p++) begin
+        if (i_open_valid[p] && i_open_owner[p] == OWNER_W'(o)) begin
+          kind_r[o] <= kind_of(i_open_opcode[p]);
+          ret_valid_r[o] <= i_open_ret_valid[p];
+          ret_all_r[o] <= i_open_ret_all[p];
+          ret_rn_r[o] <= i_open_ret_rn[p];
+        end
+      end
     end
   end
 

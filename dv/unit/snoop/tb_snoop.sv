@@ -138,6 +138,10 @@ module tb_snoop;
   int flits_seen;
   int multi_pct;
   int multi_done;
+  snp_op_e force_op;
+  int force_ret_rn;
+  bit force_ret_all;
+  int answer_delay;
 
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -157,6 +161,7 @@ module tb_snoop;
     cmd.owner = owner;
     cmd.addr = line_addr_t'({$urandom(), $urandom()});
     cmd.opcode = (port == VB) ? SNP_CLEAN_INVALID : snp_op_e'($urandom_range(1, 8));
+    if (port == PIPE && force_op != SNP_NOP) cmd.opcode = force_op;
     cmd.targets = targets;
     cmd.ret_valid = ret_valid;
     cmd.ret_rn = rnf_idx_t'(ret_rn);
@@ -166,63 +171,118 @@ module tb_snoop;
     return cmd;
   endfunction
 
-  // Choose every target's answer and merge them as the specification says
+  // Legal answers of the specification, by snoop and by whether the target was asked for data
+  function automatic void legal_answers(input snp_op_e op, input bit asked, output resp_t rsp_ok[$],
+                                        output resp_t data_ok[$]);
+    rsp_ok.delete();
+    data_ok.delete();
+    case (op)
+      SNP_ONCE: begin
+        rsp_ok = '{RESP_I};
+        if (asked) data_ok = '{RESP_UC, RESP_SC, RESP_SD};
+      end
+      SNP_CLEAN: begin
+        rsp_ok = '{RESP_I};
+        if (asked) data_ok = '{RESP_SD, RESP_SC, RESP_I};
+      end
+      SNP_SHARED, SNP_NOT_SHARED_DIRTY: begin
+        rsp_ok = '{RESP_I};
+        if (asked) data_ok = '{RESP_SD, RESP_SC, RESP_I, RESP_I_PD};
+      end
+      SNP_UNIQUE: begin
+        rsp_ok = '{RESP_I};
+        if (asked) data_ok = '{RESP_I, RESP_I_PD};
+      end
+      SNP_CLEAN_INVALID: begin
+        rsp_ok  = '{RESP_I};
+        data_ok = '{RESP_I_PD};
+      end
+      SNP_CLEAN_SHARED: begin
+        rsp_ok  = '{RESP_UC, RESP_SC, RESP_I};
+        data_ok = '{RESP_UD_PD, RESP_SC_PD};
+      end
+      SNP_MAKE_INVALID: rsp_ok = '{RESP_I};
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit is_legal(input snp_op_e op, input bit asked, input bit data,
+                                  input resp_t resp);
+    resp_t rsp_ok [$];
+    resp_t data_ok[$];
+    legal_answers(op, asked, rsp_ok, data_ok);
+    if (data) return resp inside {data_ok};
+    return resp inside {rsp_ok};
+  endfunction
+
+  function automatic bit asked_for_data(input snp_cmd_t cmd, input int k);
+    return cmd.ret_valid && (cmd.ret_all || int'(cmd.ret_rn) == k);
+  endfunction
+
+  // Rank of a data answer as the reported source: dirty, then kept unique or SD, then clean
+  function automatic int rank_of(input resp_t r);
+    return r[2] ? 3 : r[1] ? 2 : 1;
+  endfunction
+
+  // Choose every target's legal answer and merge them as the specification says
   function automatic void plan_answers(input owner_t owner);
     snp_cmd_t cmd;
-    int owner_rn;
     int n;
-    rnf_idx_t list[$];
+    int list[$];
+    int senders[$];
+    resp_t rsp_ok[$];
+    resp_t data_ok[$];
+    resp_t pick[$];
     bit multi;
     cmd = om[owner].cmd;
     for (int k = 0; k < NUM_RNF; k++) begin
-      if (cmd.targets[k]) list.push_back(rnf_idx_t'(k));
+      if (cmd.targets[k]) list.push_back(k);
     end
     n = list.size();
     om[owner].left = n;
     om[owner].data_rn = -1;
-    if (cmd.ret_valid) begin
-      owner_rn = int'(cmd.ret_rn);
-      if ($urandom_range(0, 99) < 70) om[owner].data_rn = owner_rn;
-    end else begin
-      owner_rn = int'(list[$urandom_range(0, n-1)]);
-      if ($urandom_range(0, 99) < 30) om[owner].data_rn = owner_rn;
+    for (int k = 0; k < NUM_RNF; k++) om[owner].data_of[k] = 1'b0;
+
+    // Targets that may send data
+    foreach (list[i]) begin
+      legal_answers(cmd.opcode, asked_for_data(cmd, list[i]), rsp_ok, data_ok);
+      if (data_ok.size() != 0) senders.push_back(list[i]);
     end
 
-    // Several holders may return data. Exactly one of them passes dirty data or
-    // keeps SD or UC, so the result names one source whatever the arrival order.
-    for (int k = 0; k < NUM_RNF; k++) om[owner].data_of[k] = 1'b0;
-    if (n > 1 && $urandom_range(0, 99) < multi_pct) begin
-      om[owner].data_rn = int'(list[$urandom_range(0, n-1)]);
-      foreach (list[i]) begin
-        if (int'(list[i]) != om[owner].data_rn && $urandom_range(0, 1) == 0) begin
-          om[owner].data_of[int'(list[i])] = 1'b1;
+    // One main sender. Several senders only where a dirty or kept answer ranks
+    // first, so the result names one source whatever the arrival order.
+    if (senders.size() != 0 && $urandom_range(0, 99) < (cmd.ret_valid ? 70 : 30)) begin
+      om[owner].data_rn = senders[$urandom_range(0, senders.size()-1)];
+      if (cmd.ret_valid && !cmd.ret_all) om[owner].data_rn = int'(cmd.ret_rn);
+      if (!(om[owner].data_rn inside {senders})) om[owner].data_rn = -1;
+    end
+    if (om[owner].data_rn >= 0 && senders.size() > 1 && $urandom_range(0, 99) < multi_pct) begin
+      foreach (senders[i]) begin
+        if (senders[i] != om[owner].data_rn && $urandom_range(0, 1) == 0) begin
+          legal_answers(cmd.opcode, asked_for_data(cmd, senders[i]), rsp_ok, data_ok);
+          if (RESP_I inside {data_ok} || RESP_SC inside {data_ok})
+            om[owner].data_of[senders[i]] = 1'b1;
         end
       end
     end
-    multi = 1'b0;
-    for (int k = 0; k < NUM_RNF; k++) multi |= om[owner].data_of[k];
-    if (om[owner].data_rn >= 0) om[owner].data_of[om[owner].data_rn] = 1'b1;
-    if (multi) owner_rn = om[owner].data_rn;
 
     om[owner].exp = '0;
     om[owner].exp.resp_err = RESP_ERR_OK;
+    multi = 1'b0;
+    for (int k = 0; k < NUM_RNF; k++) multi |= om[owner].data_of[k];
+    if (om[owner].data_rn >= 0) om[owner].data_of[om[owner].data_rn] = 1'b1;
     foreach (list[i]) begin
       int k;
       resp_t r;
       resp_err_e e;
-      k = int'(list[i]);
+      k = list[i];
       e = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
+      legal_answers(cmd.opcode, asked_for_data(cmd, k), rsp_ok, data_ok);
       if (k == om[owner].data_rn) begin
-        case ($urandom_range(
-            multi ? 2 : 0, 5
-        ))
-          0: r = RESP_I;
-          1: r = RESP_SC;
-          2: r = RESP_SD;
-          3: r = RESP_UC;
-          4: r = RESP_I_PD;
-          default: r = RESP_SC_PD;
-        endcase
+        pick = data_ok;
+        if (multi) pick = data_ok.find(x) with (rank_of(x) > 1);
+        if (pick.size() == 0) pick = data_ok;
+        r = pick[$urandom_range(0, pick.size()-1)];
         om[owner].err1 = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
         om[owner].exp.got_data = 1'b1;
         om[owner].exp.data_pd = r[2];
@@ -230,19 +290,11 @@ module tb_snoop;
         om[owner].exp.data_src = rnf_idx_t'(k);
         om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
       end else if (om[owner].data_of[k]) begin
-        r = ($urandom_range(0, 1) == 0) ? RESP_I : RESP_SC;
+        pick = data_ok.find(x) with (x inside {RESP_I, RESP_SC});
+        r = pick[$urandom_range(0, pick.size()-1)];
         om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
-      end else if (k == owner_rn) begin
-        case ($urandom_range(
-            0, 3
-        ))
-          0: r = RESP_I;
-          1: r = RESP_SC;
-          2: r = RESP_UC;
-          default: r = RESP_SD;
-        endcase
       end else begin
-        r = ($urandom_range(0, 1) == 0) ? RESP_I : RESP_SC;
+        r = rsp_ok[$urandom_range(0, rsp_ok.size()-1)];
       end
       om[owner].resp_of[k] = r;
       om[owner].err_of[k] = e;
@@ -318,10 +370,13 @@ module tb_snoop;
     end
     ret_valid = (port == PIPE) && (ret_mode == 1 || (ret_mode < 0 && $urandom_range(0, 99) < 40));
     ret_rn = list[$urandom_range(0, list.size()-1)];
+    if (force_ret_rn >= 0) ret_rn = force_ret_rn;
     clear_owner(pick);
     om[pick].busy = 1'b1;
     om[pick].port = port;
     om[pick].cmd = make_cmd(port, owner_t'(pick), targets, ret_valid, ret_rn);
+    om[pick].cmd.ret_all = ret_valid &&
+        (force_ret_all || (force_ret_rn < 0 && $urandom_range(0, 3) == 0));
     om[pick].first_flit = -1;
     plan_answers(owner_t'(pick));
     send_q[port].push_back(om[pick].cmd);
@@ -344,7 +399,7 @@ module tb_snoop;
         e.flit.fwd_txn_id = cmd.fwd_txn_id;
         e.flit.opcode = cmd.opcode;
         e.flit.addr = {cmd.addr, 3'b000};
-        e.flit.ret_to_src = cmd.ret_valid && (cmd.ret_rn == rnf_idx_t'(k));
+        e.flit.ret_to_src = cmd.ret_valid && (cmd.ret_all || cmd.ret_rn == rnf_idx_t'(k));
         e.flit.do_not_go_to_sd = cmd.do_not_go_to_sd;
         e.take_cycle = cycle;
         exp_q[port].push_back(e);
@@ -356,6 +411,7 @@ module tb_snoop;
   function automatic void schedule_answer(input owner_t owner, input int k);
     int delay;
     delay = ($urandom_range(0, 3) == 0) ? $urandom_range(20, 60) : $urandom_range(1, 12);
+    if (answer_delay > 0) delay = answer_delay;
     if (om[owner].data_of[k]) begin
       dat_item_t d;
       d.ready_at = cycle + delay;
@@ -677,6 +733,50 @@ module tb_snoop;
     else $display("tb_snoop: protocol error logged for %s", what);
   endtask
 
+  task automatic expect_n_errors(input int count, input string what);
+    int prior;
+    int start;
+    prior = seen_errors;
+    expect_errors += count;
+    start = cycle;
+    while (seen_errors < prior + count && cycle - start < 12) @(posedge clk);
+    checks++;
+    if (seen_errors < prior + count) begin
+      fail($sformatf("%0d of %0d protocol errors for %s", seen_errors - prior, count, what));
+    end else begin
+      $display("tb_snoop: protocol error logged for %s", what);
+    end
+  endtask
+
+  // Illegal answers, one per class of the table. Node 12 is asked for data, node 13 is not.
+  typedef struct {
+    snp_op_e op;
+    bit asked;
+    bit outside;
+    bit data;
+    resp_t resp;
+    string what;
+  } bad_case_t;
+
+  bad_case_t bad_cases[] = '{
+      '{SNP_CLEAN, 1, 0, 1, RESP_I_PD, "PassDirty data to SnpClean"},
+      '{SNP_ONCE, 1, 0, 1, RESP_I, "data I to SnpOnce"},
+      '{SNP_ONCE, 1, 0, 1, RESP_UD_PD, "PassDirty data to SnpOnce"},
+      '{SNP_SHARED, 1, 0, 1, RESP_SC_PD, "data SC_PD to SnpShared"},
+      '{SNP_NOT_SHARED_DIRTY, 1, 0, 1, RESP_UC, "data UC to SnpNotSharedDirty"},
+      '{SNP_UNIQUE, 0, 0, 1, RESP_I_PD, "data to SnpUnique from a target not asked for it"},
+      '{SNP_CLEAN, 0, 0, 1, RESP_SC, "data to SnpClean from a target not asked for it"},
+      '{SNP_CLEAN_INVALID, 1, 0, 1, RESP_SC, "clean data to SnpCleanInvalid"},
+      '{SNP_CLEAN_SHARED, 1, 0, 1, RESP_SD_PD, "data SD_PD to SnpCleanShared"},
+      '{SNP_MAKE_INVALID, 1, 0, 1, RESP_I_PD, "data to SnpMakeInvalid"},
+      '{SNP_SHARED, 1, 1, 1, RESP_SD, "data from outside the RN-F range"},
+      '{SNP_CLEAN, 1, 0, 0, RESP_SC, "SnpResp SC to SnpClean from a target asked for data"},
+      '{SNP_UNIQUE, 0, 0, 0, RESP_UC, "SnpResp UC to SnpUnique"},
+      '{SNP_CLEAN_SHARED, 1, 0, 0, RESP_SD, "SnpResp SD to SnpCleanShared"},
+      '{SNP_ONCE, 1, 0, 0, RESP_I_PD, "SnpResp with PassDirty"},
+      '{SNP_MAKE_INVALID, 0, 0, 0, RESP_SC, "SnpResp SC to SnpMakeInvalid"}
+  };
+
   // Test sequence
   initial begin
     cfg = '0;
@@ -694,6 +794,10 @@ module tb_snoop;
     flits_seen = 0;
     multi_pct = 0;
     multi_done = 0;
+    force_op = SNP_NOP;
+    force_ret_rn = -1;
+    force_ret_all = 1'b0;
+    answer_delay = 0;
     abort_valid = 1'b0;
     abort_owner = '0;
     offering[PIPE] = 1'b0;
@@ -819,21 +923,63 @@ module tb_snoop;
       int o;
       o = new_command(PIPE, 32'h0000_0008, 0);
       while (!om[o].taken) @(posedge clk);
-      inject_rsp(owner_t'(o), RNF_BASE + 7'd9, RESP_SC);
+      inject_rsp(owner_t'(o), RNF_BASE + 7'd9, RESP_I);
       expect_error("a response from a node that was not a target");
       drain(500);
       checks++;
       if (om[o].busy) fail("gather did not finish after a stray response");
     end
 
-    // Broadcast with data from three holders: the one that passes dirty data is
-    // named as the source, and the one that keeps SD as the SD owner
+    // Illegal answers from a target are logged and dropped, and the gather
+    // waits for that target's legal answer
+    $display("tb_snoop: illegal answers");
+    multi_pct = 0;
+    answer_delay = 80;
+    foreach (bad_cases[c]) begin
+      int o;
+      int src;
+      force_op = bad_cases[c].op;
+      force_ret_rn = 12;
+      o = new_command(PIPE, 32'h0000_3000, 1);
+      force_op = SNP_NOP;
+      force_ret_rn = -1;
+      while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
+      src = bad_cases[c].outside ? 40 : bad_cases[c].asked ? 12 : 13;
+      checks++;
+      if (!bad_cases[c].outside && is_legal(
+              bad_cases[c].op, asked_for_data(om[o].cmd, src), bad_cases[c].data, bad_cases[c].resp
+          )) begin
+        fail($sformatf("case %0d is legal", c));
+      end
+      if (bad_cases[c].data) begin
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+                           owner: owner_t'(o), src: src, resp: bad_cases[c].resp,
+                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+      end else begin
+        inject_rsp(owner_t'(o), RNF_BASE + node_id_t'(src), bad_cases[c].resp);
+      end
+      expect_n_errors(bad_cases[c].data ? 2 : 1, bad_cases[c].what);
+      checks++;
+      if (!om[o].busy || om[o].left != 2)
+        fail($sformatf("gather changed by %s", bad_cases[c].what));
+      drain(500);
+      checks++;
+      if (om[o].busy) fail($sformatf("gather did not finish after %s", bad_cases[c].what));
+    end
+    answer_delay = 0;
+
+    // SnpShared to four holders, all asked for data: the one that passes dirty
+    // data is named as the source, and the one that keeps SD as the SD owner
     $display("tb_snoop: data from several holders");
     begin
       int o;
-      o = new_command(PIPE, 32'h0000_0f00, 0);
+      force_op = SNP_SHARED;
+      force_ret_all = 1'b1;
+      o = new_command(PIPE, 32'h0000_0f00, 1);
+      force_op = SNP_NOP;
+      force_ret_all = 1'b0;
       om[o].data_rn = 10;
-      for (int k = 0; k < NUM_RNF; k++) om[o].data_of[k] = k inside {8, 10, 11};
+      for (int k = 0; k < NUM_RNF; k++) om[o].data_of[k] = k inside {8, 9, 10, 11};
       om[o].resp_of[8]  = RESP_SC;
       om[o].resp_of[9]  = RESP_SD;
       om[o].resp_of[10] = RESP_I_PD;
