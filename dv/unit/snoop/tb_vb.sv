@@ -141,6 +141,31 @@ module tb_vb;
     end
   end
 
+  // Every entry that leaves is reported as freed in the cycle its valid bit falls,
+  // because the tracker wakes the replays that lacked an entry on that pulse
+  logic [VB_ENTRIES-1:0] valid_q;
+  int freed_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q <= '0;
+    end else begin
+      for (int i = 0; i < VB_ENTRIES; i++) begin
+        if (vb_freed[i] != (valid_q[i] && !vb_valid[i])) begin
+          fail($sformatf(
+               "entry %0d: freed %0d with valid %0d after %0d",
+               i,
+               vb_freed[i],
+               vb_valid[i],
+               valid_q[i]
+               ));
+        end
+        freed_seen += vb_freed[i];
+      end
+      valid_q <= vb_valid;
+    end
+  end
+
   // Take every victim pass and finish it a few cycles later
   int pass_due[$];
   vb_id_t pass_index[$];
@@ -385,7 +410,7 @@ module tb_vb;
     repeat (10) @(posedge clk);
     check(vb_idle && snp_idle, "not idle at the end");
     check(flits.size() == 0, $sformatf("%0d snoop flits not answered", flits.size()));
-    $display("tb_vb: %0d checks, %0d errors", checks, errors);
+    $display("tb_vb: %0d entries freed, %0d checks, %0d errors", freed_seen, checks, errors);
     if (errors != 0) $fatal(1, "tb_vb: failed");
     $display("tb_vb: passed");
     $finish;
