@@ -341,7 +341,7 @@ SnpMakeInvalid    Every holder ends I and discards dirty data. SnpResp I only.
 ================= ============================================================================================
 
 A response that is not in this table, or one from a node that was not snooped, is a protocol error. It is
-logged and dropped.
+logged and dropped, and the gather goes on waiting for a legal answer from that target.
 
 Flows
 ~~~~~

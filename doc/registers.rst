@@ -578,7 +578,8 @@ logged once.
 
 A protocol record holds the first response that the snoop engine could not
 match to an open gather, which includes every response to a TxnID held by a
-victim-buffer absorbing record. The record address is zero.
+victim-buffer absorbing record, or that the table of legal responses does
+not allow for its snoop and target. The record address is zero.
 
 .. list-table::
    :header-rows: 1

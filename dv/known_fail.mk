@@ -17,7 +17,7 @@ KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory a
 
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request
-# An SD owner's SnpRespData I_PD to SnpClean is taken instead of logged and dropped, and DCT is not built.
+# DCT is not built, so the SD owner gets SnpShared instead of SnpSharedFwd.
 KNOWN_FAIL += test-top-sd-owner-keeps-sd
 # DCT is not built, so a sole UD owner gets SnpUnique instead of SnpUniqueFwd.
 KNOWN_FAIL += test-top-dct-readunique-sole-holder
