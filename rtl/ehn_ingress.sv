@@ -140,6 +140,9 @@ module ehn_ingress
   pair_t [CLASSES-1:0] head_r;
   logic [CLASSES-1:0] queue_push;
   pair_t queue_push_data;
+  logic [CLASSES-1:0] head_from_push;
+  logic [CLASSES-1:0] held_valid_r;
+  pair_t held_r;
   logic [CLASSES-1:0] head_pop;
   logic [CLASSES-1:0] head_load;
   logic [CLASSES-1:0] fifo_push;
@@ -383,8 +386,14 @@ module ehn_ingress
   // is made before the grant is known, which then only selects the result.
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      fifo_head[c]  = pair_t'(fifo_data[c]);
-      load_stamp[c] = fifo_valid[c] ? fifo_head[c].stamp : stamp_r;
+      fifo_head[c] = pair_t'(fifo_data[c]);
+      if (fifo_valid[c]) begin
+        load_stamp[c] = fifo_head[c].stamp;
+      end else if (held_valid_r[c]) begin
+        load_stamp[c] = held_r.stamp;
+      end else begin
+        load_stamp[c] = stamp_r;
+      end
     end
     for (int i = 0; i < CLASSES; i++) begin
       for (int j = 0; j < CLASSES; j++) begin
@@ -599,11 +608,27 @@ module ehn_ingress
     end
   end
 
+  // Hold each pushed pair for a cycle before it is written to its queue, to keep
+  // the retry decision off the write enables of every queue row. The held pair
+  // sits behind the queue and ahead of a new push, so heads load as before.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= '0;
+    end else begin
+      held_valid_r <= queue_push & ~head_from_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    held_r <= queue_push_data;
+  end
+
   // Class queues, each with its head in a register
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
     assign head_load[c] = !head_valid_r[c] || head_pop[c];
-    assign fifo_pop[c]  = fifo_valid[c] && head_load[c];
-    assign fifo_push[c] = queue_push[c] && !(head_load[c] && !fifo_valid[c]);
+    assign head_from_push[c] = head_load[c] && !fifo_valid[c] && !held_valid_r[c];
+    assign fifo_pop[c] = fifo_valid[c] && head_load[c];
+    assign fifo_push[c] = held_valid_r[c] && !(head_load[c] && !fifo_valid[c]);
 
     ehn_fifo #(
         .WIDTH(PAIR_W),
@@ -613,7 +638,7 @@ module ehn_ingress
         .i_rst_n     (i_rst_n),
         .i_push_valid(fifo_push[c]),
         .o_push_ready(fifo_push_ready[c]),
-        .i_push_data (queue_push_data),
+        .i_push_data (held_r),
         .o_pop_valid (fifo_valid[c]),
         .i_pop_ready (fifo_pop[c]),
         .o_pop_data  (fifo_data[c]),
@@ -624,13 +649,19 @@ module ehn_ingress
       if (!i_rst_n) begin
         head_valid_r[c] <= 1'b0;
       end else if (head_load[c]) begin
-        head_valid_r[c] <= fifo_valid[c] || queue_push[c];
+        head_valid_r[c] <= fifo_valid[c] || held_valid_r[c] || queue_push[c];
       end
     end
 
     always_ff @(posedge i_clk) begin
       if (head_load[c]) begin
-        head_r[c] <= fifo_valid[c] ? pair_t'(fifo_data[c]) : queue_push_data;
+        if (fifo_valid[c]) begin
+          head_r[c] <= pair_t'(fifo_data[c]);
+        end else if (held_valid_r[c]) begin
+          head_r[c] <= held_r;
+        end else begin
+          head_r[c] <= queue_push_data;
+        end
       end
     end
   end
@@ -704,6 +735,9 @@ module ehn_ingress
 
   a_one_entry_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && new_alloc));
+
+  a_one_held_pair :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(held_valid_r));
 
   a_one_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && retry_fire));
