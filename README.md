@@ -8,10 +8,10 @@ path, and protects every array with SECDED.
 ```
  mesh in                                                          mesh out
  REQ --> link RX --> ingress --> tracker <------> tag pipe <--> snoop filter (victim buffer)
- RSP --> link RX --> tracker, snoop engine, memif    |  ^    <--> SLC (bypassed in this build)
+ RSP --> link RX --> tracker, snoop engine, memif    |  ^    <--> SLC (tags, 4 data banks, scrubber)
  DAT --> link RX --> data buffer <-------------------+  |         |
-                        |                               |         v
-                        |                            snoop engine -----------> link TX --> SNP
+                        |   ^                           |         v
+                        |   +---- SLC data banks     snoop engine -----------> link TX --> SNP
                         |                            memif ------------------> link TX --> REQ
                         |                            tracker (RetryAck, Comp) > link TX --> RSP
                         +-------------------------------------------------> link TX --> DAT
@@ -25,20 +25,31 @@ path, and protects every array with SECDED.
   unmapped, misrouted and illegal requests.
 - Four QoS classes with tracker floors, RetryAck and P-credit grants to the oldest waiting
   (requester, class) pair.
-- 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay and a per-entry watchdog that
-  logs on expiry.
-- Six-stage tag pipe with the same-set hold, the bank-port stall (rows written only when they change), way
-  locks, the victim-buffer compare, replay and pseudo-LRU victim choice.
+- 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay, two-level round-robin
+  arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR and stays as an
+  absorbing entry until software clears it, and other requests to its line complete through the error flow.
+- Six-stage tag pipe that looks up the snoop filter and the system-level cache in one pass, with the
+  same-set hold, the bank-port stall (rows written only when they change), way locks, the victim-buffer
+  compare, replay, maintenance passes and pseudo-LRU victim choice under way masks.
+- System-level cache of 2,048 sets by 16 ways (2 MB): tag rows with SECDED per way, four data banks of
+  2-cycle RAM with SECDED (72,64), read-modify-write for partial writes, poison bits per granule, allocation
+  by four partition groups (all, victim only, none) with way masks, dirty-victim write-back through memif in
+  the per-line order, a background scrubber, and fenced sets after a tag double-bit error.
 - Snoop filter of 4,096 sets by 16 ways with an exact 32-bit presence vector and owner, SECDED per way,
-  an 8-entry victim buffer for back-invalidation, and degraded sets (after a double-bit error) in which
-  every request snoops all caching requesters.
-- Snoop engine with multicast issue at one flit per cycle and response gather for 72 owners.
-- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage and both beats
-  checked before the first is sent.
+  an 8-entry victim buffer for back-invalidation with its own watchdog and absorbing records, and degraded
+  sets (after a double-bit error) in which every request snoops all caching requesters.
+- Snoop engine with multicast issue at one flit per cycle, response gather, and a check of every response
+  against the legal responses of its snoop.
+- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage, a line port for the
+  SLC, and both beats checked before the first is sent.
 - Memory interface with 32 reads and 16 writes in flight, ordered per line, with memory errors and poison
   passed through.
-- APB4 registers with the drain handshake, error records, corrected-error counters and the error interrupt.
-  The register map for software is in `sw/ehn_regs.h`.
+- APB4 registers with the drain handshake, error records, corrected-error counters, fence and absorbing
+  clears, and the error interrupt. The register map for software is in `sw/ehn_regs.h`.
+- `ehn_slice`, the layout wrapper: `ehn_top` with every RAM placed through a wrapper per RAM kind, which maps
+  arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros.
+- `ehn_atomic`, the exclusive monitor for 64 logical processors and the pipelined near-data ALU, built and
+  tested as a unit. It is not yet connected (see the known issues).
 
 The flows served are ReadNoSnp, ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,
 CleanUnique, MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull,
