@@ -22,6 +22,8 @@ module ehn_snoop
     input db_evt_t i_dat_evt,
     input logic i_abort_valid,
     input owner_t i_abort_owner,
+    input logic i_close_valid,
+    input owner_t i_close_owner,
     output logic o_done_valid,
     output snp_done_t o_done,
     output logic o_err_valid,
@@ -245,6 +247,8 @@ module ehn_snoop
       .i_dat_evt       (i_dat_evt),
       .i_abort_valid   (i_abort_valid),
       .i_abort_owner   (i_abort_owner),
+      .i_close_valid   (i_close_valid),
+      .i_close_owner   (i_close_owner),
       .o_done_valid    (o_done_valid),
       .o_done          (o_done),
       .o_rsp_err       (rsp_err),
@@ -350,6 +354,10 @@ module ehn_snoop
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_abort_valid |-> i_abort_owner >= OWNER_W'(TRK_ENTRIES) &&
                    i_abort_owner < OWNER_W'(OWNERS));
+
+  a_close_tracker :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_close_valid |-> i_close_owner < OWNER_W'(TRK_ENTRIES));
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

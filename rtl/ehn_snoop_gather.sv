@@ -21,6 +21,8 @@ module ehn_snoop_gather
     input db_evt_t i_dat_evt,
     input logic i_abort_valid,
     input owner_t i_abort_owner,
+    input logic i_close_valid,
+    input owner_t i_close_owner,
     output logic o_done_valid,
     output snp_done_t o_done,
     output logic o_rsp_err,
@@ -370,7 +372,8 @@ module ehn_snoop_gather
       end
 
       // Close an aborted gather, so later responses to it are logged and dropped
-      if (i_abort_valid && i_abort_owner == OWNER_W'(o)) begin
+      if ((i_abort_valid && i_abort_owner == OWNER_W'(o)) ||
+          (i_close_valid && i_close_owner == OWNER_W'(o))) begin
         open_nxt[o] = 1'b0;
         complete_nxt[o] = 1'b0;
       end
@@ -421,7 +424,8 @@ module ehn_snoop_gather
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= pick_valid && !(i_abort_valid && i_abort_owner == pick);
+      done_valid_r <= pick_valid && !(i_abort_valid && i_abort_owner == pick) &&
+          !(i_close_valid && i_close_owner == pick);
     end
   end
 

@@ -64,6 +64,8 @@ module tb_snoop;
       .i_dat_evt      (dat_evt),
       .i_abort_valid  (abort_valid),
       .i_abort_owner  (abort_owner),
+      .i_close_valid  (1'b0),
+      .i_close_owner  ('0),
       .o_done_valid   (done_valid),
       .o_done         (done),
       .o_err_valid    (err_valid),
