@@ -5,12 +5,6 @@
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
 
-# With absorbing tracker entries present the drain never completes (the snoop
-# engine and data buffer stay busy), and after the absorb clear the entry's
-# snoop gather is still open, so its next snoop trips an assertion.
-KNOWN_FAIL += test-top-watchdog
-KNOWN_FAIL += test-top-watchdog-lost-snoop
-
 # System-level cache
 KNOWN_FAIL += test-top-throughput  # about 0.67 beats per cycle against the target of 0.85
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy

@@ -166,6 +166,9 @@ module ehn_top
   owner_t vb_alloc_owner;
   logic snp_abort_valid;
   owner_t snp_abort_owner;
+  logic trk_close_valid;
+  owner_t trk_close_owner;
+  logic pipe_snp_taken;
   logic vb_absorb_clear;
   logic [VB_TXN_IDS-1:0] vb_absorbed;
   line_addr_t [VB_TXN_IDS-1:0] vb_absorb_addr;
@@ -396,6 +399,8 @@ module ehn_top
       .i_db_freed       (db_freed),
       .i_memrd_freed    (memrd_freed),
       .i_memwr_freed    (memwr_freed),
+      .i_snp_cmd_valid  (pipe_snp_taken),
+      .i_snp_cmd_owner  (pipe_snp.owner),
       .i_snp_done_valid (snp_done_valid),
       .i_snp_done       (snp_done),
       .i_rsp_valid      (rx_rsp_valid),
@@ -414,6 +419,8 @@ module ehn_top
       .i_send_done_tag  (tsend_done_tag),
       .o_free_valid     (trk_free_valid),
       .o_free_line      (trk_free_line),
+      .o_close_valid    (trk_close_valid),
+      .o_close_owner    (trk_close_owner),
       .o_err_valid      (err_valid[ERR_SRC_WDOG]),
       .o_err            (err[ERR_SRC_WDOG]),
       .o_proto_err_valid(trk_proto_err_valid),
@@ -632,6 +639,8 @@ module ehn_top
   );
 
   // Snoop engine
+  assign pipe_snp_taken = pipe_snp_valid && pipe_snp_ready;
+
   ehn_snoop u_snoop (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -652,6 +661,8 @@ module ehn_top
       .i_dat_evt      (dat_evt),
       .i_abort_valid  (snp_abort_valid),
       .i_abort_owner  (snp_abort_owner),
+      .i_close_valid  (trk_close_valid),
+      .i_close_owner  (trk_close_owner),
       .o_done_valid   (snp_done_valid),
       .o_done         (snp_done),
       .o_err_valid    (snp_proto_err_valid),

@@ -38,6 +38,8 @@ module ehn_tracker
     input logic i_db_freed,
     input logic i_memrd_freed,
     input logic i_memwr_freed,
+    input logic i_snp_cmd_valid,
+    input owner_t i_snp_cmd_owner,
     input logic i_snp_done_valid,
     input snp_done_t i_snp_done,
     input logic i_rsp_valid,
@@ -56,6 +58,8 @@ module ehn_tracker
     input owner_t i_send_done_tag,
     output logic o_free_valid,
     output db_line_t o_free_line,
+    output logic o_close_valid,
+    output owner_t o_close_owner,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic o_proto_err_valid,
@@ -89,6 +93,8 @@ module ehn_tracker
   entry_vec_t keep;
   entry_vec_t chain_err;
   entry_vec_t absorbing;
+  entry_vec_t close_want;
+  entry_vec_t drop_want;
   entry_vec_t busy;
   logic [3:0] drop_turn[N];
   trk_id_t next_id[N];
@@ -120,6 +126,7 @@ module ehn_tracker
   entry_vec_t offer_load;
   entry_vec_t accept;
   entry_vec_t out_en;
+  entry_vec_t snp_cmd_en;
   entry_vec_t snp_en;
   entry_vec_t mem_en;
   entry_vec_t wdata_en;
@@ -398,14 +405,18 @@ module ehn_tracker
   assign slc_in   = i_slc_done_valid && i_slc_done.trk_valid;
 
   always_comb begin
-    out_en   = '0;
-    snp_en   = '0;
-    mem_en   = '0;
-    wdata_en = '0;
-    ack_en   = '0;
-    slc_en   = '0;
+    out_en     = '0;
+    snp_cmd_en = '0;
+    snp_en     = '0;
+    mem_en     = '0;
+    wdata_en   = '0;
+    ack_en     = '0;
+    slc_en     = '0;
     if (i_out_valid) begin
       out_en[i_out.trk] = 1'b1;
+    end
+    if (i_snp_cmd_valid && i_snp_cmd_owner < owner_t'(N)) begin
+      snp_cmd_en[trk_id_t'(i_snp_cmd_owner)] = 1'b1;
     end
     if (i_snp_done_valid && i_snp_done.owner < owner_t'(N)) begin
       snp_en[trk_id_t'(i_snp_done.owner)] = 1'b1;
@@ -696,26 +707,65 @@ module ehn_tracker
   assign wake_err = chain_err[retired_id_r];
 
   // Report the retirement and free a line still held. A release that keeps the
-  // entry live reports nothing.
+  // entry live reports nothing. An absorbing entry frees its line through the same
+  // port, in a cycle that no retirement needs it.
+  logic retire_free;
+  entry_vec_t drop_pick;
+  entry_vec_t line_drop;
+  db_line_t drop_line;
+
+  assign retire_free = retired_r && !retired_keep_r && has_line[retired_id_r];
+  assign drop_pick   = first_set(drop_want);
+  assign line_drop   = retire_free ? '0 : drop_pick;
+
+  always_comb begin
+    drop_line = '0;
+    for (int i = 0; i < N; i++) begin
+      drop_line = drop_line | (line[i] & {DB_LINE_W{drop_pick[i]}});
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retire_valid_r <= 1'b0;
       free_valid_r   <= 1'b0;
     end else begin
       retire_valid_r <= retired_r && !retired_keep_r;
-      free_valid_r   <= retired_r && !retired_keep_r && has_line[retired_id_r];
+      free_valid_r   <= retire_free || (drop_pick != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
     retire_class_r <= cls[retired_id_r];
-    free_line_r <= line[retired_id_r];
+    free_line_r <= retire_free ? line[retired_id_r] : drop_line;
   end
 
   assign o_retire_valid = retire_valid_r;
   assign o_retire_class = retire_class_r;
   assign o_free_valid = free_valid_r;
   assign o_free_line = free_line_r;
+
+  // Close the snoop gathers of absorbing entries, one per cycle
+  entry_vec_t close_pick;
+  logic close_valid_r;
+  owner_t close_owner_r;
+
+  assign close_pick = first_set(close_want);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      close_valid_r <= 1'b0;
+    end else begin
+      close_valid_r <= (close_want != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    close_owner_r <= owner_t'(encode(close_pick));
+  end
+
+  assign o_close_valid = close_valid_r;
+  assign o_close_owner = close_owner_r;
 
   // Way locks of the set under lookup
   always_comb begin
@@ -808,7 +858,7 @@ module ehn_tracker
   // Idle once no entry is busy and no retirement or response is still on its way
   // out. Absorbing entries with nothing left to send count as idle.
   assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r &&
-      !proto_valid_r;
+      !proto_valid_r && !close_valid_r;
 
   // Keep the age order of entries
   for (genvar gi = 0; gi < N; gi++) begin : g_age_row
@@ -853,6 +903,7 @@ module ehn_tracker
         .i_accept       (accept[gi]),
         .i_out_en       (out_en[gi]),
         .i_out          (i_out),
+        .i_snp_cmd_en   (snp_cmd_en[gi]),
         .i_snp_en       (snp_en[gi]),
         .i_snp_res      (i_snp_done.result),
         .i_mem_en       (mem_en[gi]),
@@ -870,6 +921,8 @@ module ehn_tracker
         .i_send_load    (send_load[gi]),
         .i_send_done    (send_done[gi]),
         .i_retire       (retire_sel[gi]),
+        .i_close_taken  (close_pick[gi]),
+        .i_line_drop    (line_drop[gi]),
         .i_tick         (tick),
         .i_wdog_limit   (i_cfg.wdog_limit),
         .i_wdog_taken   (wdog_taken[gi]),
@@ -897,6 +950,8 @@ module ehn_tracker
         .o_keep         (keep[gi]),
         .o_chain_err    (chain_err[gi]),
         .o_absorbing    (absorbing[gi]),
+        .o_close_want   (close_want[gi]),
+        .o_drop_want    (drop_want[gi]),
         .o_busy         (busy[gi]),
         .o_class        (cls[gi]),
         .o_has_line     (has_line[gi]),
@@ -958,7 +1013,18 @@ module ehn_tracker
                    retired_r && retired_keep_r |-> live[retired_id_r]);
 
   a_free_with_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> o_retire_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> o_retire_valid || $past(
+      line_drop != '0
+  ));
+
+  a_drop_absorbing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      line_drop
+  ) && (line_drop & ~absorbing) == '0);
+
+  a_close_absorbing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_close_valid |-> o_close_owner < owner_t'(N));
 
   a_retire_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel));

@@ -29,6 +29,7 @@ module ehn_tracker_entry
     input pass_out_t i_out,
 
     // Events
+    input logic i_snp_cmd_en,
     input logic i_snp_en,
     input snp_result_t i_snp_res,
     input logic i_mem_en,
@@ -50,6 +51,8 @@ module ehn_tracker_entry
     input logic i_send_load,
     input logic i_send_done,
     input logic i_retire,
+    input logic i_close_taken,
+    input logic i_line_drop,
 
     // Watchdog
     input logic i_tick,
@@ -81,6 +84,8 @@ module ehn_tracker_entry
     output logic o_keep,
     output logic o_chain_err,
     output logic o_absorbing,
+    output logic o_close_want,
+    output logic o_drop_want,
     output logic o_busy,
     output qos_class_t o_class,
     output logic o_has_line,
@@ -178,6 +183,9 @@ module ehn_tracker_entry
   logic cleared_r;
   logic chained_r;
   logic line_err_r;
+  logic snp_open_r;
+  logic snp_queued_r;
+  logic snp_cmd_in_pass_r;
 
   logic effective;
   logic satisfied;
@@ -589,7 +597,7 @@ module ehn_tracker_entry
           has_line_r <= 1'b0;
         end else if (effective && i_out.has_line) begin
           has_line_r <= 1'b1;
-        end else if (i_send_load && !err_flow_r) begin
+        end else if ((i_send_load && !err_flow_r) || i_line_drop) begin
           has_line_r <= 1'b0;
         end
         if (effective && i_out.sf_lock) begin
@@ -623,6 +631,33 @@ module ehn_tracker_entry
           cdata_pend_r <= 1'b0;
         end
         cdata_busy_r <= (cdata_busy_r && !i_send_done) || i_send_load;
+      end
+    end
+  end
+
+  // Follow the entry's snoop gather. The command may reach the snoop engine before
+  // or after the outcome that asks for it, so a command still queued in the tag
+  // pipe at the outcome is noted until it arrives.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      snp_open_r <= 1'b0;
+      snp_queued_r <= 1'b0;
+      snp_cmd_in_pass_r <= 1'b0;
+    end else begin
+      if (i_accept) begin
+        snp_cmd_in_pass_r <= 1'b0;
+      end else if (i_snp_cmd_en) begin
+        snp_cmd_in_pass_r <= 1'b1;
+      end
+      if (i_snp_cmd_en) begin
+        snp_queued_r <= 1'b0;
+      end else if (effective && i_out.exp_snoop && !snp_cmd_in_pass_r) begin
+        snp_queued_r <= 1'b1;
+      end
+      if (i_snp_cmd_en) begin
+        snp_open_r <= 1'b1;
+      end else if (i_snp_en || i_close_taken) begin
+        snp_open_r <= 1'b0;
       end
     end
   end
@@ -750,11 +785,19 @@ module ehn_tracker_entry
   assign o_chain_err = line_err_r || (absorb_r && !cleared_r);
   assign o_absorbing = live && absorb_r && !cleared_r;
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb_r ?
-      (cleared_r && quiet && !chained_r && !releasing_r) :
+      (cleared_r && quiet && !chained_r && !releasing_r && !snp_open_r && !snp_queued_r) :
       (satisfied && (then_r == THEN_NONE) && quiet && (!exp_ack_r || ack_got_r) && !releasing_r)));
 
-  // Busy for the drain: every live entry but an absorbing one with nothing left to send
-  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend_r);
+  // Close the gather of an absorbing entry, and free its line once its completion
+  // has left. Late data for the entry then finds no line and late snoop responses
+  // find no gather, so both are dropped.
+  assign o_close_want = absorb_r && snp_open_r;
+  assign o_drop_want = absorb_r && !cleared_r && has_line_r && quiet;
+
+  // Busy for the drain: every live entry but an absorbing one that holds no line,
+  // no gather and nothing left to send
+  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend_r && !has_line_r &&
+                            !snp_open_r && !snp_queued_r);
 
   // Flag a CompAck that the entry does not expect: a second one, one from another
   // node, or one for a free entry or a request that asked for none
@@ -833,6 +876,19 @@ module ehn_tracker_entry
   a_absorb_no_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    absorb_r |-> !o_req_ready && !o_replay_ready && !o_result_ready && !i_out_en);
+
+  a_alloc_no_snoop :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !snp_open_r && !snp_queued_r)
+  else $error("entry allocated with its snoop gather open");
+
+  a_snoop_command_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_cmd_en |-> !snp_open_r);
+
+  a_close_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_taken |-> o_close_want);
+
+  a_drop_wanted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_drop |-> o_drop_want);
 
   a_error_completion_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
