@@ -109,6 +109,13 @@ module tb_tracker;
     bit hold_wdata;
     bit pass_at_expiry;
     bit absorb_deferred;
+    bit stall_snp;
+    int snp_push_delay;
+    bit snp_pushed;
+    bit snp_done_sent;
+    int snp_done_cyc;
+    bit snp_closed;
+    bit line_dropping;
   } req_t;
 
   typedef struct {
@@ -120,6 +127,12 @@ module tb_tracker;
     int due;
     snp_done_t done;
   } snp_item_t;
+
+  typedef struct {
+    int due;
+    int done_delay;
+    snp_done_t done;
+  } snp_cmd_item_t;
 
   typedef struct {
     int due;
@@ -195,6 +208,10 @@ module tb_tracker;
   owner_t send_done_tag;
   logic free_valid;
   db_line_t free_line;
+  logic snp_cmd_valid;
+  owner_t snp_cmd_owner;
+  logic close_valid;
+  owner_t close_owner;
   logic err_valid;
   err_rpt_t err;
   logic proto_valid;
@@ -233,6 +250,8 @@ module tb_tracker;
       .i_db_freed       (db_freed),
       .i_memrd_freed    (memrd_freed),
       .i_memwr_freed    (memwr_freed),
+      .i_snp_cmd_valid  (snp_cmd_valid),
+      .i_snp_cmd_owner  (snp_cmd_owner),
       .i_snp_done_valid (snp_done_valid),
       .i_snp_done       (snp_done),
       .i_rsp_valid      (rsp_valid),
@@ -251,6 +270,8 @@ module tb_tracker;
       .i_send_done_tag  (send_done_tag),
       .o_free_valid     (free_valid),
       .o_free_line      (free_line),
+      .o_close_valid    (close_valid),
+      .o_close_owner    (close_owner),
       .o_err_valid      (err_valid),
       .o_err            (err),
       .o_proto_err_valid(proto_valid),
@@ -275,6 +296,7 @@ module tb_tracker;
   alloc_item_t alloc_q[$];
   dat_item_t dat_q[$];
   snp_item_t snp_q[$];
+  snp_cmd_item_t snp_cmd_q[$];
   slc_item_t slc_q[$];
   rsp_item_t rsp_q[$];
   sdone_item_t sdone_q[$];
@@ -334,6 +356,8 @@ module tb_tracker;
   int n_slc_multi;
   int n_stray;
   int n_converted;
+  int n_closed;
+  int n_line_drop;
   rsp_flit_t stray_expect[$];
 
   initial clk = 1'b0;
@@ -611,6 +635,24 @@ module tb_tracker;
       if (r.has_line && !r.absorbed_live) begin
         held_at_done[r.line] = id;
       end
+    end
+  endfunction
+
+  // Expect the free of an absorbing entry's line once its completion has been sent
+  // and its SLC accesses have reported; a CompAck is not waited for
+  function automatic void absorbed_line_check(input int id);
+    req_t r;
+    bit   sent;
+    r = reqs[id];
+    if (!r.absorbed_live || !r.has_line || r.line_dropping || r.slc_out != 0) return;
+    case (r.then_act)
+      THEN_COMPDATA: sent = r.cdata_done;
+      THEN_COMP: sent = r.comp_seen;
+      default: sent = 1'b1;
+    endcase
+    if (sent && (!r.dbid_exp || r.dbid_seen)) begin
+      reqs[id].line_dropping = 1'b1;
+      held_at_done[r.line]   = id;
     end
   endfunction
 
@@ -1074,9 +1116,13 @@ module tb_tracker;
     end
     if (o.exp_snoop) begin
       snp_done_t d;
-      d.owner  = owner_t'(o.trk);
+      int delay;
+      d.owner = owner_t'(o.trk);
       d.result = snp_result_t'({$urandom(), $urandom()});
-      snp_q.push_back('{due: s5 + rand_range(1, 40), done: d});
+      delay = (reqs[id].snp_push_delay > 0) ?
+          reqs[id].snp_push_delay : (coin(70) ? 0 : rand_range(1, 8));
+      snp_cmd_q.push_back('{due: s5 + delay,
+                          done_delay: reqs[id].stall_snp ? -1 : rand_range(3, 40), done: d});
     end
   endfunction
 
@@ -1185,6 +1231,23 @@ module tb_tracker;
             cyc >= r.alloc_cyc + (int'(cfg.wdog_limit) - 1) * 256 &&
                     cyc <= r.alloc_cyc + int'(cfg.wdog_limit) * 256 + 8,
             $sformatf("watchdog report at cycle %0d for allocation at %0d", cyc, r.alloc_cyc));
+      end
+    end
+
+    // Gather closes: only for an absorbing entry whose snoop command has reached the
+    // snoop engine and whose result has not been delivered before this cycle
+    if (close_valid) begin
+      id = trk_owner[close_owner];
+      expect_true(
+          id >= 0 && (reqs[id].absorbed || reqs[id].may_expire) && reqs[id].snp_pushed &&
+                  !reqs[id].snp_closed && (!reqs[id].snp_done_sent || reqs[id].snp_done_cyc >= cyc - 2),
+          $sformatf("gather close for entry %0d, request %0d", close_owner, id));
+      if (id >= 0) begin
+        reqs[id].snp_closed = 1'b1;
+        n_closed++;
+        for (int k = snp_q.size() - 1; k >= 0; k--) begin
+          if (snp_q[k].done.owner == close_owner) snp_q.delete(k);
+        end
       end
     end
 
@@ -1297,6 +1360,9 @@ module tb_tracker;
       end
     end
 
+    // An absorbing entry gives its line back once its completion has left
+    foreach (active[i]) absorbed_line_check(active[i]);
+
     // Retire and line frees
     if (retire_valid) begin
       retires_by_class[retire_class]++;
@@ -1308,6 +1374,11 @@ module tb_tracker;
       expect_true(held_at_done.exists(int'(free_line)), $sformatf(
                   "free of line %0d that no finished request held", free_line));
       if (held_at_done.exists(int'(free_line))) begin
+        id = held_at_done[int'(free_line)];
+        if (reqs[id].line_dropping) begin
+          reqs[id].has_line = 1'b0;
+          n_line_drop++;
+        end
         held_at_done.delete(int'(free_line));
         free_line_later(int'(free_line), 1);
       end
@@ -1450,11 +1521,29 @@ module tb_tracker;
       };
     end
 
+    snp_cmd_valid <= 1'b0;
+    foreach (snp_cmd_q[k]) begin
+      if (snp_cmd_q[k].due <= cyc) begin
+        id = trk_owner[snp_cmd_q[k].done.owner];
+        snp_cmd_valid <= 1'b1;
+        snp_cmd_owner <= snp_cmd_q[k].done.owner;
+        reqs[id].snp_pushed = 1'b1;
+        if (snp_cmd_q[k].done_delay >= 0) begin
+          snp_q.push_back('{due: cyc + snp_cmd_q[k].done_delay, done: snp_cmd_q[k].done});
+        end
+        snp_cmd_q.delete(k);
+        break;
+      end
+    end
+
     snp_done_valid <= 1'b0;
     foreach (snp_q[k]) begin
       if (snp_q[k].due <= cyc) begin
         snp_done_valid <= 1'b1;
         snp_done <= snp_q[k].done;
+        id = trk_owner[snp_q[k].done.owner];
+        reqs[id].snp_done_sent = 1'b1;
+        reqs[id].snp_done_cyc = cyc;
         snp_q.delete(k);
         break;
       end
@@ -1662,7 +1751,7 @@ module tb_tracker;
         reqs[k].absorbed_live = 1'b0;
         reqs[k].done_cyc = cyc;
         absorbed_by_class[reqs[k].a.qos_class]--;
-        if (reqs[k].has_line) held_at_done[reqs[k].line] = k;
+        if (reqs[k].has_line && !reqs[k].line_dropping) held_at_done[reqs[k].line] = k;
       end
     end
     step();
@@ -2063,6 +2152,82 @@ module tb_tracker;
     cfg.wdog_limit <= 12'hfff;
   endtask
 
+  // Absorbing entries close their snoop gathers and give their lines back before
+  // the clear, so that the tracker and the resources it holds go idle
+  task automatic test_absorb_release();
+    int a;
+    int b;
+    int c;
+    int d;
+    int closed;
+    int dropped;
+    phase_name = "absorbing entries release their gathers and lines";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    closed = n_closed;
+    dropped = n_line_drop;
+
+    // A read whose snoop is never answered, and a write whose data never comes. The
+    // three requests are spread over watchdog ticks, so that each report comes
+    // before its completion.
+    a = add(2, REQ_READ_SHARED, PLAN_SNOOP, cyc);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(5, REQ_WRITE_UNIQUE_PTL, PLAN_WR_DBID, cyc + 300);
+    reqs[b].hold_wdata = 1'b1;
+    reqs[b].may_expire = 1'b1;
+
+    // A dataless request whose snoop command is still queued in the tag pipe at
+    // expiry. Its gather opens only when the command arrives, and is closed then.
+    c = add(3, REQ_MAKE_UNIQUE, PLAN_SNOOP_COMP, cyc + 600);
+    reqs[c].stall_snp = 1'b1;
+    reqs[c].snp_push_delay = 1300;
+    reqs[c].may_expire = 1'b1;
+    while (!(reqs[a].absorbed && reqs[b].absorbed && reqs[c].absorbed)) step();
+    while (!(reqs[a].snp_closed && reqs[a].cdata_done && reqs[b].done && reqs[c].comp_seen)) step();
+    expect_true(reqs[a].cdata_done && reqs[a].err_flow, "error CompData of the read");
+    expect_true(reqs[b].comp_seen && reqs[b].resp_err == RESP_ERR_NDERR, "error Comp of the write");
+    run(20);
+    expect_true(!reqs[c].snp_pushed && !reqs[c].snp_closed && !idle,
+                "tracker busy while a snoop command of an absorbing entry is queued");
+    while (!reqs[c].snp_pushed) step();
+    drain("absorbing entries with no line and no gather");
+    expect_true(reqs[c].snp_closed, "gather closed after its command arrived");
+    expect_true(live_entries == 3 && absorbed_lines() == 0 && db_pool.size() == db_pool_size,
+                $sformatf(
+                "%0d entries live, %0d lines held by absorbing entries, %0d of %0d free",
+                live_entries,
+                absorbed_lines(),
+                db_pool.size(),
+                db_pool_size
+                ));
+    expect_true(n_closed - closed == 2 && n_line_drop - dropped == 2, $sformatf(
+                "%0d gathers closed and %0d lines freed, expected 2 and 2",
+                n_closed - closed,
+                n_line_drop - dropped
+                ));
+
+    // Late messages for the absorbing entries reach them and change nothing
+    reqs[b].hold_wdata = 1'b0;
+    send_wdata(b, reqs[b].trk);
+    d = add(2, REQ_READ_ONCE, PLAN_MEM, cyc);
+    run(30);
+    expect_true(reqs[d].err_flow, "request behind the absorbed line");
+
+    // The clear retires all three without a second free, and the lines are served again
+    clear_absorbed();
+    drain("absorbing entries cleared");
+    expect_true(live_entries == 0, "no entry live after the clear");
+    a = add(2, REQ_READ_UNIQUE, PLAN_SNOOP, cyc);
+    c = add(3, REQ_MAKE_UNIQUE, PLAN_SNOOP_COMP, cyc);
+    drain("lines served after the clear");
+    expect_true(!reqs[a].err_flow && !reqs[c].err_flow,
+                "requests after the clear take the normal flow");
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
   // A CompAck from another node, or for an entry that expects none, is dropped
   task automatic test_stray_ack();
     int a;
@@ -2242,6 +2407,8 @@ module tb_tracker;
     n_slc = 0;
     n_slc_multi = 0;
     n_stray = 0;
+    n_closed = 0;
+    n_line_drop = 0;
     foreach (trk_owner[i]) trk_owner[i] = -1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
@@ -2305,6 +2472,8 @@ module tb_tracker;
     send_ready = 1'b0;
     send_done_valid = 1'b0;
     send_done_tag = '0;
+    snp_cmd_valid = 1'b0;
+    snp_cmd_owner = '0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     @(posedge clk);
@@ -2322,6 +2491,7 @@ module tb_tracker;
     test_error();
     test_rsp_merge();
     test_watchdog();
+    test_absorb_release();
     test_stray_ack();
     test_slc();
     test_random(1500);
@@ -2336,10 +2506,12 @@ module tb_tracker;
     $display("tb_tracker: %0d SLC accesses, %0d while another of the entry was outstanding", n_slc,
              n_slc_multi);
     $display("tb_tracker: %0d stray CompAcks logged", n_stray);
+    $display("tb_tracker: %0d gathers closed and %0d lines freed by absorbing entries", n_closed,
+             n_line_drop);
     expect_true(
         n_replay > 0 && n_vb_wait > 0 && n_vb_race > 0 && n_chained > 0 && n_error > 0 &&
                 n_ingress > 0 && n_merged_free > 0 && n_lock_seen > 0 && n_slc > 0 &&
-                n_slc_multi > 0,
+                n_slc_multi > 0 && n_closed > 0 && n_line_drop > 0,
         "every case was reached");
     $display("tb_tracker: %0d requests, %0d checks, %0d errors", req_count, checks, errors);
     if (errors != 0) $fatal(1, "tb_tracker: FAIL");
