@@ -134,12 +134,13 @@ their own. Either is a failure of the test, so it kills the mutant.
 ========== =================================================================================================
 Verdict    Meaning
 ========== =================================================================================================
-killed     the test failed and the log holds the testbench's own failure report
+killed     the test failed and the log holds the testbench's own failure report or a failed assertion of
+           the RTL, which every test runs with assertions on
 survived   the test passed
 timeout    the run passed the wall-clock limit of 1,800 s. A timeout is never a kill.
 no-build   the changed design does not elaborate or the harness does not build, or the line is found more
            than once. A build error is never a kill.
-error      the test failed without a report of the testbench. It is never a kill.
+error      the test failed without a report of the testbench or an assertion. It is never a kill.
 gone       the line is not in the file
 ========== =================================================================================================
 

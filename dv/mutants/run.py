@@ -19,8 +19,9 @@ COPIED = ("Makefile", "tools", "rtl", "dv", "sw")
 CYCLE_LIMIT = 2000000
 WALL_LIMIT = 1800
 
-# A kill needs the testbench's own failure report in the log
-TB_REPORT = re.compile(r"^\[[\w-]+\] FAIL:|^tb\w*: |^\[[\w-]+\] cycle \d+: ERROR:", re.M)
+# A kill needs the testbench's own failure report, or a failed assertion, in the log
+TB_REPORT = re.compile(r"^\[[\w-]+\] FAIL:|^tb\w*: |^\[[\w-]+\] cycle \d+: ERROR:|%Error: \S+: Assertion failed",
+                       re.M)
 
 
 def say(message):
