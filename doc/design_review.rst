@@ -70,9 +70,7 @@ Findings
        after expiry and a MakeInvalid whose snoop is lost, each with its record and interrupt, chained and new
        requests to the four lines completing with NDERR, the drain with the absorbing entries present,
        ``ABSORB_CLEAR.TRACKER`` and the lines served afterwards. ``test-top-watchdog-lost-snoop``: the same for
-       a SnpResp dropped for a header parity error. Both fail in this build and are known issues, because the
-       drain does not complete while an absorbing entry is held and the entry's snoop gather stays open after
-       the clear.
+       a SnpResp dropped for a header parity error.
    * - R7. Grants by class priority let a lone requester in a class at its floor wait about 100 grants.
      - high
      - Floors only gate new requests. Grants go to the oldest queued (requester, class) pair whose class may

@@ -716,12 +716,17 @@ write given DBIDResp without Comp          Comp I
 dataless request                           Comp I
 ========================================== ===========================================================
 
-The entry then stays allocated as an absorbing entry. It keeps its data-buffer line and way locks, and late
-RSP and DAT messages with its IDs reach it and are dropped. Every other request to its line, chained or new,
+The entry then stays allocated as an absorbing entry. It closes its snoop gather, and it frees its data-buffer
+line once its completion has been sent. It keeps its IDs and way locks until the clear, so no new transaction
+uses its IDs and its line stays blocked. Messages that arrive later for its IDs are dropped: a CompAck reaches
+the entry, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
+a protocol error (see `Unexpected responses`_). A snoop command that is still waiting in the tag pipe at expiry
+has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
 completes at once through the error flow without a further log, and every other line is served. The drain
-counts an absorbing entry as idle once its completion has been sent. Absorbing entries leave only on reset or
-on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires each of them and frees its line and
-locks. Issue the clear only when no late message for them can still arrive, because their IDs are used again.
+counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.
+Absorbing entries leave only on reset or on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires
+each of them and releases its line address, way locks and IDs. Issue the clear only when no late message for
+them can still arrive, because their IDs are used again.
 
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~
@@ -733,7 +738,8 @@ The following are dropped and logged in the protocol error record:
   The record's address is zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source
   node ID in bits 22:16 and the TxnID in bits 15:8.
 - a SnpResp or snoop data whose TxnID names no open gather, which includes every response to a TxnID that an
-  absorbing victim record holds. Snoop data for such a TxnID is written into no data-buffer line.
+  absorbing victim record or an absorbing tracker entry holds. Snoop data for such a TxnID is written into no
+  data-buffer line.
 
 Planned error handling
 ~~~~~~~~~~~~~~~~~~~~~~

@@ -28,13 +28,14 @@ rand-init                random values in every flop at start
 errors                   unmapped, illegal and misrouted requests through the error flow
 mem-errors               memory error responses and poison passed through, poisoned write data to memory
 link-parity              header and data parity errors on inbound flits
-sram-flips               single and double bit flips in the data buffer and SF arrays over 200,000 cycles
+sram-flips               single and double bit flips in the data buffer and SF arrays over 200,000 cycles, with
+                         the SLC and pLRU arrays free of flips
 error-mode               a double-bit error in beat 1 only, in poison mode and in error mode
 watchdog                 watchdog expiry of a read held at memory, of writes whose snoop or data is late and of
                          a MakeInvalid, chained and new requests to the absorbed lines, the drain with four
-                         absorbing entries and the absorb clear (a known failure, see README)
+                         absorbing entries and the absorb clear
 watchdog-lost-snoop      a SnpResp dropped for a header parity error, the expiry that follows, requests to the
-                         line and to others, the drain and the absorb clear (a known failure, see README)
+                         line and to others, the drain and the absorb clear
 vb-watchdog              a back-invalidation that is never answered, the victim watchdog record and absorbing
                          record, further evictions, the drain, a late SnpResp and the victim absorb clear
 stray-compack            CompAcks to no entry, to a free entry, to a request without CompAck, a second CompAck
