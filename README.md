@@ -77,17 +77,20 @@ make lint test elab formal
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` |
+| `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` and `ehn_slice`, and on `ehn_atomic` |
 | `make test` | unit testbenches, the top-level tests and the mutant runs |
-| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
-| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order and ingress credits (in CI) |
+| `make elab` | synthesis lint of both builds of `ehn_top` and `ehn_slice` and of `ehn_atomic`: no latch, loop, undriven or multiply driven net, and no array read that can pass the end of its array |
+| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits and the exclusive monitor (in CI) |
 | `make coverage` | line and branch coverage of the top-level tests (outside CI) |
 | `make model` | the Murphi models of the protocol and the tag pipe (outside CI, needs rumur) |
-| `make synth` | full-size synthesis at the ASAP7 slow corner (outside CI) |
+| `make synth` | full-size synthesis of `ehn_top` at the ASAP7 slow corner (outside CI) |
+| `make synth-slice` | synthesis of `ehn_slice` in the layout build, with the RAM macros (outside CI) |
 
 The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
 sets and 4,096 snoop-filter sets. The layout build, used for place and route, has 256 and 512 from the same
-RTL (`-GSLC_SETS=256 -GSF_SETS=512`).
+RTL (`-GSLC_SETS=256 -GSF_SETS=512`). `ehn_slice` is the unit meant for layout. Its RAM wrappers place
+arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simulation models are in
+`dv/macros/`. `test-top-slice` runs the random test through it.
 
 ## Measured results
 
