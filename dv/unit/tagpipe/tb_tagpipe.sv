@@ -107,6 +107,9 @@ module tb_tagpipe;
   db_line_t [1:0] db_take_line;
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
+  line_addr_t [1:0] db_take_addr;
+  logic db_fence_valid;
+  db_line_t db_fence_line;
   logic err_valid;
   err_rpt_t err;
   logic [CE_SOURCES-1:0] ce;
@@ -201,6 +204,9 @@ module tb_tagpipe;
       .i_db_take_line    (db_take_line),
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
+      .o_db_take_addr    (db_take_addr),
+      .o_db_fence_valid  (db_fence_valid),
+      .o_db_fence_line   (db_fence_line),
       .o_err_valid       (err_valid),
       .o_err             (err),
       .o_ce              (ce),
