@@ -141,9 +141,16 @@ module ehn_slc_data
       .o_count     (queue_count)
   );
 
-  // Fetch the data-buffer line of a write at the head
+  // Queue the data-buffer line of every write as it is queued. Lines are
+  // fetched in command order ahead of the head, because each write's pass
+  // already holds its final data and the line stays owned until the done.
+  logic fetch_push;
+  logic fetch_push_ready;
+  logic fetch_valid;
+  db_line_t fetch_line;
+  logic [COUNT_W-1:0] fetch_count;
   logic fetch_wait_r;
-  logic fetch_have_r;
+  logic [WDATA_COUNT_W-1:0] fetched_r;
   logic wdata_push;
   logic wdata_push_ready;
   logic wdata_valid;
@@ -151,25 +158,45 @@ module ehn_slc_data
   write_line_t wdata;
   write_line_t wdata_in;
   logic [WDATA_COUNT_W-1:0] wdata_count;
+  logic wdata_room;
   logic head_write;
+  logic issue_write;
 
-  assign head_write = head_valid && (head.op == SLC_DCMD_WRITE);
-  assign o_dbrd_valid = head_write && !fetch_wait_r && !fetch_have_r &&
-      (wdata_count != WDATA_COUNT_W'(WDATA_DEPTH));
-  assign o_dbrd_line = head.line;
+  assign fetch_push = i_dcmd_valid && (i_dcmd.op == SLC_DCMD_WRITE);
+
+  ehn_fifo #(
+      .WIDTH($bits(db_line_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_fetch (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(fetch_push),
+      .o_push_ready(fetch_push_ready),
+      .i_push_data (i_dcmd.line),
+      .o_pop_valid (fetch_valid),
+      .i_pop_ready (o_dbrd_valid && i_dbrd_ready),
+      .o_pop_data  (fetch_line),
+      .o_count     (fetch_count)
+  );
+
+  // Keep a slot free for the line whose data is still on its way
+  assign wdata_room = (WDATA_COUNT_W + 1)'(wdata_count) + (WDATA_COUNT_W + 1)'(fetch_wait_r) <
+      (WDATA_COUNT_W + 1)'(WDATA_DEPTH);
+  assign o_dbrd_valid = fetch_valid && wdata_room;
+  assign o_dbrd_line = fetch_line;
   assign wdata_push = fetch_wait_r;
 
+  assign head_write = head_valid && (head.op == SLC_DCMD_WRITE);
+  assign issue_write = issue && head_write;
+
+  // Count the fetched lines whose write has not been issued yet
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_wait_r <= 1'b0;
-      fetch_have_r <= 1'b0;
+      fetched_r <= '0;
     end else begin
       fetch_wait_r <= o_dbrd_valid && i_dbrd_ready;
-      if (fetch_wait_r) begin
-        fetch_have_r <= 1'b1;
-      end else if (issue) begin
-        fetch_have_r <= 1'b0;
-      end
+      fetched_r <= fetched_r + WDATA_COUNT_W'(fetch_wait_r) - WDATA_COUNT_W'(issue_write);
     end
   end
 
@@ -204,18 +231,31 @@ module ehn_slc_data
       .o_count     (sum_count)
   );
 
-  // Note the granules that the head write covers whole. Their old contents are never
-  // used, so they are not checked, and a write that covers the line reads no bank row.
-  gran_mask_t head_full_r;
+  // Note the granules that each fetched write covers whole, popped as the write
+  // issues. Their old contents are never used, so they are not checked, and a
+  // write that covers the line reads no bank row.
+  gran_mask_t head_full;
+  logic full_push_ready;
+  logic full_valid;
+  logic [WDATA_COUNT_W-1:0] full_count;
   logic head_plain;
 
-  always_ff @(posedge i_clk) begin
-    if (fetch_wait_r) begin
-      head_full_r <= sum_in.full;
-    end
-  end
+  ehn_fifo #(
+      .WIDTH($bits(gran_mask_t)),
+      .DEPTH(WDATA_DEPTH)
+  ) u_full (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_push_valid(wdata_push),
+      .o_push_ready(full_push_ready),
+      .i_push_data (sum_in.full),
+      .o_pop_valid (full_valid),
+      .i_pop_ready (issue_write),
+      .o_pop_data  (head_full),
+      .o_count     (full_count)
+  );
 
-  assign head_plain = head_write && (head_full_r == '1);
+  assign head_plain = head_write && (head_full == '1);
 
   assign wdata_in.be = i_dbrd_data.be;
   assign wdata_in.data = i_dbrd_data.data;
@@ -300,7 +340,7 @@ module ehn_slc_data
                            32'(back_count_r) + 32'(out_valid_r)) >= CHECKED_DEPTH;
 
   // Issue the head to its bank. A pending write-back keeps its bank.
-  assign issue = head_valid && (!head_write || fetch_have_r) && !hazard && !in_flight_full &&
+  assign issue = head_valid && (!head_write || fetched_r != '0) && !hazard && !in_flight_full &&
       !bank_busy_r[head_bank] && !(wb_valid_r && wb_bank_r == head_bank);
 
   assign wb_go = wb_valid_r && !bank_busy_r[wb_bank_r];
@@ -348,7 +388,7 @@ module ehn_slc_data
   always_ff @(posedge i_clk) begin
     a1_r.cmd <= head;
     a1_r.cancel <= cancels(head, 1'b1, i_dcmd);
-    a1_r.written <= head_write ? head_full_r : '0;
+    a1_r.written <= head_write ? head_full : '0;
     a2_r <= a1_r;
     a2_r.cancel <= a1_r.cancel || cancels(a1_r.cmd, a1_valid_r, i_dcmd);
     c_r <= a2_r;
@@ -677,6 +717,17 @@ module ehn_slc_data
   a_checked_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) back_push |-> 32'(back_count_r) < BACK_DEPTH ||
                    back_pop);
+
+  a_fetch_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_push |-> fetch_push_ready);
+
+  a_fetch_queued :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_count <= queue_count);
+
+  a_fetched_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   full_count == fetched_r && fetched_r <= wdata_count &&
+                   (!wdata_push || full_push_ready));
 
   a_summary_with_data :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

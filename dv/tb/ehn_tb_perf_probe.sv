@@ -250,7 +250,7 @@ bind ehn_top ehn_tb_perf_probe #(
     .i_slc_head_valid    (u_slc.u_data.head_valid),
     .i_slc_issue         (u_slc.u_data.issue),
     .i_slc_head_write    (u_slc.u_data.head_write),
-    .i_slc_fetch_have    (u_slc.u_data.fetch_have_r),
+    .i_slc_fetch_have    (u_slc.u_data.fetched_r != 0),
     .i_slc_hazard        (u_slc.u_data.hazard),
     .i_slc_in_flight_full(u_slc.u_data.in_flight_full),
     .i_slc_bank_busy     (u_slc.u_data.bank_busy_r),
