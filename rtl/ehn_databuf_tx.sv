@@ -50,7 +50,9 @@ module ehn_databuf_tx
 
   localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
   localparam int META_CHK_LSB = META_LSB + DB_META_W;
-  localparam int SLOTS = 2;
+  localparam int SLOTS = 3;
+  localparam int SLOT_W = $clog2(SLOTS);
+  localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SLOTS - 1);
   localparam logic [1:0] KIND_SEND = 2'd1;
   localparam logic PORT_TRK = 1'b0;
   localparam logic PORT_MEM = 1'b1;
@@ -88,8 +90,8 @@ module ehn_databuf_tx
 
   // Output slots
   slot_t [SLOTS-1:0] slot_r;
-  logic head_r;
-  logic [1:0] count_r;
+  logic [SLOT_W-1:0] head_r;
+  logic [SLOT_W-1:0] count_r;
   logic beat_r;
   logic mem_first_r;
   logic done_valid_r;
@@ -103,7 +105,8 @@ module ehn_databuf_tx
   logic accept;
   db_send_t send;
 
-  assign can_accept = i_rst_n && ({1'b0, count_r} + {2'b0, rd_valid_r}) < 3'd2 && !i_port_busy;
+  assign can_accept = i_rst_n && ({1'b0, count_r} + (SLOT_W + 1)'(rd_valid_r)) < (SLOT_W + 1)'(SLOTS) &&
+      !i_port_busy;
   assign o_tsend_ready = can_accept && (!mem_first_r || !i_msend_valid);
   assign o_msend_ready = can_accept && (mem_first_r || !i_tsend_valid);
   assign accept_t = i_tsend_valid && o_tsend_ready;
@@ -317,33 +320,43 @@ module ehn_databuf_tx
   assign o_ce = check_ce_r;
 
   // Slot queue and beat sequencing
-  logic  head_slot;
-  logic  tail_slot;
-  logic  push;
-  logic  pop;
-  logic  present_beat;
+  logic [SLOT_W-1:0] head_slot;
+  logic [SLOT_W-1:0] tail_slot;
+  logic [SLOT_W:0] tail_sum;
+  logic push;
+  logic pop;
+  logic present_beat;
   slot_t head_stored;
   slot_t head;
 
   assign head_slot = head_r;
-  assign head_stored = slot_r[head_slot];
-  assign tail_slot = head_r ^ (count_r != 2'd0);
+
+  // Select the head as an AND-OR mux, so the unused slot code reads nothing
+  always_comb begin
+    head_stored = '0;
+    for (int i = 0; i < SLOTS; i++) begin
+      head_stored = head_stored | ({$bits(slot_t) {head_slot == SLOT_W'(i)}} & slot_r[i]);
+    end
+  end
+  assign tail_sum = {1'b0, head_r} + {1'b0, count_r};
+  assign tail_slot = (tail_sum > (SLOT_W + 1)'(SLOT_LAST)) ? SLOT_W'(tail_sum - (SLOT_W + 1)'(SLOTS)) :
+      SLOT_W'(tail_sum);
   assign push = rd_valid_r;
   assign present_beat = o_txdat_valid && i_txdat_ready;
   assign pop = present_beat && beat_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= 1'b0;
+      head_r <= '0;
       count_r <= '0;
       beat_r <= 1'b0;
       done_valid_r <= 1'b0;
       done_port_r <= PORT_TRK;
       done_tag_r <= '0;
     end else begin
-      count_r <= count_r + 2'(push) - 2'(pop);
+      count_r <= count_r + SLOT_W'(push) - SLOT_W'(pop);
       if (pop) begin
-        head_r <= !head_r;
+        head_r <= (head_r == SLOT_LAST) ? '0 : head_r + 1'b1;
       end
       if (present_beat) begin
         beat_r <= !beat_r;
@@ -357,8 +370,10 @@ module ehn_databuf_tx
   end
 
   always_ff @(posedge i_clk) begin
-    if (push) begin
-      slot_r[tail_slot] <= fill;
+    for (int i = 0; i < SLOTS; i++) begin
+      if (push && tail_slot == SLOT_W'(i)) begin
+        slot_r[i] <= fill;
+      end
     end
   end
 
@@ -368,7 +383,7 @@ module ehn_databuf_tx
   assign o_msend_done_tag = done_tag_r;
 
   // Outbound flit
-  assign o_txdat_valid = (count_r != 2'd0);
+  assign o_txdat_valid = (count_r != '0);
 
   logic error_mode;
   logic any_poison;
@@ -408,14 +423,17 @@ module ehn_databuf_tx
     o_txdat.data = error_mode ? '0 : head.beat[beat_r].data;
   end
 
-  assign o_idle = !rd_valid_r && (count_r == 2'd0);
+  assign o_idle = !rd_valid_r && (count_r == '0);
 
   // Assertions
   a_one_accept :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(accept_t && accept_m));
 
   a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < 2'd2 || pop);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> count_r < SLOT_W'(SLOTS) || pop);
+
+  a_slot_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_r <= SLOT_LAST);
 
   a_tsend_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
