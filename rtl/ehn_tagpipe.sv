@@ -660,7 +660,7 @@ module ehn_tagpipe
   // Let S4 send SLC commands only into room left after the pass in S5
   assign dq_left = (DQ_COUNT_W + 1)'(DQ_DEPTH) - (DQ_COUNT_W + 1)'(dq_count) -
       (DQ_COUNT_W + 1)'(s5_cmd_count);
-  assign cmd_room = !i_slc_dcmd_ready ? 2'd0 : (dq_left >= 2) ? 2'd2 : 2'(dq_left);
+  assign cmd_room = (dq_left >= 2) ? 2'd2 : 2'(dq_left);
 
   ehn_tagpipe_s4 #(
       .SLC_SETS(SLC_SETS),

@@ -2120,18 +2120,40 @@ module tb_tagpipe;
     run(2, mk_pass(PASS_REQUEST, 17, REQ_READ_ONCE, a, REQ, 1), result);
     expect_slc_row(set, prior, -1, '0, 1'b1, "corrected row");
 
-    // No room for the command: the pass replays and takes nothing
-    a   = line_at(306, 27);
+    // Queue four commands in the pipe while the SLC is not ready. The fifth pass
+    // finds no room, so it replays and takes nothing.
+    slc_dcmd_ready = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      a   = line_at(306 + k, 27);
+      set = slc_set_of(a);
+      place(306 + k, 0, '0);
+      slc_mem[set] = '0;
+      slc_mem[set][1] = slc_line(a, 1'b0, '0);
+      run(2, mk_pass(PASS_REQUEST, 18 + k, REQ_READ_ONCE, a, REQ, 1), result);
+      expect_true(!result.replay && result.exp_slc && dcmd_q.size() == 0,
+                  "SLC not ready: command queued");
+    end
+    a   = line_at(310, 27);
     set = slc_set_of(a);
-    place(306, 0, '0);
+    place(310, 0, '0);
     slc_mem[set] = '0;
     slc_mem[set][1] = slc_line(a, 1'b0, '0);
-    slc_dcmd_ready = 1'b0;
-    run(2, mk_pass(PASS_REQUEST, 18, REQ_READ_ONCE, a, REQ, 1), result);
+    run(2, mk_pass(PASS_REQUEST, 22, REQ_READ_ONCE, a, REQ, 1), result);
     expect_true(result.replay && result.lack == '0, "SLC busy: replayed");
     expect_true(take_q.size() == 0 && dcmd_q.size() == 0 && mem_q.size() == 0,
                 "SLC busy: nothing taken");
+
+    // Release the queued commands in order
     slc_dcmd_ready = 1'b1;
+    repeat (8) @(posedge clk);
+    @(negedge clk);
+    expect_true(dcmd_q.size() == 4, "SLC ready: four queued commands sent");
+    for (int k = 0; k < 4 && k < dcmd_q.size(); k++) begin
+      expect_true(dcmd_q[k].op == SLC_DCMD_READ && dcmd_q[k].addr == line_at(306 + k, 27),
+                  "SLC ready: commands in pass order");
+    end
+    clear_logs();
+    refill_resources();
     slc_group(ALLOC_ALL, '0);
   endtask
 
