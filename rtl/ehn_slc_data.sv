@@ -724,6 +724,9 @@ module ehn_slc_data
   a_fetch_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_count <= queue_count);
 
+  a_write_has_mask :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_write |-> full_valid);
+
   a_fetched_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    full_count == fetched_r && fetched_r <= wdata_count &&
