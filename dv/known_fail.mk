@@ -6,7 +6,6 @@
 KNOWN_FAIL += test-top-credit-fairness-floors
 
 # System-level cache
-KNOWN_FAIL += test-top-throughput  # about 0.67 beats per cycle against the target of 0.85
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
 
 # The stash requests are not built and complete with NDERR.
