@@ -359,7 +359,7 @@ module ehn_slc_data
         bank_access[bank] = 1'b1;
       end else if (issue && head_bank == BANK_W'(bank)) begin
         o_ram_ce[bank] = !head_plain;
-        bank_access[bank] = 1'b1;
+        bank_access[bank] = !head_plain;
       end
     end
   end
