@@ -186,6 +186,7 @@ SramArray::SramArray(std::string n, int rows, int width, Rng& rng) : name(std::m
 
 Bits SramArray::read(int row, Rng& rng, const Config& cfg) {
   reads++;
+  if (on_read) on_read(row);
   Bits b = rows_[row];
   if (!flips_on) return b;
   if (cfg.flip2_in && rng.one_in(cfg.flip2_in)) {
@@ -200,10 +201,14 @@ Bits SramArray::read(int row, Rng& rng, const Config& cfg) {
     while (c == a);
     b.flip(a);
     b.flip(c);
+    flip_at[0] = a;
+    flip_at[1] = c;
     flips2++;
     if (on_flip) on_flip(row, 2);
   } else if (cfg.flip1_in && rng.one_in(cfg.flip1_in)) {
-    b.flip((int)rng.below(width_));
+    flip_at[0] = (int)rng.below(width_);
+    flip_at[1] = -1;
+    b.flip(flip_at[0]);
     flips1++;
     if (on_flip) on_flip(row, 1);
   }

@@ -99,7 +99,10 @@ class SramArray {
   bool flips_on = true;
   // Protected words of a row as (low bit, width), so that a double flip stays in one word
   std::vector<std::pair<int, int>> words;
+  // Bits inverted by the last flip, the second -1 for a single flip
+  int flip_at[2] = {-1, -1};
   std::function<void(int row, int bits)> on_flip;
+  std::function<void(int row)> on_read;
   std::function<void(int row, Bits& data)> on_write;
 
  private:
