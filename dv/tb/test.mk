@@ -89,6 +89,9 @@ TOP_SEED_watchdog-lost-snoop := 101
 TOP_SEED_stray-compack := 102
 TOP_SEED_vb-watchdog := 103
 TOP_SEED_db-merge-syndrome := 104
+# Recovery target: bit flips in every array under mixed traffic
+TOP_TESTS += recovery
+TOP_SEED_recovery := 97
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
