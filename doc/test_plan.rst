@@ -157,8 +157,39 @@ maintenance              ``slc-cmo``: CleanShared, CleanInvalid and MakeInvalid 
 random, 8 RN-F           ``slc-random-8``: 8 RN-F and 2 RN-I, policy all, thirty lines in two SLC sets
 random, 32 RN-F          ``slc-random-32``: 32 RN-F and 8 RN-I, groups with policy all, victim only in ways 0 to
                          7, none, and all in ways 12 to 15
+recovery                 ``recovery``: the recovery target, see `Recovery test`_
 ======================== =====================================================================================
 
 The make target of each test is ``test-top-<name>``. The tests fail until the SLC is built, and stand in the
 known-issues list until then. ``slc-tag-ue`` takes the fence status bit and the fence clear command from the
 register header, and fails where the header lacks them.
+
+Recovery test
+-------------
+
+``test-top-recovery`` measures the recovery target. 32 RN-Fs and 4 RN-Is run mixed traffic (reads, writes,
+copy-backs, evictions and maintenance) for 200,000 cycles over 108 lines, 16 and 20 of them in two SLC sets,
+with policy all and the scrubber stepping every 16 cycles. Every array behind the RAM ports (SF, SF pLRU, SLC
+tag, SLC pLRU, SLC data and data buffer) flips one bit in 1 of 1,000 reads and two bits of one protected word in
+1 of 20,000. The models flip the data that a read returns and never the stored row, so every flip reaches the
+slice.
+
+The test passes when all of the following hold:
+
+- Every completion agrees with the reference model wherever its data is not poisoned. Poisoned or DERR data is
+  accepted. A dirty line in an SLC tag way that took a double flip counts as lost, and is left out of the final
+  memory compare.
+- Each corrected-error counter equals the single flips injected in its arrays (both pLRU arrays count in
+  CE_COUNT4).
+- For each of the SF, SLC tag, data-buffer and pLRU records, 1 + OVERFLOW equals the double flips injected in
+  its arrays, or 256 once 256 or more were injected.
+- The SLC data counter and record are given a range, because a write does not check the granules that it
+  covers whole, and the RAM ports do not show which those are. The low end leaves out every flip in a granule
+  that the next write of the row, within 10 cycles of the read, changed. The high end counts them. Double
+  flips in a granule already poisoned in the tag are left out of both.
+- No other error record is set, every request completes, and the drain and final flush complete.
+
+While the traffic runs, the test samples the counters and records through APB, and at the end lists each flip
+that its register did not count, with the reads and writes of the row around it. It prints the injections per
+array, the counts, the poisoned and clean deliveries, and the fenced and degraded sets.
+
