@@ -7,7 +7,7 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 
 # System-level cache
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
-KNOWN_FAIL += test-top-recovery  # pLRU errors read by a pass that leaves the entry unwritten, and 3 of 61 data-buffer flips, are not counted
+KNOWN_FAIL += test-top-recovery  # single-bit errors in pLRU reads that no pLRU write follows go uncounted
 
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request

@@ -24,7 +24,7 @@ constexpr int SLC_TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
 constexpr int SLC_TAG_BITS = SLC_TAG_ENTRY_W - 10;
 constexpr int GRANULE_W = 72;
 
-// A write of an SLC data row this many cycles after a read belongs to the same read-modify-write
+// A write of an SLC data row this many cycles after a read is taken as the write of its read-modify-write
 constexpr uint64_t RMW_WINDOW = 10;
 
 enum ArrayKind { ARR_SF, ARR_SFP, ARR_SLCT, ARR_SLCP, ARR_SLCD, ARR_DB, ARR_COUNT };
@@ -113,7 +113,8 @@ struct RecoveryTest : StepTest {
 
   // Register sampled for a flip: the corrected-error counter for one bit, the error record for two
   static int sampled_reg(ArrayKind k, int bits) {
-    static const int ce_of[ARR_COUNT] = {EHN_CE_SF, EHN_CE_PLRU, EHN_CE_SLC_TAG, EHN_CE_PLRU, EHN_CE_SLC_DATA, EHN_CE_DB};
+    static const int ce_of[ARR_COUNT] = {EHN_CE_SF,   EHN_CE_PLRU,     EHN_CE_SLC_TAG,
+                                         EHN_CE_PLRU, EHN_CE_SLC_DATA, EHN_CE_DB};
     static const int rec_of[ARR_COUNT] = {0, 4, 1, 4, 2, 3};
     return bits == 1 ? ce_of[k] : EHN_CE_SOURCES + rec_of[k];
   }
@@ -137,7 +138,38 @@ struct RecoveryTest : StepTest {
 
   bool step(Env& env) override {
     sample(env);
+    report_stall(env);
     return StepTest::step(env);
+  }
+
+  // Show what is outstanding before the harness gives up on a slice that makes no progress
+  uint64_t last_completed = 0, last_change = 0;
+  bool stall_shown = false, status_shown = false;
+  uint32_t stall_status = 0;
+  void report_stall(Env& env) {
+    uint64_t done = completed(env);
+    if (done != last_completed || env.quiesced()) {
+      last_completed = done;
+      last_change = env.now;
+      return;
+    }
+    if (stall_shown && !status_shown && env.apb.idle()) {
+      status_shown = true;
+      note("stalled: STATUS %08x", stall_status);
+    }
+    if (stall_shown || env.now - last_change < env.cfg.watchdog_cycles / 2) return;
+    stall_shown = true;
+    env.apb.push_read(EHN_STATUS, &stall_status);
+    for (auto* list : {&env.rnf, &env.rni})
+      for (auto& r : *list)
+        for (uint64_t line : env.refm->lines())
+          if (r->busy(line)) {
+            uint64_t slc_set = line & (uint64_t)(env.cfg.slc_sets - 1), sf_set = line & (uint64_t)(env.cfg.sf_sets - 1);
+            note("stalled: RN %u %s line %llx, SLC set %llu%s, SF set %llu%s", r->node_id,
+                 req_op_name(r->pending_op(line)), (unsigned long long)line, (unsigned long long)slc_set,
+                 fenced_sets.count(slc_set) ? " (took a tag double flip)" : "", (unsigned long long)sf_set,
+                 env.sf_exempt_sets.count(sf_set) ? " (took an SF double flip)" : "");
+          }
   }
 
   void watch(Env& env, SramArray* a, ArrayKind kind, int bank) {
