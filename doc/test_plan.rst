@@ -190,6 +190,8 @@ The test passes when all of the following hold:
 - No other error record is set, every request completes, and the drain and final flush complete.
 
 While the traffic runs, the test samples the counters and records through APB, and at the end lists each flip
-that its register did not count, with the reads and writes of the row around it. It prints the injections per
-array, the counts, the poisoned and clean deliveries, and the fenced and degraded sets.
+that its register did not count, with the reads and writes of the row around it. When no request completes for
+10,000 cycles, it lists the outstanding requests and the STATUS register before the harness stops the run. It
+prints the injections per array, the counts, the poisoned and clean deliveries, and the fenced and degraded
+sets.
 
