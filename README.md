@@ -96,44 +96,56 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
-| cells, full build | 311,710 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −126.4 ps | ≥ 0 | `make synth` |
-| line coverage, top-level tests | 98.9 % | 90 % | `make coverage` |
-| branch coverage, top-level tests | 96.6 % | 90 % | `make coverage` |
+| SLC read hit, REQ accepted to first DAT flit, idle | 16 cycles | ≤ 18 | `make test-top-latency-slc-hit` |
+| outbound DAT beats per cycle, 32 RN-F, 70/30, SLC-resident (seed 82) | 0.947 | ≥ 0.85 | `make test-top-throughput` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 319 of 346 single-bit errors counted, 24 of 25 double-bit errors logged | every one counted and logged | `make test-top-recovery` (fails, see below) |
+| cells, full build | SYNTH_CELLS | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | SYNTH_WNS | ≥ 0 | `make synth` |
 
-The latency, throughput and recovery targets need the system-level cache and have not been measured.
+The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
+0.4 % of cycles. The DCT snoop latency is not measured, because DCT is not built.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The system-level cache is not built. Every lookup misses and nothing is allocated, so the read-hit
-  latency, throughput and recovery targets are not measured.
-- DCT, DMT and DWT are not built. All data passes through the slice.
-- Exclusive requests, atomics and the stash requests are not built. They complete through the error flow with
-  NDERR.
 - The partial dirty state UDP and SnpRespDataPtl are not supported. Caches must not use UDP with this slice.
-- On watchdog expiry the tracker only logs and interrupts. The error completion and the absorbing entry of the
-  specification are not built.
-- A victim-buffer entry whose snoop response is lost logs on its watchdog but stays allocated, so drain
-  cannot complete and the buffer can fill. The absorbing record that frees the slot is not built.
+- Dirty data from a back-invalidation is written to memory and drops the SLC copy, instead of updating or
+  allocating the SLC line as the specification says (`test-top-slc-pull` fails). Building it needs the victim
+  buffer to keep its data-buffer line until the SLC write has finished.
+- DCT, DMT and DWT are not built. All data passes through the slice (`test-top-sd-owner-keeps-sd` and
+  `test-top-dct-readunique-sole-holder` fail on their DCT parts).
+- Exclusive requests, atomics and the stash requests are not served. They complete through the error flow
+  with NDERR (`test-top-stash-declined-with-own-request` fails). The exclusive monitor and the atomic ALU
+  (`ehn_atomic`) are built and pass their unit tests, but are not connected.
+- `test-top-recovery` fails. Single-bit errors in pLRU reads are counted only when the pass writes the entry
+  back (121 of 145 counted in seed 97), one pLRU double-bit error of 9 was not logged, and 3 of 61
+  single-bit errors in data-buffer granules that the read did not use were not counted. With seed 98 the
+  slice hangs after `DEGRADE_CLEAR` while the scrubber runs (16 CleanInvalids never complete). It was also
+  seen that 19 of 71 corrected SF rows were not written back.
+- A memory read answered with RespErr DERR but unpoisoned data is allocated in the SLC as good data, so a
+  later hit returns it with OK. The fill pass does not see the memory response. Found by reading the RTL; no
+  test covers it.
+- Illegal snoop data that the snoop engine drops is still written into the owner's data-buffer line, so a
+  later legal response over the same bytes does not replace it. Found by reading the RTL; no test covers it.
+- A late data beat for an absorbing entry that is looked up just before its line is freed can be written two
+  to four cycles later into the line's next owner. Found by reading the RTL; no test covers it.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Under whole-filter broadcast, when several caches return data, the rebuilt entry may name a sharer as the
-  owner, because data responses do not carry their source through the data buffer.
-- Double-bit errors found in the data buffer are logged with address 0, because the buffer does not keep the
-  line address.
-- A CompAck from the wrong node, or for an entry that expects none, is ignored but not logged.
-- Setup timing misses 1,739 ps at the slow corner by 126.4 ps on 11 endpoints (`make synth`): the
-  data-buffer pool's free-line pick, the tracker's 64-input round-robin arbiters and the data-buffer send check.
-- The register block's branch coverage is 79.4 %, below the 90 % target (`make coverage`). Coverage does not
-  yet run in CI.
-- Mutants that survive their tests: M03 (data-buffer merge check), M11 (memif error address), M15 and M16
-  (victim-buffer index and freed pulse), M29 (tracker response merge) and M32 (ingress recount). The
-  mutants of the data buffer, memif, snoop filter, tracker and ingress therefore do not yet run in CI.
-- The protocol model fits the five-minute limit only with one outstanding request (275 s, `make model`).
-  Its eight cases (`dv/tests/cases/murphi_cases.txt`) are not yet directed tests of the top-level harness.
+- Setup timing misses 1,739 ps at the slow corner (`make synth`): SYNTH_FAILS
+- The register block's branch coverage was 80.9 %, below the 90 % target, in the last `make coverage` run,
+  which was made before the SLC was connected. Coverage has not been measured on this build and does not run
+  in CI.
+- Mutants M15 (victim-buffer index), M29 (tracker response merge) and M32 (ingress recount) survive their
+  tests and have no equivalence proof, so the mutants of the snoop filter, tracker and ingress do not run in
+  CI. M15 changes only payloads offered while their valid is low, and M32 moves a PCrdGrant after a drain by
+  one cycle, which the specification does not fix.
+- `ehn_tracker.sv` and `ehn_tracker_entry.sv` hold about 1,050 and 900 lines, past the house limit of about
+  600 lines of logic per file.
+- The protocol model fits the five-minute limit only with one outstanding request (275 s, `make model`), and
+  it does not yet model DCT, DMT or the exclusive monitor.
+- No top-level test overflows the SLC fence table into the whole-SLC fence. `test-tagpipe` covers it.
 - Place and route (`make pnr`) is not yet part of the flow.
