@@ -122,7 +122,6 @@ module ehn_tracker
   entry_vec_t alloc_en;
   entry_vec_t set_next;
   entry_vec_t wake;
-  logic wake_err;
   entry_vec_t offer_load;
   entry_vec_t accept;
   entry_vec_t out_en;
@@ -697,14 +696,32 @@ module ehn_tracker
 
   // Wake the next entry of the retired entry's line. Behind an absorbed line the
   // next entry completes through the error flow.
+  entry_vec_t wake_nxt;
+  entry_vec_t wake_err_nxt;
+  entry_vec_t wake_err_r;
+  entry_vec_t wake_r;
+
   always_comb begin
-    wake = '0;
+    wake_nxt = '0;
     if (retired_r && has_next[retired_id_r]) begin
-      wake[next_id[retired_id_r]] = 1'b1;
+      wake_nxt[next_id[retired_id_r]] = 1'b1;
+    end
+    wake_err_nxt = chain_err[retired_id_r] ? wake_nxt : '0;
+  end
+
+  // Register the wake and its error flag per entry to keep the chain lookup off
+  // the load enables of every entry. The chained entry wakes one cycle later.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wake_r     <= '0;
+      wake_err_r <= '0;
+    end else begin
+      wake_r     <= wake_nxt;
+      wake_err_r <= wake_err_nxt;
     end
   end
 
-  assign wake_err = chain_err[retired_id_r];
+  assign wake = wake_r;
 
   // Report the retirement and free a line still held. A release that keeps the
   // entry live reports nothing. An absorbing entry frees its line through the same
@@ -898,7 +915,7 @@ module ehn_tracker
         .i_set_next     (set_next[gi]),
         .i_next_id      (new_id_r),
         .i_wake         (wake[gi]),
-        .i_wake_err     (wake_err),
+        .i_wake_err     (wake_err_r[gi]),
         .i_offer_load   (offer_load[gi]),
         .i_accept       (accept[gi]),
         .i_out_en       (out_en[gi]),
