@@ -81,6 +81,9 @@ module ehn_ras_csr
 
   // APB access
   logic ready_r;
+  logic read_wait_r;
+  logic [31:0] rdata_r;
+  logic [31:0] rdata;
   logic [APB_AW-1:0] addr_r;
   logic [31:0] wdata_r;
   logic [3:0] strb_r;
@@ -195,7 +198,7 @@ module ehn_ras_csr
 
   // Take the address, write data and strobes in the setup phase, as they hold
   // until the access ends, and decode them there. This keeps the input delays
-  // of the APB port off the write enables.
+  // of the APB port off the write enables and the read multiplexer.
   always_ff @(posedge i_clk) begin
     if (!i_penable) begin
       addr_r <= i_paddr;
@@ -206,16 +209,25 @@ module ehn_ras_csr
     end
   end
 
-  assign access = i_psel && i_penable && ready_r;
+  // Hold a read for one wait state while its data is registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_wait_r <= 1'b0;
+    end else begin
+      read_wait_r <= i_psel && !i_penable && !i_pwrite;
+    end
+  end
+
+  assign access = i_psel && i_penable && o_pready;
   assign write = access && i_pwrite;
   assign wr_region = addr_r[6:4];
 
-  // Read data is decoded from PADDR in the access phase
-  assign word_lo = i_paddr[5:2];
-  assign word_hi = i_paddr[7:4];
-  assign region_idx = i_paddr[6:4];
-  assign err_idx = i_paddr[7:4];
-  assign map_word = i_paddr[3:2];
+  // Read address fields
+  assign word_lo = addr_r[5:2];
+  assign word_hi = addr_r[7:4];
+  assign region_idx = addr_r[6:4];
+  assign err_idx = addr_r[7:4];
+  assign map_word = addr_r[3:2];
 
   always_comb begin
     for (int b = 0; b < 4; b++) begin
@@ -448,48 +460,48 @@ module ehn_ras_csr
 
   assign o_err_irq = |(irq_pending & irq_enable_r);
 
-  // Read data
+  // Read multiplexer
   always_comb begin
-    o_prdata = '0;
-    case (i_paddr)
-      ADDR_ID: o_prdata = ID_VALUE;
-      ADDR_CTRL: o_prdata = 32'({scrub_en_r, poison_err_r, bcast_all_r, drain_r});
-      ADDR_STATUS: o_prdata = {8'd0, i_idle, 12'd0, i_fence_all, i_fence_any, i_init_done, drained};
-      ADDR_RNF_BASE: o_prdata = 32'(rnf_base_r);
-      ADDR_RNI_BASE: o_prdata = 32'(rni_base_r);
-      ADDR_HASH_CTRL: o_prdata = 32'(hash_check_en_r);
-      ADDR_DIRECT_CTRL: o_prdata = 32'({dwt_en_r, dmt_en_r, dct_en_r});
-      ADDR_STASH_EN: o_prdata = stash_en_r;
-      ADDR_WDOG_LIMIT: o_prdata = 32'(wdog_limit_r);
-      ADDR_SCRUB_INTERVAL: o_prdata = 32'(scrub_interval_r);
+    rdata = '0;
+    case (addr_r)
+      ADDR_ID: rdata = ID_VALUE;
+      ADDR_CTRL: rdata = 32'({scrub_en_r, poison_err_r, bcast_all_r, drain_r});
+      ADDR_STATUS: rdata = {8'd0, i_idle, 12'd0, i_fence_all, i_fence_any, i_init_done, drained};
+      ADDR_RNF_BASE: rdata = 32'(rnf_base_r);
+      ADDR_RNI_BASE: rdata = 32'(rni_base_r);
+      ADDR_HASH_CTRL: rdata = 32'(hash_check_en_r);
+      ADDR_DIRECT_CTRL: rdata = 32'({dwt_en_r, dmt_en_r, dct_en_r});
+      ADDR_STASH_EN: rdata = stash_en_r;
+      ADDR_WDOG_LIMIT: rdata = 32'(wdog_limit_r);
+      ADDR_SCRUB_INTERVAL: rdata = 32'(scrub_interval_r);
       ADDR_CLASS_FLOOR: begin
         for (int c = 0; c < QOS_CLASSES; c++) begin
-          o_prdata[8*c+:TRK_ID_W+1] = floor_r[c];
+          rdata[8*c+:TRK_ID_W+1] = floor_r[c];
         end
       end
-      ADDR_GROUP_POLICY: o_prdata = 32'(policy_r);
-      ADDR_VB_ABSORBED: o_prdata = 32'(i_vb_absorbed);
-      ADDR_IRQ_ENABLE: o_prdata = 32'(irq_enable_r);
-      ADDR_IRQ_STATUS: o_prdata = 32'(irq_pending);
+      ADDR_GROUP_POLICY: rdata = 32'(policy_r);
+      ADDR_VB_ABSORBED: rdata = 32'(i_vb_absorbed);
+      ADDR_IRQ_ENABLE: rdata = 32'(irq_enable_r);
+      ADDR_IRQ_STATUS: rdata = 32'(irq_pending);
       default: begin
-        if (i_paddr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
-          o_prdata = 32'(way_mask_r[i_paddr[3:2]]);
+        if (addr_r[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
+          rdata = 32'(way_mask_r[addr_r[3:2]]);
         end
-        if (i_paddr[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) begin
+        if (addr_r[APB_AW-1:4] == ADDR_GROUP_MAP[APB_AW-1:4]) begin
           for (int w = 0; w < MAP_WORDS; w++) begin
             if (map_word == 2'(w)) begin
               for (int k = 0; k < 16; k++) begin
-                o_prdata[GROUP_MAP_W*k+:GROUP_MAP_W] = group_of_r[16*w+k];
+                rdata[GROUP_MAP_W*k+:GROUP_MAP_W] = group_of_r[16*w+k];
               end
             end
           end
         end
-        if ((i_paddr[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) && (word_hi < 4'(MAP_REGIONS))) begin
-          case (i_paddr[3:2])
-            2'd0: o_prdata = {region_base_r[region_idx][31:BASE_LSB], BASE_LSB'(0)};
-            2'd1: o_prdata = 32'(region_base_r[region_idx][ADDR_W-1:32]);
+        if ((addr_r[APB_AW-1:8] == ADDR_REGION[APB_AW-1:8]) && (word_hi < 4'(MAP_REGIONS))) begin
+          case (addr_r[3:2])
+            2'd0: rdata = {region_base_r[region_idx][31:BASE_LSB], BASE_LSB'(0)};
+            2'd1: rdata = 32'(region_base_r[region_idx][ADDR_W-1:32]);
             2'd2: begin
-              o_prdata = {
+              rdata = {
                 region_valid_r[region_idx],
                 15'd0,
                 1'b0,
@@ -498,33 +510,33 @@ module ehn_ras_csr
                 region_size_r[region_idx]
               };
             end
-            default: o_prdata = '0;
+            default: rdata = '0;
           endcase
         end
-        if (i_paddr[APB_AW-1:7] == ADDR_VB_ABSORB_ADDR[APB_AW-1:7]) begin
+        if (addr_r[APB_AW-1:7] == ADDR_VB_ABSORB_ADDR[APB_AW-1:7]) begin
           for (int v = 0; v < VB_TXN_IDS; v++) begin
-            if (i_paddr[6:3] == 4'(v)) begin
-              o_prdata = i_paddr[2] ? 32'({i_vb_absorb_addr[v], LINE_OFF_W'(0)} >> 32) :
+            if (addr_r[6:3] == 4'(v)) begin
+              rdata = addr_r[2] ? 32'({i_vb_absorb_addr[v], LINE_OFF_W'(0)} >> 32) :
                                       32'({i_vb_absorb_addr[v], LINE_OFF_W'(0)});
             end
           end
         end
-        if (i_paddr[APB_AW-1:8] == ADDR_ERR[APB_AW-1:8]) begin
+        if (addr_r[APB_AW-1:8] == ADDR_ERR[APB_AW-1:8]) begin
           for (int e = 0; e < ERR_SOURCES; e++) begin
             if (err_idx == 4'(e)) begin
-              case (i_paddr[3:2])
-                2'd0: o_prdata = {16'd0, rec_ovf_r[e], 5'd0, rec_sev_r[e], rec_valid_r[e]};
-                2'd1: o_prdata = rec_addr_r[e][31:0];
-                2'd2: o_prdata = 32'(rec_addr_r[e][ADDR_W-1:32]);
-                default: o_prdata = rec_info_r[e];
+              case (addr_r[3:2])
+                2'd0: rdata = {16'd0, rec_ovf_r[e], 5'd0, rec_sev_r[e], rec_valid_r[e]};
+                2'd1: rdata = rec_addr_r[e][31:0];
+                2'd2: rdata = 32'(rec_addr_r[e][ADDR_W-1:32]);
+                default: rdata = rec_info_r[e];
               endcase
             end
           end
         end
-        if ((i_paddr[APB_AW-1:8] == ADDR_CE_COUNT[APB_AW-1:8]) && (i_paddr[7:6] == 2'd0)) begin
+        if ((addr_r[APB_AW-1:8] == ADDR_CE_COUNT[APB_AW-1:8]) && (addr_r[7:6] == 2'd0)) begin
           for (int c = 0; c < CE_SOURCES; c++) begin
             if (word_lo == 4'(c)) begin
-              o_prdata = 32'(ce_count_r[c]);
+              rdata = 32'(ce_count_r[c]);
             end
           end
         end
@@ -532,7 +544,17 @@ module ehn_ras_csr
     endcase
   end
 
-  assign o_pready  = ready_r;
+  // Register the read data in the first access cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rdata_r <= '0;
+    end else if (read_wait_r) begin
+      rdata_r <= rdata;
+    end
+  end
+
+  assign o_prdata  = rdata_r;
+  assign o_pready  = ready_r && !read_wait_r;
   assign o_pslverr = mode_refused;
 
   // Configuration out
@@ -589,7 +611,15 @@ module ehn_ras_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> write);
 
   a_ready_stays :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> o_pready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ready_r |=> ready_r);
+
+  a_read_one_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable && !i_pwrite && !o_pready |=> o_pready);
+
+  a_write_no_wait :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_psel && i_penable && i_pwrite |-> o_pready);
 
   a_setup_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

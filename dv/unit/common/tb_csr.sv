@@ -93,9 +93,10 @@ module tb_csr;
     end
   endtask
 
-  // One APB transfer with no wait state
+  // One APB transfer, counting its wait states
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] data,
                      output logic [31:0] rdata, output logic error);
+    int waits;
     @(negedge clk);
     psel = 1'b1;
     penable = 1'b0;
@@ -105,9 +106,17 @@ module tb_csr;
     pstrb = 4'hf;
     @(negedge clk);
     penable = 1'b1;
+    waits   = 0;
     #1;
+    while (!pready) begin
+      @(negedge clk);
+      waits++;
+      #1;
+    end
     rdata = prdata;
     error = pslverr;
+    check(waits == (write ? 0 : 1), $sformatf(
+          "%s of %h took %0d wait states", write ? "write" : "read", addr, waits));
     @(negedge clk);
     psel = 1'b0;
     penable = 1'b0;
