@@ -770,8 +770,9 @@ and pLRU entry (the 4 banks of each tag array in parallel) and writes each as in
 - A reset in mid-traffic ends every transaction without a response. The partner is reset with the slice, so
   no flit or credit from before the reset is valid afterwards.
 - No port accepts a transfer while the slice is in reset. PREADY is low during reset and in the first cycle
-  after it, so an APB access may start (its setup phase) in that first cycle and completes in its access
-  phase.
+  after it, so an APB access may start (its setup phase) in that first cycle. It then completes with the
+  timing given under Access in the Registers section (a write in its first access cycle, a read after one
+  wait state).
 
 Registers
 ---------

@@ -8,11 +8,14 @@ gives the same offsets and fields.
 Access
 ------
 
-A transfer completes in its access phase with no wait states. PREADY is low
-while the slice is in reset and in the first cycle after reset, so an access
-that starts then waits one cycle. Writes honour PSTRB byte by byte. PPROT is
-ignored. An address that no register uses reads as zero and ignores writes
-without an error.
+A write completes in its first access cycle, so it takes two cycles. A read
+has one wait state, in which PREADY is low while the read data is registered,
+so it takes three cycles and PRDATA is valid in its second access cycle. The
+value read is the one the register held in the first access cycle.
+PREADY is also low while the slice is in reset and in the first cycle after
+reset, so a transfer may start its setup phase in that cycle and keeps the
+timing above. Writes honour PSTRB byte by byte. PPROT is ignored. An address
+that no register uses reads as zero and ignores writes without an error.
 
 The registers that set the slice's behaviour are mode registers. You can
 write them only in the drained state. A mode write outside that state
