@@ -36,8 +36,8 @@ set_input_delay -clock i_clk -max [expr {0.40 * $clock_period}] $strap_inputs
 set_input_delay -clock i_clk -min 20 $strap_inputs
 
 # APB
-# The read data is decoded from the address in the access phase, so the
-# bridge gets 30% at each end and the decode keeps the rest.
+# The bridge gets 30% at each end. Reads are decoded from the address
+# captured in the setup phase and the read data leaves a register.
 set_input_delay -clock i_clk -max [expr {0.30 * $clock_period}] $apb_inputs
 set_input_delay -clock i_clk -min 20 $apb_inputs
 set_output_delay -clock i_clk -max [expr {0.30 * $clock_period}] $apb_outputs
