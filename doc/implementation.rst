@@ -66,7 +66,7 @@ Every port except the clock has its own maximum and minimum delay:
 Ports                                 In max    In min    Out max   Out min   Basis
 ===================================== ========= ========= ========= ========= ==========================================
 mesh flits, valids and credits        696       20        696       −10       a partner flop, 40% of the period each side
-``o_err_irq``, ``o_obs_vb_*``                             696       −10       as the mesh
+``o_err_irq``                                              696       −10       as the mesh
 ``i_rst_n``                           522       20                            30% for the reset synchronizer and route
 ``i_node_id``, ``i_slice_idx``        696       20                            as the mesh (not timed, see below)
 APB                                   522       20        522       −10       30% each side, the rest for the read decode
@@ -93,57 +93,67 @@ the rest.
 Results
 -------
 
-These figures were measured by ``make synth``. The SLC is a bypass in the present RTL, so ``ehn_slc``
-maps to no cells. The top level's own cells are buffers between output ports that carry the same net (the
-four snoop-filter banks share their write data) and tie cells for the SLC array ports.
+These figures were measured by ``make synth`` on the present RTL, with the system-level cache built. The top
+level's own cells are buffers between output ports that carry the same net (the four snoop-filter banks share
+their write data).
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      8,890     1,345.5
-ehn_ingress   35,160    4,628.4
-ehn_tracker   100,360   13,424.7
-ehn_tagpipe   20,373    3,066.7
-ehn_sf        39,577    5,453.8
-ehn_slc       0         0.0
-ehn_snoop     36,537    5,016.1
-ehn_databuf   26,849    3,792.8
-ehn_memif     25,991    3,742.8
-ehn_ras_csr   7,901     1,055.3
-top level     10,072    748.0
-**Total**     311,710   42,274.0
+ehn_link      8,902     1,338.7
+ehn_ingress   35,816    4,713.5
+ehn_tracker   116,408   15,319.7
+ehn_tagpipe   34,247    5,014.1
+ehn_sf        42,202    5,831.7
+ehn_slc       41,865    6,296.0
+ehn_snoop     46,110    6,233.2
+ehn_databuf   45,152    6,448.1
+ehn_memif     26,678    3,748.9
+ehn_ras_csr   9,488     1,272.6
+ehn_err_merge 1,198     181.1
+top level     8,318     628.2
+**Total**     416,802   57,093.5
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       57,485
-worst setup slack                               −126.4 ps
-total negative setup slack                      −677.9 ps
-failing endpoints                               11
-worst setup slack from ``i_rst_n``              +17.4 ps
-worst setup slack, layout estimate              +2 ps
+registers                                       77,747
+worst setup slack                               −284.7 ps
+total negative setup slack                      −29,996.1 ps
+failing endpoints                               415
+worst setup slack from ``i_rst_n``              −20.8 ps
+worst setup slack, layout estimate              +1 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
 Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
-slack of another by up to about 100 ps between runs.
+slack of another by up to about 100 ps between runs. Two runs on nearly the same RTL this week gave 36 and
+415 failing endpoints.
 
 The failing endpoints fall into these groups. Each row gives the worst path of its group:
 
-======== ======= ===================================== =========================================
-Slack    Levels  Start                                 End
-======== ======= ===================================== =========================================
-−126.4   24      ``u_sf`` ``u_vb.free_line_r``         ``u_databuf`` ``u_pool.take_line_r``
-−49.8    30      ``u_tracker`` entry ``state_r``       ``u_tracker`` ``u_res_arb.above_last_r``
-−15.0    21      ``i_db_rdata``                        ``u_databuf`` ``u_tx.slot_r``
-−7.6     28      ``u_tracker`` entry ``state_r``       ``u_tracker`` ``u_req_arb.above_last_r``
-======== ======= ===================================== =========================================
+======== ======= ============================================= =========================================
+Slack    Levels  Start                                         End
+======== ======= ============================================= =========================================
+−284.7   33      ``u_slc`` tag ``syndrome_s3_r`` (S3)          ``u_tagpipe`` ``s4_look_r`` (S4)
+−213.9   27      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
+−115.9   22      ``i_db_rdata``                                ``u_databuf`` SLC port ``check_syndrome_r``
+−59.6    23      ``u_snoop`` gather ``done_r``                 ``u_sf`` victim buffer ``absorb_addr_r``
+−58.6            ``u_snoop`` gather ``complete_r``             ``u_snoop`` gather ``done_valid_r``
+−11.1            ``u_tracker`` entry ``dbid_pend_r``           ``u_ingress`` ``owed_r``
+======== ======= ============================================= =========================================
 
-Levels count the cells between the start register or port and the end register. These paths are to be
-shortened in the RTL. The clock period and the port budgets stay as given.
+Levels count the cells between the start register or port and the end register, where the report gives
+the full path. The first three groups are the SLC's new paths: the tag decode and hit compare from S3 into S4, the decision
+from S4 into S5, and the check of a data-buffer line read for the SLC. The victim-buffer absorbing records and
+the gather's done path are new this week as well. These paths are to be shortened in the RTL. The clock period
+and the port budgets stay as given.
+
+``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
+libraries. It has not been run on the present RTL.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
