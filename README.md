@@ -101,8 +101,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 319 of 346 single-bit errors counted, 24 of 25 double-bit errors logged | every one counted and logged | `make test-top-recovery` (fails, see below) |
-| cells, full build | SYNTH_CELLS | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | SYNTH_WNS | ≥ 0 | `make synth` |
+| cells, full build | 416,802 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −284.7 ps | ≥ 0 | `make synth` |
 
 The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.4 % of cycles. The DCT snoop latency is not measured, because DCT is not built.
@@ -135,7 +135,11 @@ Each line gives the issue and its reason.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Setup timing misses 1,739 ps at the slow corner (`make synth`): SYNTH_FAILS
+- Setup timing misses 1,739 ps at the slow corner by 284.7 ps on 415 endpoints (`make synth`). Most are the
+  SLC's new paths (the tag decode from S3 into S4 at −284.7 ps, the decision from S4 into S5 at −213.9 ps, the
+  data-buffer line check for the SLC at −115.9 ps). Outside them, the victim buffer's absorbing records miss by
+  59.6 ps, the snoop gather's done register by 58.6 ps and one tracker-to-ingress path by 11.1 ps.
+  `doc/implementation.rst` lists the groups.
 - The register block's branch coverage was 80.9 %, below the 90 % target, in the last `make coverage` run,
   which was made before the SLC was connected. Coverage has not been measured on this build and does not run
   in CI.
