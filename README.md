@@ -100,7 +100,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | outbound DAT beats per cycle, 32 RN-F, 70/30, SLC-resident (seed 82) | 0.947 | ≥ 0.85 | `make test-top-throughput` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
-| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 319 of 346 single-bit errors counted, 24 of 25 double-bit errors logged | every one counted and logged | `make test-top-recovery` (fails, see below) |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 318 flips injected, 269 corrections counted, 21 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` (fails, see below) |
 | cells, full build | 416,802 | | `make synth` |
 | worst setup slack at 1,739 ps, slow corner | −284.7 ps | ≥ 0 | `make synth` |
 
@@ -121,10 +121,12 @@ Each line gives the issue and its reason.
   with NDERR (`test-top-stash-declined-with-own-request` fails). The exclusive monitor and the atomic ALU
   (`ehn_atomic`) are built and pass their unit tests, but are not connected.
 - `test-top-recovery` fails. Single-bit errors in pLRU reads are counted only when the pass writes the entry
-  back (121 of 145 counted in seed 97), one pLRU double-bit error of 9 was not logged, and 3 of 61
-  single-bit errors in data-buffer granules that the read did not use were not counted. With seed 98 the
-  slice hangs after `DEGRADE_CLEAR` while the scrubber runs (16 CleanInvalids never complete). It was also
-  seen that 19 of 71 corrected SF rows were not written back.
+  back (92 counted against 118 injected in seed 97), one pLRU double-bit error of 12 was not logged, and one
+  single-bit error in a data-buffer granule that the read did not use was not counted (40 of 41).
+  Seed 98 (not a make target) fails the same way (48 of 73 pLRU errors counted). On an earlier build of this
+  week the same seed hung after `DEGRADE_CLEAR` while the scrubber ran. On the landed RTL it completes, and the
+  cause was not found. Once a set is degraded, the seed's throughput drops to about half.
+  In an earlier run, 19 of 71 corrected SF rows were seen not to be written back.
 - A memory read answered with RespErr DERR but unpoisoned data is allocated in the SLC as good data, so a
   later hit returns it with OK. The fill pass does not see the memory response. Found by reading the RTL; no
   test covers it.
