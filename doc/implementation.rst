@@ -130,8 +130,8 @@ The setup slack is timed on the netlist as written, under an ideal clock, with w
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
 Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
-slack of another by up to about 100 ps between runs. Two runs on nearly the same RTL this week gave 36 and
-415 failing endpoints.
+slack of another by up to about 100 ps between runs. Two runs on nearly the same RTL gave 36 and 415 failing
+endpoints.
 
 The failing endpoints fall into these groups. Each row gives the worst path of its group:
 
@@ -148,8 +148,7 @@ Slack    Levels  Start                                         End
 
 Levels count the cells between the start register or port and the end register, where the report gives
 the full path. The first three groups are the SLC's new paths: the tag decode and hit compare from S3 into S4, the decision
-from S4 into S5, and the check of a data-buffer line read for the SLC. The victim-buffer absorbing records and
-the gather's done path are new this week as well. These paths are to be shortened in the RTL. The clock period
+from S4 into S5, and the check of a data-buffer line read for the SLC. These paths are to be shortened in the RTL. The clock period
 and the port budgets stay as given.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell

@@ -123,8 +123,8 @@ Each line gives the issue and its reason.
 - `test-top-recovery` fails. Single-bit errors in pLRU reads are counted only when the pass writes the entry
   back (92 counted against 118 injected in seed 97), one pLRU double-bit error of 12 was not logged, and one
   single-bit error in a data-buffer granule that the read did not use was not counted (40 of 41).
-  Seed 98 (not a make target) fails the same way (48 of 73 pLRU errors counted). On an earlier build of this
-  week the same seed hung after `DEGRADE_CLEAR` while the scrubber ran. On the landed RTL it completes, and the
+  Seed 98 (not a make target) fails the same way (48 of 73 pLRU errors counted). On an earlier build the
+  same seed hung after `DEGRADE_CLEAR` while the scrubber ran. On the present RTL it completes, and the
   cause was not found. Once a set is degraded, the seed's throughput drops to about half.
   In an earlier run, 19 of 71 corrected SF rows were seen not to be written back.
 - A memory read answered with RespErr DERR but unpoisoned data is allocated in the SLC as good data, so a
