@@ -117,21 +117,21 @@ Field                       Meaning
 qos                         QoS value. The slice's QoS class is qos[3:2].
 tgt_id, src_id              target and source node IDs
 txn_id                      transaction ID chosen by the sender of the request or snoop
-return_nid, return_txn_id   REQ to memory: where memory returns data for a direct transfer (later builds)
+return_nid, return_txn_id   REQ to memory: where memory returns data for a direct transfer
 stash_nid, stash_nid_valid  REQ: stash target (later builds)
 opcode                      see the opcode tables
 size                        log2 of the access size in bytes; 6 for whole-line requests
 addr                        REQ: 48-bit physical address; SNP: address bits 47:3
 allow_retry                 REQ: 1 for a first attempt, 0 for a request sent with a P-credit
 pcrd_type                   REQ, RSP: P-credit class (the QoS class)
-excl, lpid                  REQ: exclusive access and logical processor ID (later builds)
+excl, lpid                  REQ: exclusive access and logical processor ID
 exp_comp_ack                REQ: the requester will send CompAck
-atomic_op                   REQ: operation of AtomicStore and AtomicLoad (later builds)
+atomic_op                   REQ: operation of AtomicStore and AtomicLoad
 resp_err                    OK 0, EXOK 1, DERR 2, NDERR 3
 resp                        bit 2 is PassDirty, bits 1:0 the state: I 0, SC 1, UC or UD 2, SD 3
-fwd_state                   RSP: state forwarded by a DCT snoop (later builds)
+fwd_state                   RSP: state forwarded by a DCT snoop
 dbid                        RSP, DAT: the data-buffer ID of the completer
-fwd_nid, fwd_txn_id         SNP: where a forwarding snoop sends data (later builds)
+fwd_nid, fwd_txn_id         SNP: where a forwarding snoop sends data
 ret_to_src                  SNP: the snooped cache must return data to the slice if it holds the line
 do_not_go_to_sd             SNP: not used by the slice, always 0
 home_nid                    DAT: the slice's node ID in CompData
@@ -238,11 +238,13 @@ Legal requests by role:
 
 - An RN-F may send every opcode of this page.
 - An RN-I or RN-D may send ReadNoSnp, ReadOnce, WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull,
-  WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid and (in later builds) the atomic and stash requests.
+  WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid, the atomic requests and the stash requests.
 
-In this build, exclusive requests (``excl = 1``), atomics and the stash requests are not yet served. They are
-completed through the error flow with NDERR and are listed as known issues. A request with an opcode that
-this page does not define is illegal and gets Comp with NDERR.
+Exclusive requests are ReadClean, ReadShared, ReadNotSharedDirty and ReadNoSnp (exclusive loads), and
+CleanUnique, WriteNoSnpFull and WriteNoSnpPtl (exclusive stores), with ``excl = 1`` from an RN-F. Any other
+request with ``excl = 1``, and every exclusive request from an RN-I or RN-D, is illegal. The stash requests are
+not yet served. They are completed through the error flow with NDERR and are listed as known issues. A request
+with an opcode that this page does not define is illegal and gets Comp with NDERR.
 
 Caches use the states I, SC, SD, UC, UCE and UD with the slice in this build. The partial dirty state UDP,
 and with it SnpRespDataPtl, is not yet supported, and a cache must not enter it.
@@ -250,8 +252,8 @@ and with it SnpRespDataPtl, is not yet supported, and a cache must not enter it.
 Exclusive monitor and atomic operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The rules below fix the exclusive monitor and the atomic arithmetic that the slice will apply when it serves
-these requests. They are built and tested as a unit (``ehn_atomic``), which is not yet connected in this build.
+The exclusive monitor is the point-of-coherence monitor of the slice. The atomic arithmetic runs in the slice's
+near-data ALU.
 
 The monitor has 64 slots, one per logical processor, numbered {RN-F index, ``lpid[0]``}. Each slot is empty or
 holds one line. Reset empties every slot. Requests take effect in the slice's order, so two exclusive stores to
@@ -267,6 +269,24 @@ one line are decided one after the other.
 - Every other store that reaches the slice (WriteUnique, WriteNoSnp and the atomics) and every grant of unique
   ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for an atomic)
   empties every slot holding the line. Copy-backs and evictions change no slot.
+
+The monitor's outcome shows in the completion:
+
+========================= ===========================================================================
+Exclusive request         Completion
+========================= ===========================================================================
+exclusive load            the flow of the non-exclusive request, with RespErr EXOK on CompData
+CleanUnique, passed       the CleanUnique flow, Comp UC with EXOK
+CleanUnique, failed       no snoop and no change to the snoop filter. Comp SC with OK, and the
+                          requester keeps the state it holds
+WriteNoSnp, passed        the WriteNoSnp flow, with EXOK on CompDBIDResp (or on Comp after DWT)
+WriteNoSnp, failed        no snoop. CompDBIDResp with OK, the data is accepted and dropped, and memory
+                          and the SLC are not written
+========================= ===========================================================================
+
+The slice decides an exclusive store when the request is at the head of its line's chain, so the outcome
+already holds when its request pass decides the flow. A poisoned or DERR data response to an exclusive load
+carries DERR instead of EXOK, and the slot is still set.
 
 Atomic operations are little-endian and naturally aligned, so an operand never crosses a 32-byte beat.
 AtomicStore, AtomicLoad and AtomicSwap take 1, 2, 4 or 8 bytes, and AtomicCompare takes 2, 4, 8 or 16 bytes of
@@ -424,6 +444,18 @@ the data instead (see `System-level cache`_), and where a flow writes memory, an
 ``MakeInvalid``
   SnpMakeInvalid to every other listed cache. The entry becomes invalid. Comp I.
 
+``AtomicStore``, ``AtomicLoad``, ``AtomicSwap``, ``AtomicCompare``
+  The requester must not hold the line, and a listing of it is dropped. DBIDResp with DBID = the tracker
+  entry. SnpUnique to every other listed cache, with ``ret_to_src = 1`` for the owner, and a memory read (or
+  SLC hit) in parallel when no owner is listed, or after the owner has returned no data. The requester sends
+  one NonCopyBackWrData beat (``data_id`` = address bit 5) with the operand bytes. Once the line and the
+  operand are both in, the ALU computes the new line. AtomicLoad, AtomicSwap and AtomicCompare then get
+  CompData I whose beat ``data_id`` holds the old value at the operand's bytes and zero elsewhere, and whose
+  other beat is zero. AtomicStore gets Comp I. The new line is written to the SLC when the line hits there
+  (it becomes dirty), otherwise to memory as a full-line write. The snoop-filter entry becomes invalid and
+  every monitor slot holding the line is emptied. A request whose size, alignment or byte enables break the
+  rules above writes nothing and completes with NDERR.
+
 Rules settled by the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -451,6 +483,71 @@ The Murphi model of the protocol (``doc/models.rst``) needed the rules below. Th
   the mark, because the snoop filter cannot tell SD from UD.
 
 The model's rules for DCT and stash are recorded in ``doc/models.rst`` and apply when those flows are built.
+
+Direct transfers
+~~~~~~~~~~~~~~~~
+
+Direct transfers let data bypass the slice. Each is switched by its bit of ``DIRECT_CTRL`` (``DCT_EN``,
+``DMT_EN``, ``DWT_EN``), which changes only in the drained state. None is used for a line in a fenced SLC set or
+while the whole SLC is fenced, in a degraded set or while whole-filter broadcast is selected, for an exclusive
+or atomic request, or in the error flow.
+
+*DCT.* Where a read's flow snoops a listed owner other than the requester with ``ret_to_src = 1``, and no other
+cache is snooped, the slice sends a forwarding snoop instead. So ReadUnique uses DCT only when the owner is the
+only other listed holder.
+
+============================== ================================================================
+Request                        Forwarding snoop to the owner
+============================== ================================================================
+ReadNoSnp, ReadOnce            SnpOnceFwd
+ReadClean                      SnpCleanFwd
+ReadShared, ReadNotSharedDirty SnpSharedFwd or SnpNotSharedDirtyFwd when the line is unique,
+                               SnpCleanFwd when it is owned-shared
+ReadUnique                     SnpUniqueFwd
+============================== ================================================================
+
+The snoop's TxnID is the tracker entry, ``fwd_nid`` the requester's node ID and ``fwd_txn_id`` its TxnID. An
+owner that holds the line forwards it: it sends two CompData beats to ``fwd_nid`` with TxnID = ``fwd_txn_id``,
+DBID = the snoop's TxnID, ``home_nid`` = the slice and resp = the forwarded state, and answers the slice with
+SnpRespFwded, resp = its own final state and ``fwd_state`` = the forwarded state. An owner that no longer holds
+the line answers SnpResp I, and the slice then serves the request itself as for an owner that returned no data.
+
+================= ==============================================================================
+Snoop             Legal SnpRespFwded (owner's final state, forwarded state)
+================= ==============================================================================
+SnpOnceFwd        (UC, I), (SC, I), (SD, I). A UD owner keeps UD and answers SD
+SnpCleanFwd       (SD, SC) from a dirty owner, (SC, SC) or (I, SC) from a clean one
+SnpSharedFwd,     as SnpCleanFwd, and a UD owner that is the only holder may instead pass the
+SnpNotSharedDirty dirty line and invalidate: (I, UD_PD). A UC owner may answer (I, UC)
+Fwd
+SnpUniqueFwd      (I, UC) from a clean owner, (I, UD_PD) from a dirty one
+================= ==============================================================================
+
+The slice sends no completion for a forwarded read. It updates the snoop filter from SnpRespFwded (the owner by
+its final state, the requester by the forwarded state, which is not listed for a forwarded I) and retires
+after SnpRespFwded and, where it was asked for, the requester's CompAck, whose TxnID is the tracker entry.
+
+*DMT.* A read that takes its data from memory uses DMT when the SLC misses, the data is not allocated in the
+SLC, no snoop of the request is outstanding, and the grant is UC (a read from an RN-F with no other cache
+listed) or I (ReadNoSnp, ReadOnce). The memory read carries the tracker entry as TxnID, ``return_nid`` = the
+requester's node ID and ``return_txn_id`` = its TxnID. Memory sends two CompData beats with resp UC to
+``return_nid``, TxnID = ``return_txn_id``, DBID = the read's TxnID and ``home_nid`` = the slice, with its own
+RespErr and poison, and sends ReadReceipt with the read's TxnID to the slice. The requester of ReadNoSnp or
+ReadOnce takes resp UC as I. Memory returns the data as it was when it sent ReadReceipt. The slice retires
+the entry after ReadReceipt and, where it was asked for, the requester's CompAck (TxnID = the tracker entry).
+A read whose ``return_nid`` is the slice's own node ID is not direct.
+
+*DWT.* WriteUniqueFull and WriteNoSnpFull, and WriteUniquePtl and WriteNoSnpPtl with no owner listed, use DWT
+when the SLC misses and the data is not allocated in the SLC. The slice sends no DBIDResp. Its memory write
+(WriteNoSnpFull or WriteNoSnpPtl) carries the tracker entry as TxnID, ``return_nid`` = the requester's node
+ID and ``return_txn_id`` = its TxnID. Memory sends DBIDResp to the requester (TxnID = ``return_txn_id``,
+DBID = memory's), the requester sends its NonCopyBackWrData to the memory node with TxnID = that DBID, and
+memory sends Comp with the write's TxnID to the slice once the data is written. After that Comp and every snoop
+answer, the slice sends Comp I to the requester with DBID = the tracker entry, and the CompAck follows if it
+was asked for. Poisoned write data reaches memory unchanged.
+
+Memory operations to a line keep the order of `Memory side`_ whether direct or not: a direct read has
+completed at its ReadReceipt, a direct write at its Comp.
 
 Error flow
 ~~~~~~~~~~
@@ -519,9 +616,12 @@ full tracker                              RetryAck and P-credits, see `Retry and
 full victim buffer, data buffer or        the request pass that needs the resource takes none of them and is
 memory queue                              replayed when the resource frees. The oldest waiting request gets the
                                           first freed resource
-two exclusive stores to one line          later builds: served in order. The first passes if its monitor slot
+two exclusive stores to one line          served in order. The first passes if its monitor slot
                                           holds the line, and clears every other slot holding it, so the second
                                           fails
+DMT read returning poison while a write   the write waits in the line's chain until the read has retired. The
+to the line waits                         reader gets memory's poisoned beats with DERR directly from memory, and
+                                          the write is then served and overwrites the poisoned data as usual
 memory operations to one line             in order: a read or write to a line waits until every older memory
                                           operation to that line has completed, posted writes included
 ========================================= ========================================================================
@@ -704,8 +804,10 @@ Watchdog expiry
 
 Each tracker entry has a watchdog. When it expires, the entry's address and state are logged and the interrupt
 is raised, and the entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response
-that is already due is still sent. If no completion has been sent or is due, the entry completes its requester
-with RespErr NDERR:
+that is already due is still sent. If no completion has been sent or is due, and no data can still reach the
+requester from elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a
+DMT read or a forwarding snoop has been sent, until SnpResp without forwarding has shown otherwise. Such an
+entry completes nobody and only logs, interrupts and absorbs.
 
 ========================================== ===========================================================
 Request                                    Completion on expiry
@@ -740,20 +842,6 @@ The following are dropped and logged in the protocol error record:
 - a SnpResp or snoop data whose TxnID names no open gather, which includes every response to a TxnID that an
   absorbing victim record or an absorbing tracker entry holds. Snoop data for such a TxnID is written into no
   data-buffer line.
-
-Planned error handling
-~~~~~~~~~~~~~~~~~~~~~~
-
-The following rules are part of the specification and are not built yet.
-
-- A fenced SLC set never uses a direct memory transfer (DMT) for a read, nor a direct write transfer (DWT) for
-  a partial write, so that the data passes through the data buffer and is poisoned there.
-- Once a DMT read or a forwarding (DCT) snoop has been sent, an expired entry does not complete its requester
-  unless a response has shown that no data was forwarded. It only logs, interrupts and stays as an absorbing
-  entry.
-- A failed exclusive store sets its monitor slot to the line, so that a retry can pass unless another store
-  clears the slot first. This covers an exclusive load that hit in the requester's own cache and never reached
-  the slice.
 
 Reset
 -----
