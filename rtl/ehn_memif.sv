@@ -510,7 +510,7 @@ module ehn_memif
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done};
+  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done, i_cmd.direct, i_cmd.return_nid, i_cmd.return_txn_id};
 
   // Assertions
   a_rd_slot_free :

@@ -423,6 +423,8 @@ package ehn_pkg;
     resp_t data_resp;
     rnf_idx_t data_src;
     resp_err_e resp_err;
+    logic fwded;  // SnpRespFwded: the owner sent the data to the requester
+    resp_t fwd_state;
   } snp_result_t;
 
   // Result of an inbound write-data message
@@ -468,6 +470,11 @@ package ehn_pkg;
     logic wdata_valid;
     wdata_result_t wdata;
     logic [3:0] lacked;
+    logic monitor_done;  // exclusive store decided by the monitor
+    logic exok;
+    logic alu_done;  // atomic computed in the data buffer
+    logic alu_derr;
+    logic alu_malformed;
   } pass_req_t;
 
   // Resources a pass may lack
@@ -503,6 +510,12 @@ package ehn_pkg;
     logic slc_lock;
     way_t slc_way;
     logic exp_slc;  // wait for the SLC data access of this pass
+    logic direct;  // DMT read or DCT snoop sent: the slice sends no completion
+    logic dwt;  // DWT write sent: no DBIDResp, Comp after memory's Comp
+    logic exp_monitor;  // replay once the monitor has decided the exclusive store
+    logic exp_alu;  // wait for the atomic's data-buffer compute
+    logic has_operand;
+    db_line_t operand_line;  // atomic operand line, written by NonCopyBackWrData
   } pass_out_t;
 
   // Snoop command (tag pipe or victim buffer to snoop engine)
@@ -533,6 +546,9 @@ package ehn_pkg;
     trk_id_t trk;
     line_addr_t addr;
     db_line_t line;
+    logic direct;  // DMT read or DWT write for the entry's requester
+    node_id_t return_nid;
+    txn_id_t return_txn_id;
   } mem_cmd_t;
 
   // Victim entry moved out of the SF (tag pipe to snoop filter)
@@ -605,6 +621,25 @@ package ehn_pkg;
     logic derr;
     logic malformed;
   } alu_rsp_t;
+
+  // Atomic compute on two data-buffer lines (tag pipe to data buffer). The old
+  // beat is read from the line, the operand beat from the operand line. The new
+  // beat is written back to the line, the old value to the operand line.
+  typedef struct packed {
+    trk_id_t trk;
+    req_op_e opcode;
+    atomic_op_e op;
+    logic [2:0] size;
+    logic [5:0] offset;
+    db_line_t line;
+    db_line_t operand_line;
+  } alu_cmd_t;
+
+  typedef struct packed {
+    trk_id_t trk;
+    logic derr;
+    logic malformed;
+  } alu_done_t;
 
   // Outbound data send (tracker or memif to data buffer)
   typedef struct packed {

@@ -212,6 +212,9 @@ module ehn_tagpipe_dispatch
   assign o_mem.trk = i_s5.pass.trk;
   assign o_mem.addr = s5_slc_wr ? s5_act_r.slc_wb_addr : i_s5.pass.addr;
   assign o_mem.line = s5_slc_wr ? s5_slc_line : s5_entry_line;
+  assign o_mem.direct = 1'b0;
+  assign o_mem.return_nid = '0;
+  assign o_mem.return_txn_id = '0;
 
   // Mark the line of a partial memory write in a fenced set, so that the data buffer
   // poisons the granules that the write does not cover whole
