@@ -1588,6 +1588,14 @@ module tb_tracker;
         f.opcode = RSP_COMP_ACK;
         f.src_id = node_id_t'($urandom_range(127));
         f.txn_id = txn_id_t'($urandom_range(255));
+
+        // Keep a stray CompAck off entries whose request has not yet shown its entry,
+        // because one from the same requester would be taken as its CompAck
+        foreach (active[i]) begin
+          if (reqs[active[i]].trk < 0 && reqs[active[i]].a.src_id == f.src_id) begin
+            f.txn_id = txn_id_t'(N + $urandom_range(255 - N));
+          end
+        end
       end
       rsp_valid <= 1'b1;
       rsp <= f;
