@@ -9,6 +9,9 @@ rtl/ehn_secded_dec.sv
 rtl/ehn_link.sv
 rtl/ehn_ingress.sv
 rtl/ehn_tracker_arb.sv
+rtl/ehn_tracker_issue.sv
+rtl/ehn_tracker_tx.sv
+rtl/ehn_tracker_resp.sv
 rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 rtl/ehn_tagpipe_plru.sv

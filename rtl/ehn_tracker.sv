@@ -112,12 +112,6 @@ module ehn_tracker
   way_t slc_way[N];
   err_rpt_t wdog_err[N];
 
-  // Grant indices of the arbiters, which the tracker does not use
-  trk_id_t unused_req_idx;
-  trk_id_t unused_res_idx;
-  trk_id_t unused_rsp_idx;
-  trk_id_t unused_send_idx;
-
   // Entry controls
   entry_vec_t alloc_en;
   entry_vec_t set_next;
@@ -267,132 +261,34 @@ module ehn_tracker
   assign new_go = new_valid_r && !new_link && !new_vb_wait && !new_absorb_r;
   assign set_next = pred;
 
-  // Request port: replays oldest first, then requests round-robin
-  logic preq_off_valid_r;
-  pass_req_t preq_off_r;
-  logic fresh_go;
-  logic preq_take;
-  logic preq_load;
+  // Request and result passes
   entry_vec_t replay_pick;
-  entry_vec_t req_grant;
-  logic req_any;
-  logic req_advance;
-  entry_vec_t preq_pick;
-  pass_req_t preq_pick_pass;
 
-  assign fresh_go = new_go && !preq_off_valid_r;
-  assign o_preq_valid = preq_off_valid_r || fresh_go;
-  assign o_preq = preq_off_valid_r ? preq_off_r : fresh_r;
-  assign preq_take = o_preq_valid && i_preq_ready;
-  assign preq_load = !preq_off_valid_r || preq_take;
   assign replay_pick = oldest(replay_ready, elder);
 
-  ehn_tracker_arb #(
-      .N     (N),
-      .GROUPS(ARB_GROUPS)
-  ) u_req_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (req_ready),
-      .i_advance  (req_advance),
-      .o_valid    (req_any),
-      .o_grant    (req_grant),
-      .o_grant_idx(unused_req_idx)
+  ehn_tracker_issue #(
+      .N         (N),
+      .ARB_GROUPS(ARB_GROUPS)
+  ) u_issue (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_new_go      (new_go),
+      .i_new_id      (new_id_r),
+      .i_fresh       (fresh_r),
+      .i_req_ready   (req_ready),
+      .i_replay_ready(replay_ready),
+      .i_replay_pick (replay_pick),
+      .i_result_ready(result_ready),
+      .i_pass        (pass),
+      .o_offer_load  (offer_load),
+      .o_accept      (accept),
+      .o_preq_valid  (o_preq_valid),
+      .o_preq        (o_preq),
+      .i_preq_ready  (i_preq_ready),
+      .o_pres_valid  (o_pres_valid),
+      .o_pres        (o_pres),
+      .i_pres_ready  (i_pres_ready)
   );
-
-  assign preq_pick   = (|replay_ready) ? replay_pick : req_grant;
-  assign req_advance = preq_load && !(fresh_go && !i_preq_ready) && !(|replay_ready) && req_any;
-
-  always_comb begin
-    preq_pick_pass = '0;
-    for (int i = 0; i < N; i++) begin
-      preq_pick_pass = preq_pick_pass | (pass[i] & {$bits(pass_req_t) {preq_pick[i]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      preq_off_valid_r <= 1'b0;
-    end else if (fresh_go && !i_preq_ready) begin
-      preq_off_valid_r <= 1'b1;
-    end else if (preq_load) begin
-      preq_off_valid_r <= |preq_pick;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (fresh_go && !i_preq_ready) begin
-      preq_off_r <= fresh_r;
-    end else if (preq_load) begin
-      preq_off_r <= preq_pick_pass;
-    end
-  end
-
-  // Result port, round-robin
-  logic pres_off_valid_r;
-  pass_req_t pres_off_r;
-  logic pres_load;
-  entry_vec_t res_grant;
-  logic res_any;
-  pass_req_t pres_pick_pass;
-
-  assign o_pres_valid = pres_off_valid_r;
-  assign o_pres = pres_off_r;
-  assign pres_load = !pres_off_valid_r || i_pres_ready;
-
-  ehn_tracker_arb #(
-      .N     (N),
-      .GROUPS(ARB_GROUPS)
-  ) u_res_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (result_ready),
-      .i_advance  (pres_load),
-      .o_valid    (res_any),
-      .o_grant    (res_grant),
-      .o_grant_idx(unused_res_idx)
-  );
-
-  always_comb begin
-    pres_pick_pass = '0;
-    for (int i = 0; i < N; i++) begin
-      pres_pick_pass = pres_pick_pass | (pass[i] & {$bits(pass_req_t) {res_grant[i]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pres_off_valid_r <= 1'b0;
-    end else if (pres_load) begin
-      pres_off_valid_r <= res_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (pres_load) begin
-      pres_off_r <= pres_pick_pass;
-    end
-  end
-
-  // Mark offers and acceptances per entry
-  always_comb begin
-    offer_load = '0;
-    accept = '0;
-    if (fresh_go && !i_preq_ready) begin
-      offer_load[new_id_r] = 1'b1;
-    end else if (preq_load) begin
-      offer_load = preq_pick;
-    end
-    if (pres_load) begin
-      offer_load = offer_load | res_grant;
-    end
-    if (preq_take) begin
-      accept[o_preq.trk] = 1'b1;
-    end
-    if (o_pres_valid && i_pres_ready) begin
-      accept[o_pres.trk] = 1'b1;
-    end
-  end
 
   // Route outcomes and events to their entries
   logic ack_in;
@@ -505,142 +401,42 @@ module ehn_tracker
     end
   end
 
-  // Outbound RSP: entries round-robin, then alternate with ingress
-  logic txrsp_valid_r;
-  rsp_flit_t txrsp_r;
-  logic txrsp_trk_r;
-  trk_id_t txrsp_id_r;
-  logic last_ingress_r;
-  logic rsp_load_en;
-  entry_vec_t rsp_grant;
-  logic rsp_any;
-  logic ingress_turn;
-  logic pick_ingress;
-  logic rsp_advance;
-  rsp_flit_t rsp_pick;
-  rsp_flit_t irsp_flit;
+  // Responses and data sends
+  logic txrsp_valid;
 
-  assign rsp_load_en = !txrsp_valid_r || i_txrsp_ready;
-  assign ingress_turn = !rsp_any || !last_ingress_r;
-  assign pick_ingress = i_irsp_valid && ingress_turn;
-  assign o_irsp_ready = rsp_load_en && ingress_turn;
-  assign rsp_advance = rsp_load_en && rsp_any && !pick_ingress;
-  assign rsp_load = rsp_advance ? rsp_grant : '0;
-
-  ehn_tracker_arb #(
-      .N     (N),
-      .GROUPS(ARB_GROUPS)
-  ) u_rsp_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (rsp_want),
-      .i_advance  (rsp_advance),
-      .o_valid    (rsp_any),
-      .o_grant    (rsp_grant),
-      .o_grant_idx(unused_rsp_idx)
+  ehn_tracker_tx #(
+      .N         (N),
+      .ARB_GROUPS(ARB_GROUPS)
+  ) u_tx (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_node_id        (i_node_id),
+      .i_irsp_valid     (i_irsp_valid),
+      .i_irsp           (i_irsp),
+      .o_irsp_ready     (o_irsp_ready),
+      .i_rsp_want       (rsp_want),
+      .i_rsp            (rsp),
+      .o_rsp_load       (rsp_load),
+      .o_rsp_done       (rsp_done),
+      .o_txrsp_valid    (txrsp_valid),
+      .o_txrsp          (o_txrsp),
+      .i_txrsp_ready    (i_txrsp_ready),
+      .i_slc_in         (slc_in),
+      .i_slc_trk        (i_slc_done.trk),
+      .i_slc_en         (slc_en),
+      .i_send_want      (send_want),
+      .i_send_armed     (send_armed),
+      .i_send           (send),
+      .o_send_load      (send_load),
+      .o_send_done      (send_done),
+      .o_send_valid     (o_send_valid),
+      .o_send           (o_send),
+      .i_send_ready     (i_send_ready),
+      .i_send_done_valid(i_send_done_valid),
+      .i_send_done_tag  (i_send_done_tag)
   );
 
-  always_comb begin
-    rsp_pick = '0;
-    for (int i = 0; i < N; i++) begin
-      rsp_pick = rsp_pick | (rsp[i] & {$bits(rsp_flit_t) {rsp_grant[i]}});
-    end
-    rsp_pick.src_id = i_node_id;
-    irsp_flit = '0;
-    irsp_flit.tgt_id = i_irsp.tgt_id;
-    irsp_flit.src_id = i_node_id;
-    irsp_flit.txn_id = i_irsp.txn_id;
-    irsp_flit.opcode = i_irsp.opcode;
-    irsp_flit.pcrd_type = i_irsp.pcrd_type;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      txrsp_valid_r <= 1'b0;
-      txrsp_trk_r <= 1'b0;
-      last_ingress_r <= 1'b0;
-    end else if (rsp_load_en) begin
-      txrsp_valid_r <= pick_ingress || rsp_any;
-      txrsp_trk_r   <= !pick_ingress && rsp_any;
-      if (pick_ingress || rsp_any) begin
-        last_ingress_r <= pick_ingress;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rsp_load_en) begin
-      txrsp_r <= pick_ingress ? irsp_flit : rsp_pick;
-      txrsp_id_r <= encode(rsp_grant);
-    end
-  end
-
-  assign o_txrsp_valid = txrsp_valid_r;
-  assign o_txrsp = txrsp_r;
-
-  always_comb begin
-    rsp_done = '0;
-    if (txrsp_valid_r && i_txrsp_ready && txrsp_trk_r) begin
-      rsp_done[txrsp_id_r] = 1'b1;
-    end
-  end
-
-  // CompData sends, round-robin across entries. The SLC done of an armed read hit
-  // loads the send register directly, ahead of the arbiter, which then holds.
-  logic send_valid_r;
-  db_send_t send_r;
-  logic send_load_en;
-  entry_vec_t send_grant;
-  logic send_any;
-  db_send_t send_pick;
-  logic send_fast;
-  db_send_t send_fast_pick;
-
-  assign send_load_en = !send_valid_r || i_send_ready;
-  assign send_fast = slc_in && send_armed[i_slc_done.trk] && send_load_en;
-  assign send_fast_pick = send[i_slc_done.trk];
-  assign send_load = send_fast ? slc_en : (send_load_en ? send_grant : '0);
-
-  ehn_tracker_arb #(
-      .N     (N),
-      .GROUPS(ARB_GROUPS)
-  ) u_send_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (send_want),
-      .i_advance  (send_load_en && !send_fast),
-      .o_valid    (send_any),
-      .o_grant    (send_grant),
-      .o_grant_idx(unused_send_idx)
-  );
-
-  always_comb begin
-    send_pick = '0;
-    for (int i = 0; i < N; i++) begin
-      send_pick = send_pick | (send[i] & {$bits(db_send_t) {send_grant[i]}});
-    end
-    send_done = '0;
-    if (i_send_done_valid && i_send_done_tag < owner_t'(N)) begin
-      send_done[trk_id_t'(i_send_done_tag)] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      send_valid_r <= 1'b0;
-    end else if (send_load_en) begin
-      send_valid_r <= send_fast || send_any;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (send_load_en) begin
-      send_r <= send_fast ? send_fast_pick : send_pick;
-    end
-  end
-
-  assign o_send_valid = send_valid_r;
-  assign o_send = send_r;
+  assign o_txrsp_valid = txrsp_valid;
 
   // Retire one entry per cycle
   entry_vec_t retire_pick;
@@ -874,7 +670,7 @@ module ehn_tracker
 
   // Idle once no entry is busy and no retirement or response is still on its way
   // out. Absorbing entries with nothing left to send count as idle.
-  assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid_r &&
+  assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid &&
       !proto_valid_r && !close_valid_r;
 
   // Keep the age order of entries
@@ -992,36 +788,6 @@ module ehn_tracker
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc_valid |-> live != '1)
   else $error("allocation with no free entry");
 
-  a_preq_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_preq_valid && !i_preq_ready |=> o_preq_valid && $stable(
-      o_preq
-  ));
-
-  a_pres_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pres_valid && !i_pres_ready |=> o_pres_valid && $stable(
-      o_pres
-  ));
-
-  a_txrsp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_txrsp_valid && !i_txrsp_ready |=> o_txrsp_valid && $stable(
-      o_txrsp
-  ));
-
-  a_send_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_send_valid && !i_send_ready |=> o_send_valid && $stable(
-      o_send
-  ));
-
-  a_irsp_held :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_irsp_valid && !o_irsp_ready |=> i_irsp_valid && $stable(
-      i_irsp
-  ));
-
   a_outcome_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> live[i_out.trk]);
 
@@ -1046,25 +812,10 @@ module ehn_tracker
   a_retire_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel));
 
-  a_accepts_differ :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   preq_take && o_pres_valid && i_pres_ready |-> o_preq.trk != o_pres.trk);
-
   a_pred_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_match_r));
 
-  a_offer_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(preq_pick) && $onehot0(wake));
-
-  a_send_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(send_load));
-
-  a_pres_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_pres_valid |-> o_pres.kind == PASS_RESULT);
-
-  a_preq_kind :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_preq_valid |-> o_preq.kind != PASS_RESULT);
+  a_wake_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wake));
 
 endmodule

@@ -136,10 +136,6 @@ module ehn_tracker_entry
   db_line_t line_r;
   vb_id_t vb_idx_r;
   trk_id_t next_r;
-  rsp_op_e dbid_op_r;
-  resp_err_e dbid_err_r;
-  resp_t resp_r;
-  resp_err_e resp_err_r;
   way_t sf_way_r;
   way_t slc_way_r;
 
@@ -164,19 +160,12 @@ module ehn_tracker_entry
   logic ack_got_r;
   then_e then_r;
   logic has_line_r;
-  logic dbid_pend_r;
-  logic comp_pend_r;
-  logic cdata_pend_r;
-  logic cdata_busy_r;
-  logic rsp_busy_r;
   logic sf_lock_r;
   logic slc_lock_r;
   logic [11:0] wdog_count_r;
   logic wdog_fired_r;
   logic wdog_pend_r;
   logic [SLC_PEND_W-1:0] slc_pend_r;
-  logic comp_done_r;
-  logic dbid_done_r;
   logic absorb_r;
   logic released_r;
   logic releasing_r;
@@ -194,12 +183,19 @@ module ehn_tracker_entry
   logic live;
   logic slc_clear;
   logic cdata_now;
+  logic comp_now;
   logic rdata_op;
   logic wdata_op;
   logic expired;
   logic out_of_pipe;
   logic absorb_go;
   logic owe;
+  logic dbid_pend;
+  logic dbid_done;
+  logic comp_pend;
+  logic cdata_pend;
+  logic cdata_busy;
+  logic rsp_busy;
   logic absorb_cdata;
   logic absorb_dbid;
   logic absorb_comp;
@@ -220,6 +216,7 @@ module ehn_tracker_entry
   assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
       (then_r != THEN_COMPDATA || slc_clear) && !expired;
   assign cdata_now = run_then && (then_r == THEN_COMPDATA);
+  assign comp_now = run_then && (then_r == THEN_COMP);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
 
   // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
@@ -231,10 +228,8 @@ module ehn_tracker_entry
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
   assign absorb_go = expired && !absorb_r && out_of_pipe;
-  assign owe = !comp_done_r && !cdata_pend_r && !cdata_busy_r && !comp_pend_r &&
-      !(dbid_pend_r && dbid_op_r == RSP_COMP_DBID_RESP);
   assign absorb_cdata = absorb_go && owe && rdata_op;
-  assign absorb_dbid = absorb_go && owe && !rdata_op && wdata_op && !dbid_done_r && !dbid_pend_r;
+  assign absorb_dbid = absorb_go && owe && !rdata_op && wdata_op && !dbid_done && !dbid_pend;
   assign absorb_comp = absorb_go && owe && !absorb_cdata && !absorb_dbid;
 
   // Complete through the error flow behind an absorbed line: a chained request
@@ -244,7 +239,7 @@ module ehn_tracker_entry
   assign err_start = err_wake || err_new;
 
   // Nothing left to send or report
-  assign quiet = !dbid_pend_r && !comp_pend_r && !cdata_pend_r && !cdata_busy_r && !rsp_busy_r &&
+  assign quiet = !dbid_pend && !comp_pend && !cdata_pend && !cdata_busy && !rsp_busy &&
       (slc_pend_r == '0);
 
   // Take CompAck only from the requester of an entry that asked for one
@@ -269,29 +264,8 @@ module ehn_tracker_entry
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
       ctx_r <= '0;
-      resp_r <= RESP_I;
-      resp_err_r <= RESP_ERR_NDERR;
-      dbid_err_r <= RESP_ERR_NDERR;
-      dbid_op_r <= has_rdata(i_alloc_req.opcode) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
-    end else if (err_start) begin
-      resp_r <= RESP_I;
-      resp_err_r <= RESP_ERR_NDERR;
-      dbid_err_r <= RESP_ERR_NDERR;
-      dbid_op_r <= rdata_op ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
-    end else if (absorb_cdata || absorb_comp) begin
-      resp_r <= RESP_I;
-      resp_err_r <= RESP_ERR_NDERR;
-    end else if (absorb_dbid) begin
-      dbid_op_r  <= RSP_COMP_DBID_RESP;
-      dbid_err_r <= RESP_ERR_NDERR;
     end else if (effective) begin
       ctx_r <= i_out.ctx;
-      resp_r <= i_out.resp;
-      resp_err_r <= i_out.resp_err;
-      if (i_out.send_dbid) begin
-        dbid_op_r  <= i_out.dbid_op;
-        dbid_err_r <= i_out.resp_err;
-      end
     end
     if (effective && i_out.has_line) begin
       line_r <= i_out.line;
@@ -408,16 +382,9 @@ module ehn_tracker_entry
       ack_got_r <= 1'b0;
       then_r <= THEN_NONE;
       has_line_r <= 1'b0;
-      dbid_pend_r <= 1'b0;
-      comp_pend_r <= 1'b0;
-      cdata_pend_r <= 1'b0;
-      cdata_busy_r <= 1'b0;
-      rsp_busy_r <= 1'b0;
       sf_lock_r <= 1'b0;
       slc_lock_r <= 1'b0;
       slc_pend_r <= '0;
-      comp_done_r <= 1'b0;
-      dbid_done_r <= 1'b0;
       absorb_r <= 1'b0;
       released_r <= 1'b0;
       releasing_r <= 1'b0;
@@ -457,15 +424,8 @@ module ehn_tracker_entry
           then_r <= THEN_COMP;
         end
         has_line_r <= 1'b0;
-        dbid_pend_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
-        comp_pend_r <= 1'b0;
-        cdata_pend_r <= 1'b0;
-        cdata_busy_r <= 1'b0;
-        rsp_busy_r <= 1'b0;
         sf_lock_r <= 1'b0;
         slc_lock_r <= 1'b0;
-        comp_done_r <= 1'b0;
-        dbid_done_r <= 1'b0;
         absorb_r <= 1'b0;
         released_r <= 1'b0;
         releasing_r <= 1'b0;
@@ -606,31 +566,6 @@ module ehn_tracker_entry
         if (effective && i_out.slc_lock) begin
           slc_lock_r <= 1'b1;
         end
-
-        // Queue the responses and the data send
-        if ((effective && i_out.send_dbid) || absorb_dbid || (err_start && wdata_op)) begin
-          dbid_pend_r <= 1'b1;
-        end else if (i_rsp_load && dbid_pend_r) begin
-          dbid_pend_r <= 1'b0;
-        end
-        if ((run_then && then_r == THEN_COMP) || absorb_comp) begin
-          comp_pend_r <= 1'b1;
-        end else if (i_rsp_load && !dbid_pend_r) begin
-          comp_pend_r <= 1'b0;
-        end
-        if (i_send_load || (i_rsp_load && (!dbid_pend_r || dbid_op_r == RSP_COMP_DBID_RESP))) begin
-          comp_done_r <= 1'b1;
-        end
-        if (i_rsp_load && dbid_pend_r) begin
-          dbid_done_r <= 1'b1;
-        end
-        rsp_busy_r <= (rsp_busy_r && !i_rsp_done) || i_rsp_load;
-        if ((cdata_now && !i_send_load) || absorb_cdata) begin
-          cdata_pend_r <= 1'b1;
-        end else if (i_send_load) begin
-          cdata_pend_r <= 1'b0;
-        end
-        cdata_busy_r <= (cdata_busy_r && !i_send_done) || i_send_load;
       end
     end
   end
@@ -687,6 +622,46 @@ module ehn_tracker_entry
     end
   end
 
+  // Responses and the data send
+  ehn_tracker_resp #(
+      .ID(ID)
+  ) u_resp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (i_alloc),
+      .i_alloc_req   (i_alloc_req),
+      .i_src_id      (src_id_r),
+      .i_txn_id      (txn_id_r),
+      .i_qos         (qos_r),
+      .i_line        (line_r),
+      .i_rdata_op    (rdata_op),
+      .i_wdata_op    (wdata_op),
+      .i_err_flow    (err_flow_r),
+      .i_err_start   (err_start),
+      .i_effective   (effective),
+      .i_out         (i_out),
+      .i_comp_now    (comp_now),
+      .i_cdata_now   (cdata_now),
+      .i_absorb_cdata(absorb_cdata),
+      .i_absorb_dbid (absorb_dbid),
+      .i_absorb_comp (absorb_comp),
+      .i_rsp_load    (i_rsp_load),
+      .i_rsp_done    (i_rsp_done),
+      .i_send_load   (i_send_load),
+      .i_send_done   (i_send_done),
+      .o_dbid_pend   (dbid_pend),
+      .o_dbid_done   (dbid_done),
+      .o_comp_pend   (comp_pend),
+      .o_cdata_pend  (cdata_pend),
+      .o_cdata_busy  (cdata_busy),
+      .o_rsp_busy    (rsp_busy),
+      .o_owe         (owe),
+      .o_rsp_want    (o_rsp_want),
+      .o_rsp         (o_rsp),
+      .o_send_want   (o_send_want),
+      .o_send        (o_send)
+  );
+
   // Status to the shared logic
   assign o_live = live;
   assign o_tail = tail_r && live;
@@ -738,45 +713,9 @@ module ehn_tracker_entry
     o_pass.lacked = (kind_r == PASS_REPLAY) ? lacked_r : '0;
   end
 
-  // Response to the requester; DBIDResp goes ahead of Comp. A pending response or
-  // send keeps the entry live, so the wants come straight from their registers.
-  assign o_rsp_want = dbid_pend_r || comp_pend_r;
-  always_comb begin
-    o_rsp = '0;
-    o_rsp.qos = qos_r;
-    o_rsp.tgt_id = src_id_r;
-    o_rsp.txn_id = txn_id_r;
-    o_rsp.dbid = TXN_TRK_BASE | txn_id_t'(SELF);
-    if (dbid_pend_r) begin
-      o_rsp.opcode = dbid_op_r;
-      o_rsp.resp_err = dbid_err_r;
-      o_rsp.resp = RESP_I;
-    end else begin
-      o_rsp.opcode = RSP_COMP;
-      o_rsp.resp_err = resp_err_r;
-      o_rsp.resp = resp_r;
-    end
-  end
-
-  // CompData send from the entry's line, zeros in the error flow. An entry armed
-  // for a read hit is loaded straight from the SLC done, past the arbiter.
-  assign o_send_want = cdata_pend_r;
+  // Arm a read hit to load its CompData straight from the SLC done, past the arbiter
   assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_COMPDATA) &&
-      (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy_r && !expired;
-  always_comb begin
-    o_send = '0;
-    o_send.tag = owner_t'(SELF);
-    o_send.line = line_r;
-    o_send.zero = err_flow_r;
-    o_send.release_line = !err_flow_r;
-    o_send.tgt_id = src_id_r;
-    o_send.txn_id = txn_id_r;
-    o_send.opcode = DAT_COMP_DATA;
-    o_send.resp = resp_r;
-    o_send.resp_err = resp_err_r;
-    o_send.dbid = TXN_TRK_BASE | txn_id_t'(SELF);
-    o_send.use_line_be = 1'b0;
-  end
+      (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy && !expired;
 
   // Retire once the flow is complete. An absorbing entry or one completed behind
   // an absorbed line first releases its chain through the retire path and stays
@@ -817,8 +756,8 @@ module ehn_tracker_entry
     o_wdog_err.info[17] = exp_mem_r && !ev_mem_r;
     o_wdog_err.info[18] = exp_wdata_r && !ev_wdata_r;
     o_wdog_err.info[19] = exp_ack_r && !ack_got_r;
-    o_wdog_err.info[20] = cdata_pend_r || cdata_busy_r;
-    o_wdog_err.info[21] = dbid_pend_r || comp_pend_r || rsp_busy_r;
+    o_wdog_err.info[20] = cdata_pend || cdata_busy;
+    o_wdog_err.info[21] = dbid_pend || comp_pend || rsp_busy;
     o_wdog_err.info[22] = (slc_pend_r != '0);
   end
 
@@ -837,12 +776,6 @@ module ehn_tracker_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_accept |-> state_r == ST_NEW || (state_r == ST_READY && offered_r));
 
-  a_one_send_at_a_time :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_load |-> !cdata_busy_r);
-
-  a_send_done_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_done |-> cdata_busy_r);
-
   a_retire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
 
@@ -851,7 +784,7 @@ module ehn_tracker_entry
 
   a_pending_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   dbid_pend_r || comp_pend_r || cdata_pend_r |-> live)
+                   dbid_pend || comp_pend || cdata_pend |-> live)
   else $error("response or send pending in a free entry");
 
   a_slc_done_expected :
@@ -864,7 +797,7 @@ module ehn_tracker_entry
 
   a_send_decided :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_send_load |-> cdata_pend_r || (o_send_armed && i_slc_en));
+                   i_send_load |-> cdata_pend || (o_send_armed && i_slc_en));
 
   a_wake_in_chain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN || absorb_r);
@@ -892,6 +825,6 @@ module ehn_tracker_entry
 
   a_error_completion_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   absorb_go && owe |-> !cdata_pend_r && !comp_pend_r);
+                   absorb_go && owe |-> !cdata_pend && !comp_pend);
 
 endmodule

@@ -1,5 +1,8 @@
 rtl/ehn_pkg.sv
 rtl/ehn_tracker_arb.sv
+rtl/ehn_tracker_issue.sv
+rtl/ehn_tracker_tx.sv
+rtl/ehn_tracker_resp.sv
 rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 dv/unit/tracker/tb_tracker.sv
