@@ -42,6 +42,7 @@ module ehn_tracker_tx
   logic txrsp_trk_r;
   trk_id_t txrsp_id_r;
   logic last_ingress_r;
+  logic rsp_any_r;
   logic rsp_load_en;
   entry_vec_t rsp_grant;
   trk_id_t rsp_grant_idx;
@@ -53,7 +54,7 @@ module ehn_tracker_tx
   rsp_flit_t irsp_flit;
 
   assign rsp_load_en  = !txrsp_valid_r || i_txrsp_ready;
-  assign ingress_turn = !rsp_any || !last_ingress_r;
+  assign ingress_turn = !rsp_any_r || !last_ingress_r;
   assign pick_ingress = i_irsp_valid && ingress_turn;
   assign o_irsp_ready = rsp_load_en && ingress_turn;
   assign rsp_advance  = rsp_load_en && rsp_any && !pick_ingress;
@@ -84,6 +85,17 @@ module ehn_tracker_tx
     irsp_flit.txn_id = i_irsp.txn_id;
     irsp_flit.opcode = i_irsp.opcode;
     irsp_flit.pcrd_type = i_irsp.pcrd_type;
+  end
+
+  // Decide the ingress turn from the entries' wants of the cycle before, to keep
+  // the entries' response state off the ingress ready. A want that has just
+  // appeared lets ingress go a second time in a row.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rsp_any_r <= 1'b0;
+    end else begin
+      rsp_any_r <= |i_rsp_want;
+    end
   end
 
   always_ff @(posedge i_clk) begin
