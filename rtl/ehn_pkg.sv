@@ -475,6 +475,8 @@ package ehn_pkg;
     logic alu_done;  // atomic computed in the data buffer
     logic alu_derr;
     logic alu_malformed;
+    logic has_operand;  // atomic operand line held by the entry
+    db_line_t operand_line;
   } pass_req_t;
 
   // Resources a pass may lack
