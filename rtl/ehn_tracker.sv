@@ -48,6 +48,10 @@ module ehn_tracker
     input db_evt_t i_dat_evt,
     input logic i_slc_done_valid,
     input slc_ddone_t i_slc_done,
+    input logic i_monitor_valid,
+    input monitor_rsp_t i_monitor,
+    input logic i_alu_done_valid,
+    input alu_done_t i_alu_done,
     output logic o_txrsp_valid,
     output rsp_flit_t o_txrsp,
     input logic i_txrsp_ready,
@@ -95,6 +99,7 @@ module ehn_tracker
   entry_vec_t absorbing;
   entry_vec_t close_want;
   entry_vec_t drop_want;
+  db_line_t drop_lines[N];
   entry_vec_t busy;
   logic [3:0] drop_turn[N];
   trk_id_t next_id[N];
@@ -125,6 +130,8 @@ module ehn_tracker
   entry_vec_t wdata_en;
   entry_vec_t ack_en;
   entry_vec_t slc_en;
+  entry_vec_t mon_en;
+  entry_vec_t alu_en;
   entry_vec_t rsp_load;
   entry_vec_t rsp_done;
   entry_vec_t send_load;
@@ -307,6 +314,8 @@ module ehn_tracker
     wdata_en   = '0;
     ack_en     = '0;
     slc_en     = '0;
+    mon_en     = '0;
+    alu_en     = '0;
     if (i_out_valid) begin
       out_en[i_out.trk] = 1'b1;
     end
@@ -328,6 +337,12 @@ module ehn_tracker
     end
     if (slc_in) begin
       slc_en[i_slc_done.trk] = 1'b1;
+    end
+    if (i_monitor_valid && i_monitor.op == MONITOR_EXCL_STORE) begin
+      mon_en[i_monitor.trk] = 1'b1;
+    end
+    if (i_alu_done_valid) begin
+      alu_en[i_alu_done.trk] = 1'b1;
     end
   end
 
@@ -520,8 +535,8 @@ module ehn_tracker
   assign wake = wake_r;
 
   // Report the retirement and free a line still held. A release that keeps the
-  // entry live reports nothing. An absorbing entry frees its line through the same
-  // port, in a cycle that no retirement needs it.
+  // entry live reports nothing. An absorbing entry frees its line, and an atomic its
+  // operand line, through the same port in a cycle that no retirement needs it.
   logic retire_free;
   entry_vec_t drop_pick;
   entry_vec_t line_drop;
@@ -534,7 +549,7 @@ module ehn_tracker
   always_comb begin
     drop_line = '0;
     for (int i = 0; i < N; i++) begin
-      drop_line = drop_line | (line[i] & {DB_LINE_W{drop_pick[i]}});
+      drop_line = drop_line | (drop_lines[i] & {DB_LINE_W{drop_pick[i]}});
     end
   end
 
@@ -725,6 +740,11 @@ module ehn_tracker
         .i_ack_en       (ack_en[gi]),
         .i_ack_src      (i_rsp.src_id),
         .i_slc_en       (slc_en[gi]),
+        .i_mon_en       (mon_en[gi]),
+        .i_mon_exok     (i_monitor.exok),
+        .i_alu_en       (alu_en[gi]),
+        .i_alu_derr     (i_alu_done.derr),
+        .i_alu_malformed(i_alu_done.malformed),
         .i_res_wake     (res_wake[gi]),
         .i_res_freed    (freed),
         .i_vb_valid     (i_vb_valid),
@@ -765,6 +785,7 @@ module ehn_tracker
         .o_absorbing    (absorbing[gi]),
         .o_close_want   (close_want[gi]),
         .o_drop_want    (drop_want[gi]),
+        .o_drop_line    (drop_lines[gi]),
         .o_busy         (busy[gi]),
         .o_class        (cls[gi]),
         .o_has_line     (has_line[gi]),
@@ -800,10 +821,8 @@ module ehn_tracker
       line_drop != '0
   ));
 
-  a_drop_absorbing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      line_drop
-  ) && (line_drop & ~absorbing) == '0);
+  a_drop_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_drop));
 
   a_close_absorbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

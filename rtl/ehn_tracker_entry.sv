@@ -38,6 +38,11 @@ module ehn_tracker_entry
     input logic i_ack_en,
     input node_id_t i_ack_src,
     input logic i_slc_en,
+    input logic i_mon_en,
+    input logic i_mon_exok,
+    input logic i_alu_en,
+    input logic i_alu_derr,
+    input logic i_alu_malformed,
 
     // Resources and victim buffer
     input logic [3:0] i_res_wake,
@@ -86,6 +91,7 @@ module ehn_tracker_entry
     output logic o_absorbing,
     output logic o_close_want,
     output logic o_drop_want,
+    output db_line_t o_drop_line,
     output logic o_busy,
     output qos_class_t o_class,
     output logic o_has_line,
@@ -110,11 +116,12 @@ module ehn_tracker_entry
     ST_ACTIVE   = 3'd7
   } state_e;
 
-  typedef enum logic [1:0] {
-    THEN_NONE     = 2'd0,
-    THEN_RESULT   = 2'd1,
-    THEN_COMPDATA = 2'd2,
-    THEN_COMP     = 2'd3
+  typedef enum logic [2:0] {
+    THEN_NONE     = 3'd0,
+    THEN_RESULT   = 3'd1,
+    THEN_COMPDATA = 3'd2,
+    THEN_COMP     = 3'd3,
+    THEN_REQUEST  = 3'd4
   } then_e;
 
   localparam trk_id_t SELF = trk_id_t'(ID);
@@ -134,6 +141,10 @@ module ehn_tracker_entry
   wdata_result_t wdata_res_r;
   flow_ctx_t ctx_r;
   db_line_t line_r;
+  db_line_t operand_r;
+  logic exok_r;
+  logic alu_derr_r;
+  logic alu_malformed_r;
   vb_id_t vb_idx_r;
   trk_id_t next_r;
   way_t sf_way_r;
@@ -157,9 +168,18 @@ module ehn_tracker_entry
   logic ev_snp_r;
   logic ev_mem_r;
   logic ev_wdata_r;
+  logic exp_mon_r;
+  logic exp_alu_r;
+  logic ev_mon_r;
+  logic ev_alu_r;
+  logic mon_done_r;
+  logic alu_done_r;
+  logic direct_r;
+  logic dwt_r;
   logic ack_got_r;
   then_e then_r;
   logic has_line_r;
+  logic has_operand_r;
   logic sf_lock_r;
   logic slc_lock_r;
   logic [11:0] wdog_count_r;
@@ -184,6 +204,10 @@ module ehn_tracker_entry
   logic slc_clear;
   logic cdata_now;
   logic comp_now;
+  logic alu_wait;
+  logic completes;
+  logic operand_free;
+  db_line_t send_line;
   logic rdata_op;
   logic wdata_op;
   logic expired;
@@ -208,7 +232,8 @@ module ehn_tracker_entry
   assign live = (state_r != ST_FREE);
   assign effective = i_out_en && !i_out.vb_wait && !i_out.replay;
   assign satisfied = (!exp_snp_r || ev_snp_r) && (!exp_mem_r || ev_mem_r) &&
-      (!exp_wdata_r || ev_wdata_r);
+      (!exp_wdata_r || ev_wdata_r) && (!exp_mon_r || ev_mon_r) && (!exp_alu_r || ev_alu_r);
+  assign alu_wait = exp_alu_r && !ev_alu_r;
 
   // CompData waits for every SLC access of the entry. The last done may arrive in
   // the cycle the send is decided, which saves a cycle on a read hit.
@@ -221,16 +246,19 @@ module ehn_tracker_entry
 
   // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
   // stops at expiry, and it completes its requester with an error where nothing
-  // has completed it yet.
+  // has completed it yet. After a DMT read or a forwarding snoop the data may still
+  // reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode_r);
   assign wdata_op = has_wdata(opcode_r);
   assign expired = wdog_fired_r;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
   assign absorb_go = expired && !absorb_r && out_of_pipe;
-  assign absorb_cdata = absorb_go && owe && rdata_op;
-  assign absorb_dbid = absorb_go && owe && !rdata_op && wdata_op && !dbid_done && !dbid_pend;
-  assign absorb_comp = absorb_go && owe && !absorb_cdata && !absorb_dbid;
+  assign completes = owe && !direct_r;
+  assign absorb_cdata = absorb_go && completes && rdata_op;
+  assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
+      !dwt_r;
+  assign absorb_comp = absorb_go && completes && !absorb_cdata && !absorb_dbid;
 
   // Complete through the error flow behind an absorbed line: a chained request
   // woken by the entry ahead of it, or a new request to an absorbed line
@@ -240,7 +268,7 @@ module ehn_tracker_entry
 
   // Nothing left to send or report
   assign quiet = !dbid_pend && !comp_pend && !cdata_pend && !cdata_busy && !rsp_busy &&
-      (slc_pend_r == '0);
+      (slc_pend_r == '0) && !alu_wait;
 
   // Take CompAck only from the requester of an entry that asked for one
   assign ack_ok = i_ack_en && live && exp_ack_r && (i_ack_src == src_id_r);
@@ -269,6 +297,16 @@ module ehn_tracker_entry
     end
     if (effective && i_out.has_line) begin
       line_r <= i_out.line;
+    end
+    if (effective && i_out.has_operand) begin
+      operand_r <= i_out.operand_line;
+    end
+    if (i_mon_en) begin
+      exok_r <= i_mon_exok;
+    end
+    if (i_alu_en) begin
+      alu_derr_r <= i_alu_derr;
+      alu_malformed_r <= i_alu_malformed;
     end
     if (effective && i_out.sf_lock) begin
       sf_way_r <= i_out.sf_way;
@@ -350,7 +388,7 @@ module ehn_tracker_entry
       ST_ACTIVE: begin
         if (i_retire && !o_keep) begin
           state_nxt = ST_FREE;
-        end else if (run_then && then_r == THEN_RESULT) begin
+        end else if (run_then && (then_r == THEN_RESULT || then_r == THEN_REQUEST)) begin
           state_nxt = ST_READY;
         end
       end
@@ -379,9 +417,18 @@ module ehn_tracker_entry
       ev_snp_r <= 1'b0;
       ev_mem_r <= 1'b0;
       ev_wdata_r <= 1'b0;
+      exp_mon_r <= 1'b0;
+      exp_alu_r <= 1'b0;
+      ev_mon_r <= 1'b0;
+      ev_alu_r <= 1'b0;
+      mon_done_r <= 1'b0;
+      alu_done_r <= 1'b0;
+      direct_r <= 1'b0;
+      dwt_r <= 1'b0;
       ack_got_r <= 1'b0;
       then_r <= THEN_NONE;
       has_line_r <= 1'b0;
+      has_operand_r <= 1'b0;
       sf_lock_r <= 1'b0;
       slc_lock_r <= 1'b0;
       slc_pend_r <= '0;
@@ -413,6 +460,14 @@ module ehn_tracker_entry
         ev_snp_r <= 1'b0;
         ev_mem_r <= 1'b0;
         ev_wdata_r <= 1'b0;
+        exp_mon_r <= 1'b0;
+        exp_alu_r <= 1'b0;
+        ev_mon_r <= 1'b0;
+        ev_alu_r <= 1'b0;
+        mon_done_r <= 1'b0;
+        alu_done_r <= 1'b0;
+        direct_r <= 1'b0;
+        dwt_r <= 1'b0;
         ack_got_r <= 1'b0;
         if (i_alloc_req.err == REQ_ERR_NONE) begin
           then_r <= THEN_NONE;
@@ -424,6 +479,7 @@ module ehn_tracker_entry
           then_r <= THEN_COMP;
         end
         has_line_r <= 1'b0;
+        has_operand_r <= 1'b0;
         sf_lock_r <= 1'b0;
         slc_lock_r <= 1'b0;
         absorb_r <= 1'b0;
@@ -476,6 +532,8 @@ module ehn_tracker_entry
         end
         if (state_r == ST_ACTIVE && run_then && then_r == THEN_RESULT) begin
           kind_r <= PASS_RESULT;
+        end else if (state_r == ST_ACTIVE && run_then && then_r == THEN_REQUEST) begin
+          kind_r <= PASS_REQUEST;
         end else if (i_out_en && !i_out.vb_wait && i_out.replay) begin
           kind_r <= PASS_REPLAY;
         end else if (effective) begin
@@ -506,9 +564,13 @@ module ehn_tracker_entry
           exp_snp_r <= 1'b0;
           exp_mem_r <= 1'b0;
           exp_wdata_r <= wdata_op;
+          exp_mon_r <= 1'b0;
+          exp_alu_r <= 1'b0;
           ev_snp_r <= 1'b0;
           ev_mem_r <= 1'b0;
           ev_wdata_r <= 1'b0;
+          ev_mon_r <= 1'b0;
+          ev_alu_r <= 1'b0;
           if (rdata_op) begin
             then_r <= THEN_COMPDATA;
           end else if (wdata_op) begin
@@ -520,6 +582,8 @@ module ehn_tracker_entry
           ev_snp_r <= ev_snp_r || i_snp_en;
           ev_mem_r <= ev_mem_r || i_mem_en;
           ev_wdata_r <= ev_wdata_r || i_wdata_en;
+          ev_mon_r <= ev_mon_r || i_mon_en;
+          ev_alu_r <= ev_alu_r || i_alu_en;
           then_r <= THEN_NONE;
           if (absorb_cdata) begin
             err_flow_r <= 1'b1;
@@ -528,10 +592,16 @@ module ehn_tracker_entry
           ev_snp_r <= (ev_snp_r && !exp_snp_r) || i_snp_en;
           ev_mem_r <= (ev_mem_r && !exp_mem_r) || i_mem_en;
           ev_wdata_r <= (ev_wdata_r && !exp_wdata_r) || i_wdata_en;
+          ev_mon_r <= (ev_mon_r && !exp_mon_r) || i_mon_en;
+          ev_alu_r <= (ev_alu_r && !exp_alu_r) || i_alu_en;
           exp_snp_r <= i_out.exp_snoop;
           exp_mem_r <= i_out.exp_mem;
           exp_wdata_r <= i_out.exp_wdata;
-          if (i_out.then_result) begin
+          exp_mon_r <= i_out.exp_monitor;
+          exp_alu_r <= i_out.exp_alu;
+          if (i_out.exp_monitor) begin
+            then_r <= THEN_REQUEST;
+          end else if (i_out.then_result) begin
             then_r <= THEN_RESULT;
           end else if (i_out.then_compdata) begin
             then_r <= THEN_COMPDATA;
@@ -544,6 +614,8 @@ module ehn_tracker_entry
           ev_snp_r   <= ev_snp_r || i_snp_en;
           ev_mem_r   <= ev_mem_r || i_mem_en;
           ev_wdata_r <= ev_wdata_r || i_wdata_en;
+          ev_mon_r   <= ev_mon_r || i_mon_en;
+          ev_alu_r   <= ev_alu_r || i_alu_en;
           if (run_then) begin
             then_r <= THEN_NONE;
           end
@@ -552,13 +624,35 @@ module ehn_tracker_entry
           ack_got_r <= 1'b1;
         end
 
+        // Keep the monitor and ALU answers for every later pass, and note a direct
+        // transfer from each outcome
+        if (i_mon_en) begin
+          mon_done_r <= 1'b1;
+        end
+        if (i_alu_en) begin
+          alu_done_r <= 1'b1;
+        end
+        if (effective) begin
+          direct_r <= i_out.direct;
+        end
+        if (effective && i_out.dwt) begin
+          dwt_r <= 1'b1;
+        end
+
         // Hold the data-buffer line and the way locks
         if (effective && i_out.line_handed) begin
           has_line_r <= 1'b0;
         end else if (effective && i_out.has_line) begin
           has_line_r <= 1'b1;
-        end else if ((i_send_load && !err_flow_r) || i_line_drop) begin
+        end else if (((i_send_load && !err_flow_r) || i_line_drop) && !has_operand_r) begin
           has_line_r <= 1'b0;
+        end
+
+        // Hold the atomic's operand line. A CompData from it or a drop frees it first.
+        if (effective && i_out.has_operand) begin
+          has_operand_r <= 1'b1;
+        end else if ((i_send_load && !err_flow_r) || i_line_drop) begin
+          has_operand_r <= 1'b0;
         end
         if (effective && i_out.sf_lock) begin
           sf_lock_r <= 1'b1;
@@ -622,7 +716,9 @@ module ehn_tracker_entry
     end
   end
 
-  // Responses and the data send
+  // Responses and the data send. An atomic's CompData leaves from its operand line.
+  assign send_line = has_operand_r ? operand_r : line_r;
+
   ehn_tracker_resp #(
       .ID(ID)
   ) u_resp (
@@ -633,7 +729,7 @@ module ehn_tracker_entry
       .i_src_id      (src_id_r),
       .i_txn_id      (txn_id_r),
       .i_qos         (qos_r),
-      .i_line        (line_r),
+      .i_line        (send_line),
       .i_rdata_op    (rdata_op),
       .i_wdata_op    (wdata_op),
       .i_err_flow    (err_flow_r),
@@ -711,6 +807,13 @@ module ehn_tracker_entry
     o_pass.wdata_valid = ev_wdata_r;
     o_pass.wdata = wdata_res_r;
     o_pass.lacked = (kind_r == PASS_REPLAY) ? lacked_r : '0;
+    o_pass.monitor_done = mon_done_r;
+    o_pass.exok = exok_r;
+    o_pass.alu_done = alu_done_r;
+    o_pass.alu_derr = alu_derr_r;
+    o_pass.alu_malformed = alu_malformed_r;
+    o_pass.has_operand = has_operand_r;
+    o_pass.operand_line = operand_r;
   end
 
   // Arm a read hit to load its CompData straight from the SLC done, past the arbiter
@@ -724,19 +827,28 @@ module ehn_tracker_entry
   assign o_chain_err = line_err_r || (absorb_r && !cleared_r);
   assign o_absorbing = live && absorb_r && !cleared_r;
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb_r ?
-      (cleared_r && quiet && !chained_r && !releasing_r && !snp_open_r && !snp_queued_r) :
-      (satisfied && (then_r == THEN_NONE) && quiet && (!exp_ack_r || ack_got_r) && !releasing_r)));
+      (cleared_r && quiet && !chained_r && !releasing_r && !snp_open_r && !snp_queued_r &&
+       !has_operand_r) :
+      (satisfied && (then_r == THEN_NONE) && quiet && (!exp_ack_r || ack_got_r) && !releasing_r &&
+       !has_operand_r)));
 
   // Close the gather of an absorbing entry, and free its line once its completion
   // has left. Late data for the entry then finds no line and late snoop responses
   // find no gather, so both are dropped.
   assign o_close_want = absorb_r && snp_open_r;
-  assign o_drop_want = absorb_r && !cleared_r && has_line_r && quiet;
+  assign o_drop_want = (absorb_r && quiet && ((has_line_r && !cleared_r) || has_operand_r)) ||
+      operand_free;
+  assign o_drop_line = has_operand_r ? operand_r : line_r;
+
+  // Free an atomic's operand line through the same port once the flow has decided
+  // its completion and nothing is sent from it. The other line is freed at retire.
+  assign operand_free = has_operand_r && !absorb_r && (state_r == ST_ACTIVE) && satisfied &&
+      (then_r == THEN_NONE) && quiet;
 
   // Busy for the drain: every live entry but an absorbing one that holds no line,
   // no gather and nothing left to send
   assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend_r && !has_line_r &&
-                            !snp_open_r && !snp_queued_r);
+                            !has_operand_r && !snp_open_r && !snp_queued_r);
 
   // Flag a CompAck that the entry does not expect: a second one, one from another
   // node, or one for a free entry or a request that asked for none
@@ -778,6 +890,17 @@ module ehn_tracker_entry
 
   a_retire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
+
+  a_monitor_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mon_en |-> exp_mon_r && !ev_mon_r)
+  else $error("monitor answer for an entry that waits for none");
+
+  a_alu_expected :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_en |-> exp_alu_r && !ev_alu_r)
+  else $error("atomic compute done for an entry that waits for none");
+
+  a_operand_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) has_operand_r |-> live);
 
   a_tail_or_next :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));
