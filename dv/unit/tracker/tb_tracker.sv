@@ -19,6 +19,11 @@ module tb_tracker;
   localparam int PLAN_SNOOP_COMP = 5;
   localparam int PLAN_ERROR = 6;
   localparam int PLAN_SLC_HIT = 7;
+  localparam int PLAN_DMT = 8;
+  localparam int PLAN_DCT = 9;
+  localparam int PLAN_DWT = 10;
+  localparam int PLAN_EXCL = 11;
+  localparam int PLAN_ATOMIC = 12;
 
   // Flow phases kept in the low bits of ctx
   localparam int PH_FIRST = 0;
@@ -32,12 +37,18 @@ module tb_tracker;
   localparam int PH_DATALESS_DONE = 8;
   localparam int PH_READ_REFILL = 9;
   localparam int PH_READ_FILL = 10;
+  localparam int PH_DIRECT_DONE = 11;
+  localparam int PH_DCT = 12;
+  localparam int PH_EXCL = 13;
+  localparam int PH_ATOMIC_ALU = 14;
+  localparam int PH_ATOMIC_DONE = 15;
 
   // Final action of an outcome
   localparam int THEN_NONE = 0;
   localparam int THEN_RESULT = 1;
   localparam int THEN_COMPDATA = 2;
   localparam int THEN_COMP = 3;
+  localparam int THEN_REQUEST = 4;
 
   // Request kinds, classified here from the opcode
   localparam int KIND_READ = 0;
@@ -116,6 +127,19 @@ module tb_tracker;
     int snp_done_cyc;
     bit snp_closed;
     bit line_dropping;
+    bit direct;
+    bit mon_exp;
+    bit mon_got;
+    bit mon_seen;
+    bit mon_exok;
+    bit alu_exp;
+    bit alu_got;
+    bit alu_seen;
+    bit alu_derr;
+    bit alu_malformed;
+    bit has_operand;
+    int operand;
+    int cdata_line;
   } req_t;
 
   typedef struct {
@@ -148,6 +172,16 @@ module tb_tracker;
     int due;
     owner_t tag;
   } sdone_item_t;
+
+  typedef struct {
+    int due;
+    monitor_rsp_t rsp;
+  } mon_item_t;
+
+  typedef struct {
+    int due;
+    alu_done_t done;
+  } alu_item_t;
 
   typedef struct {
     int due;
@@ -198,6 +232,10 @@ module tb_tracker;
   db_evt_t dat_evt;
   logic slc_done_valid;
   slc_ddone_t slc_done;
+  logic monitor_valid;
+  monitor_rsp_t monitor;
+  logic alu_done_valid;
+  alu_done_t alu_done;
   logic txrsp_valid;
   rsp_flit_t txrsp;
   logic txrsp_ready;
@@ -260,6 +298,10 @@ module tb_tracker;
       .i_dat_evt        (dat_evt),
       .i_slc_done_valid (slc_done_valid),
       .i_slc_done       (slc_done),
+      .i_monitor_valid  (monitor_valid),
+      .i_monitor        (monitor),
+      .i_alu_done_valid (alu_done_valid),
+      .i_alu_done       (alu_done),
       .o_txrsp_valid    (txrsp_valid),
       .o_txrsp          (txrsp),
       .i_txrsp_ready    (txrsp_ready),
@@ -300,6 +342,8 @@ module tb_tracker;
   slc_item_t slc_q[$];
   rsp_item_t rsp_q[$];
   sdone_item_t sdone_q[$];
+  mon_item_t mon_q[$];
+  alu_item_t alu_q[$];
   ingress_rsp_t irsp_q[$];
   ingress_rsp_t irsp_expect[$];
   free_item_t db_free_q[$];
@@ -358,6 +402,9 @@ module tb_tracker;
   int n_converted;
   int n_closed;
   int n_line_drop;
+  int n_direct;
+  int n_excl;
+  int n_atomic;
   rsp_flit_t stray_expect[$];
 
   initial clk = 1'b0;
@@ -387,8 +434,10 @@ module tb_tracker;
       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE:
       return KIND_READ;
       REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL,
-      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
+      REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
+      REQ_ATOMIC_STORE:
       return KIND_WRITE;
+      REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: return KIND_READ;
       default: return KIND_DATALESS;
     endcase
   endfunction
@@ -565,7 +614,7 @@ module tb_tracker;
     reqs[id].mem_exp = 1'b0;
     reqs[id].wd_exp = 1'b0;
     absorbed_by_class[r.a.qos_class]++;
-    if (r.done) begin
+    if (r.done || r.direct) begin
       reqs[id].then_act = THEN_NONE;
     end else if (r.kind == KIND_READ) begin
       if (!r.cdata_sent) begin
@@ -619,14 +668,17 @@ module tb_tracker;
     bit   final_ok;
     r = reqs[id];
     if (r.done || !r.effective_seen || r.inflight || r.expect_pass) return;
-    events_in = (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got);
+    events_in = (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got) &&
+        (!r.mon_exp || r.mon_got) && (!r.alu_exp || r.alu_got);
     case (r.then_act)
       THEN_NONE: final_ok = 1'b1;
       THEN_COMPDATA: final_ok = r.cdata_done;
       THEN_COMP: final_ok = r.comp_seen;
       default: final_ok = 1'b0;
     endcase
-    if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) && (!r.need_ack || r.ack_sent) &&
+    // An absorbed direct read may never see its data, and then sends no CompAck
+    if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) &&
+        (!r.need_ack || r.ack_sent || (r.absorbed && r.direct)) &&
         r.slc_out == 0) begin
       reqs[id].done = 1'b1;
       reqs[id].done_cyc = cyc;
@@ -777,13 +829,20 @@ module tb_tracker;
       PH_FIRST: begin
         if (reqs[id].kind != KIND_DATALESS) need[LACK_DB] = 1'b1;
         if (reqs[id].plan == PLAN_MEM) need[LACK_MEMRD] = 1'b1;
+        if (reqs[id].plan inside {PLAN_DMT, PLAN_DWT}) begin
+          need[LACK_DB] = 1'b0;
+          need[LACK_MEMRD] = 1'b1;
+        end
         if (reqs[id].want_victim) need[LACK_VB] = 1'b1;
       end
       PH_READ_SNOOP: begin
         if (!p.snp.got_data) need[LACK_MEMRD] = 1'b1;
       end
-      PH_WRITE: begin
+      PH_WRITE, PH_ATOMIC_DONE: begin
         if (p.ctx[4]) need[LACK_MEMWR] = 1'b1;
+      end
+      PH_DCT: begin
+        if (!p.snp.fwded) need[LACK_MEMRD] = 1'b1;
       end
       default: need = '0;
     endcase
@@ -791,6 +850,10 @@ module tb_tracker;
     for (int r = 0; r < 4; r++) begin
       if (need[r] && (avail[r] == 0 || (is_request && resv[r]))) lack[r] = 1'b1;
     end
+
+    // An atomic takes a second line for its operand
+    if (phase == PH_FIRST && reqs[id].plan == PLAN_ATOMIC && avail[LACK_DB] < 2)
+      lack[LACK_DB] = 1'b1;
     if (lack != '0) begin
       o.replay = 1'b1;
       o.lack   = lack;
@@ -805,6 +868,11 @@ module tb_tracker;
     if (need[LACK_DB]) begin
       o.has_line = 1'b1;
       o.line = db_line_t'(db_pool.pop_front());
+    end
+    if (phase == PH_FIRST && reqs[id].plan == PLAN_ATOMIC) begin
+      avail[LACK_DB]--;
+      o.has_operand  = 1'b1;
+      o.operand_line = db_line_t'(db_pool.pop_front());
     end
     if (need[LACK_VB]) begin
       int line_idx;
@@ -853,6 +921,40 @@ module tb_tracker;
             o.resp = coin(50) ? RESP_UC : RESP_I;
             o.ctx = flow_ctx_t'(PH_COMP);
           end
+          PLAN_DMT: begin
+            o.direct = 1'b1;
+            o.exp_mem = 1'b1;
+            o.ctx = flow_ctx_t'(PH_DIRECT_DONE);
+            n_direct++;
+          end
+          PLAN_DCT: begin
+            o.direct = 1'b1;
+            o.exp_snoop = 1'b1;
+            o.then_result = 1'b1;
+            o.ctx = flow_ctx_t'(PH_DCT);
+          end
+          PLAN_DWT: begin
+            o.dwt = 1'b1;
+            o.exp_mem = 1'b1;
+            o.exp_snoop = coin(30);
+            o.then_comp = 1'b1;
+            o.resp = RESP_I;
+            o.resp_err = coin(30) ? RESP_ERR_EXOK : RESP_ERR_OK;
+            o.ctx = flow_ctx_t'(PH_COMP);
+            n_direct++;
+          end
+          PLAN_EXCL: begin
+            o.exp_monitor = 1'b1;
+            o.ctx = flow_ctx_t'(PH_EXCL);
+          end
+          PLAN_ATOMIC: begin
+            o.send_dbid = 1'b1;
+            o.dbid_op = RSP_DBID_RESP;
+            o.exp_wdata = 1'b1;
+            o.exp_snoop = coin(50);
+            o.then_result = 1'b1;
+            o.ctx = flow_ctx_t'(PH_ATOMIC_ALU);
+          end
           default: begin
             o.exp_snoop = 1'b1;
             o.then_result = 1'b1;
@@ -890,6 +992,43 @@ module tb_tracker;
         o.then_comp = 1'b1;
         o.resp = RESP_UC;
         o.ctx = flow_ctx_t'(PH_DATALESS_DONE);
+      end
+      PH_DCT: begin
+        if (p.snp.fwded) begin
+          o.direct = 1'b1;
+          o.ctx = flow_ctx_t'(PH_DIRECT_DONE);
+          n_direct++;
+        end else begin
+          o.exp_mem = 1'b1;
+          o.then_compdata = 1'b1;
+          o.resp = RESP_UC;
+          o.ctx = flow_ctx_t'(PH_READ_DONE);
+        end
+      end
+      PH_EXCL: begin
+        o.then_comp = 1'b1;
+        o.resp = p.exok ? RESP_UC : RESP_SC;
+        o.resp_err = p.exok ? RESP_ERR_EXOK : RESP_ERR_OK;
+        o.ctx = flow_ctx_t'(PH_COMP);
+        n_excl++;
+      end
+      PH_ATOMIC_ALU: begin
+        o.exp_alu = 1'b1;
+        o.then_result = 1'b1;
+        o.ctx = flow_ctx_t'(PH_ATOMIC_DONE);
+        o.ctx[4] = coin(50);
+      end
+      PH_ATOMIC_DONE: begin
+        o.ctx = flow_ctx_t'(PH_WRITE_DONE);
+        o.line_handed = p.ctx[4];
+        o.resp = RESP_I;
+        o.resp_err = p.alu_malformed ? RESP_ERR_NDERR : (p.alu_derr ? RESP_ERR_DERR : RESP_ERR_OK);
+        if (reqs[id].a.opcode == REQ_ATOMIC_STORE) begin
+          o.then_comp = 1'b1;
+        end else begin
+          o.then_compdata = 1'b1;
+        end
+        n_atomic++;
       end
       default: begin
         expect_true(1'b0, $sformatf("request %0d passed in phase %0d", id, phase));
@@ -980,6 +1119,17 @@ module tb_tracker;
         $sformatf("request %0d pass write-data result", id));
     expect_true(p.lacked == ((p.kind == PASS_REPLAY) ? reqs[id].lacked : 4'b0), $sformatf(
                 "request %0d pass lacked %b", id, p.lacked));
+    expect_true(
+        p.monitor_done == reqs[id].mon_seen && (!p.monitor_done || p.exok == reqs[id].mon_exok),
+        $sformatf("request %0d pass monitor answer", id));
+    expect_true(
+        p.alu_done == reqs[id].alu_seen && (!p.alu_done || (p.alu_derr == reqs[id].alu_derr &&
+                                                            p.alu_malformed == reqs[id].alu_malformed)),
+        $sformatf("request %0d pass atomic compute result", id));
+    expect_true(
+        p.has_operand == reqs[id].has_operand &&
+            (!p.has_operand || int'(p.operand_line) == reqs[id].operand),
+        $sformatf("request %0d pass operand line", id));
     if (reqs[id].vb_wait_on >= 0) begin
       int v;
       v = reqs[id].vb_wait_on;
@@ -1042,8 +1192,17 @@ module tb_tracker;
     reqs[id].mem_got = 1'b0;
     reqs[id].wd_exp = o.exp_wdata;
     reqs[id].wd_got = 1'b0;
+    reqs[id].mon_exp = o.exp_monitor;
+    reqs[id].mon_got = 1'b0;
+    reqs[id].alu_exp = o.exp_alu;
+    reqs[id].alu_got = 1'b0;
+    reqs[id].direct = o.direct;
     reqs[id].resp = o.resp;
     reqs[id].resp_err = o.resp_err;
+    if (o.has_operand) begin
+      reqs[id].has_operand = 1'b1;
+      reqs[id].operand = int'(o.operand_line);
+    end
     if (o.send_dbid) begin
       reqs[id].dbid_exp = 1'b1;
       reqs[id].dbid_op  = o.dbid_op;
@@ -1066,12 +1225,22 @@ module tb_tracker;
       reqs[id].slc_lock = 1'b1;
       reqs[id].slc_way  = o.slc_way;
     end
-    if (o.then_result) reqs[id].then_act = THEN_RESULT;
+    if (o.exp_monitor) reqs[id].then_act = THEN_REQUEST;
+    else if (o.then_result) reqs[id].then_act = THEN_RESULT;
     else if (o.then_compdata) reqs[id].then_act = THEN_COMPDATA;
     else if (o.then_comp) reqs[id].then_act = THEN_COMP;
     else reqs[id].then_act = THEN_NONE;
     if (o.then_result) begin
       reqs[id].next_kind = PASS_RESULT;
+    end else if (o.exp_monitor) begin
+      reqs[id].next_kind = PASS_REQUEST;
+    end
+
+    // The requester of a direct transfer acknowledges the data it got from elsewhere
+    if (o.direct && !o.then_result && reqs[id].need_ack && !reqs[id].ack_manual &&
+        !reqs[id].ack_sched) begin
+      reqs[id].ack_sched = 1'b1;
+      send_ack(id, cyc + rand_range(1, 40));
     end
     event_check(id);
     update_done(id);
@@ -1082,8 +1251,9 @@ module tb_tracker;
     req_t r;
     r = reqs[id];
     if (r.absorbed) return;
-    if (r.effective_seen && r.then_act == THEN_RESULT &&
-        (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got)) begin
+    if (r.effective_seen && (r.then_act == THEN_RESULT || r.then_act == THEN_REQUEST) &&
+        (!r.snp_exp || r.snp_got) && (!r.mem_exp || r.mem_got) && (!r.wd_exp || r.wd_got) &&
+        (!r.mon_exp || r.mon_got) && (!r.alu_exp || r.alu_got)) begin
       reqs[id].expect_pass = 1'b1;
       reqs[id].then_act = THEN_NONE;
     end
@@ -1104,6 +1274,20 @@ module tb_tracker;
       e.data_id = 1'b1;
       e.last = 1'b1;
       dat_q.push_back('{due: due + rand_range(0, 2), evt: e});
+    end
+    if (o.exp_monitor) begin
+      monitor_rsp_t m;
+      m.op   = MONITOR_EXCL_STORE;
+      m.trk  = o.trk;
+      m.exok = coin(50);
+      mon_q.push_back('{due: s5 + MONITOR_LATENCY, rsp: m});
+    end
+    if (o.exp_alu) begin
+      alu_done_t d;
+      d.trk = o.trk;
+      d.derr = coin(20);
+      d.malformed = coin(10);
+      alu_q.push_back('{due: s5 + ALU_LATENCY + rand_range(0, 3), done: d});
     end
     if (o.exp_slc) begin
       slc_ddone_t d;
@@ -1319,6 +1503,7 @@ module tb_tracker;
                         $sformatf("request %0d Comp fields", id));
             reqs[id].comp_seen = 1'b1;
             reqs[id].comp_cyc  = cyc;
+            if (reqs[id].has_operand && !reqs[id].absorbed) held_at_done[reqs[id].operand] = id;
             completion_seen(id);
           end
           update_done(id);
@@ -1349,11 +1534,19 @@ module tb_tracker;
         if (reqs[id].err_flow) begin
           expect_true(send.zero && !send.release_line, "error CompData must be zeros");
         end else begin
-          expect_true(
-              !send.zero && send.release_line && reqs[id].has_line &&
-                      int'(send.line) == reqs[id].line,
-              $sformatf("request %0d CompData line", id));
-          reqs[id].has_line = 1'b0;
+          if (reqs[id].has_operand) begin
+            expect_true(!send.zero && send.release_line && int'(send.line) == reqs[id].operand,
+                        $sformatf("request %0d CompData from the operand line", id));
+            reqs[id].has_operand = 1'b0;
+            reqs[id].cdata_line  = reqs[id].operand;
+          end else begin
+            expect_true(
+                !send.zero && send.release_line && reqs[id].has_line &&
+                        int'(send.line) == reqs[id].line,
+                $sformatf("request %0d CompData line", id));
+            reqs[id].has_line   = 1'b0;
+            reqs[id].cdata_line = reqs[id].line;
+          end
         end
         reqs[id].cdata_sent = 1'b1;
         sdone_q.push_back('{due: cyc + rand_range(2, 12), tag: send.tag});
@@ -1375,7 +1568,9 @@ module tb_tracker;
                   "free of line %0d that no finished request held", free_line));
       if (held_at_done.exists(int'(free_line))) begin
         id = held_at_done[int'(free_line)];
-        if (reqs[id].line_dropping) begin
+        if (reqs[id].has_operand && reqs[id].operand == int'(free_line)) begin
+          reqs[id].has_operand = 1'b0;
+        end else if (reqs[id].line_dropping) begin
           reqs[id].has_line = 1'b0;
           n_line_drop++;
         end
@@ -1423,6 +1618,23 @@ module tb_tracker;
       event_check(id);
       update_done(id);
     end
+    if (monitor_valid && monitor.op == MONITOR_EXCL_STORE) begin
+      id = trk_owner[monitor.trk];
+      reqs[id].mon_got = 1'b1;
+      reqs[id].mon_seen = 1'b1;
+      reqs[id].mon_exok = monitor.exok;
+      event_check(id);
+      update_done(id);
+    end
+    if (alu_done_valid) begin
+      id = trk_owner[alu_done.trk];
+      reqs[id].alu_got = 1'b1;
+      reqs[id].alu_seen = 1'b1;
+      reqs[id].alu_derr = alu_done.derr;
+      reqs[id].alu_malformed = alu_done.malformed;
+      event_check(id);
+      update_done(id);
+    end
     if (snp_done_valid && snp_done.owner < owner_t'(N)) begin
       id = trk_owner[snp_done.owner];
       reqs[id].snp_got = 1'b1;
@@ -1444,7 +1656,7 @@ module tb_tracker;
     if (send_done_valid) begin
       id = trk_owner[send_done_tag];
       reqs[id].cdata_done = 1'b1;
-      if (!reqs[id].err_flow) free_line_later(reqs[id].line, rand_range(1, 4));
+      if (!reqs[id].err_flow) free_line_later(reqs[id].cdata_line, rand_range(1, 4));
       completion_seen(id);
       update_done(id);
     end
@@ -1599,6 +1811,36 @@ module tb_tracker;
       end
       rsp_valid <= 1'b1;
       rsp <= f;
+    end
+
+    monitor_valid <= 1'b0;
+    driven = 1'b0;
+    foreach (mon_q[k]) begin
+      if (mon_q[k].due <= cyc) begin
+        monitor_valid <= 1'b1;
+        monitor <= mon_q[k].rsp;
+        mon_q.delete(k);
+        driven = 1'b1;
+        break;
+      end
+    end
+    if (!driven && coin(p_noise)) begin
+      monitor_rsp_t m;
+      m.op   = coin(50) ? MONITOR_EXCL_READ : MONITOR_CLEAR;
+      m.trk  = trk_id_t'($urandom_range(N - 1));
+      m.exok = coin(50);
+      monitor_valid <= 1'b1;
+      monitor <= m;
+    end
+
+    alu_done_valid <= 1'b0;
+    foreach (alu_q[k]) begin
+      if (alu_q[k].due <= cyc) begin
+        alu_done_valid <= 1'b1;
+        alu_done <= alu_q[k].done;
+        alu_q.delete(k);
+        break;
+      end
     end
 
     send_done_valid <= 1'b0;
@@ -2289,6 +2531,80 @@ module tb_tracker;
   endtask
 
   // SLC accesses: CompData and retirement wait for every access of the entry
+  // Direct transfers, exclusive stores and atomics, then expiry after a direct read
+  task automatic test_direct();
+    req_op_e atomics[4];
+    int a;
+    int b;
+    phase_name = "direct transfers";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(80, 80);
+    p_noise = 10;
+    atomics = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    for (int i = 0; i < 24; i++) begin
+      void'(add(
+          $urandom_range(
+              LINES - 1
+          ),
+          coin(
+              50
+          ) ? REQ_READ_ONCE : REQ_READ_UNIQUE,
+          PLAN_DMT,
+          cyc + rand_range(
+              0, 60)
+      ));
+      void'(add($urandom_range(LINES - 1), REQ_READ_SHARED, PLAN_DCT, cyc + rand_range(0, 60)));
+      void'(add(
+          $urandom_range(LINES - 1), REQ_WRITE_NO_SNP_FULL, PLAN_DWT, cyc + rand_range(0, 60)
+      ));
+    end
+    drain("DMT, DCT and DWT");
+
+    phase_name = "exclusive stores";
+    $display("tb_tracker: %s", phase_name);
+    for (int i = 0; i < 24; i++) begin
+      void'(add(i % 3, REQ_CLEAN_UNIQUE, PLAN_EXCL, cyc + rand_range(0, 40)));
+    end
+    drain("exclusive stores with the monitor's answer");
+
+    phase_name = "atomics";
+    $display("tb_tracker: %s", phase_name);
+    for (int i = 0; i < 32; i++) begin
+      void'(add($urandom_range(LINES - 1), atomics[i%4], PLAN_ATOMIC, cyc + rand_range(0, 80)));
+    end
+    drain("atomics with two lines and the compute");
+    p_noise = 0;
+
+    // A DMT read and a DCT read whose data never reach the slice expire, and the slice
+    // completes neither requester
+    phase_name = "expiry after a direct transfer";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    a = add(9, REQ_READ_UNIQUE, PLAN_DMT, cyc);
+    reqs[a].stall_mem = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].ack_manual = 1'b1;
+    b = add(10, REQ_READ_SHARED, PLAN_DCT, cyc);
+    reqs[b].stall_snp = 1'b1;
+    reqs[b].may_expire = 1'b1;
+    reqs[b].ack_manual = 1'b1;
+    while (!(reqs[a].absorbed && reqs[b].absorbed)) step();
+    drain("direct reads absorbed");
+    expect_true(
+        !reqs[a].cdata_sent && !reqs[b].cdata_sent && !reqs[a].comp_seen && !reqs[b].comp_seen,
+        "no completion after a direct transfer");
+    while (!reqs[a].mem_got) step();
+    clear_absorbed();
+    drain("direct reads cleared");
+    cfg.wdog_limit <= 12'hfff;
+    $display("tb_tracker: %0d direct transfers, %0d exclusive stores, %0d atomics", n_direct,
+             n_excl, n_atomic);
+    expect_true(n_direct >= 48 && n_excl == 24 && n_atomic == 32,
+                "direct, exclusive and atomic flows run");
+  endtask
+
   task automatic test_slc();
     int id;
     phase_name = "SLC wait";
@@ -2417,6 +2733,9 @@ module tb_tracker;
     n_stray = 0;
     n_closed = 0;
     n_line_drop = 0;
+    n_direct = 0;
+    n_excl = 0;
+    n_atomic = 0;
     foreach (trk_owner[i]) trk_owner[i] = -1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
@@ -2475,6 +2794,10 @@ module tb_tracker;
     dat_evt = '0;
     slc_done_valid = 1'b0;
     slc_done = '0;
+    monitor_valid = 1'b0;
+    monitor = '0;
+    alu_done_valid = 1'b0;
+    alu_done = '0;
     absorb_clear = 1'b0;
     txrsp_ready = 1'b0;
     send_ready = 1'b0;
@@ -2502,6 +2825,7 @@ module tb_tracker;
     test_absorb_release();
     test_stray_ack();
     test_slc();
+    test_direct();
     test_random(1500);
 
     $display(
