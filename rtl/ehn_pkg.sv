@@ -443,12 +443,15 @@ package ehn_pkg;
   } ctx_phase_e;
 
   typedef struct packed {
-    logic fill;  // the pass writes the memory data into the SLC, then sends CompData
+    logic       fill;        // the pass writes the memory data into the SLC, then sends CompData
     logic [1:0] fill_state;  // granted state of the CompData after a fill
-    logic untrusted;  // SF entry not trusted when the flow started
-    logic mem_rd;     // memory read sent together with the snoop
-    logic snp_all;    // the snoop went to every possible holder
-    logic listed;     // copy-back data may be written to memory
+    logic       untrusted;   // SF entry not trusted when the flow started
+    logic       mem_rd;      // memory read sent together with the snoop
+    logic       snp_all;     // the snoop went to every possible holder
+    logic       listed;      // copy-back data may be written to memory
+    logic       dwt;         // the memory write went to memory directly, data from the requester
+    logic       exok;        // exclusive store passed, EXOK on the completion
+    logic       drop;        // failed exclusive store, write data dropped
     ctx_phase_e phase;
   } flow_ctx_t;
 
@@ -475,7 +478,14 @@ package ehn_pkg;
     logic alu_done;  // atomic computed in the data buffer
     logic alu_derr;
     logic alu_malformed;
-    logic has_operand;  // atomic operand line held by the entry
+    node_id_t src_id;  // requester, for the forwarded and direct fields
+    txn_id_t txn_id;
+    logic excl;
+    logic lpid;  // LPID[0], the low bit of the monitor slot
+    logic [2:0] size;
+    logic [LINE_OFF_W-1:0] offset;
+    atomic_op_e atomic_op;
+    logic has_operand;
     db_line_t operand_line;
   } pass_req_t;
 

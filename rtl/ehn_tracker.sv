@@ -230,6 +230,13 @@ module ehn_tracker
     fresh_nxt.is_rnf = i_alloc.is_rnf;
     fresh_nxt.qos_class = i_alloc.qos_class;
     fresh_nxt.exp_comp_ack = i_alloc.exp_comp_ack;
+    fresh_nxt.src_id = i_alloc.src_id;
+    fresh_nxt.txn_id = i_alloc.txn_id;
+    fresh_nxt.excl = i_alloc.excl;
+    fresh_nxt.lpid = i_alloc.lpid[0];
+    fresh_nxt.size = i_alloc.size;
+    fresh_nxt.offset = i_alloc.addr[LINE_OFF_W-1:0];
+    fresh_nxt.atomic_op = i_alloc.atomic_op;
   end
 
   always_ff @(posedge i_clk) begin

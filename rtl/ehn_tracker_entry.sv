@@ -137,6 +137,10 @@ module ehn_tracker_entry
   qos_class_t class_r;
   logic [QOS_W-1:0] qos_r;
   logic exp_ack_r;
+  logic excl_r;
+  logic lpid_r;
+  logic [2:0] size_r;
+  atomic_op_e atomic_op_r;
   snp_result_t snp_res_r;
   wdata_result_t wdata_res_r;
   flow_ctx_t ctx_r;
@@ -285,6 +289,10 @@ module ehn_tracker_entry
       class_r <= i_alloc_req.qos_class;
       qos_r <= i_alloc_req.qos;
       exp_ack_r <= i_alloc_req.exp_comp_ack;
+      excl_r <= i_alloc_req.excl;
+      lpid_r <= i_alloc_req.lpid[0];
+      size_r <= i_alloc_req.size;
+      atomic_op_r <= i_alloc_req.atomic_op;
     end
   end
 
@@ -814,6 +822,13 @@ module ehn_tracker_entry
     o_pass.alu_malformed = alu_malformed_r;
     o_pass.has_operand = has_operand_r;
     o_pass.operand_line = operand_r;
+    o_pass.src_id = src_id_r;
+    o_pass.txn_id = txn_id_r;
+    o_pass.excl = excl_r;
+    o_pass.lpid = lpid_r;
+    o_pass.size = size_r;
+    o_pass.offset = addr_r[LINE_OFF_W-1:0];
+    o_pass.atomic_op = atomic_op_r;
   end
 
   // Arm a read hit to load its CompData straight from the SLC done, past the arbiter
