@@ -97,8 +97,14 @@ module ehn_tagpipe
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
     output line_addr_t [1:0] o_db_take_addr,
+    output logic o_db_take_operand,
     output logic o_db_fence_valid,
     output db_line_t o_db_fence_line,
+    output logic o_monitor_valid,
+    output monitor_req_t o_monitor,
+    output logic o_alu_cmd_valid,
+    output alu_cmd_t o_alu_cmd,
+    input logic i_alu_cmd_ready,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic [CE_SOURCES-1:0] o_ce,
@@ -241,6 +247,7 @@ module ehn_tagpipe
   logic [DQ_COUNT_W-1:0] dq_count;
   logic [DQ_COUNT_W:0] dq_left;
   logic [1:0] cmd_room;
+  logic alu_room;
 
   // Initialization walk
 
@@ -669,6 +676,10 @@ module ehn_tagpipe
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
       .i_bcast_all      (i_cfg.bcast_all),
+      .i_dct_en         (i_cfg.dct_en),
+      .i_dmt_en         (i_cfg.dmt_en),
+      .i_dwt_en         (i_cfg.dwt_en),
+      .i_alu_room       (alu_room),
       .i_valid          (s4_valid_r),
       .i_stage          (s4_r),
       .i_look           (s4_look_r),
@@ -732,6 +743,7 @@ module ehn_tagpipe
       .o_db_take_valid   (o_db_take_valid),
       .o_db_take_owner   (o_db_take_owner),
       .o_db_take_addr    (o_db_take_addr),
+      .o_db_take_operand (o_db_take_operand),
       .o_db_fence_valid  (o_db_fence_valid),
       .o_db_fence_line   (o_db_fence_line),
       .i_vb_valid        (i_vb_valid),
@@ -741,6 +753,12 @@ module ehn_tagpipe
       .o_slc_dcmd_valid  (o_slc_dcmd_valid),
       .o_slc_dcmd        (o_slc_dcmd),
       .i_slc_dcmd_ready  (i_slc_dcmd_ready),
+      .o_monitor_valid   (o_monitor_valid),
+      .o_monitor         (o_monitor),
+      .o_alu_cmd_valid   (o_alu_cmd_valid),
+      .o_alu_cmd         (o_alu_cmd),
+      .i_alu_cmd_ready   (i_alu_cmd_ready),
+      .o_alu_room        (alu_room),
       .o_sf_wr_valid     (o_sf_wr_valid),
       .o_sf_wr_set       (o_sf_wr_set),
       .o_sf_wr_row       (o_sf_wr_row),
@@ -760,7 +778,7 @@ module ehn_tagpipe
   );
 
   assign o_idle = o_init_done && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r &&
-                  !s6_valid_r && !snpq_valid && (dq_count == '0);
+                  !s6_valid_r && !snpq_valid && (dq_count == '0) && alu_room;
 
   // Fence table
 

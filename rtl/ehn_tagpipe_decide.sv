@@ -2,6 +2,7 @@
 
 module ehn_tagpipe_decide
   import ehn_pkg::*;
+  import ehn_tagpipe_pkg::*;
 (
     input logic i_clk,
     input logic i_rst_n,
@@ -16,7 +17,13 @@ module ehn_tagpipe_decide
     input logic i_owner_other,
     input rnf_vec_t i_owner_vec,
     input rnf_vec_t i_sd_vec,
+    input logic i_dct_ok,
+    input logic i_dmt_ok,
+    input logic i_dwt_ok,
+    input logic i_slc_hit,
+    input logic i_slc_alloc,
     output logic o_need_line,
+    output logic o_need_operand,
     output logic o_snp_valid,
     output snp_op_e o_snp_op,
     output rnf_vec_t o_snp_targets,
@@ -38,7 +45,14 @@ module ehn_tagpipe_decide
     output logic o_then_comp,
     output resp_t o_resp,
     output resp_err_e o_resp_err,
-    output flow_ctx_t o_ctx
+    output flow_ctx_t o_ctx,
+    output logic o_direct,
+    output logic o_dwt,
+    output logic o_exp_monitor,
+    output logic o_exp_alu,
+    output logic o_monitor_valid,
+    output monitor_op_e o_monitor_op,
+    output logic o_alu_valid
 );
 
   flow_ctx_t ctx;
@@ -69,57 +83,18 @@ module ehn_tagpipe_decide
   sf_entry_t sole;
   sf_entry_t rebuilt;
   sf_entry_t next_entry;
-
-  // Build an entry from a presence vector and an optional owner
-  function automatic sf_entry_t shape(input rnf_vec_t holders, input logic owned,
-                                      input rnf_idx_t owner, input rnf_vec_t owner_vec,
-                                      input logic [SF_TAG_W-1:0] tag);
-    sf_entry_t entry;
-    entry = '0;
-    if (holders != '0) begin
-      entry.tag = tag;
-      entry.presence = holders;
-      if (owned && ((holders & owner_vec) != '0)) begin
-        entry.owner = owner;
-        entry.state = (holders == owner_vec) ? SF_UNIQUE : SF_OWNED;
-      end else begin
-        entry.state = SF_SHARED;
-      end
-    end
-    return entry;
-  endfunction
-
-  // Lowest set bit, as an index, by a tree of (found, index) pairs so the depth is log2
-  function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
-    logic [NUM_RNF-1:0] found;
-    rnf_idx_t index[NUM_RNF];
-    found = vec;
-    for (int i = 0; i < NUM_RNF; i++) begin
-      index[i] = rnf_idx_t'(i);
-    end
-    for (int span = 1; span < NUM_RNF; span = span * 2) begin
-      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
-        if (!found[i]) index[i] = index[i+span];
-        found[i] = found[i] || found[i+span];
-      end
-    end
-    return index[0];
-  endfunction
-
-  // More than one bit set, as a tree of (any, more) pairs
-  function automatic logic more_than_one(input rnf_vec_t vec);
-    logic [NUM_RNF-1:0] any;
-    logic [NUM_RNF-1:0] more;
-    any  = vec;
-    more = '0;
-    for (int span = 1; span < NUM_RNF; span = span * 2) begin
-      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
-        more[i] = more[i] || more[i+span] || (any[i] && any[i+span]);
-        any[i]  = any[i] || any[i+span];
-      end
-    end
-    return more[0];
-  endfunction
+  logic fwd_ok;
+  logic fwded;
+  logic fwd_unique;
+  rnf_vec_t req_fwd;
+  sf_entry_t fwd_entry;
+  logic excl_store;
+  logic excl_ask;
+  logic excl_fail;
+  logic excl_pass;
+  logic unique_grant;
+  logic dwt;
+  logic dmt;
 
   // Fields of the pass that the table does not read
   logic unused_pass;
@@ -193,6 +168,47 @@ module ehn_tagpipe_decide
         rebuilt.owner = several ? '0 : first_holder;
       end
     end
+
+    // Forward only from a trusted owner, and never for an exclusive
+    fwd_ok = i_dct_ok && !blind && !i_pass.excl;
+
+    // Rebuild the entry after a forwarded read: the owner by its final state, the
+    // requester by the state it was sent
+    fwded = !first && i_pass.snp_valid && i_pass.snp.fwded;
+    fwd_unique = (i_pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
+    req_fwd = (i_pass.snp.fwd_state[1:0] != RESP_I[1:0]) ? req_bit : '0;
+    if (i_pass.opcode == REQ_READ_UNIQUE) begin
+      fwd_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+    end else if (i_pass.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE}) begin
+      fwd_entry = shape(after | req_fwd, has_owner, current.owner, i_owner_vec, i_tag);
+    end else if (fwd_unique) begin
+      fwd_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+    end else if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
+      fwd_entry = shape(after | req_fwd, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
+    end else begin
+      fwd_entry = shape(after | req_fwd, 1'b0, '0, '0, i_tag);
+    end
+
+    // Split an exclusive store into the monitor's decision and the flow it picks
+    excl_store = i_pass.excl &&
+        (i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+    excl_ask = excl_store && first && !i_pass.monitor_done;
+    excl_fail = excl_store && first && i_pass.monitor_done && !i_pass.exok;
+    excl_pass = excl_store && first && i_pass.monitor_done && i_pass.exok;
+
+    // Stores and unique grants that empty every monitor slot holding the line
+    unique_grant = !i_pass.excl && (i_pass.opcode inside {
+        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
+        REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE});
+
+    // Write to memory directly where the SLC neither holds nor takes the line
+    if (i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL}) begin
+      dwt = i_dwt_ok && !blind && !i_pass.excl && !i_slc_hit && !i_slc_alloc;
+    end else if (i_pass.opcode inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL}) begin
+      dwt = i_dwt_ok && !blind && !i_pass.excl && !i_slc_hit && !has_owner;
+    end else begin
+      dwt = 1'b0;
+    end
   end
 
   // Decide
@@ -218,6 +234,14 @@ module ehn_tagpipe_decide
     o_resp = RESP_I;
     o_resp_err = (!first && i_pass.snp_valid) ? i_pass.snp.resp_err : RESP_ERR_OK;
     o_ctx = ctx;
+    o_need_operand = 1'b0;
+    o_direct = 1'b0;
+    o_dwt = 1'b0;
+    o_exp_monitor = 1'b0;
+    o_exp_alu = 1'b0;
+    o_monitor_valid = 1'b0;
+    o_monitor_op = MONITOR_CLEAR;
+    o_alu_valid = 1'b0;
     next_entry = current;
 
     // Send the memory data that a fill pass has just written to the SLC
@@ -225,6 +249,27 @@ module ehn_tagpipe_decide
       o_need_line = 1'b1;
       o_then_compdata = 1'b1;
       o_resp = {1'b0, ctx.fill_state};
+
+      // Ask the monitor first; the request pass comes again with its answer
+    end else if (excl_ask) begin
+      o_exp_monitor = 1'b1;
+      o_monitor_valid = 1'b1;
+      o_monitor_op = MONITOR_EXCL_STORE;
+
+      // A failed exclusive store snoops nothing and changes nothing
+    end else if (excl_fail) begin
+      if (i_pass.opcode == REQ_CLEAN_UNIQUE) begin
+        o_then_comp = 1'b1;
+        o_resp = RESP_SC;
+      end else begin
+        o_need_line = 1'b1;
+        o_send_dbid = 1'b1;
+        o_exp_wdata = 1'b1;
+        o_then_result = 1'b1;
+        o_ctx = '0;
+        o_ctx.phase = CTX_WDATA;
+        o_ctx.drop = 1'b1;
+      end
     end else begin
       case (i_pass.opcode)
 
@@ -234,7 +279,8 @@ module ehn_tagpipe_decide
           if (first) begin
             if (snoop_owner) begin
               o_snp_valid = 1'b1;
-              o_snp_op = SNP_ONCE;
+              o_snp_op = fwd_ok ? SNP_ONCE_FWD : SNP_ONCE;
+              o_direct = fwd_ok;
               o_snp_targets = owner_targets;
               o_snp_ret_valid = 1'b1;
               o_snp_ret_all = blind;
@@ -268,12 +314,13 @@ module ehn_tagpipe_decide
               o_snp_valid = 1'b1;
               // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
               if (blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
-                o_snp_op = SNP_CLEAN;
+                o_snp_op = fwd_ok ? SNP_CLEAN_FWD : SNP_CLEAN;
               end else if (i_pass.opcode == REQ_READ_SHARED) begin
-                o_snp_op = SNP_SHARED;
+                o_snp_op = fwd_ok ? SNP_SHARED_FWD : SNP_SHARED;
               end else begin
-                o_snp_op = SNP_NOT_SHARED_DIRTY;
+                o_snp_op = fwd_ok ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
               end
+              o_direct = fwd_ok;
               o_snp_targets = owner_targets;
               o_snp_ret_valid = 1'b1;
               o_snp_ret_all = blind;
@@ -327,8 +374,10 @@ module ehn_tagpipe_decide
           o_need_line = 1'b1;
           if (first) begin
             if (snoop_holders) begin
+              // Forward only when the owner is the one other holder
               o_snp_valid = 1'b1;
-              o_snp_op = SNP_UNIQUE;
+              o_direct = fwd_ok && owner_other && (others == owner_bit);
+              o_snp_op = o_direct ? SNP_UNIQUE_FWD : SNP_UNIQUE;
               o_snp_targets = holder_targets;
               o_snp_ret_valid = snoop_owner;
               o_snp_ret_all = blind;
@@ -431,7 +480,27 @@ module ehn_tagpipe_decide
           o_need_line = 1'b1;
           o_mem_full = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL,
                                            REQ_WRITE_UNIQUE_FULL_STASH};
-          if (first) begin
+          if (first && dwt) begin
+            // Memory takes the data from the requester, so no line is needed
+            o_need_line = 1'b0;
+            o_mem_wr = 1'b1;
+            o_exp_mem = 1'b1;
+            o_dwt = 1'b1;
+            if (snoop_holders) begin
+              o_snp_valid = 1'b1;
+              o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
+              o_snp_targets = holder_targets;
+              o_exp_snoop = 1'b1;
+              o_then_result = 1'b1;
+              o_ctx = '0;
+              o_ctx.phase = CTX_SNOOP;
+              o_ctx.snp_all = 1'b1;
+              o_ctx.dwt = 1'b1;
+            end else begin
+              o_then_comp = 1'b1;
+              next_entry  = shape(others, 1'b0, '0, '0, i_tag);
+            end
+          end else if (first) begin
             o_send_dbid = 1'b1;
             o_exp_wdata = 1'b1;
             o_then_result = 1'b1;
@@ -446,6 +515,13 @@ module ehn_tagpipe_decide
               o_ctx.snp_all = 1'b1;
               o_ctx.untrusted = blind;
             end
+          end else if (ctx.dwt) begin
+            o_need_line = 1'b0;
+            o_dwt = 1'b1;
+            o_then_comp = 1'b1;
+            next_entry = shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
+          end else if (ctx.drop) begin
+            o_mem_wr = 1'b0;
           end else begin
             o_mem_wr = 1'b1;
             if (ctx.phase == CTX_SNOOP_WDATA) begin
@@ -479,12 +555,99 @@ module ehn_tagpipe_decide
           end
         end
 
-        // Stash, atomics and anything else are not served by this build
+        // Atomics: gather the line and the operand, compute in the data buffer, then
+        // write the new line back and complete from the operand line
+        REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+          o_need_line = 1'b1;
+          if (first) begin
+            o_need_operand = 1'b1;
+            o_send_dbid = 1'b1;
+            o_dbid_op = RSP_DBID_RESP;
+            o_exp_wdata = 1'b1;
+            o_then_result = 1'b1;
+            o_mem_rd = !snoop_owner;
+            o_exp_mem = !snoop_owner;
+            o_ctx = '0;
+            o_ctx.phase = CTX_WDATA;
+            o_ctx.mem_rd = !snoop_owner;
+            o_ctx.untrusted = blind;
+            if (snoop_holders) begin
+              o_snp_valid = 1'b1;
+              o_snp_op = SNP_UNIQUE;
+              o_snp_targets = holder_targets;
+              o_snp_ret_valid = snoop_owner;
+              o_snp_ret_all = blind;
+              o_exp_snoop = 1'b1;
+              o_ctx.phase = CTX_SNOOP_WDATA;
+              o_ctx.snp_all = 1'b1;
+            end
+          end else if (!i_pass.alu_done) begin
+            o_then_result = 1'b1;
+            if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
+              o_mem_rd = 1'b1;
+              o_exp_mem = 1'b1;
+              o_ctx.mem_rd = 1'b1;
+            end else begin
+              o_alu_valid = 1'b1;
+              o_exp_alu   = 1'b1;
+            end
+          end else begin
+            // A malformed request leaves the line unchanged, and it is still written
+            // back because it may hold dirty data taken from the owner
+            o_mem_wr = 1'b1;
+            next_entry = '0;
+            o_monitor_valid = 1'b1;
+            o_resp_err = i_pass.alu_malformed ? RESP_ERR_NDERR :
+                i_pass.alu_derr ? RESP_ERR_DERR : RESP_ERR_OK;
+            if (i_pass.opcode == REQ_ATOMIC_STORE) begin
+              o_then_comp = 1'b1;
+            end else begin
+              o_then_compdata = 1'b1;
+            end
+          end
+        end
+
+        // Stash and anything else are not served by this build
         default: begin
           o_then_comp = 1'b1;
           o_resp_err  = RESP_ERR_NDERR;
         end
       endcase
+
+      // Complete a forwarded read at the owner's answer; the slice sends no data
+      if (fwded) begin
+        o_mem_rd = 1'b0;
+        o_exp_mem = 1'b0;
+        o_then_compdata = 1'b0;
+        o_direct = 1'b1;
+        o_resp = i_pass.snp.fwd_state;
+        next_entry = fwd_entry;
+      end
+
+      // Empty the monitor slots of the line where the flow is decided
+      if (first && unique_grant) begin
+        o_monitor_valid = 1'b1;
+      end
+
+      // Carry the passed exclusive store to the response that completes it
+      if (excl_pass && o_then_result) begin
+        o_ctx.exok = 1'b1;
+      end
+      if ((excl_pass || ctx.exok) && (o_then_comp || o_send_dbid) &&
+          o_resp_err == RESP_ERR_OK) begin
+        o_resp_err = RESP_ERR_EXOK;
+      end
+    end
+
+    // Read memory straight to the requester for a UC or I grant that neither the SLC
+    // serves nor takes
+    dmt = i_dmt_ok && !blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
+        o_then_compdata && !ctx.fill && (o_resp == RESP_UC || o_resp == RESP_I) && !i_slc_hit &&
+        !i_slc_alloc;
+    if (dmt) begin
+      o_then_compdata = 1'b0;
+      o_direct = 1'b1;
+      o_need_line = o_need_line && !first;
     end
 
     o_entry = next_entry;
@@ -529,7 +692,8 @@ module ehn_tagpipe_decide
 
   a_events_match :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> o_exp_snoop == o_snp_valid && o_exp_mem == o_mem_rd)
+                   i_valid |-> o_exp_snoop == o_snp_valid &&
+                   o_exp_mem == (o_mem_rd || (o_dwt && o_mem_wr)))
   else $error("expected events differ from the commands");
 
   a_one_memory_op :
@@ -544,7 +708,7 @@ module ehn_tagpipe_decide
 
   a_result_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && o_then_result |-> (o_exp_snoop || o_exp_wdata) &&
+                   i_valid && o_then_result |-> (o_exp_snoop || o_exp_wdata || o_exp_mem || o_exp_alu) &&
                    o_ctx.phase != CTX_FIRST)
   else $error("result pass asked for with nothing to wait for");
 
@@ -578,6 +742,32 @@ module ehn_tagpipe_decide
                     (o_entry.presence[o_entry.owner] &&
                      o_entry.presence != (rnf_vec_t'(1) << o_entry.owner))))
   else $error("SF entry with an inconsistent owner or presence");
+
+  a_monitor_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_exp_monitor |-> !o_snp_valid && !o_mem_rd && !o_mem_wr &&
+                   !o_send_dbid && !o_then_result && !o_then_compdata && !o_then_comp &&
+                   o_monitor_valid && o_monitor_op == MONITOR_EXCL_STORE)
+  else $error("exclusive store acted before the monitor decided it");
+
+  a_forward_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_snp_valid && o_snp_op inside {SNP_ONCE_FWD, SNP_CLEAN_FWD,
+                   SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD} |->
+                   $onehot(
+      o_snp_targets
+  ) && o_direct && !blind && !i_pass.excl && !o_mem_rd)
+  else $error("forwarding snoop to more than one target or where DCT is not allowed");
+
+  a_direct_no_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_direct |-> !o_then_compdata && !o_then_comp)
+  else $error("direct transfer with a completion from the slice");
+
+  a_dwt_no_dbid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && o_dwt |-> !o_send_dbid && !o_exp_wdata && !o_need_line)
+  else $error("direct write asked the requester for its data");
 `endif
 
 endmodule

@@ -60,6 +60,7 @@ module ehn_tagpipe_dispatch
     output logic [1:0] o_db_take_valid,
     output owner_t [1:0] o_db_take_owner,
     output line_addr_t [1:0] o_db_take_addr,
+    output logic o_db_take_operand,
     output logic o_db_fence_valid,
     output db_line_t o_db_fence_line,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
@@ -69,6 +70,12 @@ module ehn_tagpipe_dispatch
     output logic o_slc_dcmd_valid,
     output slc_dcmd_t o_slc_dcmd,
     input logic i_slc_dcmd_ready,
+    output logic o_monitor_valid,
+    output monitor_req_t o_monitor,
+    output logic o_alu_cmd_valid,
+    output alu_cmd_t o_alu_cmd,
+    input logic i_alu_cmd_ready,
+    output logic o_alu_room,
 
     // Array writes
     output logic o_sf_wr_valid,
@@ -138,6 +145,11 @@ module ehn_tagpipe_dispatch
   logic dq_pop;
   logic [1:0] dq_push_count;
   slc_dcmd_t [1:0] dq_push;
+  logic s5_takes_operand;
+  db_line_t s5_operand_line;
+  logic s5_alu_valid;
+  logic alu_hold_valid_r;
+  alu_cmd_t alu_hold_r;
 
   // Fields that the earlier stages use
   logic unused_fields;
@@ -160,7 +172,9 @@ module ehn_tagpipe_dispatch
   assign s5_takes_entry = i_s5_valid && s5_act_r.go && s5_act_r.take_entry;
   assign s5_takes_victim = i_s5_valid && s5_act_r.go && s5_act_r.take_victim;
   assign s5_takes_slc = i_s5_valid && s5_act_r.go && s5_act_r.take_slc_line;
-  assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim) + 2'(s5_takes_slc);
+  assign s5_takes_operand = i_s5_valid && s5_act_r.go && s5_act_r.take_operand;
+  assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim) + 2'(s5_takes_slc) +
+      2'(s5_takes_operand);
   assign o_s5_vb_alloc = s5_takes_victim;
   assign s5_own_wr = s5_acts && s5_act_r.mem_wr;
   assign s5_slc_wr = i_s5_valid && s5_act_r.go && s5_act_r.slc_wr_mem;
@@ -171,6 +185,7 @@ module ehn_tagpipe_dispatch
   assign s5_entry_line = i_s5.pass.has_line ? i_s5.pass.line : i_db_take_line[0];
   assign s5_victim_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
   assign s5_slc_line = (s5_takes_entry || s5_takes_victim) ? i_db_take_line[1] : i_db_take_line[0];
+  assign s5_operand_line = s5_takes_entry ? i_db_take_line[1] : i_db_take_line[0];
 
   // The SLC victim's line has no owner, because no inbound data is routed to it and
   // the entry's own link must stay on the entry's line
@@ -191,14 +206,20 @@ module ehn_tagpipe_dispatch
     if (s5_takes_entry && s5_takes_victim) begin
       o_db_take_owner[1] = i_vb_alloc_owner;
       o_db_take_addr[1]  = s5_act_r.victim.addr;
+    end else if (s5_takes_operand) begin
+      o_db_take_owner[1] = owner_t'(i_s5.pass.trk);
+      o_db_take_addr[1]  = i_s5.pass.addr;
     end else begin
       o_db_take_owner[1] = OWNER_NONE;
       o_db_take_addr[1]  = s5_act_r.slc_wb_addr;
     end
   end
 
+  // The atomic's first pass always takes its own line as well, so the operand is line 1
+  assign o_db_take_operand = s5_takes_operand;
+
   // Move the SF victim into the victim buffer
-  assign o_vb_alloc_valid = s5_takes_victim;
+  assign o_vb_alloc_valid  = s5_takes_victim;
   always_comb begin
     o_vb_alloc = s5_act_r.victim;
     o_vb_alloc.line = s5_victim_line;
@@ -212,14 +233,41 @@ module ehn_tagpipe_dispatch
   assign o_mem.trk = i_s5.pass.trk;
   assign o_mem.addr = s5_slc_wr ? s5_act_r.slc_wb_addr : i_s5.pass.addr;
   assign o_mem.line = s5_slc_wr ? s5_slc_line : s5_entry_line;
-  assign o_mem.direct = 1'b0;
-  assign o_mem.return_nid = '0;
-  assign o_mem.return_txn_id = '0;
+  assign o_mem.direct = s5_act_r.mem_direct && !s5_slc_wr;
+  assign o_mem.return_nid = i_s5.pass.src_id;
+  assign o_mem.return_txn_id = i_s5.pass.txn_id;
+
+  // Send the monitor operation; the monitor takes one every cycle
+  assign o_monitor_valid = i_s5_valid && s5_act_r.go && s5_act_r.monitor_valid;
+  assign o_monitor = s5_act_r.monitor;
+
+  // Send the atomic compute. A command the data buffer cannot take now waits in the
+  // hold register, and S4 sends no other until it has left.
+  assign s5_alu_valid = i_s5_valid && s5_act_r.go && s5_act_r.alu_valid;
+  assign o_alu_cmd_valid = alu_hold_valid_r || s5_alu_valid;
+  assign o_alu_cmd = alu_hold_valid_r ? alu_hold_r : s5_act_r.alu;
+  assign o_alu_room = !alu_hold_valid_r && !(i_s5_valid && s5_act_r.alu_valid);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alu_hold_valid_r <= 1'b0;
+    end else if (alu_hold_valid_r) begin
+      alu_hold_valid_r <= !i_alu_cmd_ready;
+    end else begin
+      alu_hold_valid_r <= s5_alu_valid && !i_alu_cmd_ready;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!alu_hold_valid_r && s5_alu_valid) begin
+      alu_hold_r <= s5_act_r.alu;
+    end
+  end
 
   // Mark the line of a partial memory write in a fenced set, so that the data buffer
   // poisons the granules that the write does not cover whole
   assign o_db_fence_valid = s5_own_wr && i_s5.trk && s5_act_r.mem_fenced;
-  assign o_db_fence_line = s5_entry_line;
+  assign o_db_fence_line  = s5_entry_line;
 
   // Queue the SLC data commands, straight through when the queue is empty. A VICTIM
   // reads into the SLC victim's line, every other command uses the entry's line.
@@ -366,6 +414,10 @@ module ehn_tagpipe_dispatch
       if (i_s5_valid && s5_act_r.go) begin
         s6_out_r.has_line <= (i_s5.pass.has_line || s5_takes_entry) && !s5_act_r.mem_wr;
         s6_out_r.line <= s5_entry_line;
+        if (s5_takes_operand) begin
+          s6_out_r.has_operand  <= 1'b1;
+          s6_out_r.operand_line <= s5_operand_line;
+        end
       end
       s6_upd_r <= i_s5_valid ? s5_wr : '0;
     end
@@ -473,6 +525,17 @@ module ehn_tagpipe_dispatch
                    i_s5_valid && i_s5.trk && !s5_act_r.go |-> !s5_snp_valid && !o_mem_valid &&
                    !o_db_take_valid[0] && !o_vb_alloc_valid && o_s5_cmd_count == '0)
   else $error("pass that did not go took a resource");
+
+  a_alu_no_overrun :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(alu_hold_valid_r && s5_alu_valid))
+  else $error("atomic compute sent while another waits");
+
+  a_alu_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_alu_cmd_valid && !i_alu_cmd_ready |=> o_alu_cmd_valid && $stable(
+      o_alu_cmd
+  ))
+  else $error("atomic compute dropped or changed before it was taken");
 
   a_dq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

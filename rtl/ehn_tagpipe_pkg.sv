@@ -100,6 +100,12 @@ package ehn_tagpipe_pkg;
     logic take_slc_line;  // data-buffer line for an SLC write-back
     logic slc_wr_mem;  // memory write of an SLC line, data from a VICTIM command
     line_addr_t slc_wb_addr;
+    logic mem_direct;  // DMT read or DWT write, for the requester named in the pass
+    logic take_operand;  // second data-buffer line, the atomic's operand
+    logic monitor_valid;
+    monitor_req_t monitor;
+    logic alu_valid;
+    alu_cmd_t alu;
     logic [1:0] cmd_count;
     slc_dcmd_t [1:0] cmd;  // command 0 leaves first
     pass_out_t out;  // outcome of a pass cancelled or replayed
@@ -175,6 +181,57 @@ package ehn_tagpipe_pkg;
       count = count + (VB_ID_W + 1)'(!live[v]);
     end
     return count;
+  endfunction
+
+  // Build an entry from a presence vector and an optional owner
+  function automatic sf_entry_t shape(input rnf_vec_t holders, input logic owned,
+                                      input rnf_idx_t owner, input rnf_vec_t owner_vec,
+                                      input logic [SF_TAG_W-1:0] tag);
+    sf_entry_t entry;
+    entry = '0;
+    if (holders != '0) begin
+      entry.tag = tag;
+      entry.presence = holders;
+      if (owned && ((holders & owner_vec) != '0)) begin
+        entry.owner = owner;
+        entry.state = (holders == owner_vec) ? SF_UNIQUE : SF_OWNED;
+      end else begin
+        entry.state = SF_SHARED;
+      end
+    end
+    return entry;
+  endfunction
+
+  // Lowest set bit, as an index, by a tree of (found, index) pairs so the depth is log2
+  function automatic rnf_idx_t first_rnf(input rnf_vec_t vec);
+    logic [NUM_RNF-1:0] found;
+    rnf_idx_t index[NUM_RNF];
+    found = vec;
+    for (int i = 0; i < NUM_RNF; i++) begin
+      index[i] = rnf_idx_t'(i);
+    end
+    for (int span = 1; span < NUM_RNF; span = span * 2) begin
+      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
+        if (!found[i]) index[i] = index[i+span];
+        found[i] = found[i] || found[i+span];
+      end
+    end
+    return index[0];
+  endfunction
+
+  // More than one bit set, as a tree of (any, more) pairs
+  function automatic logic more_than_one(input rnf_vec_t vec);
+    logic [NUM_RNF-1:0] any;
+    logic [NUM_RNF-1:0] more;
+    any  = vec;
+    more = '0;
+    for (int span = 1; span < NUM_RNF; span = span * 2) begin
+      for (int i = 0; i + span < NUM_RNF; i += 2 * span) begin
+        more[i] = more[i] || more[i+span] || (any[i] && any[i+span]);
+        any[i]  = any[i] || any[i+span];
+      end
+    end
+    return more[0];
   endfunction
 
 endpackage

@@ -12,6 +12,10 @@ module ehn_tagpipe_s4
     input logic i_clk,
     input logic i_rst_n,
     input logic i_bcast_all,
+    input logic i_dct_en,
+    input logic i_dmt_en,
+    input logic i_dwt_en,
+    input logic i_alu_room,
     input logic i_valid,
     input stage_t i_stage,
     input look_t i_look,
@@ -57,6 +61,19 @@ module ehn_tagpipe_s4
   resp_t dec_resp;
   resp_err_e dec_resp_err;
   flow_ctx_t dec_ctx;
+  logic dec_need_operand;
+  logic dec_direct;
+  logic dec_dwt;
+  logic dec_exp_monitor;
+  logic dec_exp_alu;
+  logic dec_monitor_valid;
+  monitor_op_e dec_monitor_op;
+  logic dec_alu_valid;
+  logic direct_ok;
+  logic slc_takes_read;
+  logic excl_load;
+  logic excl_load_done;
+  logic alu_short;
   logic touch_any;
   way_t touch_way;
   logic alloc;
@@ -66,7 +83,7 @@ module ehn_tagpipe_s4
   logic victim_move;
   logic is_request;
   logic claimed;
-  logic [1:0] lines;
+  logic [2:0] lines;
   logic [DB_LINE_W:0] db_left;
   logic [VB_ID_W:0] vb_left;
   logic [3:0] lack;
@@ -104,6 +121,10 @@ module ehn_tagpipe_s4
   assign untrusted = i_look.degraded || i_look.sf_double || i_bcast_all;
   assign dec_valid = trk;
 
+  // Keep direct transfers out of fenced sets; the SLC would take a read under ALLOC_ALL
+  assign direct_ok = !i_look.fenced;
+  assign slc_takes_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
+
   ehn_tagpipe_decide u_decide (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -118,7 +139,13 @@ module ehn_tagpipe_s4
       .i_owner_other  (i_look.owner_other),
       .i_owner_vec    (i_look.owner_vec),
       .i_sd_vec       (i_look.sd_vec),
+      .i_dct_ok       (i_dct_en && direct_ok),
+      .i_dmt_ok       (i_dmt_en && direct_ok),
+      .i_dwt_ok       (i_dwt_en && direct_ok),
+      .i_slc_hit      (i_look.slc_hit_any),
+      .i_slc_alloc    (slc_takes_read),
       .o_need_line    (dec_need_line),
+      .o_need_operand (dec_need_operand),
       .o_snp_valid    (dec_snp_valid),
       .o_snp_op       (dec_snp_op),
       .o_snp_targets  (dec_snp_targets),
@@ -140,7 +167,14 @@ module ehn_tagpipe_s4
       .o_then_comp    (dec_then_comp),
       .o_resp         (dec_resp),
       .o_resp_err     (dec_resp_err),
-      .o_ctx          (dec_ctx)
+      .o_ctx          (dec_ctx),
+      .o_direct       (dec_direct),
+      .o_dwt          (dec_dwt),
+      .o_exp_monitor  (dec_exp_monitor),
+      .o_exp_alu      (dec_exp_alu),
+      .o_monitor_valid(dec_monitor_valid),
+      .o_monitor_op   (dec_monitor_op),
+      .o_alu_valid    (dec_alu_valid)
   );
 
   ehn_tagpipe_slcdec #(
@@ -165,6 +199,10 @@ module ehn_tagpipe_s4
       .o_dec          (slc)
   );
 
+  // An exclusive load is decided by the pass that sends its CompData
+  assign excl_load = i_stage.pass.excl && is_read(i_stage.pass.opcode);
+  assign excl_load_done = excl_load && slc.then_compdata;
+
   // Check resources and way locks. The lack is worked out both with and without a
   // victim move, and the late allocation decision only picks one of them.
   always_comb begin
@@ -188,7 +226,8 @@ module ehn_tagpipe_s4
     db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
     vb_left = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
     for (int move = 0; move < 2; move++) begin
-      lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(move) + 2'(slc_lines);
+      lines = 3'(dec_need_line && !i_stage.pass.has_line) + 3'(dec_need_operand) + 3'(move) +
+          3'(slc_lines);
       need = '0;
       need[LACK_VB] = (move != 0);
       need[LACK_DB] = (lines != '0);
@@ -226,11 +265,15 @@ module ehn_tagpipe_s4
     slc_alloc = slc.alloc_want && alloc_fits;
     slc_way = slc_alloc ? i_look.alloc_way : slc.cmd_way;
 
+    // An atomic compute that finds the data buffer's port taken replays at once
+    alu_short = dec_alu_valid && !i_alu_room;
+
     vb_wait = trk && (i_look.vb_match != '0);
     if (slc_alloc) begin
       blocked = 1'b0;
     end else begin
-      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) || cmds_short;
+      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) ||
+          cmds_short || alu_short;
     end
     replay = trk && !vb_wait && blocked;
     go = trk && !vb_wait && !replay;
@@ -252,11 +295,32 @@ module ehn_tagpipe_s4
     o_act.snp.ret_valid = dec_snp_ret_valid;
     o_act.snp.ret_all = dec_snp_ret_all;
     o_act.snp.ret_rn = dec_snp_ret_rn;
+    o_act.snp.fwd_nid = i_stage.pass.src_id;
+    o_act.snp.fwd_txn_id = i_stage.pass.txn_id;
     o_act.mem_rd = mem_rd;
     o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
     o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
     o_act.mem_fenced = i_stage.trk && !dec_mem_full && i_look.fenced;
     o_act.take_entry = dec_need_line && !i_stage.pass.has_line;
+    o_act.take_operand = dec_need_operand;
+    o_act.mem_direct = dec_direct || dec_dwt;
+
+    // Monitor operation; an exclusive load sets its slot in the pass that sends the data
+    o_act.monitor_valid = dec_monitor_valid || excl_load_done;
+    o_act.monitor.op = dec_monitor_valid ? dec_monitor_op : MONITOR_EXCL_READ;
+    o_act.monitor.slot = {i_stage.pass.rn[RNF_IDX_W-1:0], i_stage.pass.lpid};
+    o_act.monitor.addr = i_stage.pass.addr;
+    o_act.monitor.trk = i_stage.pass.trk;
+
+    // Atomic compute on the entry's line and operand line
+    o_act.alu_valid = dec_alu_valid;
+    o_act.alu.trk = i_stage.pass.trk;
+    o_act.alu.opcode = i_stage.pass.opcode;
+    o_act.alu.op = i_stage.pass.atomic_op;
+    o_act.alu.size = i_stage.pass.size;
+    o_act.alu.offset = i_stage.pass.offset;
+    o_act.alu.line = i_stage.pass.line;
+    o_act.alu.operand_line = i_stage.pass.operand_line;
     o_act.take_victim = victim_move;
     o_act.victim.addr = line_addr_t'({
       i_look.row[i_look.victim_way].tag, i_stage.pass.addr[SF_SET_W-1:0]
@@ -312,7 +376,7 @@ module ehn_tagpipe_s4
     o_act.out.replay = replay;
     o_act.out.lack = replay ? lack : '0;
     o_act.taken.exp_snoop = dec_exp_snoop;
-    o_act.taken.exp_mem = mem_rd;
+    o_act.taken.exp_mem = mem_rd || (dec_dwt && dec_mem_wr);
     o_act.taken.exp_wdata = dec_exp_wdata;
     o_act.taken.send_dbid = dec_send_dbid;
     o_act.taken.dbid_op = dec_dbid_op;
@@ -320,7 +384,14 @@ module ehn_tagpipe_s4
     o_act.taken.then_compdata = slc.then_compdata;
     o_act.taken.then_comp = dec_then_comp;
     o_act.taken.resp = dec_resp;
-    o_act.taken.resp_err = slc.poisoned ? RESP_ERR_DERR : dec_resp_err;
+    o_act.taken.resp_err = slc.poisoned ? RESP_ERR_DERR :
+        (excl_load_done && dec_resp_err == RESP_ERR_OK) ? RESP_ERR_EXOK : dec_resp_err;
+    o_act.taken.direct = dec_direct;
+    o_act.taken.dwt = dec_dwt;
+    o_act.taken.exp_monitor = dec_exp_monitor;
+    o_act.taken.exp_alu = dec_exp_alu;
+    o_act.taken.has_operand = i_stage.pass.has_operand;
+    o_act.taken.operand_line = i_stage.pass.operand_line;
     o_act.taken.ctx = slc.ctx;
     o_act.taken.line_handed = slc.mem_wr && !slc_alloc;
     o_act.taken.exp_slc = slc.exp_slc || slc_alloc;
@@ -360,6 +431,17 @@ module ehn_tagpipe_s4
   // Assertions
 
 `ifndef SYNTHESIS
+  a_one_monitor_op :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trk |-> !(dec_monitor_valid && excl_load_done))
+  else $error("two monitor operations from one pass");
+
+  a_operand_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   go && o_act.take_operand |-> o_act.take_entry && !o_act.take_victim &&
+                   !o_act.take_slc_line)
+  else $error("operand line taken beside a victim line");
+
   a_one_memory_command :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && (go || !trk) |-> $onehot0(
       {o_act.mem_rd, o_act.mem_wr, o_act.slc_wr_mem}
@@ -368,7 +450,8 @@ module ehn_tagpipe_s4
 
   a_two_lines :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   go |-> 2'(o_act.take_entry) + 2'(o_act.take_victim) + 2'(o_act.take_slc_line) <= 2'd2)
+                   go |-> 3'(o_act.take_entry) + 3'(o_act.take_victim) + 3'(o_act.take_slc_line) +
+                   3'(o_act.take_operand) <= 3'd2)
   else $error("more than two data-buffer lines taken by one pass");
 
   a_slc_victim_unlocked :

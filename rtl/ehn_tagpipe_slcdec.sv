@@ -40,6 +40,7 @@ module ehn_tagpipe_slcdec
   logic may_alloc_dirty;
   logic cmo;
   logic copy_back;
+  logic atomic;
 
   assign ctx = i_pass.ctx;
   assign first = (ctx.phase == CTX_FIRST) && !ctx.fill;
@@ -56,6 +57,8 @@ module ehn_tagpipe_slcdec
   // Classify the data of the pass
   assign data_valid = i_pass.wdata_valid && (i_pass.wdata.resp[1:0] != RESP_I[1:0]);
   assign copy_back = is_copy_back(i_pass.opcode);
+  assign atomic = i_pass.opcode inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                                        REQ_ATOMIC_COMPARE};
   assign cmo = i_pass.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
   assign may_alloc_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
   assign may_alloc_dirty = (i_look.policy != ALLOC_NONE) && i_look.allow_any && !i_look.fenced;
@@ -109,10 +112,11 @@ module ehn_tagpipe_slcdec
 
     end else if (i_valid) begin
 
-      // Serve memory reads from a hit; a read sent with the snoops waits for them instead
+      // Serve memory reads from a hit; a read sent with the snoops waits for them instead,
+      // except an atomic's, whose snoops find no dirty copy when it reads at once
       if (i_mem_rd && hit) begin
         o_dec.mem_rd = 1'b0;
-        if (i_then_result) begin
+        if (i_then_result && !atomic) begin
           o_dec.ctx.mem_rd = 1'b0;
         end else begin
           o_dec.cmd_valid = 1'b1;
@@ -162,7 +166,7 @@ module ehn_tagpipe_slcdec
           o_dec.row_entry.dirty = 1'b1;
           if (i_mem_full) o_dec.row_entry.poison = '0;
         end else begin
-          o_dec.alloc_want = i_mem_full &&
+          o_dec.alloc_want = i_mem_full && !atomic &&
               (is_write_unique(i_pass.opcode) ? may_alloc_read : may_alloc_dirty);
           o_dec.alloc_entry.dirty = 1'b1;
         end

@@ -108,12 +108,18 @@ module tb_tagpipe;
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
   line_addr_t [1:0] db_take_addr;
+  logic db_take_operand;
   logic db_fence_valid;
   db_line_t db_fence_line;
   logic err_valid;
   err_rpt_t err;
   logic [CE_SOURCES-1:0] ce;
   logic idle;
+  logic monitor_valid;
+  monitor_req_t monitor;
+  logic alu_cmd_valid;
+  alu_cmd_t alu_cmd;
+  logic alu_cmd_ready;
 
   ehn_tagpipe #(
       .SLC_SETS(SLC_SETS),
@@ -205,8 +211,14 @@ module tb_tagpipe;
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
       .o_db_take_addr    (db_take_addr),
+      .o_db_take_operand (db_take_operand),
       .o_db_fence_valid  (db_fence_valid),
       .o_db_fence_line   (db_fence_line),
+      .o_monitor_valid   (monitor_valid),
+      .o_monitor         (monitor),
+      .o_alu_cmd_valid   (alu_cmd_valid),
+      .o_alu_cmd         (alu_cmd),
+      .i_alu_cmd_ready   (alu_cmd_ready),
       .o_err_valid       (err_valid),
       .o_err             (err),
       .o_ce              (ce),
@@ -430,6 +442,9 @@ module tb_tagpipe;
   slc_tag_entry_t [WAYS-1:0] slcw_row_q[$];
   int ce_plru;
   int degrade_count;
+  monitor_req_t mon_q[$];
+  alu_cmd_t alu_q[$];
+  int operand_takes;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -470,6 +485,9 @@ module tb_tagpipe;
         slcw_set_q.push_back(int'(slc_wr.set));
         slcw_row_q.push_back(slc_wr.row);
       end
+      if (monitor_valid) mon_q.push_back(monitor);
+      if (alu_cmd_valid && alu_cmd_ready) alu_q.push_back(alu_cmd);
+      if (db_take_operand) operand_takes <= operand_takes + 1;
       if (ce[CE_PLRU]) ce_plru <= ce_plru + 1;
       if (sf_degrade_valid) degrade_count <= degrade_count + 1;
     end
@@ -587,6 +605,8 @@ module tb_tagpipe;
     dcmd_cycle_q.delete();
     slcw_set_q.delete();
     slcw_row_q.delete();
+    mon_q.delete();
+    alu_q.delete();
   endtask
 
   task automatic refill_resources();
@@ -1473,6 +1493,552 @@ module tb_tagpipe;
     end
     degraded_set[set] = 1'b0;
     cfg.bcast_all = 1'b0;
+  endtask
+
+  // Direct transfers, exclusives and atomics, expected from the specification
+
+  // Find the entry of a line in the last row written to its set
+  function automatic sf_entry_t row_entry_of(input int set, input line_addr_t addr,
+                                             output bit written);
+    sf_entry_t got;
+    got = '0;
+    written = 1'b0;
+    foreach (sfw_set_q[i]) begin
+      if (sfw_set_q[i] == set) begin
+        written = 1'b1;
+        got = '0;
+        for (int w = 0; w < WAYS; w++) begin
+          if (sfw_row_q[i][w].state != SF_INVALID &&
+              sfw_row_q[i][w].tag == SF_TAG_W'(addr >> SF_SET_W)) begin
+            got = sfw_row_q[i][w];
+          end
+        end
+      end
+    end
+    return got;
+  endfunction
+
+  function automatic void expect_entry(input string name, input int set, input line_addr_t addr,
+                                       input sf_state_e state, input rnf_vec_t presence,
+                                       input int owner);
+    sf_entry_t got;
+    bit written;
+    got = row_entry_of(set, addr, written);
+    expect_true(written, {name, ": SF row written"});
+    expect_true(
+        got.state == state && got.presence == presence &&
+                (state inside {SF_SHARED, SF_INVALID} || got.owner == rnf_idx_t'(owner)),
+        $sformatf(
+        "%s: SF %s %h %0d, expected %s %h %0d",
+        name,
+        got.state.name(),
+        got.presence,
+        got.owner,
+        state.name(),
+        presence,
+        owner
+        ));
+  endfunction
+
+  function automatic pass_req_t next_pass(input pass_req_t p, input pass_out_t prev);
+    pass_req_t n;
+    n = p;
+    n.kind = PASS_RESULT;
+    n.ctx = prev.ctx;
+    n.has_line = prev.has_line;
+    n.line = prev.line;
+    n.has_operand = prev.has_operand;
+    n.operand_line = prev.operand_line;
+    n.snp_valid = 1'b0;
+    n.snp = '0;
+    n.wdata_valid = 1'b0;
+    n.monitor_done = 1'b0;
+    n.alu_done = 1'b0;
+    return n;
+  endfunction
+
+  function automatic snp_result_t fwd_res(input rnf_vec_t kept, input resp_t final_state,
+                                          input resp_t fwd_state, input int src);
+    snp_result_t r;
+    r = '0;
+    r.kept = kept;
+    r.fwded = 1'b1;
+    r.fwd_state = fwd_state;
+    r.data_src = rnf_idx_t'(src);
+    if (final_state == RESP_SD) begin
+      r.sd_kept  = 1'b1;
+      r.sd_owner = rnf_idx_t'(src);
+    end
+    return r;
+  endfunction
+
+  function automatic pass_req_t req_of(input int trk, input req_op_e op, input line_addr_t addr,
+                                       input int rn, input bit is_rnf);
+    pass_req_t p;
+    p = mk_pass(PASS_REQUEST, trk, op, addr, rn, is_rnf);
+    p.src_id = node_id_t'(32 + rn);
+    p.txn_id = txn_id_t'(144 + trk);
+    return p;
+  endfunction
+
+  task automatic test_dct();
+    line_addr_t a;
+    pass_req_t p;
+    pass_out_t o;
+    int set;
+    $display("tb_tagpipe: DCT forwarding snoops and their results");
+    refill_resources();
+    cfg.dct_en = 1'b1;
+
+    // ReadShared of a unique line: SnpSharedFwd, then the requester takes UD_PD
+    set = 400;
+    a = line_at(set, 7);
+    place(set, 3, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(5, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    expect_true(
+        snp_q.size() == 1 && snp_q[0].opcode == SNP_SHARED_FWD && snp_q[0].targets == bit_of(OWN
+        ) && snp_q[0].ret_valid && snp_q[0].fwd_nid == p.src_id && snp_q[0].fwd_txn_id == p.txn_id,
+        "DCT ReadShared: SnpSharedFwd to the owner with the requester's IDs");
+    expect_true(o.direct && o.exp_snoop && o.then_result && mem_q.size() == 0,
+                "DCT ReadShared: direct, waits for the snoop, no memory read");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = fwd_res('0, RESP_I, RESP_UD_PD, OWN);
+    run(0, p, o);
+    expect_true(
+        o.direct && !o.then_compdata && !o.then_comp && !o.then_result &&
+                mem_q.size() == 0 && snp_q.size() == 0,
+        "DCT ReadShared forwarded: no completion and no memory read");
+    expect_entry("DCT ReadShared forwarded UD_PD", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    // ReadClean of an owned-shared line: SnpCleanFwd, the owner keeps SD
+    set = 401;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_OWNED, bit_of(OWN) | bit_of(SH1), OWN, a));
+    p = req_of(6, REQ_READ_CLEAN, a, REQ, 1);
+    run(2, p, o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_FWD && snp_q[0].targets == bit_of(
+                OWN), "DCT ReadClean owned: SnpCleanFwd to the owner");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = fwd_res(bit_of(OWN), RESP_SD, RESP_SC, OWN);
+    run(0, p, o);
+    expect_true(o.direct && !o.then_compdata && mem_q.size() == 0, "DCT ReadClean forwarded SC");
+    expect_entry("DCT ReadClean forwarded SC", set, a, SF_OWNED, bit_of(OWN) | bit_of(SH1) | bit_of(
+                 REQ), OWN);
+
+    // ReadOnce from an I/O requester: SnpOnceFwd, the owner keeps its copy
+    set = 402;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(7, REQ_READ_ONCE, a, 2, 0);
+    run(2, p, o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_ONCE_FWD, "DCT ReadOnce: SnpOnceFwd");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = fwd_res(bit_of(OWN), RESP_UC, RESP_I, OWN);
+    run(0, p, o);
+    expect_true(o.direct && !o.then_compdata && mem_q.size() == 0, "DCT ReadOnce forwarded");
+    begin
+      bit written;
+      sf_entry_t unused;
+      unused = row_entry_of(set, a, written);
+      expect_true(!written, "DCT ReadOnce forwarded: SF row unchanged");
+    end
+
+    // ReadUnique forwards only from a sole other holder
+    set = 403;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(8, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, o);
+    expect_true(
+        snp_q.size() == 1 && snp_q[0].opcode == SNP_UNIQUE_FWD && snp_q[0].targets == bit_of(OWN
+        ) && mem_q.size() == 0 && o.direct,
+        "DCT ReadUnique sole owner: SnpUniqueFwd, no memory read");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = fwd_res('0, RESP_I, RESP_UC, OWN);
+    run(0, p, o);
+    expect_true(o.direct && !o.then_compdata, "DCT ReadUnique forwarded UC");
+    expect_entry("DCT ReadUnique forwarded", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    set = 404;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_OWNED, bit_of(OWN) | bit_of(SH1), OWN, a));
+    p = req_of(9, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_UNIQUE && !o.direct,
+                "DCT ReadUnique with a sharer: plain SnpUnique");
+
+    // Not forwarded: SnpResp I gives the flow's memory read and CompData
+    set = 405;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(10, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = '0;
+    run(0, p, o);
+    expect_true(
+        !o.direct && o.then_compdata && o.resp == RESP_UC && mem_q.size() == 1 &&
+                !mem_q[0].write && !mem_q[0].direct,
+        "DCT ReadShared not forwarded: memory read and CompData UC");
+
+    // An exclusive load and a degraded set never forward
+    set = 406;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(11, REQ_READ_SHARED, a, REQ, 1);
+    p.excl = 1'b1;
+    run(2, p, o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_SHARED && !o.direct,
+                "DCT exclusive load: plain SnpShared");
+    set = 407;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    degraded_set[set] = 1'b1;
+    p = req_of(12, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN && !o.direct,
+                "DCT degraded set: broadcast SnpClean");
+    degraded_set[set] = 1'b0;
+    cfg.dct_en = 1'b0;
+  endtask
+
+  task automatic test_dmt_dwt();
+    line_addr_t a;
+    pass_req_t p;
+    pass_out_t o;
+    int set;
+    $display("tb_tagpipe: DMT reads and DWT writes");
+    refill_resources();
+    cfg.dmt_en = 1'b1;
+    cfg.dwt_en = 1'b1;
+
+    // ReadShared miss: memory sends UC to the requester
+    set = 410;
+    a = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(13, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].write && mem_q[0].direct &&
+                mem_q[0].return_nid == p.src_id && mem_q[0].return_txn_id == p.txn_id &&
+                mem_q[0].trk == p.trk,
+        "DMT ReadShared miss: direct read with the requester's IDs");
+    expect_true(
+        o.direct && o.exp_mem && !o.then_compdata && !o.then_result && !o.has_line &&
+                take_q.size() == 0,
+        "DMT ReadShared miss: no completion and no line");
+    expect_entry("DMT ReadShared miss", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    // ReadOnce from an I/O requester with sharers: grant I, direct
+    set = 411;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(SH1), 0, a));
+    p = req_of(14, REQ_READ_ONCE, a, 2, 0);
+    run(2, p, o);
+    expect_true(mem_q.size() == 1 && mem_q[0].direct && o.direct && !o.then_compdata,
+                "DMT ReadOnce: direct read");
+
+    // ReadClean of a shared line grants SC, so the slice sends the data
+    set = 412;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(SH1), 0, a));
+    p = req_of(15, REQ_READ_CLEAN, a, REQ, 1);
+    run(2, p, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].direct && !o.direct && o.then_compdata && o.resp == RESP_SC,
+        "DMT ReadClean shared: not direct");
+
+    // After an owner answered without data
+    set = 413;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(16, REQ_READ_CLEAN, a, REQ, 1);
+    run(2, p, o);
+    expect_true(mem_q.size() == 0 && !o.direct, "DMT ReadClean unique: snoop first");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = '0;
+    run(0, p, o);
+    expect_true(mem_q.size() == 1 && mem_q[0].direct && o.direct && !o.then_compdata,
+                "DMT after SnpResp I: direct read");
+
+    // An exclusive load is never direct
+    set = 414;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(17, REQ_READ_SHARED, a, REQ, 1);
+    p.excl = 1'b1;
+    run(2, p, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].direct && o.then_compdata &&
+                o.resp_err == RESP_ERR_EXOK && mon_q.size() == 1 &&
+                mon_q[0].op == MONITOR_EXCL_READ && mon_q[0].slot == {rnf_idx_t'(REQ), 1'b0},
+        "exclusive load: no DMT, EXOK and the slot set");
+
+    // WriteUniqueFull with no holder: memory takes the data, Comp after memory's Comp
+    set = 415;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(18, REQ_WRITE_UNIQUE_FULL, a, 2, 0);
+    run(2, p, o);
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].direct &&
+                mem_q[0].return_nid == p.src_id && mem_q[0].return_txn_id == p.txn_id,
+        "DWT WriteUniqueFull: direct full write with the requester's IDs");
+    expect_true(
+        o.dwt && o.exp_mem && !o.send_dbid && !o.exp_wdata && o.then_comp &&
+                o.resp == RESP_I && take_q.size() == 0,
+        "DWT WriteUniqueFull: no DBIDResp, Comp after memory");
+    expect_true(mon_q.size() == 1 && mon_q[0].op == MONITOR_CLEAR, "DWT store clears the monitor");
+
+    // WriteUniquePtl with sharers and no owner: snoop, then Comp from the result pass
+    set = 416;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(SH1) | bit_of(SH2), 0, a));
+    p = req_of(19, REQ_WRITE_UNIQUE_PTL, a, 2, 0);
+    run(2, p, o);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && mem_q[0].direct,
+                "DWT WriteUniquePtl: direct partial write");
+    expect_true(
+        snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_INVALID && snp_q[0].targets == (bit_of(SH1
+        ) | bit_of(SH2)) && o.dwt && o.exp_mem && o.exp_snoop && o.then_result && !o.send_dbid,
+        "DWT WriteUniquePtl: SnpCleanInvalid to the sharers");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = '0;
+    run(0, p, o);
+    expect_true(o.then_comp && o.dwt && !o.exp_mem && mem_q.size() == 0,
+                "DWT WriteUniquePtl result: Comp, no second write");
+    expect_entry("DWT WriteUniquePtl result", set, a, SF_INVALID, '0, 0);
+
+    // WriteUniquePtl with an owner listed is not direct
+    set = 417;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(20, REQ_WRITE_UNIQUE_PTL, a, 2, 0);
+    run(2, p, o);
+    expect_true(!o.dwt && o.send_dbid && mem_q.size() == 0,
+                "DWT WriteUniquePtl with owner: not direct");
+    cfg.dmt_en = 1'b0;
+    cfg.dwt_en = 1'b0;
+  endtask
+
+  task automatic test_exclusive();
+    line_addr_t a;
+    pass_req_t p;
+    pass_req_t first;
+    pass_out_t o;
+    int set;
+    $display("tb_tagpipe: exclusive stores and monitor clears");
+    refill_resources();
+
+    // CleanUnique exclusive: ask the monitor, then pass
+    set = 420;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(REQ) | bit_of(SH1), 0, a));
+    first = req_of(21, REQ_CLEAN_UNIQUE, a, REQ, 1);
+    first.excl = 1'b1;
+    first.lpid = 1'b1;
+    run(2, first, o);
+    expect_true(
+        o.exp_monitor && !o.then_comp && !o.then_result && snp_q.size() == 0 &&
+                mon_q.size() == 1 && mon_q[0].op == MONITOR_EXCL_STORE &&
+                mon_q[0].slot == {rnf_idx_t'(REQ), 1'b1} && mon_q[0].addr == a &&
+                mon_q[0].trk == first.trk,
+        "exclusive CleanUnique: EXCL_STORE only");
+    p = first;
+    p.monitor_done = 1'b1;
+    p.exok = 1'b1;
+    run(2, p, o);
+    expect_true(
+        snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_INVALID && snp_q[0].targets == bit_of(SH1
+        ) && o.then_result && mon_q.size() == 0, "exclusive CleanUnique passed: snoop the sharer");
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = '0;
+    run(0, p, o);
+    expect_true(o.then_comp && o.resp == RESP_UC && o.resp_err == RESP_ERR_EXOK,
+                "exclusive CleanUnique passed: Comp UC with EXOK");
+    expect_entry("exclusive CleanUnique passed", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    // Failed: Comp SC with OK, no snoop, no SF change
+    p = first;
+    p.monitor_done = 1'b1;
+    p.exok = 1'b0;
+    place(set, 0, entry_of(SF_SHARED, bit_of(REQ) | bit_of(SH1), 0, a));
+    run(2, p, o);
+    expect_true(
+        o.then_comp && o.resp == RESP_SC && o.resp_err == RESP_ERR_OK &&
+                snp_q.size() == 0 && sfw_set_q.size() == 0 && mon_q.size() == 0,
+        "exclusive CleanUnique failed: Comp SC, nothing changed");
+
+    // WriteNoSnpFull exclusive failed: CompDBIDResp OK, the data is dropped
+    set = 421;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(SH1), 0, a));
+    p = req_of(22, REQ_WRITE_NO_SNP_FULL, a, REQ, 1);
+    p.excl = 1'b1;
+    p.monitor_done = 1'b1;
+    run(2, p, o);
+    expect_true(
+        o.send_dbid && o.dbid_op == RSP_COMP_DBID_RESP && o.resp_err == RESP_ERR_OK &&
+                o.exp_wdata && snp_q.size() == 0 && mon_q.size() == 0,
+        "exclusive WriteNoSnp failed: CompDBIDResp OK, no snoop");
+    p = next_pass(p, o);
+    p.wdata_valid = 1'b1;
+    p.wdata.resp = RESP_I;
+    run(0, p, o);
+    expect_true(mem_q.size() == 0 && dcmd_q.size() == 0 && !o.then_comp && !o.then_compdata,
+                "exclusive WriteNoSnp failed: nothing written");
+
+    // Passed: CompDBIDResp with EXOK
+    p = req_of(23, REQ_WRITE_NO_SNP_FULL, a, REQ, 1);
+    p.excl = 1'b1;
+    p.monitor_done = 1'b1;
+    p.exok = 1'b1;
+    run(2, p, o);
+    expect_true(o.send_dbid && o.resp_err == RESP_ERR_EXOK && snp_q.size() == 1,
+                "exclusive WriteNoSnp passed: CompDBIDResp EXOK, sharers snooped");
+
+    // Stores and unique grants empty the line's slots
+    set = 422;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(24, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, o);
+    expect_true(mon_q.size() == 1 && mon_q[0].op == MONITOR_CLEAR && mon_q[0].addr == a,
+                "ReadUnique clears the monitor");
+    set = 423;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_SHARED, bit_of(REQ), 0, a));
+    p = req_of(25, REQ_MAKE_UNIQUE, a, REQ, 1);
+    run(2, p, o);
+    expect_true(mon_q.size() == 1 && mon_q[0].op == MONITOR_CLEAR, "MakeUnique clears the monitor");
+    set = 424;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(26, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    expect_true(mon_q.size() == 0, "ReadShared leaves the monitor alone");
+    p = req_of(27, REQ_WRITE_BACK_FULL, a, REQ, 1);
+    run(2, p, o);
+    expect_true(mon_q.size() == 0, "WriteBack leaves the monitor alone");
+  endtask
+
+  task automatic test_atomic();
+    line_addr_t a;
+    pass_req_t p;
+    pass_out_t o;
+    int set;
+    int takes;
+    $display("tb_tagpipe: atomic passes");
+    refill_resources();
+
+    // AtomicLoad with an owner: two lines, DBIDResp and SnpUnique with RetToSrc
+    set = 430;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(28, REQ_ATOMIC_LOAD, a, 2, 0);
+    p.atomic_op = ATOMIC_UMAX;
+    p.size = 3'd3;
+    p.offset = 6'h28;
+    takes = operand_takes;
+    run(2, p, o);
+    expect_true(
+        take_q.size() == 2 && take_q[0].owner == owner_t'(p.trk) &&
+                take_q[1].owner == owner_t'(p.trk) && operand_takes == takes + 1,
+        "atomic: line and operand line taken for the entry");
+    expect_true(
+        o.has_line && o.has_operand && o.line != o.operand_line &&
+                o.send_dbid && o.dbid_op == RSP_DBID_RESP && o.exp_wdata && o.then_result,
+        "atomic: DBIDResp and one data beat awaited");
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_UNIQUE && snp_q[0].targets == bit_of(OWN
+                ) && snp_q[0].ret_valid && mem_q.size() == 0,
+                "atomic with owner: SnpUnique with RetToSrc, no memory read yet");
+
+    // The owner returned nothing: read memory
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = '0;
+    p.wdata_valid = 1'b1;
+    run(0, p, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].write && !mem_q[0].direct && o.exp_mem &&
+                o.then_result && alu_q.size() == 0,
+        "atomic: memory read after SnpResp I");
+
+    // Everything in: compute
+    p = next_pass(p, o);
+    run(0, p, o);
+    expect_true(
+        alu_q.size() == 1 && alu_q[0].trk == p.trk && alu_q[0].line == p.line &&
+                alu_q[0].operand_line == p.operand_line && alu_q[0].op == ATOMIC_UMAX &&
+                alu_q[0].size == 3'd3 && alu_q[0].offset == 6'h28 &&
+                alu_q[0].opcode == REQ_ATOMIC_LOAD && o.exp_alu && o.then_result &&
+                mem_q.size() == 0,
+        "atomic: compute sent with both lines");
+
+    // Computed: write memory, drop the SF entry, clear the monitor, CompData I
+    p = next_pass(p, o);
+    p.alu_done = 1'b1;
+    run(0, p, o);
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && mem_q[0].line == p.line &&
+                o.then_compdata && o.resp == RESP_I && o.resp_err == RESP_ERR_OK &&
+                o.has_operand && o.operand_line == p.operand_line,
+        "atomic result: full write and CompData I");
+    expect_true(mon_q.size() == 1 && mon_q[0].op == MONITOR_CLEAR,
+                "atomic result: monitor cleared");
+    expect_entry("atomic result", set, a, SF_INVALID, '0, 0);
+
+    // DERR and malformed
+    p.alu_derr = 1'b1;
+    run(0, p, o);
+    expect_true(o.then_compdata && o.resp_err == RESP_ERR_DERR, "atomic result: DERR");
+    p.alu_derr = 1'b0;
+    p.alu_malformed = 1'b1;
+    run(0, p, o);
+    expect_true(o.then_compdata && o.resp_err == RESP_ERR_NDERR, "atomic result: NDERR");
+
+    // AtomicStore with no holder: memory read at once, compute at the first result pass
+    set = 431;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    p = req_of(29, REQ_ATOMIC_STORE, a, REQ, 1);
+    run(2, p, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].write && o.exp_mem && o.exp_wdata &&
+                snp_q.size() == 0 && o.then_result,
+        "AtomicStore miss: memory read at once");
+    p = next_pass(p, o);
+    p.wdata_valid = 1'b1;
+    run(0, p, o);
+    expect_true(alu_q.size() == 1 && o.exp_alu, "AtomicStore: compute at the first result pass");
+    p = next_pass(p, o);
+    p.alu_done = 1'b1;
+    run(0, p, o);
+    expect_true(o.then_comp && o.resp == RESP_I && mem_q.size() == 1 && mem_q[0].write,
+                "AtomicStore result: Comp I and the line written");
+
+    // The data buffer's compute port is busy: the pass replays
+    p = next_pass(p, o);
+    p.ctx.phase = CTX_WDATA;
+    p.ctx.mem_rd = 1'b1;
+    alu_cmd_ready = 1'b0;
+    run(0, p, o);
+    expect_true(alu_q.size() == 0, "atomic compute held while the port is busy");
+    p.trk = trk_id_t'(30);
+    run(0, p, o);
+    expect_true(o.replay && o.lack == '0, "second compute replays while one waits");
+    alu_cmd_ready = 1'b1;
+    @(negedge clk);
+    expect_true(alu_q.size() == 1 && alu_q[0].trk == trk_id_t'(29), "held compute sent");
   endtask
 
   // Directed hazard tests
@@ -3272,6 +3838,8 @@ module tb_tagpipe;
     maint = '0;
     fence_clear = 1'b0;
     slc_dcmd_ready = 1'b1;
+    alu_cmd_ready = 1'b1;
+    operand_takes = 0;
     slc_init_rows = 0;
     for (int s = 0; s < SLC_SETS; s++) begin
       slc_mem[s] = {WAYS{SLC_TAG_ENTRY_W'(32'hdead_beef)}};
@@ -3352,6 +3920,10 @@ module tb_tagpipe;
     test_slc_writes();
     test_slc_maint();
     test_slc_fences();
+    test_dct();
+    test_dmt_dwt();
+    test_exclusive();
+    test_atomic();
     test_random();
 
     repeat (10) @(negedge clk);
