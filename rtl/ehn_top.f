@@ -34,5 +34,8 @@ rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
 rtl/ehn_databuf.sv
 rtl/ehn_memif.sv
+rtl/ehn_atomic_mon.sv
+rtl/ehn_atomic_alu.sv
+rtl/ehn_atomic.sv
 rtl/ehn_ras_csr.sv
 rtl/ehn_top.sv

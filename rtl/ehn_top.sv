@@ -245,12 +245,23 @@ module ehn_top
   logic memwr_freed;
   logic mem_handoff;
 
+  // Exclusive monitor and atomic ALU
+  logic monitor_req_valid;
+  monitor_req_t monitor_req;
+  logic monitor_rsp_valid;
+  monitor_rsp_t monitor_rsp;
+  logic alu_cmd_valid;
+  alu_cmd_t alu_cmd;
+  logic alu_rsp_valid;
+  alu_rsp_t alu_rsp;
+
   // Data buffer
   logic [DB_LINE_W:0] db_free_count;
   db_line_t [1:0] db_take_line;
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
   line_addr_t [1:0] db_take_addr;
+  logic db_take_operand;
   logic db_fence_valid;
   db_line_t db_fence_line;
   logic db_freed;
@@ -524,13 +535,39 @@ module ehn_top
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
       .o_db_take_addr    (db_take_addr),
+      .o_db_take_operand (db_take_operand),
       .o_db_fence_valid  (db_fence_valid),
       .o_db_fence_line   (db_fence_line),
       .o_err_valid       (err_valid[ERR_SRC_PLRU]),
       .o_err             (err[ERR_SRC_PLRU]),
+      .o_monitor_valid   (monitor_req_valid),
+      .o_monitor         (monitor_req),
+      .o_alu_cmd_valid   (alu_cmd_valid),
+      .o_alu_cmd         (alu_cmd),
+      .i_alu_cmd_ready   (1'b1),
       .o_ce              (ce_tagpipe),
       .o_idle            (idle_tagpipe)
   );
+
+  // Exclusive monitor and atomic ALU
+  ehn_atomic u_atomic (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_monitor_valid(monitor_req_valid),
+      .i_monitor      (monitor_req),
+      .o_monitor_valid(monitor_rsp_valid),
+      .o_monitor      (monitor_rsp),
+      .i_alu_valid    (1'b0),
+      .i_alu          ('0),
+      .o_alu_valid    (alu_rsp_valid),
+      .o_alu          (alu_rsp)
+  );
+
+  // The tracker takes the monitor's answer, and the data buffer the operand line and
+  // the compute, once their ports exist
+  logic unused_atomic;
+  assign unused_atomic = ^{db_take_operand, monitor_rsp_valid, monitor_rsp, alu_cmd_valid, alu_cmd,
+                           alu_rsp_valid, alu_rsp};
 
   // Snoop filter arrays and victim buffer
   ehn_sf #(
