@@ -149,6 +149,8 @@ module ehn_tagpipe_dispatch
   db_line_t s5_operand_line;
   logic s5_alu_valid;
   logic alu_hold_valid_r;
+  logic [2:0] ce_due;
+  logic [2:0] ce_left_r;
   alu_cmd_t alu_hold_r;
 
   // Fields that the earlier stages use
@@ -491,9 +493,21 @@ module ehn_tagpipe_dispatch
                                                      SF_SET_W'(i_s6_addr[SLC_SET_W-1:0]);
   end
 
+  // Count corrected pLRU entries one a cycle. A pass that corrected both arrays leaves
+  // one count for a later cycle.
+  assign ce_due = (i_s6_valid ? 3'(s6_upd_r.plru_ce) : 3'd0) + ce_left_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_left_r <= '0;
+    end else begin
+      ce_left_r <= (ce_due != '0) ? ce_due - 3'd1 : 3'd0;
+    end
+  end
+
   always_comb begin
     o_ce = '0;
-    o_ce[CE_PLRU] = i_s6_valid && s6_upd_r.plru_ce;
+    o_ce[CE_PLRU] = (ce_due != '0);
   end
 
   // Assertions
@@ -536,6 +550,10 @@ module ehn_tagpipe_dispatch
       o_alu_cmd
   ))
   else $error("atomic compute dropped or changed before it was taken");
+
+  a_ce_left :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_left_r <= 3'd2)
+  else $error("pLRU corrections left to count pile up");
 
   a_dq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -129,7 +129,7 @@ package ehn_tagpipe_pkg;
     logic slcp_double;
     logic slcp_touch;
     way_t slcp_way;
-    logic plru_ce;
+    logic [1:0] plru_ce;  // corrected pLRU entries, one per array
     logic slc_fix;
     logic slc_way_valid;
     way_t slc_way;
@@ -148,7 +148,7 @@ package ehn_tagpipe_pkg;
     logic slcp_wr;
     logic [PLRU_W-1:0] slcp_tree;
     logic slcp_double;
-    logic plru_ce;
+    logic [1:0] plru_ce;  // corrected pLRU entries, one per array
     logic slc_wr;
     slc_tag_entry_t [WAYS-1:0] slc_row;
   } wr_t;

@@ -403,22 +403,25 @@ module ehn_tagpipe_s4
     // Row and pLRU updates, built into rows in S5 where the way takes the new entry
     // only if the pass goes
     o_upd = '0;
-    o_upd.sf_fix = trk && (i_look.sf_single || i_look.sf_double);
+    o_upd.sf_fix = i_valid && (i_look.sf_single || i_look.sf_double);
     for (int w = 0; w < WAYS; w++) begin
       o_upd.sf_ways[w] = touch_any && (touch_way == way_t'(w));
     end
     o_upd.sf_entry = dec_entry;
     o_upd.sf_row = i_look.row;
-    o_upd.degrade = trk && i_look.sf_double;
+    o_upd.degrade = i_valid && i_look.sf_double;
     o_upd.sfp_tree = i_look.sfp_tree;
     o_upd.sfp_touch = touch_any;
     o_upd.sfp_way = touch_way;
-    o_upd.sfp_double = trk && i_look.sfp_double;
-    o_upd.sfp_fix = trk && (i_look.sfp_single || i_look.sfp_double);
+
+    // Every pass reads both pLRU entries, so every pass counts and writes back what
+    // it corrected, whether or not it goes
+    o_upd.sfp_double = i_valid && i_look.sfp_double;
+    o_upd.sfp_fix = i_valid && (i_look.sfp_single || i_look.sfp_double);
     o_upd.slcp_tree = i_look.slcp_double ? '0 : i_look.slcp_tree;
-    o_upd.slcp_double = trk && i_look.slcp_double;
-    o_upd.slcp_wr = trk && (i_look.slcp_single || i_look.slcp_double);
-    o_upd.plru_ce = trk && (i_look.sfp_single || i_look.slcp_single);
+    o_upd.slcp_double = i_valid && i_look.slcp_double;
+    o_upd.slcp_wr = i_valid && (i_look.slcp_single || i_look.slcp_double);
+    o_upd.plru_ce = i_valid ? (2'(i_look.sfp_single) + 2'(i_look.slcp_single)) : 2'd0;
     o_upd.slcp_touch = trk && (slc.touch || slc_alloc);
     o_upd.slcp_way = slc_way;
     o_upd.slc_fix = i_valid && i_look.slc_fix;

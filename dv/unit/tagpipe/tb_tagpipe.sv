@@ -2456,6 +2456,25 @@ module tb_tagpipe;
     run(2, mk_pass(PASS_REQUEST, 31, REQ_READ_ONCE, a, 0, 0), result);
     expect_true(err_q.size() == 1 && err_q[0].sev == ERR_SEV_UNCORR, "pLRU double reported");
     expect_true(sfp_mem[a[SF_SET_W-1:0]] == '0, "pLRU entry reset");
+
+    // A maintenance pass reads the pLRU entries too, so it counts and writes back
+    seed_plru(int'(a[SF_SET_W-1:0]), 15'h0f0f);
+    sfp_flip[a[SF_SET_W-1:0]] = PLRU_ROW_W'(1 << 6);
+    ce_plru = 0;
+    clear_logs();
+    @(negedge clk);
+    maint_valid = 1'b1;
+    maint = '0;
+    maint.kind = MAINT_POISON;
+    maint.set = SLC_SET_W_MAX'(a[SLC_SET_W-1:0]);
+    maint.addr = a;
+    do @(posedge clk); while (!maint_ready);
+    @(negedge clk);
+    maint_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    expect_true(ce_plru == 1 && err_q.size() == 0, "pLRU single in a maintenance pass counted");
+    expect_true(sfp_mem[a[SF_SET_W-1:0]] == {seed_check, 15'h0f0f},
+                "pLRU single in a maintenance pass written back");
   endtask
 
   // Snoop queue: commands survive a busy snoop engine in order
