@@ -420,8 +420,8 @@ module ehn_top
       .i_dat_evt        (dat_evt),
       .i_slc_done_valid (slc_ddone_valid),
       .i_slc_done       (slc_ddone),
-      .i_monitor_valid  (1'b0),
-      .i_monitor        ('0),
+      .i_monitor_valid  (monitor_rsp_valid),
+      .i_monitor        (monitor_rsp),
       .i_alu_done_valid (1'b0),
       .i_alu_done       ('0),
       .o_txrsp_valid    (tx_rsp_valid),
@@ -566,8 +566,7 @@ module ehn_top
   // The tracker takes the monitor's answer, and the data buffer the operand line and
   // the compute, once their ports exist
   logic unused_atomic;
-  assign unused_atomic = ^{db_take_operand, monitor_rsp_valid, monitor_rsp, alu_cmd_valid, alu_cmd,
-                           alu_rsp_valid, alu_rsp};
+  assign unused_atomic = ^{db_take_operand, alu_cmd_valid, alu_cmd, alu_rsp_valid, alu_rsp};
 
   // Snoop filter arrays and victim buffer
   ehn_sf #(
