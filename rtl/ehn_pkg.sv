@@ -452,6 +452,7 @@ package ehn_pkg;
     logic       dwt;         // the memory write went to memory directly, data from the requester
     logic       exok;        // exclusive store passed, EXOK on the completion
     logic       drop;        // failed exclusive store, write data dropped
+    logic       fwd;         // a forwarding snoop was sent
     ctx_phase_e phase;
   } flow_ctx_t;
 

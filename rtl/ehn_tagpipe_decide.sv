@@ -174,7 +174,7 @@ module ehn_tagpipe_decide
 
     // Rebuild the entry after a forwarded read: the owner by its final state, the
     // requester by the state it was sent
-    fwded = !first && i_pass.snp_valid && i_pass.snp.fwded;
+    fwded = !first && ctx.fwd && i_pass.snp_valid && i_pass.snp.fwded;
     fwd_unique = (i_pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
     req_fwd = (i_pass.snp.fwd_state[1:0] != RESP_I[1:0]) ? req_bit : '0;
     if (i_pass.opcode == REQ_READ_UNIQUE) begin
@@ -613,6 +613,11 @@ module ehn_tagpipe_decide
           o_resp_err  = RESP_ERR_NDERR;
         end
       endcase
+
+      // Remember a forwarding snoop, so that only its answer can count as forwarded
+      if (first && o_direct && o_snp_valid) begin
+        o_ctx.fwd = 1'b1;
+      end
 
       // Complete a forwarded read at the owner's answer; the slice sends no data
       if (fwded) begin

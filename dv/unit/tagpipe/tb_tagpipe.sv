@@ -1705,7 +1705,20 @@ module tb_tagpipe;
     expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN && !o.direct,
                 "DCT degraded set: broadcast SnpClean");
     degraded_set[set] = 1'b0;
+
+    // A forwarded flag on the answer to a plain snoop is ignored
     cfg.dct_en = 1'b0;
+    set = 408;
+    a = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(13, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, o);
+    p = next_pass(p, o);
+    p.snp_valid = 1'b1;
+    p.snp = fwd_res('0, RESP_I, RESP_UD_PD, OWN);
+    run(0, p, o);
+    expect_true(!o.direct && o.then_compdata && mem_q.size() == 1,
+                "plain snoop answered with a forwarded flag: served by the slice");
   endtask
 
   task automatic test_dmt_dwt();
