@@ -163,7 +163,13 @@ module ehn_snoop
     pop[port] = cur_pop;
   end
 
-  // Form the flit
+  // Form the flit. A forwarding snoop never asks for data back, because its
+  // owner sends the line to the requester.
+  logic cur_fwd;
+
+  assign cur_fwd = cur.opcode inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD,
+                                      SNP_UNIQUE_FWD};
+
   always_comb begin
     o_txsnp = '0;
     o_txsnp.qos = '0;
@@ -174,7 +180,7 @@ module ehn_snoop
     o_txsnp.fwd_txn_id = cur.fwd_txn_id;
     o_txsnp.opcode = cur.opcode;
     o_txsnp.addr = {cur.addr, 3'b000};
-    o_txsnp.ret_to_src = cur.ret_valid && (cur.ret_all || cur.ret_rn == target);
+    o_txsnp.ret_to_src = cur.ret_valid && !cur_fwd && (cur.ret_all || cur.ret_rn == target);
     o_txsnp.do_not_go_to_sd = cur.do_not_go_to_sd;
   end
 
@@ -328,6 +334,15 @@ module ehn_snoop
   a_pipe_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_pipe_valid |-> i_pipe.owner < OWNER_W'(TRK_ENTRIES));
+
+  a_pipe_fwd_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pipe_valid && (i_pipe.opcode inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD,
+                                                          SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD}) |->
+                   $onehot(
+      i_pipe.targets
+  ))
+  else $error("forwarding snoop with other than one target");
 
   a_vb_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -32,6 +32,10 @@ module ehn_snoop_gather
 );
 
   localparam int COUNT_W = $clog2(NUM_RNF + 1);
+  localparam int PICK_GROUP = 16;
+  localparam int PICK_GROUPS = (OWNERS + PICK_GROUP - 1) / PICK_GROUP;
+  localparam int PICK_GROUP_W = $clog2(PICK_GROUP);
+  localparam int PICK_GROUPS_W = (PICK_GROUPS > 1) ? $clog2(PICK_GROUPS) : 1;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [OWNERS-1:0] owner_mask_t;
@@ -45,6 +49,8 @@ module ehn_snoop_gather
   localparam rank_t RANK_DIRTY = 2'd3;
 
   // Snoop kinds of the table of legal responses
+  localparam int KIND_W = 8;
+
   typedef enum logic [2:0] {
     KIND_NONE          = 3'd0,
     KIND_ONCE          = 3'd1,
@@ -56,17 +62,24 @@ module ehn_snoop_gather
     KIND_MAKE_INVALID  = 3'd7
   } snp_kind_e;
 
+  // A forwarding snoop has the kind of its plain snoop and the forward flag
   function automatic snp_kind_e kind_of(input snp_op_e opcode);
     case (opcode)
-      SNP_ONCE: return KIND_ONCE;
-      SNP_CLEAN: return KIND_CLEAN;
-      SNP_SHARED, SNP_NOT_SHARED_DIRTY: return KIND_SHARED;
-      SNP_UNIQUE: return KIND_UNIQUE;
+      SNP_ONCE, SNP_ONCE_FWD: return KIND_ONCE;
+      SNP_CLEAN, SNP_CLEAN_FWD: return KIND_CLEAN;
+      SNP_SHARED, SNP_NOT_SHARED_DIRTY, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD:
+      return KIND_SHARED;
+      SNP_UNIQUE, SNP_UNIQUE_FWD: return KIND_UNIQUE;
       SNP_CLEAN_INVALID: return KIND_CLEAN_INVALID;
       SNP_CLEAN_SHARED: return KIND_CLEAN_SHARED;
       SNP_MAKE_INVALID: return KIND_MAKE_INVALID;
       default: return KIND_NONE;
     endcase
+  endfunction
+
+  function automatic logic fwd_of(input snp_op_e opcode);
+    return opcode inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD,
+                          SNP_UNIQUE_FWD};
   endfunction
 
   // Legal SnpResp states. Only SnpCleanShared lets a holder keep a copy without data.
@@ -75,6 +88,19 @@ module ehn_snoop_gather
       KIND_NONE: return 1'b0;
       KIND_CLEAN_SHARED: return resp inside {RESP_I, RESP_SC, RESP_UC};
       default: return resp == RESP_I;
+    endcase
+  endfunction
+
+  // Legal SnpRespFwded pairs of the owner's final state and the forwarded state
+  function automatic logic fwded_legal(input snp_kind_e kind, input resp_t resp, input resp_t fwd);
+    case (kind)
+      KIND_ONCE: return (fwd == RESP_I) && (resp inside {RESP_UC, RESP_SC, RESP_SD});
+      KIND_CLEAN: return (fwd == RESP_SC) && (resp inside {RESP_SD, RESP_SC, RESP_I});
+      KIND_SHARED:
+      return ((fwd == RESP_SC) && (resp inside {RESP_SD, RESP_SC, RESP_I})) ||
+          ((resp == RESP_I) && (fwd inside {RESP_UD_PD, RESP_UC}));
+      KIND_UNIQUE: return (resp == RESP_I) && (fwd inside {RESP_UC, RESP_UD_PD});
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -141,15 +167,22 @@ module ehn_snoop_gather
   resp_t [OWNERS-1:0] data_resp_nxt;
   resp_err_e [OWNERS-1:0] resp_err_r;
   resp_err_e [OWNERS-1:0] resp_err_nxt;
+  owner_mask_t fwded_r;
+  owner_mask_t fwded_nxt;
+  resp_t [OWNERS-1:0] fwd_state_r;
+  resp_t [OWNERS-1:0] fwd_state_nxt;
 
   // Snoop kind and data target per owner, written when the gather opens
   snp_kind_e [OWNERS-1:0] kind_r;
+  owner_mask_t fwd_r;
   owner_mask_t ret_valid_r;
   owner_mask_t ret_all_r;
   rnf_idx_t [OWNERS-1:0] ret_rn_r;
 
   // Inbound decode
   logic rsp_snoop;
+  logic rsp_fwded;
+  logic [1:0][KIND_W-1:0] rsp_legal_kind;
   node_id_t rsp_offset;
   logic rsp_from_rnf;
   rnf_idx_t rsp_src;
@@ -171,6 +204,9 @@ module ehn_snoop_gather
   owner_mask_t dat_msg_hit;
   owner_mask_t dat_legal;
   owner_mask_t live;
+  owner_mask_t count_zero;
+  owner_mask_t count_one;
+  owner_mask_t count_two;
 
   logic unused_fields;
 
@@ -178,6 +214,9 @@ module ehn_snoop_gather
   logic pick_valid;
   owner_t pick;
   owner_mask_t pick_onehot;
+  owner_mask_t kill;
+  logic pick_fwded;
+  resp_t pick_fwd_state;
   rnf_vec_t pick_kept;
   logic pick_sd_kept;
   rnf_idx_t pick_sd_owner;
@@ -189,7 +228,20 @@ module ehn_snoop_gather
   logic done_valid_r;
   snp_done_t done_r;
 
-  assign rsp_snoop = i_rsp_valid && i_rsp.opcode == RSP_SNP_RESP;
+  assign rsp_snoop = i_rsp_valid && (i_rsp.opcode inside {RSP_SNP_RESP, RSP_SNP_RESP_FWDED});
+  assign rsp_fwded = (i_rsp.opcode == RSP_SNP_RESP_FWDED);
+
+  // Judge the response once for every snoop kind, plain and forwarding, so
+  // that each gather only selects its own verdict. A forwarding snoop takes
+  // SnpRespFwded by its table, or SnpResp I when the owner did not forward.
+  always_comb begin
+    for (int k = 0; k < KIND_W; k++) begin
+      rsp_legal_kind[0][k] = !rsp_fwded && rsp_legal(snp_kind_e'(k), i_rsp.resp);
+      rsp_legal_kind[1][k] = rsp_fwded ?
+          fwded_legal(snp_kind_e'(k), i_rsp.resp, i_rsp.fwd_state) : (i_rsp.resp == RESP_I) &&
+          (snp_kind_e'(k) inside {KIND_ONCE, KIND_CLEAN, KIND_SHARED, KIND_UNIQUE});
+    end
+  end
   assign rsp_offset = i_rsp.src_id - i_rnf_base;
   assign rsp_from_rnf = (rsp_offset < NODE_ID_W'(NUM_RNF));
   assign rsp_src = RNF_IDX_W'(rsp_offset);
@@ -211,7 +263,7 @@ module ehn_snoop_gather
       rsp_r <= i_rsp;
       for (int o = 0; o < OWNERS; o++) begin
         rsp_owner_r[o] <= rsp_from_rnf && (i_rsp.txn_id == TXN_ID_W'(o)) && live[o] &&
-            rsp_legal(kind_r[o], i_rsp.resp);
+            rsp_legal_kind[fwd_r[o]][kind_r[o]];
       end
       rsp_src_r <= rsp_src;
       rsp_src_bit_r <= rnf_vec_t'(1) << rsp_src;
@@ -238,13 +290,16 @@ module ehn_snoop_gather
   // that it reports and whether that holder was asked for data.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
+      count_zero[o] = (count_r[o] == count_t'(0));
+      count_one[o] = (count_r[o] == count_t'(1));
+      count_two[o] = (count_r[o] == count_t'(2));
       live[o] = open_r[o] && !complete_r[o];
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
-      dat_legal[o] = dat_from_rnf && data_legal(
+      dat_legal[o] = dat_from_rnf && !fwd_r[o] && data_legal(
           kind_r[o], ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src), i_dat_evt.resp);
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
-                        (!i_dat_evt.last || count_r[o] != count_t'(rsp_hit[o]));
+                        (!i_dat_evt.last || (rsp_hit[o] ? !count_one[o] : !count_zero[o]));
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
     end
   end
@@ -253,18 +308,72 @@ module ehn_snoop_gather
   assign o_rsp_err_flit = rsp_r;
   assign o_dat_err = dat_snoop && !(|dat_beat_hit);
 
-  // Pick one completed gather per cycle, round-robin, through an AND-OR mux
+  // Pick one completed gather per cycle, round-robin in two levels: among the
+  // groups of 16 owners, and within the picked group. A single arbiter over
+  // all owners missed the clock in its priority update.
+  logic [PICK_GROUPS*PICK_GROUP-1:0] complete_padded;
+  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] group_req;
+  logic [PICK_GROUPS-1:0][PICK_GROUP-1:0] group_grant;
+  logic [PICK_GROUPS-1:0][PICK_GROUP_W-1:0] group_idx;
+  logic [PICK_GROUPS-1:0] group_valid;
+  logic [PICK_GROUPS-1:0] top_grant;
+  logic [PICK_GROUPS_W-1:0] top_idx;
+  logic [PICK_GROUPS*PICK_GROUP-1:0] pick_padded;
+  logic [PICK_GROUP_W-1:0] pick_low;
+
+  assign complete_padded = (PICK_GROUPS * PICK_GROUP)'(complete_r);
+  assign group_req = complete_padded;
+
+  for (genvar g = 0; g < PICK_GROUPS; g++) begin : g_pick
+    ehn_rr_arb #(
+        .N(PICK_GROUP)
+    ) u_pick_group (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (group_req[g]),
+        .i_advance  (top_grant[g]),
+        .o_valid    (group_valid[g]),
+        .o_grant    (group_grant[g]),
+        .o_grant_idx(group_idx[g])
+    );
+
+    assign pick_padded[g*PICK_GROUP+:PICK_GROUP] = group_grant[g] & {PICK_GROUP{top_grant[g]}};
+  end
+
   ehn_rr_arb #(
-      .N(OWNERS)
+      .N(PICK_GROUPS)
   ) u_pick (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (complete_r),
+      .i_req      (group_valid),
       .i_advance  (1'b1),
       .o_valid    (pick_valid),
-      .o_grant    (pick_onehot),
-      .o_grant_idx(pick)
+      .o_grant    (top_grant),
+      .o_grant_idx(top_idx)
   );
+
+  assign pick_onehot = pick_padded[OWNERS-1:0];
+  // Select the picked group's index with the one-hot group grant
+  always_comb begin
+    pick_low = '0;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      pick_low = pick_low | (group_idx[g] & {PICK_GROUP_W{top_grant[g]}});
+    end
+  end
+
+  assign pick = OWNER_W'({top_idx, pick_low});
+
+  // Decode the aborted and closed owners, so that a gather closed in the
+  // cycle of its pick is matched one-hot and sends no result
+  always_comb begin
+    kill = '0;
+    if (i_abort_valid && 32'(i_abort_owner) < OWNERS) begin
+      kill[i_abort_owner] = 1'b1;
+    end
+    if (i_close_valid && 32'(i_close_owner) < OWNERS) begin
+      kill[i_close_owner] = 1'b1;
+    end
+  end
 
   always_comb begin
     pick_kept = '0;
@@ -275,8 +384,12 @@ module ehn_snoop_gather
     pick_data_src = '0;
     pick_data_resp = '0;
     pick_resp_err = '0;
+    pick_fwded = 1'b0;
+    pick_fwd_state = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (pick_onehot[o]) begin
+        pick_fwded = pick_fwded | fwded_r[o];
+        pick_fwd_state = pick_fwd_state | fwd_state_r[o];
         pick_kept = pick_kept | kept_r[o];
         pick_sd_kept = pick_sd_kept | sd_kept_r[o];
         pick_sd_owner = pick_sd_owner | sd_owner_r[o];
@@ -304,11 +417,18 @@ module ehn_snoop_gather
     data_rank_nxt = data_rank_r;
     data_resp_nxt = data_resp_r;
     resp_err_nxt = resp_err_r;
+    fwded_nxt = fwded_r;
+    fwd_state_nxt = fwd_state_r;
 
     for (int o = 0; o < OWNERS; o++) begin
-      // Snoop response without data
+      // Snoop response without data. SnpRespFwded also gives the state that
+      // the owner forwarded to the requester.
       if (rsp_hit[o]) begin
         pending_nxt[o] = pending_r[o] & ~rsp_src_bit_r;
+        if (rsp_r.opcode == RSP_SNP_RESP_FWDED) begin
+          fwded_nxt[o] = 1'b1;
+          fwd_state_nxt[o] = rsp_r.fwd_state;
+        end
         if (rsp_state != RESP_I[1:0]) begin
           kept_nxt[o] = kept_r[o] | rsp_src_bit_r;
         end
@@ -341,9 +461,14 @@ module ehn_snoop_gather
         data_pd_nxt[o]  = data_pd_r[o] || i_dat_evt.resp[2];
       end
 
-      count_nxt[o] = count_r[o] - count_t'(rsp_hit[o]) - count_t'(dat_msg_hit[o]);
-      if ((rsp_hit[o] || dat_msg_hit[o]) && count_nxt[o] == '0) begin
-        complete_nxt[o] = 1'b1;
+      // Count down, with the subtractions and the zero check taken from the
+      // register, so the hits only select
+      if (rsp_hit[o] && dat_msg_hit[o]) begin
+        count_nxt[o] = count_r[o] - count_t'(2);
+        complete_nxt[o] = complete_nxt[o] || count_two[o];
+      end else if (rsp_hit[o] || dat_msg_hit[o]) begin
+        count_nxt[o] = count_r[o] - count_t'(1);
+        complete_nxt[o] = complete_nxt[o] || count_one[o];
       end
 
       // Close the gather whose result leaves
@@ -368,6 +493,8 @@ module ehn_snoop_gather
           data_rank_nxt[o] = RANK_NONE;
           data_resp_nxt[o] = RESP_I;
           resp_err_nxt[o] = RESP_ERR_OK;
+          fwded_nxt[o] = 1'b0;
+          fwd_state_nxt[o] = RESP_I;
         end
       end
 
@@ -397,6 +524,7 @@ module ehn_snoop_gather
       for (int p = 0; p < PORTS; p++) begin
         if (i_open_valid[p] && i_open_owner[p] == OWNER_W'(o)) begin
           kind_r[o] <= kind_of(i_open_opcode[p]);
+          fwd_r[o] <= fwd_of(i_open_opcode[p]);
           ret_valid_r[o] <= i_open_ret_valid[p];
           ret_all_r[o] <= i_open_ret_all[p];
           ret_rn_r[o] <= i_open_ret_rn[p];
@@ -417,6 +545,8 @@ module ehn_snoop_gather
     data_rank_r <= data_rank_nxt;
     data_resp_r <= data_resp_nxt;
     resp_err_r <= resp_err_nxt;
+    fwded_r <= fwded_nxt;
+    fwd_state_r <= fwd_state_nxt;
   end
 
   // Merge the picked gather into its result
@@ -424,8 +554,7 @@ module ehn_snoop_gather
     if (!i_rst_n) begin
       done_valid_r <= 1'b0;
     end else begin
-      done_valid_r <= pick_valid && !(i_abort_valid && i_abort_owner == pick) &&
-          !(i_close_valid && i_close_owner == pick);
+      done_valid_r <= pick_valid && ((pick_onehot & kill) == '0);
     end
   end
 
@@ -440,6 +569,8 @@ module ehn_snoop_gather
       done_r.result.data_resp <= pick_data_resp;
       done_r.result.data_src <= pick_data_src;
       done_r.result.resp_err <= resp_err_e'(pick_resp_err);
+      done_r.result.fwded <= pick_fwded;
+      done_r.result.fwd_state <= pick_fwd_state;
     end
   end
 

@@ -93,6 +93,8 @@ module tb_snoop;
     resp_t resp_of[NUM_RNF];
     resp_err_e err_of[NUM_RNF];
     resp_err_e err1;
+    bit fwd_pick;
+    resp_t fwd_state;
     snp_result_t exp;
     int take_cycle;
     int first_flit;
@@ -144,6 +146,9 @@ module tb_snoop;
   int force_ret_rn;
   bit force_ret_all;
   int answer_delay;
+  int fwd_pct;
+  int fwd_done;
+  int fwd_none_done;
 
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -157,20 +162,69 @@ module tb_snoop;
   // Build a command and its expected result
   function automatic snp_cmd_t make_cmd(input int port, input owner_t owner,
                                         input rnf_vec_t targets, input bit ret_valid,
-                                        input int ret_rn);
+                                        input int ret_target);
     snp_cmd_t cmd;
+    int ret_rn;
+    ret_rn = ret_target;
     cmd = '0;
     cmd.owner = owner;
     cmd.addr = line_addr_t'({$urandom(), $urandom()});
     cmd.opcode = (port == VB) ? SNP_CLEAN_INVALID : snp_op_e'($urandom_range(1, 8));
+    if (port == PIPE && $urandom_range(0, 99) < fwd_pct) begin
+      cmd.opcode = snp_op_e'($urandom_range(int'(SNP_ONCE_FWD), int'(SNP_UNIQUE_FWD)));
+    end
     if (port == PIPE && force_op != SNP_NOP) cmd.opcode = force_op;
     cmd.targets = targets;
+    if (is_fwd(cmd.opcode)) begin
+      cmd.targets = targets & ~(targets - 1);
+      ret_rn = $clog2(cmd.targets);
+    end
     cmd.ret_valid = ret_valid;
     cmd.ret_rn = rnf_idx_t'(ret_rn);
     cmd.fwd_nid = node_id_t'($urandom());
     cmd.fwd_txn_id = txn_id_t'($urandom());
     cmd.do_not_go_to_sd = 1'($urandom());
     return cmd;
+  endfunction
+
+  function automatic bit is_fwd(input snp_op_e op);
+    return op inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD,
+                      SNP_UNIQUE_FWD};
+  endfunction
+
+  // Legal SnpRespFwded answers of the specification: {final state, forwarded state}
+  function automatic void fwded_answers(input snp_op_e op, output resp_t final_ok[$],
+                                        output resp_t fwd_ok[$]);
+    final_ok.delete();
+    fwd_ok.delete();
+    case (op)
+      SNP_ONCE_FWD: begin
+        final_ok = '{RESP_UC, RESP_SC, RESP_SD};
+        fwd_ok   = '{RESP_I, RESP_I, RESP_I};
+      end
+      SNP_CLEAN_FWD: begin
+        final_ok = '{RESP_SD, RESP_SC, RESP_I};
+        fwd_ok   = '{RESP_SC, RESP_SC, RESP_SC};
+      end
+      SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD: begin
+        final_ok = '{RESP_SD, RESP_SC, RESP_I, RESP_I, RESP_I};
+        fwd_ok   = '{RESP_SC, RESP_SC, RESP_SC, RESP_UD_PD, RESP_UC};
+      end
+      SNP_UNIQUE_FWD: begin
+        final_ok = '{RESP_I, RESP_I};
+        fwd_ok   = '{RESP_UC, RESP_UD_PD};
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit fwded_is_legal(input snp_op_e op, input resp_t final_state,
+                                        input resp_t fwd_state);
+    resp_t final_ok[$];
+    resp_t fwd_ok  [$];
+    fwded_answers(op, final_ok, fwd_ok);
+    foreach (final_ok[i]) if (final_ok[i] == final_state && fwd_ok[i] == fwd_state) return 1'b1;
+    return 1'b0;
   endfunction
 
   // Legal answers of the specification, by snoop and by whether the target was asked for data
@@ -204,6 +258,8 @@ module tb_snoop;
         data_ok = '{RESP_UD_PD, RESP_SC_PD};
       end
       SNP_MAKE_INVALID: rsp_ok = '{RESP_I};
+      SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD:
+      rsp_ok = '{RESP_I};
       default: ;
     endcase
   endfunction
@@ -270,6 +326,8 @@ module tb_snoop;
 
     om[owner].exp = '0;
     om[owner].exp.resp_err = RESP_ERR_OK;
+    om[owner].fwd_pick = 1'b0;
+    om[owner].fwd_state = RESP_I;
     multi = 1'b0;
     for (int k = 0; k < NUM_RNF; k++) multi |= om[owner].data_of[k];
     if (om[owner].data_rn >= 0) om[owner].data_of[om[owner].data_rn] = 1'b1;
@@ -295,6 +353,17 @@ module tb_snoop;
         pick = data_ok.find(x) with (x inside {RESP_I, RESP_SC});
         r = pick[$urandom_range(0, pick.size()-1)];
         om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
+      end else if (is_fwd(cmd.opcode) && $urandom_range(0, 99) < 70) begin
+        resp_t final_ok[$];
+        resp_t fwd_ok[$];
+        int c;
+        fwded_answers(cmd.opcode, final_ok, fwd_ok);
+        c = $urandom_range(0, final_ok.size() - 1);
+        r = final_ok[c];
+        om[owner].fwd_pick = 1'b1;
+        om[owner].fwd_state = fwd_ok[c];
+        om[owner].exp.fwded = 1'b1;
+        om[owner].exp.fwd_state = fwd_ok[c];
       end else begin
         r = rsp_ok[$urandom_range(0, rsp_ok.size()-1)];
       end
@@ -323,6 +392,8 @@ module tb_snoop;
       om[o].err_of[k]  = RESP_ERR_OK;
     end
     om[o].err1 = RESP_ERR_OK;
+    om[o].fwd_pick = 1'b0;
+    om[o].fwd_state = RESP_I;
     om[o].exp = '0;
     om[o].take_cycle = 0;
     om[o].first_flit = -1;
@@ -401,7 +472,8 @@ module tb_snoop;
         e.flit.fwd_txn_id = cmd.fwd_txn_id;
         e.flit.opcode = cmd.opcode;
         e.flit.addr = {cmd.addr, 3'b000};
-        e.flit.ret_to_src = cmd.ret_valid && (cmd.ret_all || cmd.ret_rn == rnf_idx_t'(k));
+        e.flit.ret_to_src = cmd.ret_valid && !is_fwd(cmd.opcode) &&
+            (cmd.ret_all || cmd.ret_rn == rnf_idx_t'(k));
         e.flit.do_not_go_to_sd = cmd.do_not_go_to_sd;
         e.take_cycle = cycle;
         exp_q[port].push_back(e);
@@ -435,8 +507,9 @@ module tb_snoop;
       r.flit.tgt_id = NODE_ID;
       r.flit.src_id = RNF_BASE + node_id_t'(k);
       r.flit.txn_id = txn_id_t'(owner);
-      r.flit.opcode = RSP_SNP_RESP;
+      r.flit.opcode = om[owner].fwd_pick ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
       r.flit.resp = om[owner].resp_of[k];
+      r.flit.fwd_state = om[owner].fwd_pick ? om[owner].fwd_state : RESP_I;
       r.flit.resp_err = om[owner].err_of[k];
       rsp_list.push_back(r);
     end
@@ -497,7 +570,8 @@ module tb_snoop;
            "done for owner %0d came %0d cycles after its last answer", o, cycle - om[o].last_resp));
     end
     if (got.kept !== want.kept || got.sd_kept !== want.sd_kept || got.got_data !== want.got_data ||
-        got.resp_err !== want.resp_err ||
+        got.resp_err !== want.resp_err || got.fwded !== want.fwded ||
+        (want.fwded && got.fwd_state !== want.fwd_state) ||
         (want.sd_kept && got.sd_owner !== want.sd_owner) ||
         (want.got_data && (got.data_pd !== want.data_pd || got.data_resp !== want.data_resp ||
                            got.data_src !== want.data_src))) begin
@@ -525,6 +599,10 @@ module tb_snoop;
     om[o].busy = 1'b0;
     om[o].release_at = cycle + $urandom_range(0, 8);
     commands_done++;
+    if (is_fwd(om[o].cmd.opcode)) begin
+      if (want.fwded) fwd_done++;
+      else fwd_none_done++;
+    end
     begin
       int senders;
       senders = 0;
@@ -779,6 +857,31 @@ module tb_snoop;
       '{SNP_MAKE_INVALID, 0, 0, 0, RESP_SC, "SnpResp SC to SnpMakeInvalid"}
   };
 
+  // Illegal answers to a single target, node 12, including answers to forwarding snoops
+  typedef struct {
+    snp_op_e op;
+    bit fwded;
+    bit data;
+    resp_t resp;
+    resp_t fwd_state;
+    string what;
+  } fwd_bad_case_t;
+
+  fwd_bad_case_t fwd_bad_cases[] = '{
+      '{SNP_ONCE_FWD, 1, 0, RESP_I, RESP_I, "SnpRespFwded (I, I) to SnpOnceFwd"},
+      '{SNP_ONCE_FWD, 1, 0, RESP_UC, RESP_SC, "SnpRespFwded (UC, SC) to SnpOnceFwd"},
+      '{SNP_CLEAN_FWD, 1, 0, RESP_SC, RESP_UC, "SnpRespFwded (SC, UC) to SnpCleanFwd"},
+      '{SNP_CLEAN_FWD, 1, 0, RESP_I, RESP_UD_PD, "SnpRespFwded (I, UD_PD) to SnpCleanFwd"},
+      '{SNP_SHARED_FWD, 1, 0, RESP_SC, RESP_UC, "SnpRespFwded (SC, UC) to SnpSharedFwd"},
+      '{SNP_NOT_SHARED_DIRTY_FWD, 1, 0, RESP_I_PD, RESP_SC, "SnpRespFwded with PassDirty"},
+      '{SNP_UNIQUE_FWD, 1, 0, RESP_SC, RESP_UC, "SnpRespFwded (SC, UC) to SnpUniqueFwd"},
+      '{SNP_UNIQUE_FWD, 1, 0, RESP_I, RESP_SC, "SnpRespFwded (I, SC) to SnpUniqueFwd"},
+      '{SNP_ONCE_FWD, 0, 0, RESP_SC, RESP_I, "SnpResp SC to SnpOnceFwd"},
+      '{SNP_UNIQUE_FWD, 0, 1, RESP_I_PD, RESP_I, "SnpRespData to SnpUniqueFwd"},
+      '{SNP_SHARED, 1, 0, RESP_SC, RESP_SC, "SnpRespFwded to SnpShared"},
+      '{SNP_UNIQUE, 1, 0, RESP_I, RESP_UC, "SnpRespFwded to SnpUnique"}
+  };
+
   // Test sequence
   initial begin
     cfg = '0;
@@ -800,6 +903,9 @@ module tb_snoop;
     force_ret_rn = -1;
     force_ret_all = 1'b0;
     answer_delay = 0;
+    fwd_pct = 0;
+    fwd_done = 0;
+    fwd_none_done = 0;
     abort_valid = 1'b0;
     abort_owner = '0;
     offering[PIPE] = 1'b0;
@@ -852,6 +958,7 @@ module tb_snoop;
     random_on = 1'b1;
     noise_pct = 20;
     multi_pct = 30;
+    fwd_pct   = 25;
     for (int phase = 0; phase < 8; phase++) begin
       case (phase % 4)
         0: ready_pct = 100;
@@ -867,9 +974,14 @@ module tb_snoop;
     ready_pct = 100;
     drain(5000);
     noise_pct = 0;
+    fwd_pct   = 0;
     checks++;
     if (multi_done == 0) fail("no gather had several data senders");
     $display("tb_snoop: %0d gathers had several data senders", multi_done);
+    checks++;
+    if (fwd_done == 0 || fwd_none_done == 0) fail("forwarding snoops not answered both ways");
+    $display("tb_snoop: %0d forwarding snoops forwarded, %0d not forwarded", fwd_done,
+             fwd_none_done);
 
     // Every owner must have been used
     begin
@@ -967,6 +1079,45 @@ module tb_snoop;
       drain(500);
       checks++;
       if (om[o].busy) fail($sformatf("gather did not finish after %s", bad_cases[c].what));
+    end
+
+    // Illegal answers to one target, and to forwarding snoops
+    foreach (fwd_bad_cases[c]) begin
+      int o;
+      force_op = fwd_bad_cases[c].op;
+      force_ret_rn = 12;
+      o = new_command(PIPE, 32'h0000_1000, 1);
+      force_op = SNP_NOP;
+      force_ret_rn = -1;
+      while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
+      checks++;
+      if (fwd_bad_cases[c].fwded && fwded_is_legal(
+              fwd_bad_cases[c].op, fwd_bad_cases[c].resp, fwd_bad_cases[c].fwd_state
+          )) begin
+        fail($sformatf("forwarding case %0d is legal", c));
+      end
+      if (fwd_bad_cases[c].data) begin
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+                           owner: owner_t'(o), src: 12, resp: fwd_bad_cases[c].resp,
+                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+      end else begin
+        rsp_flit_t r;
+        r = '0;
+        r.tgt_id = NODE_ID;
+        r.src_id = RNF_BASE + node_id_t'(12);
+        r.txn_id = txn_id_t'(o);
+        r.opcode = fwd_bad_cases[c].fwded ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
+        r.resp = fwd_bad_cases[c].resp;
+        r.fwd_state = fwd_bad_cases[c].fwd_state;
+        rsp_list.push_back('{ready_at: cycle, stray: 1'b1, flit: r});
+      end
+      expect_n_errors(fwd_bad_cases[c].data ? 2 : 1, fwd_bad_cases[c].what);
+      checks++;
+      if (!om[o].busy || om[o].left != 1)
+        fail($sformatf("gather changed by %s", fwd_bad_cases[c].what));
+      drain(500);
+      checks++;
+      if (om[o].busy) fail($sformatf("gather did not finish after %s", fwd_bad_cases[c].what));
     end
     answer_delay = 0;
 
