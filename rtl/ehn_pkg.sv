@@ -425,6 +425,7 @@ package ehn_pkg;
     resp_err_e resp_err;
     logic fwded;  // SnpRespFwded: the owner sent the data to the requester
     resp_t fwd_state;
+    logic data_ptl;  // SnpRespDataPtl: the data holds only the bytes it enables
   } snp_result_t;
 
   // Result of an inbound write-data message

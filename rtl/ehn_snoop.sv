@@ -2,7 +2,9 @@
 
 module ehn_snoop
   import ehn_pkg::*;
-(
+#(
+    parameter bit UDP = 1'b0
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
@@ -235,7 +237,8 @@ module ehn_snoop
 
   // Response gather
   ehn_snoop_gather #(
-      .PORTS(PORTS)
+      .PORTS(PORTS),
+      .UDP  (UDP)
   ) u_gather (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),

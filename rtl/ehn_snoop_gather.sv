@@ -3,7 +3,8 @@
 module ehn_snoop_gather
   import ehn_pkg::*;
 #(
-    parameter int PORTS = 2
+    parameter int PORTS = 2,
+    parameter bit UDP   = 1'b0
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -118,6 +119,17 @@ module ehn_snoop_gather
     endcase
   endfunction
 
+  // Legal SnpRespDataPtl states, from an owner in UDP. It keeps its partial
+  // line only for SnpOnce, and otherwise passes it dirty and invalidates.
+  function automatic logic ptl_legal(input snp_kind_e kind, input logic asked, input resp_t resp);
+    case (kind)
+      KIND_ONCE: return asked && (resp == RESP_UC);
+      KIND_CLEAN, KIND_SHARED, KIND_UNIQUE: return asked && (resp == RESP_I_PD);
+      KIND_CLEAN_INVALID, KIND_CLEAN_SHARED: return resp == RESP_I_PD;
+      default: return 1'b0;
+    endcase
+  endfunction
+
   // Worse of two RespErr values
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -169,6 +181,8 @@ module ehn_snoop_gather
   resp_err_e [OWNERS-1:0] resp_err_nxt;
   owner_mask_t fwded_r;
   owner_mask_t fwded_nxt;
+  owner_mask_t data_ptl_r;
+  owner_mask_t data_ptl_nxt;
   resp_t [OWNERS-1:0] fwd_state_r;
   resp_t [OWNERS-1:0] fwd_state_nxt;
 
@@ -193,6 +207,8 @@ module ehn_snoop_gather
   rnf_vec_t rsp_src_bit_r;
   logic [1:0] rsp_state;
   logic dat_snoop;
+  logic dat_ptl;
+  owner_mask_t dat_asked;
   logic [1:0] dat_state;
   node_id_t dat_offset;
   logic dat_from_rnf;
@@ -217,6 +233,7 @@ module ehn_snoop_gather
   owner_mask_t kill;
   logic pick_fwded;
   resp_t pick_fwd_state;
+  logic pick_data_ptl;
   rnf_vec_t pick_kept;
   logic pick_sd_kept;
   rnf_idx_t pick_sd_owner;
@@ -273,6 +290,7 @@ module ehn_snoop_gather
   assign rsp_state = rsp_r.resp[1:0];
   assign dat_snoop = i_dat_evt_valid &&
                      (i_dat_evt.opcode == DAT_SNP_RESP_DATA || i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
+  assign dat_ptl = (i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
   assign dat_state = i_dat_evt.resp[1:0];
 
   // Name the sender of snoop data from the source ID that the data buffer passes on
@@ -296,8 +314,10 @@ module ehn_snoop_gather
       live[o] = open_r[o] && !complete_r[o];
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
-      dat_legal[o] = dat_from_rnf && !fwd_r[o] && data_legal(
-          kind_r[o], ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src), i_dat_evt.resp);
+      dat_asked[o] = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src);
+      dat_legal[o] = dat_from_rnf && !fwd_r[o] &&
+          (dat_ptl ? (UDP && ptl_legal(kind_r[o], dat_asked[o], i_dat_evt.resp)) :
+           data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
                         (!i_dat_evt.last || (rsp_hit[o] ? !count_one[o] : !count_zero[o]));
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
@@ -386,9 +406,11 @@ module ehn_snoop_gather
     pick_resp_err = '0;
     pick_fwded = 1'b0;
     pick_fwd_state = '0;
+    pick_data_ptl = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (pick_onehot[o]) begin
         pick_fwded = pick_fwded | fwded_r[o];
+        pick_data_ptl = pick_data_ptl | data_ptl_r[o];
         pick_fwd_state = pick_fwd_state | fwd_state_r[o];
         pick_kept = pick_kept | kept_r[o];
         pick_sd_kept = pick_sd_kept | sd_kept_r[o];
@@ -419,6 +441,7 @@ module ehn_snoop_gather
     resp_err_nxt = resp_err_r;
     fwded_nxt = fwded_r;
     fwd_state_nxt = fwd_state_r;
+    data_ptl_nxt = data_ptl_r;
 
     for (int o = 0; o < OWNERS; o++) begin
       // Snoop response without data. SnpRespFwded also gives the state that
@@ -456,6 +479,7 @@ module ehn_snoop_gather
           data_rank_nxt[o] = dat_rank;
           data_src_nxt[o]  = dat_src;
           data_resp_nxt[o] = i_dat_evt.resp;
+          data_ptl_nxt[o]  = dat_ptl;
         end
         got_data_nxt[o] = 1'b1;
         data_pd_nxt[o]  = data_pd_r[o] || i_dat_evt.resp[2];
@@ -495,6 +519,7 @@ module ehn_snoop_gather
           resp_err_nxt[o] = RESP_ERR_OK;
           fwded_nxt[o] = 1'b0;
           fwd_state_nxt[o] = RESP_I;
+          data_ptl_nxt[o] = 1'b0;
         end
       end
 
@@ -547,6 +572,7 @@ module ehn_snoop_gather
     resp_err_r <= resp_err_nxt;
     fwded_r <= fwded_nxt;
     fwd_state_r <= fwd_state_nxt;
+    data_ptl_r <= data_ptl_nxt;
   end
 
   // Merge the picked gather into its result
@@ -571,6 +597,7 @@ module ehn_snoop_gather
       done_r.result.resp_err <= resp_err_e'(pick_resp_err);
       done_r.result.fwded <= pick_fwded;
       done_r.result.fwd_state <= pick_fwd_state;
+      done_r.result.data_ptl <= pick_data_ptl;
     end
   end
 

@@ -1,6 +1,8 @@
 // Snoop engine unit testbench
 
-module tb_snoop;
+module tb_snoop #(
+    parameter bit UDP = 1'b0
+);
 
   import ehn_pkg::*;
 
@@ -44,7 +46,9 @@ module tb_snoop;
   err_rpt_t err;
   logic idle;
 
-  ehn_snoop u_dut (
+  ehn_snoop #(
+      .UDP(UDP)
+  ) u_dut (
       .i_clk          (clk),
       .i_rst_n        (rst_n),
       .i_cfg          (cfg),
@@ -95,6 +99,7 @@ module tb_snoop;
     resp_err_e err1;
     bit fwd_pick;
     resp_t fwd_state;
+    bit ptl_pick;
     snp_result_t exp;
     int take_cycle;
     int first_flit;
@@ -123,6 +128,7 @@ module tb_snoop;
     resp_err_e err0;
     resp_err_e err1;
     logic sunk;
+    bit ptl;
   } dat_item_t;
 
   rsp_item_t rsp_list[$];
@@ -149,6 +155,7 @@ module tb_snoop;
   int fwd_pct;
   int fwd_done;
   int fwd_none_done;
+  int ptl_done;
 
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -264,6 +271,24 @@ module tb_snoop;
     endcase
   endfunction
 
+  // Partial data from an owner in UDP: it keeps the line only for SnpOnce,
+  // and otherwise passes it dirty and invalidates
+  function automatic void ptl_answers(input snp_op_e op, input bit asked, output resp_t ptl_ok[$]);
+    ptl_ok.delete();
+    case (op)
+      SNP_ONCE: if (asked) ptl_ok = '{RESP_UC};
+      SNP_CLEAN, SNP_SHARED, SNP_NOT_SHARED_DIRTY, SNP_UNIQUE: if (asked) ptl_ok = '{RESP_I_PD};
+      SNP_CLEAN_INVALID, SNP_CLEAN_SHARED: ptl_ok = '{RESP_I_PD};
+      default: ;
+    endcase
+  endfunction
+
+  function automatic bit ptl_is_legal(input snp_op_e op, input bit asked, input resp_t resp);
+    resp_t ptl_ok[$];
+    ptl_answers(op, asked, ptl_ok);
+    return UDP && (resp inside {ptl_ok});
+  endfunction
+
   function automatic bit is_legal(input snp_op_e op, input bit asked, input bit data,
                                   input resp_t resp);
     resp_t rsp_ok [$];
@@ -314,7 +339,15 @@ module tb_snoop;
       if (cmd.ret_valid && !cmd.ret_all) om[owner].data_rn = int'(cmd.ret_rn);
       if (!(om[owner].data_rn inside {senders})) om[owner].data_rn = -1;
     end
-    if (om[owner].data_rn >= 0 && senders.size() > 1 && $urandom_range(0, 99) < multi_pct) begin
+    om[owner].ptl_pick = 1'b0;
+    if (om[owner].data_rn >= 0 && UDP) begin
+      resp_t ptl_ok[$];
+      ptl_answers(cmd.opcode, asked_for_data(cmd, om[owner].data_rn), ptl_ok);
+      om[owner].ptl_pick = (ptl_ok.size() != 0) && ($urandom_range(0, 99) < 30);
+    end
+    if (om[owner].data_rn >= 0 && !om[owner].ptl_pick && senders.size() > 1 && $urandom_range(
+            0, 99
+        ) < multi_pct) begin
       foreach (senders[i]) begin
         if (senders[i] != om[owner].data_rn && $urandom_range(0, 1) == 0) begin
           legal_answers(cmd.opcode, asked_for_data(cmd, senders[i]), rsp_ok, data_ok);
@@ -338,7 +371,17 @@ module tb_snoop;
       k = list[i];
       e = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
       legal_answers(cmd.opcode, asked_for_data(cmd, k), rsp_ok, data_ok);
-      if (k == om[owner].data_rn) begin
+      if (k == om[owner].data_rn && om[owner].ptl_pick) begin
+        ptl_answers(cmd.opcode, asked_for_data(cmd, k), pick);
+        r = pick[$urandom_range(0, pick.size()-1)];
+        om[owner].err1 = ($urandom_range(0, 99) < 5) ? RESP_ERR_DERR : RESP_ERR_OK;
+        om[owner].exp.got_data = 1'b1;
+        om[owner].exp.data_pd = r[2];
+        om[owner].exp.data_resp = r;
+        om[owner].exp.data_src = rnf_idx_t'(k);
+        om[owner].exp.data_ptl = 1'b1;
+        om[owner].exp.resp_err = worst(om[owner].exp.resp_err, om[owner].err1);
+      end else if (k == om[owner].data_rn) begin
         pick = data_ok;
         if (multi) pick = data_ok.find(x) with (rank_of(x) > 1);
         if (pick.size() == 0) pick = data_ok;
@@ -394,6 +437,7 @@ module tb_snoop;
     om[o].err1 = RESP_ERR_OK;
     om[o].fwd_pick = 1'b0;
     om[o].fwd_state = RESP_I;
+    om[o].ptl_pick = 1'b0;
     om[o].exp = '0;
     om[o].take_cycle = 0;
     om[o].first_flit = -1;
@@ -498,6 +542,7 @@ module tb_snoop;
       d.err0 = om[owner].err_of[k];
       d.err1 = om[owner].err1;
       d.sunk = 1'($urandom());
+      d.ptl = om[owner].ptl_pick && (k == om[owner].data_rn);
       dat_list.push_back(d);
     end else begin
       rsp_item_t r;
@@ -574,7 +619,7 @@ module tb_snoop;
         (want.fwded && got.fwd_state !== want.fwd_state) ||
         (want.sd_kept && got.sd_owner !== want.sd_owner) ||
         (want.got_data && (got.data_pd !== want.data_pd || got.data_resp !== want.data_resp ||
-                           got.data_src !== want.data_src))) begin
+                           got.data_src !== want.data_src || got.data_ptl !== want.data_ptl))) begin
       fail($sformatf(
            "owner %0d result: got kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d; want kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d",
            o,
@@ -599,6 +644,7 @@ module tb_snoop;
     om[o].busy = 1'b0;
     om[o].release_at = cycle + $urandom_range(0, 8);
     commands_done++;
+    if (want.data_ptl) ptl_done++;
     if (is_fwd(om[o].cmd.opcode)) begin
       if (want.fwded) fwd_done++;
       else fwd_none_done++;
@@ -650,7 +696,7 @@ module tb_snoop;
       i = ready_dat[$urandom_range(0, ready_dat.size()-1)];
       e = '0;
       e.owner = dat_list[i].owner;
-      e.opcode = DAT_SNP_RESP_DATA;
+      e.opcode = dat_list[i].ptl ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA;
       e.resp = dat_list[i].resp;
       e.resp_err = (dat_list[i].beats == 0) ? dat_list[i].err0 : dat_list[i].err1;
       e.data_id = 1'(dat_list[i].beats);
@@ -882,6 +928,27 @@ module tb_snoop;
       '{SNP_UNIQUE, 1, 0, RESP_I, RESP_UC, "SnpRespFwded to SnpUnique"}
   };
 
+  // Partial data answers to nodes 12 (asked for data) and 13 (not asked).
+  // Without UDP every one is illegal, with UDP only those outside its table.
+  typedef struct {
+    snp_op_e op;
+    bit asked;
+    resp_t resp;
+    string what;
+  } ptl_case_t;
+
+  ptl_case_t ptl_cases[] = '{
+      '{SNP_UNIQUE, 1, RESP_I_PD, "SnpRespDataPtl I_PD to SnpUnique"},
+      '{SNP_ONCE, 1, RESP_UC, "SnpRespDataPtl UC to SnpOnce"},
+      '{SNP_CLEAN_INVALID, 0, RESP_I_PD, "SnpRespDataPtl I_PD to SnpCleanInvalid"},
+      '{SNP_SHARED, 1, RESP_SC, "SnpRespDataPtl SC to SnpShared"},
+      '{SNP_ONCE, 1, RESP_I_PD, "SnpRespDataPtl I_PD to SnpOnce"},
+      '{SNP_UNIQUE, 1, RESP_UC, "SnpRespDataPtl UC to SnpUnique"},
+      '{SNP_CLEAN, 0, RESP_I_PD, "SnpRespDataPtl to SnpClean from a target not asked for it"},
+      '{SNP_CLEAN_SHARED, 1, RESP_SC_PD, "SnpRespDataPtl SC_PD to SnpCleanShared"},
+      '{SNP_MAKE_INVALID, 1, RESP_I_PD, "SnpRespDataPtl to SnpMakeInvalid"}
+  };
+
   // Test sequence
   initial begin
     cfg = '0;
@@ -906,6 +973,7 @@ module tb_snoop;
     fwd_pct = 0;
     fwd_done = 0;
     fwd_none_done = 0;
+    ptl_done = 0;
     abort_valid = 1'b0;
     abort_owner = '0;
     offering[PIPE] = 1'b0;
@@ -982,6 +1050,10 @@ module tb_snoop;
     if (fwd_done == 0 || fwd_none_done == 0) fail("forwarding snoops not answered both ways");
     $display("tb_snoop: %0d forwarding snoops forwarded, %0d not forwarded", fwd_done,
              fwd_none_done);
+    checks++;
+    if (UDP && ptl_done == 0) fail("no gather returned partial data");
+    if (!UDP && ptl_done != 0) fail("partial data taken without UDP");
+    $display("tb_snoop: %0d gathers returned partial data", ptl_done);
 
     // Every owner must have been used
     begin
@@ -1031,7 +1103,7 @@ module tb_snoop;
     expect_error("a response from outside the RN-F range");
     dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(70),
                        src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
-                       sunk: 1'b0});
+                       sunk: 1'b0, ptl: 1'b0});
     expect_error("snoop data with no open gather");
     begin
       int o;
@@ -1068,7 +1140,7 @@ module tb_snoop;
       if (bad_cases[c].data) begin
         dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
                            owner: owner_t'(o), src: src, resp: bad_cases[c].resp,
-                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end else begin
         inject_rsp(owner_t'(o), RNF_BASE + node_id_t'(src), bad_cases[c].resp);
       end
@@ -1099,7 +1171,7 @@ module tb_snoop;
       if (fwd_bad_cases[c].data) begin
         dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
                            owner: owner_t'(o), src: 12, resp: fwd_bad_cases[c].resp,
-                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0});
+                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end else begin
         rsp_flit_t r;
         r = '0;
@@ -1119,6 +1191,28 @@ module tb_snoop;
       checks++;
       if (om[o].busy) fail($sformatf("gather did not finish after %s", fwd_bad_cases[c].what));
     end
+
+    // Partial data outside the table of the build
+    foreach (ptl_cases[c]) begin
+      int o;
+      if (ptl_is_legal(ptl_cases[c].op, ptl_cases[c].asked, ptl_cases[c].resp)) continue;
+      force_op = ptl_cases[c].op;
+      force_ret_rn = 12;
+      o = new_command(PIPE, 32'h0000_3000, 1);
+      force_op = SNP_NOP;
+      force_ret_rn = -1;
+      while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
+      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1, owner: owner_t'(o),
+                         src: ptl_cases[c].asked ? 12 : 13, resp: ptl_cases[c].resp,
+                         err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b1});
+      expect_n_errors(2, ptl_cases[c].what);
+      checks++;
+      if (!om[o].busy || om[o].left != 2)
+        fail($sformatf("gather changed by %s", ptl_cases[c].what));
+      drain(500);
+      checks++;
+      if (om[o].busy) fail($sformatf("gather did not finish after %s", ptl_cases[c].what));
+    end
     answer_delay = 0;
 
     // SnpShared to four holders, all asked for data: the one that passes dirty
@@ -1132,6 +1226,7 @@ module tb_snoop;
       force_op = SNP_NOP;
       force_ret_all = 1'b0;
       om[o].data_rn = 10;
+      om[o].ptl_pick = 1'b0;
       for (int k = 0; k < NUM_RNF; k++) om[o].data_of[k] = k inside {8, 9, 10, 11};
       om[o].resp_of[8]  = RESP_SC;
       om[o].resp_of[9]  = RESP_SD;
@@ -1177,7 +1272,7 @@ module tb_snoop;
       prior = seen_errors;
       dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(v),
                          src: 5, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
-                         sunk: 1'b1});
+                         sunk: 1'b1, ptl: 1'b0});
       expect_error("snoop data to an aborted gather");
       repeat (20) @(posedge clk);
       checks++;

@@ -18,6 +18,16 @@ test-snoop-verilator:
 	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(SNOOP_FILES) --top-module tb_snoop > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
+# The same testbench with partial data from UDP owners accepted
+TESTS += test-snoop-udp
+
+.PHONY: test-snoop-udp
+
+test-snoop-udp:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(SNOOP_SEED), UDP owners"
+	$(SIM_RUN) -f $(SNOOP_FILES) --top tb_snoop -G UDP=1 --seed $(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
+
 # Victim buffer with the snoop engine: watchdog expiry and absorbing records
 VB_FILES := dv/unit/snoop/files_vb.f
 
