@@ -6,7 +6,7 @@ module ehn_databuf_slc
     input logic i_clk,
     input logic i_rst_n,
 
-    // Line read by the SLC
+    // Line read by the SLC, data two cycles after the grant
     input logic i_rd_valid,
     input db_line_t i_rd_line,
     output logic o_rd_ready,
@@ -56,29 +56,100 @@ module ehn_databuf_slc
   end
 
   // Remember which beats of the line hold data
-  logic rd_valid_r;
-  db_line_t rd_line_r;
-  logic [1:0] rd_any_r;
+  logic ram_valid_r;
+  db_line_t ram_line_r;
+  logic [1:0] ram_any_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rd_valid_r <= 1'b0;
-      rd_any_r   <= '0;
+      ram_valid_r <= 1'b0;
+      ram_any_r   <= '0;
     end else begin
-      rd_valid_r <= o_grant;
+      ram_valid_r <= o_grant;
       if (o_grant) begin
-        rd_any_r <= i_beat_any[i_rd_line];
+        ram_any_r <= i_beat_any[i_rd_line];
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (o_grant) begin
-      rd_line_r <= i_rd_line;
+      ram_line_r <= i_rd_line;
     end
   end
 
-  // Check both beats
+  // Compute the syndromes of both beats as the rows arrive
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] ram_syndrome;
+  logic [1:0][DB_META_CHK_W-1:0] ram_meta_syndrome;
+
+  for (genvar b = 0; b < 2; b++) begin : g_syndrome
+    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_gran
+      logic [GRAN_CHK_W-1:0] check;
+
+      ehn_secded_enc #(
+          .DATA_W(GRAN_W)
+      ) u_enc (
+          .i_data (i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W]),
+          .o_check(check)
+      );
+
+      assign ram_syndrome[b][g] = check ^ i_ram_rdata[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W];
+    end
+
+    logic [DB_META_CHK_W-1:0] meta_check;
+
+    ehn_secded_enc #(
+        .DATA_W(DB_META_W)
+    ) u_enc_meta (
+        .i_data (i_ram_rdata[b][META_LSB+:DB_META_W]),
+        .o_check(meta_check)
+    );
+
+    assign ram_meta_syndrome[b] = meta_check ^ i_ram_rdata[b][META_CHK_LSB+:DB_META_CHK_W];
+  end
+
+  // Register the rows with their syndromes. The RAM read data arrives late in
+  // its cycle, so the correction runs in the next one.
+  logic rd_valid_r;
+  db_line_t rd_line_r;
+  logic [1:0] rd_any_r;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_W-1:0] rd_data_r;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] rd_syndrome_r;
+  db_meta_t [1:0] rd_meta_r;
+  logic [1:0][DB_META_CHK_W-1:0] rd_meta_syndrome_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rd_valid_r <= 1'b0;
+      rd_any_r   <= '0;
+    end else begin
+      rd_valid_r <= ram_valid_r;
+      if (ram_valid_r) begin
+        rd_any_r <= ram_any_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (ram_valid_r) begin
+      rd_line_r <= ram_line_r;
+      rd_syndrome_r <= ram_syndrome;
+      rd_meta_syndrome_r <= ram_meta_syndrome;
+      for (int b = 0; b < 2; b++) begin
+        rd_meta_r[b] <= i_ram_rdata[b][META_LSB+:DB_META_W];
+        for (int g = 0; g < GRANS_PER_BEAT; g++) begin
+          rd_data_r[b][g] <= i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W];
+        end
+      end
+    end
+  end
+
+  // Correct both beats
+  localparam ehn_secded_pkg::columns_t GRAN_COLUMNS = ehn_secded_pkg::columns(GRAN_W, GRAN_CHK_W);
+  localparam ehn_secded_pkg::columns_t META_COLUMNS = ehn_secded_pkg::columns(
+      DB_META_W, DB_META_CHK_W
+  );
+
   logic [1:0][GRANS_PER_BEAT-1:0][GRAN_W-1:0] dec_data;
   logic [1:0][GRANS_PER_BEAT-1:0] dec_single;
   logic [1:0][GRANS_PER_BEAT-1:0] dec_double;
@@ -90,28 +161,28 @@ module ehn_databuf_slc
 
   for (genvar b = 0; b < 2; b++) begin : g_beat
     for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
-      ehn_secded_dec #(
-          .DATA_W(GRAN_W)
-      ) u_dec (
-          .i_data    (i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W]),
-          .i_check   (i_ram_rdata[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
-          .o_data    (dec_data[b][g]),
-          .o_single  (dec_single[b][g]),
-          .o_double  (dec_double[b][g]),
-          .o_syndrome(dec_syndrome[b][g])
-      );
+      logic [GRAN_W-1:0] flip;
+
+      for (genvar column = 0; column < GRAN_W; column++) begin : g_locate
+        assign flip[column] = (rd_syndrome_r[b][g] == GRAN_COLUMNS[column][GRAN_CHK_W-1:0]);
+      end
+
+      assign dec_data[b][g] = rd_data_r[b][g] ^ flip;
+      assign dec_single[b][g] = $onehot(rd_syndrome_r[b][g]) || (flip != '0);
+      assign dec_double[b][g] = (rd_syndrome_r[b][g] != '0) && !dec_single[b][g];
+      assign dec_syndrome[b][g] = rd_syndrome_r[b][g];
     end
 
-    ehn_secded_dec #(
-        .DATA_W(DB_META_W)
-    ) u_dec_meta (
-        .i_data    (i_ram_rdata[b][META_LSB+:DB_META_W]),
-        .i_check   (i_ram_rdata[b][META_CHK_LSB+:DB_META_CHK_W]),
-        .o_data    (dec_meta[b]),
-        .o_single  (dec_meta_single[b]),
-        .o_double  (dec_meta_double[b]),
-        .o_syndrome(dec_meta_syndrome[b])
-    );
+    logic [DB_META_W-1:0] meta_flip;
+
+    for (genvar column = 0; column < DB_META_W; column++) begin : g_locate_meta
+      assign meta_flip[column] = (rd_meta_syndrome_r[b] == META_COLUMNS[column][DB_META_CHK_W-1:0]);
+    end
+
+    assign dec_meta[b] = rd_meta_r[b] ^ meta_flip;
+    assign dec_meta_single[b] = $onehot(rd_meta_syndrome_r[b]) || (meta_flip != '0);
+    assign dec_meta_double[b] = (rd_meta_syndrome_r[b] != '0) && !dec_meta_single[b];
+    assign dec_meta_syndrome[b] = rd_meta_syndrome_r[b];
   end
 
   // Poison bad granules. A bad meta word poisons the whole beat and sets

@@ -29,7 +29,7 @@ module ehn_slc_data
     output logic [SLC_DATA_BANKS-1:0][SLC_DATA_ROW_W-1:0] o_ram_wdata,
     input logic [SLC_DATA_BANKS-1:0][SLC_DATA_ROW_W-1:0] i_ram_rdata,
 
-    // Data-buffer line read, data one cycle after the grant
+    // Data-buffer line read, data two cycles after the grant
     output logic o_dbrd_valid,
     output db_line_t o_dbrd_line,
     input logic i_dbrd_ready,
@@ -150,6 +150,7 @@ module ehn_slc_data
   db_line_t fetch_line;
   logic [COUNT_W-1:0] fetch_count;
   logic fetch_wait_r;
+  logic fetch_data_r;
   logic [WDATA_COUNT_W-1:0] fetched_r;
   logic wdata_push;
   logic wdata_push_ready;
@@ -179,12 +180,12 @@ module ehn_slc_data
       .o_count     (fetch_count)
   );
 
-  // Keep a slot free for the line whose data is still on its way
-  assign wdata_room = (WDATA_COUNT_W + 1)'(wdata_count) + (WDATA_COUNT_W + 1)'(fetch_wait_r) <
-      (WDATA_COUNT_W + 1)'(WDATA_DEPTH);
+  // Keep a slot free for each line whose data is still on its way
+  assign wdata_room = (WDATA_COUNT_W + 1)'(wdata_count) + (WDATA_COUNT_W + 1)'(fetch_wait_r) +
+      (WDATA_COUNT_W + 1)'(fetch_data_r) < (WDATA_COUNT_W + 1)'(WDATA_DEPTH);
   assign o_dbrd_valid = fetch_valid && wdata_room;
   assign o_dbrd_line = fetch_line;
-  assign wdata_push = fetch_wait_r;
+  assign wdata_push = fetch_data_r;
 
   assign head_write = head_valid && (head.op == SLC_DCMD_WRITE);
   assign issue_write = issue && head_write;
@@ -193,10 +194,12 @@ module ehn_slc_data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fetch_wait_r <= 1'b0;
+      fetch_data_r <= 1'b0;
       fetched_r <= '0;
     end else begin
       fetch_wait_r <= o_dbrd_valid && i_dbrd_ready;
-      fetched_r <= fetched_r + WDATA_COUNT_W'(fetch_wait_r) - WDATA_COUNT_W'(issue_write);
+      fetch_data_r <= fetch_wait_r;
+      fetched_r <= fetched_r + WDATA_COUNT_W'(fetch_data_r) - WDATA_COUNT_W'(issue_write);
     end
   end
 
@@ -701,7 +704,7 @@ module ehn_slc_data
   end
 
   assign o_idle = !head_valid && !a1_valid_r && !a2_valid_r && !c_valid_r && !out_valid &&
-      !wb_valid_r && !fetch_wait_r && !wdata_valid;
+      !wb_valid_r && !fetch_wait_r && !fetch_data_r && !wdata_valid;
 
   // Assertions
   a_queue_room :

@@ -373,21 +373,21 @@ module tb_slc;
     end
   end
 
-  // Data-buffer read port, data one cycle after the grant
-  logic dbrd_take_r;
-  db_line_t dbrd_line_r;
+  // Data-buffer read port, data two cycles after the grant
+  logic [1:0] dbrd_take_r;
+  db_line_t [1:0] dbrd_line_r;
 
   always @(posedge clk) begin
-    dbrd_take_r <= rst_n && dbrd_valid && dbrd_ready;
-    dbrd_line_r <= dbrd_line;
+    dbrd_take_r <= {dbrd_take_r[0], rst_n && dbrd_valid && dbrd_ready};
+    dbrd_line_r <= {dbrd_line_r[0], dbrd_line};
   end
 
   always_comb begin
     dbrd_data = 'x;
-    if (dbrd_take_r) begin
-      dbrd_data.data = db_data[dbrd_line_r];
-      dbrd_data.be = db_be[dbrd_line_r];
-      dbrd_data.poison = db_poison[dbrd_line_r];
+    if (dbrd_take_r[1]) begin
+      dbrd_data.data = db_data[dbrd_line_r[1]];
+      dbrd_data.be = db_be[dbrd_line_r[1]];
+      dbrd_data.poison = db_poison[dbrd_line_r[1]];
     end
   end
 

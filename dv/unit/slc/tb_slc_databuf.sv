@@ -227,6 +227,9 @@ module tb_slc_databuf;
     end
     @(negedge clk);
     slc_rd_valid = 1'b0;
+
+    // Wait for the data, two cycles after the grant
+    @(negedge clk);
   endtask
 
   initial begin
