@@ -44,18 +44,20 @@ module ehn_slc_tag
 
   logic rd_valid_s2_r;
   logic [SLC_SET_W-1:0] set_s2_r;
-  logic [BANK_W-1:0] bank_s2;
+  logic [TAG_BANKS-1:0] bank_hot_s2_r;
   tag_word_row_t words_s2;
   tag_check_t [WAYS-1:0] syndrome_s2;
+  logic [WAYS-1:0][SLC_TAG_ENTRY_W-1:0] flip_s2;
+  slc_tag_entry_t [WAYS-1:0] row_s2;
+  way_mask_t single_s2;
+  way_mask_t double_s2;
 
   logic valid_s3_r;
   logic [SLC_SET_W-1:0] set_s3_r;
-  tag_word_row_t words_s3_r;
-  tag_check_t [WAYS-1:0] syndrome_s3_r;
+  slc_tag_entry_t [WAYS-1:0] row_s3_r;
+  way_mask_t single_s3_r;
+  way_mask_t double_s3_r;
 
-  logic [WAYS-1:0][SLC_TAG_ENTRY_W-1:0] flip;
-  way_mask_t single;
-  way_mask_t double;
   way_t first_double;
   logic [SLC_TAG_W-1:0] first_double_tag;
   line_addr_t bad_line;
@@ -117,11 +119,20 @@ module ehn_slc_tag
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
       set_s2_r <= rd_set;
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        bank_hot_s2_r[bank] <= (rd_set[BANK_W-1:0] == BANK_W'(bank));
+      end
     end
   end
 
-  assign bank_s2  = set_s2_r[BANK_W-1:0];
-  assign words_s2 = i_ram_rdata[bank_s2];
+  // Select the bank read by a one-hot AND-OR, so that its select leaves
+  // registers with no decode ahead of its wide fanout
+  always_comb begin
+    words_s2 = '0;
+    for (int bank = 0; bank < TAG_BANKS; bank++) begin
+      words_s2 = words_s2 | (i_ram_rdata[bank] & {SLC_TAG_ROW_W{bank_hot_s2_r[bank]}});
+    end
+  end
 
   // Compute the syndromes in S2
   for (genvar way = 0; way < WAYS; way++) begin : g_check
@@ -137,8 +148,21 @@ module ehn_slc_tag
     assign syndrome_s2[way] = check ^ words_s2[way][SLC_TAG_WAY_W-1:SLC_TAG_ENTRY_W];
   end
 
-  // Hold the raw row and its syndromes until the next read, so that a pass
-  // held in S3 keeps its row
+  // Locate, classify and correct every way in S2, so that S3 starts its tag
+  // compare from registers
+  always_comb begin
+    for (int way = 0; way < WAYS; way++) begin
+      for (int bit_idx = 0; bit_idx < SLC_TAG_ENTRY_W; bit_idx++) begin
+        flip_s2[way][bit_idx] = (syndrome_s2[way] == TAG_COLUMNS[bit_idx][SLC_TAG_CHK_W-1:0]);
+      end
+      row_s2[way] = words_s2[way][SLC_TAG_ENTRY_W-1:0] ^ flip_s2[way];
+      single_s2[way] = $onehot(syndrome_s2[way]) || (flip_s2[way] != '0);
+      double_s2[way] = (syndrome_s2[way] != '0) && !single_s2[way];
+    end
+  end
+
+  // Hold the corrected row until the next read, so that a pass held in S3
+  // keeps its row
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       valid_s3_r <= 1'b0;
@@ -150,38 +174,30 @@ module ehn_slc_tag
   always_ff @(posedge i_clk) begin
     if (rd_valid_s2_r) begin
       set_s3_r <= set_s2_r;
-      words_s3_r <= words_s2;
-      syndrome_s3_r <= syndrome_s2;
+      row_s3_r <= row_s2;
+      single_s3_r <= single_s2;
+      double_s3_r <= double_s2;
     end
   end
 
-  // Locate, classify and correct every way in S3
-  always_comb begin
-    for (int way = 0; way < WAYS; way++) begin
-      for (int bit_idx = 0; bit_idx < SLC_TAG_ENTRY_W; bit_idx++) begin
-        flip[way][bit_idx] = (syndrome_s3_r[way] == TAG_COLUMNS[bit_idx][SLC_TAG_CHK_W-1:0]);
-      end
-      o_row[way]  = words_s3_r[way][SLC_TAG_ENTRY_W-1:0] ^ flip[way];
-      single[way] = $onehot(syndrome_s3_r[way]) || (flip[way] != '0);
-      double[way] = (syndrome_s3_r[way] != '0) && !single[way];
-    end
-  end
-
-  assign o_single = single;
-  assign o_double = double;
+  assign o_row = row_s3_r;
+  assign o_single = single_s3_r;
+  assign o_double = double_s3_r;
 
   // Pick the first uncorrectable way for the report
   always_comb begin
     first_double = '0;
     for (int way = WAYS - 1; way >= 0; way--) begin
-      if (double[way]) begin
+      if (double_s3_r[way]) begin
         first_double = WAY_W'(way);
       end
     end
   end
 
-  // Rebuild the line address from the tag bits as read
-  assign first_double_tag = words_s3_r[first_double][SLC_TAG_W-1:0];
+  // Rebuild the line address from the tag bits as read. The odd-weight code
+  // never matches a data column on a double-bit error, so that way's row
+  // holds its bits uncorrected.
+  assign first_double_tag = row_s3_r[first_double].tag;
   assign bad_line = LINE_ADDR_W'({first_double_tag, set_s3_r});
 
   always_comb begin
@@ -195,8 +211,8 @@ module ehn_slc_tag
       err_valid_r <= 1'b0;
       ce_r <= 1'b0;
     end else begin
-      err_valid_r <= valid_s3_r && (|double);
-      ce_r <= valid_s3_r && (|single);
+      err_valid_r <= valid_s3_r && (|double_s3_r);
+      ce_r <= valid_s3_r && (|single_s3_r);
     end
   end
 
@@ -204,7 +220,7 @@ module ehn_slc_tag
     if (valid_s3_r) begin
       err_r.sev  <= ERR_SEV_UNCORR;
       err_r.addr <= {bad_line, LINE_OFF_W'(0)};
-      err_r.info <= {double, set_info, first_double};
+      err_r.info <= {double_s3_r, set_info, first_double};
     end
   end
 
@@ -225,6 +241,11 @@ module ehn_slc_tag
 
   a_ram_single_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
+
+  a_bank_hot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_s2_r |-> $onehot(
+      bank_hot_s2_r
+  ));
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
