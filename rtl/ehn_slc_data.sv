@@ -64,36 +64,40 @@ module ehn_slc_data
   typedef logic [BANK_W-1:0] bank_t;
   typedef logic [SLC_DATA_AW-1:0] row_t;
 
+  // Byte-enable and poison summary of a write's data-buffer line, all zero
+  // for other commands
+  typedef struct packed {
+    gran_mask_t full;
+    gran_mask_t touched;
+    gran_mask_t poison;
+  } write_sum_t;
+
   // Command in the bank access stages
   typedef struct packed {
     slc_dcmd_t cmd;
     logic cancel;
-    gran_mask_t written;
+    write_sum_t summary;
   } flight_t;
 
   // Command with its checked line, waiting for the output stage
   typedef struct packed {
     slc_dcmd_t cmd;
     logic cancel;
+    write_sum_t summary;
+    logic poison_fixed;
     gran_mask_t corrected;
     gran_mask_t uncorrectable;
     line_words_t word;
   } checked_t;
 
-  // Row and bank of a command, which read only its set and way
-  /* verilator lint_off UNUSEDSIGNAL */
   // Bytes of a write's data-buffer line
   typedef struct packed {
     logic [BEATS_PER_LINE*BE_W-1:0] be;
     logic [GRANS_PER_LINE-1:0][GRAN_W-1:0] data;
   } write_line_t;
 
-  // Byte-enable and poison summary of a write's data-buffer line
-  typedef struct packed {
-    gran_mask_t full;
-    gran_mask_t touched;
-    gran_mask_t poison;
-  } write_sum_t;
+  // Row and bank of a command, which read only its set and way
+  /* verilator lint_off UNUSEDSIGNAL */
 
   function automatic bank_t bank_of(input slc_dcmd_t cmd);
     return cmd.set[BANK_W-1:0];
@@ -203,13 +207,15 @@ module ehn_slc_data
     end
   end
 
-  // Keep the write's summary in a narrow queue of its own, so that the done
-  // logic never waits on the select of the wide one
+  // Keep the write's summary in a narrow queue of its own, popped as the write
+  // issues. The summary then travels with the command, so that the output
+  // stage never waits on the select of a queue.
   write_sum_t sum_in;
   write_sum_t wsum;
   logic sum_push_ready;
   logic sum_valid;
   logic [WDATA_COUNT_W-1:0] sum_count;
+  logic head_plain;
 
   always_comb begin
     for (int g = 0; g < GRANS_PER_LINE; g++) begin
@@ -229,36 +235,14 @@ module ehn_slc_data
       .o_push_ready(sum_push_ready),
       .i_push_data (sum_in),
       .o_pop_valid (sum_valid),
-      .i_pop_ready (wdata_pop),
+      .i_pop_ready (issue_write),
       .o_pop_data  (wsum),
       .o_count     (sum_count)
   );
 
-  // Note the granules that each fetched write covers whole, popped as the write
-  // issues. Their old contents are never used, so they are not checked, and a
-  // write that covers the line reads no bank row.
-  gran_mask_t head_full;
-  logic full_push_ready;
-  logic full_valid;
-  logic [WDATA_COUNT_W-1:0] full_count;
-  logic head_plain;
-
-  ehn_fifo #(
-      .WIDTH($bits(gran_mask_t)),
-      .DEPTH(WDATA_DEPTH)
-  ) u_full (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_push_valid(wdata_push),
-      .o_push_ready(full_push_ready),
-      .i_push_data (sum_in.full),
-      .o_pop_valid (full_valid),
-      .i_pop_ready (issue_write),
-      .o_pop_data  (head_full),
-      .o_count     (full_count)
-  );
-
-  assign head_plain = head_write && (head_full == '1);
+  // Granules that a write covers whole are never read for their old contents,
+  // so they are not checked, and a write that covers the line reads no bank row
+  assign head_plain = head_write && (wsum.full == '1);
 
   assign wdata_in.be = i_dbrd_data.be;
   assign wdata_in.data = i_dbrd_data.data;
@@ -391,7 +375,7 @@ module ehn_slc_data
   always_ff @(posedge i_clk) begin
     a1_r.cmd <= head;
     a1_r.cancel <= cancels(head, 1'b1, i_dcmd);
-    a1_r.written <= head_write ? head_full : '0;
+    a1_r.summary <= head_write ? wsum : '0;
     a2_r <= a1_r;
     a2_r.cancel <= a1_r.cancel || cancels(a1_r.cmd, a1_valid_r, i_dcmd);
     c_r <= a2_r;
@@ -437,12 +421,22 @@ module ehn_slc_data
   end
 
   // Count only errors in the old data that the command uses
-  assign old_single = dec_single & ~c_r.written;
-  assign old_double = dec_double & ~c_r.written;
+  assign old_single = dec_single & ~c_r.summary.full;
+  assign old_double = dec_double & ~c_r.summary.full;
+
+  // Note whether a write changes the tag's poison bits whatever the check
+  // finds. A granule written whole takes the written poison, and a partly
+  // written one can only gain poison.
+  logic poison_fixed;
+
+  assign poison_fixed = ((c_r.summary.full & (c_r.summary.poison ^ c_r.cmd.poison)) != '0) ||
+      ((~c_r.summary.full & ~c_r.cmd.poison & c_r.summary.touched & c_r.summary.poison) != '0);
 
   always_comb begin
     cf_in.cmd = c_r.cmd;
     cf_in.cancel = c_r.cancel || cancels(c_r.cmd, c_valid_r, i_dcmd);
+    cf_in.summary = c_r.summary;
+    cf_in.poison_fixed = poison_fixed;
     cf_in.corrected = old_single;
     cf_in.uncorrectable = old_double;
     cf_in.word = dec_word;
@@ -529,12 +523,16 @@ module ehn_slc_data
     end
   end
 
+  // Select the next line by the queue count alone, so that only the load
+  // enable waits on the output stage
   always_ff @(posedge i_clk) begin
-    if (back_pop) begin
-      out_r <= back_head;
-      out_r.cancel <= back_head.cancel || cancels(back_head.cmd, 1'b1, i_dcmd);
-    end else if (out_load && cf_push) begin
-      out_r <= cf_in;
+    if (out_load) begin
+      if (back_count_r != '0) begin
+        out_r <= back_head;
+        out_r.cancel <= back_head.cancel || cancels(back_head.cmd, 1'b1, i_dcmd);
+      end else begin
+        out_r <= cf_in;
+      end
     end else if (cancels(out_r.cmd, out_valid_r, i_dcmd)) begin
       out_r.cancel <= 1'b1;
     end
@@ -570,14 +568,14 @@ module ehn_slc_data
   // eight bytes are written with clean data.
   always_comb begin
     for (int g = 0; g < GRANS_PER_LINE; g++) begin
-      full[g] = wsum.full[g];
-      touched[g] = wsum.touched[g];
+      full[g] = out.summary.full[g];
+      touched[g] = out.summary.touched[g];
       for (int byte_idx = 0; byte_idx < GRAN_BYTES; byte_idx++) begin
         merged[g][byte_idx*8+:8] = wdata.be[g*GRAN_BYTES+byte_idx] ?
             wdata.data[g][byte_idx*8+:8] : out.word[g][byte_idx*8+:8];
       end
-      poison_after[g] = full[g] ? wsum.poison[g] :
-          (out.cmd.poison[g] || out.uncorrectable[g] || (touched[g] && wsum.poison[g]));
+      poison_after[g] = full[g] ? out.summary.poison[g] :
+          (out.cmd.poison[g] || out.uncorrectable[g] || (touched[g] && out.summary.poison[g]));
     end
   end
 
@@ -638,7 +636,7 @@ module ehn_slc_data
   // clear bits. A read or scrub only adds the granules it found bad.
   logic poison_change;
 
-  assign poison_change = out_write ? (poison_after != out.cmd.poison) : (out_bad != '0);
+  assign poison_change = out.poison_fixed || ((out.uncorrectable & ~out.cmd.poison) != '0);
   assign o_poison_valid = out_valid && poison_change && !maint_done_r;
   assign maint_ok = !poison_change || maint_done_r;
 
@@ -727,17 +725,18 @@ module ehn_slc_data
   a_fetch_queued :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fetch_count <= queue_count);
 
-  a_write_has_mask :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_write |-> full_valid);
+  a_write_has_summary :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_write |-> sum_valid);
 
   a_fetched_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   full_count == fetched_r && fetched_r <= wdata_count &&
-                   (!wdata_push || full_push_ready));
+                   sum_count == fetched_r && fetched_r <= wdata_count &&
+                   (!wdata_push || sum_push_ready));
 
-  a_summary_with_data :
+  a_poison_change :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   sum_valid == wdata_valid && sum_count == wdata_count && (!wdata_push || sum_push_ready));
+                   out_valid |-> poison_change == (out_write ? (poison_after != out.cmd.poison) :
+                                                   (out_bad != '0)));
 
   a_bank_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_access & bank_busy_r) == '0);
