@@ -77,6 +77,21 @@ enum ReqOp : uint8_t {
   REQ_CLEAN_INVALID = 0x13,
   REQ_MAKE_INVALID = 0x14,
   REQ_ATOMIC_STORE = 0x19,
+  REQ_ATOMIC_LOAD = 0x1a,
+  REQ_ATOMIC_SWAP = 0x1b,
+  REQ_ATOMIC_COMPARE = 0x1c,
+};
+
+// Operations of AtomicStore and AtomicLoad
+enum AtomicOp : uint8_t {
+  ATOMIC_ADD = 0,
+  ATOMIC_CLR = 1,
+  ATOMIC_EOR = 2,
+  ATOMIC_SET = 3,
+  ATOMIC_SMAX = 4,
+  ATOMIC_SMIN = 5,
+  ATOMIC_UMAX = 6,
+  ATOMIC_UMIN = 7,
 };
 
 enum RspOp : uint8_t {
@@ -102,6 +117,11 @@ enum SnpOp : uint8_t {
   SNP_CLEAN_SHARED = 0x06,
   SNP_CLEAN_INVALID = 0x07,
   SNP_MAKE_INVALID = 0x08,
+  SNP_ONCE_FWD = 0x09,
+  SNP_CLEAN_FWD = 0x0a,
+  SNP_SHARED_FWD = 0x0b,
+  SNP_NOT_SHARED_DIRTY_FWD = 0x0c,
+  SNP_UNIQUE_FWD = 0x0d,
 };
 
 enum DatOp : uint8_t {
@@ -109,6 +129,7 @@ enum DatOp : uint8_t {
   DAT_COMP_DATA = 0x1,
   DAT_SNP_RESP_DATA = 0x2,
   DAT_SNP_RESP_DATA_PTL = 0x3,
+  DAT_SNP_RESP_DATA_FWDED = 0x4,
   DAT_COPY_BACK_WR_DATA = 0x5,
   DAT_NON_COPY_BACK_WR_DATA = 0x6,
 };
@@ -154,7 +175,21 @@ inline bool is_partial_write(int op) {
   return op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_BACK_PTL;
 }
 inline bool is_read_op(int op) { return op >= REQ_READ_NO_SNP && op <= REQ_READ_UNIQUE; }
-inline bool has_wdata(int op) { return is_copy_back(op) || is_write_unique(op) || op == REQ_ATOMIC_STORE; }
+inline bool is_atomic(int op) { return op >= REQ_ATOMIC_STORE && op <= REQ_ATOMIC_COMPARE; }
+inline bool has_wdata(int op) { return is_copy_back(op) || is_write_unique(op) || is_atomic(op); }
+inline bool is_fwd_snoop(int op) { return op >= SNP_ONCE_FWD && op <= SNP_UNIQUE_FWD; }
+
+// Snoop without forwarding that asks the same of the owner
+inline int plain_snoop(int op) {
+  switch (op) {
+    case SNP_ONCE_FWD: return SNP_ONCE;
+    case SNP_CLEAN_FWD: return SNP_CLEAN;
+    case SNP_SHARED_FWD: return SNP_SHARED;
+    case SNP_NOT_SHARED_DIRTY_FWD: return SNP_NOT_SHARED_DIRTY;
+    case SNP_UNIQUE_FWD: return SNP_UNIQUE;
+    default: return op;
+  }
+}
 
 // Bit vector, bit 0 in the low bit of word 0
 struct Bits {

@@ -100,10 +100,12 @@ const char* rsp_op_name(int op) {
 }
 
 const char* snp_op_name(int op) {
-  static const char* n[] = {"Nop",        "SnpOnce",         "SnpClean",        "SnpShared",
-                            "SnpNotSharedDirty", "SnpUnique", "SnpCleanShared", "SnpCleanInvalid",
-                            "SnpMakeInvalid"};
-  return op >= 0 && op < 9 ? n[op] : "SnpFwdOrStash";
+  static const char* n[] = {"Nop",          "SnpOnce",           "SnpClean",           "SnpShared",
+                            "SnpNotSharedDirty", "SnpUnique",    "SnpCleanShared",     "SnpCleanInvalid",
+                            "SnpMakeInvalid", "SnpOnceFwd",     "SnpCleanFwd",        "SnpSharedFwd",
+                            "SnpNotSharedDirtyFwd", "SnpUniqueFwd", "SnpUniqueStash", "SnpMakeInvalidStash",
+                            "SnpStashUnique", "SnpStashShared"};
+  return op >= 0 && op < 18 ? n[op] : "undefined";
 }
 
 const char* dat_op_name(int op) {
@@ -265,6 +267,44 @@ void Env::send(Chan ch, const Bits& payload, uint32_t par_xor) {
   in_[ch].par_xor.push_back(par_xor);
 }
 
+void Env::mesh_send(Chan ch, const Bits& payload) {
+  mesh_.push_back({now + rng.below((uint32_t)cfg.mesh_delay_max + 1), ch, payload});
+}
+
+void Env::mesh_cycle() {
+  for (auto it = mesh_.begin(); it != mesh_.end();) {
+    if (it->at > now) {
+      ++it;
+      continue;
+    }
+    MeshFlit m = *it;
+    it = mesh_.erase(it);
+    if (m.ch == CH_DAT) {
+      DatFlit f = DatFlit::unpack(m.payload);
+      if (f.tgt_id == cfg.mem_nid) {
+        mem->on_dat(f);
+        continue;
+      }
+      Requester* r = requester_by_node(f.tgt_id);
+      if (!r) {
+        fail("DAT %s from node %u to unknown node %u", dat_op_name(f.opcode), f.src_id, f.tgt_id);
+        continue;
+      }
+      r->on_dat(f);
+    } else if (m.ch == CH_RSP) {
+      RspFlit f = RspFlit::unpack(m.payload);
+      Requester* r = requester_by_node(f.tgt_id);
+      if (!r) {
+        fail("RSP %s from node %u to unknown node %u", rsp_op_name(f.opcode), f.src_id, f.tgt_id);
+        continue;
+      }
+      r->on_rsp(f);
+    } else {
+      fail("%s flit between models", chan_name(m.ch));
+    }
+  }
+}
+
 bool Env::irq() const { return dut_->top->o_err_irq; }
 
 bool Env::mapped(uint64_t addr) const {
@@ -336,6 +376,7 @@ void Env::reset_models() {
   req_sampled_.clear();
   slcd_pipe_.clear();
   vb_valid_ = 0;
+  mesh_.clear();
 }
 
 bool Env::quiesced() const {
@@ -345,7 +386,7 @@ bool Env::quiesced() const {
     if (r->outstanding()) return false;
   for (int ch = 0; ch < CH_COUNT; ch++)
     if (!in_[ch].queue.empty()) return false;
-  return mem->idle() && vb_valid_ == 0;
+  return mem->idle() && vb_valid_ == 0 && mesh_.empty();
 }
 
 bool Env::vb_lists(uint64_t line, int rn) const {
@@ -634,6 +675,7 @@ void Env::link_cycle() {
         continue;
       }
       counters["snoops"]++;
+      if (is_fwd_snoop(f.opcode)) counters["fwd_snoops"]++;
       r->on_snp(f);
     } else if (o.ch == CH_RSP) {
       RspFlit f = RspFlit::unpack(payload);
@@ -777,6 +819,13 @@ void Env::progress_line() {
        (unsigned long long)done, (unsigned long long)out, (unsigned long long)retried,
        (unsigned long long)grants_total, (unsigned long long)counters["snoops"], (unsigned long long)mem->reads,
        (unsigned long long)mem->writes, (unsigned long long)refm->sf_checks);
+  if (mem->dmt_reads || mem->dwt_writes || counters["fwd_snoops"] || counters["excl_pass"] ||
+      counters["excl_fail"] || refm->atomics)
+    note("direct: %llu DMT reads, %llu DWT writes, %llu forwarding snoops (%llu forwarded); %llu monitor "
+         "operations, %llu atomics checked",
+         (unsigned long long)mem->dmt_reads, (unsigned long long)mem->dwt_writes,
+         (unsigned long long)counters["fwd_snoops"], (unsigned long long)counters["fwd_data"],
+         (unsigned long long)refm->monitor_ops, (unsigned long long)refm->atomics);
 }
 
 int Env::run(Test& test) {
@@ -822,6 +871,7 @@ int Env::run(Test& test) {
       for (auto& r : rni) r->cycle();
       for (auto& r : foreign) r->cycle();
       mem->cycle();
+      mesh_cycle();
       refm->check_invariants();
     }
     done = test.step(*this);

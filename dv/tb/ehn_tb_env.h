@@ -13,6 +13,8 @@ class Env;
 // Pseudo operations of the traffic generator
 constexpr int OP_STORE = 0x40;
 constexpr int OP_DROP = 0x41;
+constexpr int OP_EXCL_LOAD = 0x42;  // exclusive load, then the exclusive store
+constexpr int OP_ATOMIC = 0x43;     // an atomic of random type, size and alignment
 // Counters of the bound stall probe
 constexpr int PERF_COUNTS = 64;
 
@@ -55,6 +57,11 @@ struct Config {
   int tx_credits_max = 16;
   int credit_delay_max = 8;
   double credit_return_prob = 0.8;
+
+  // Messages between the models that bypass the slice
+  int mesh_delay_max = 2;
+  double fwd_drop_prob = 0.15;  // a clean owner drops the line before a forwarding snoop
+  uint64_t direct_sf_grace = 2000;  // cycles a direct fill may go unlisted before the result pass
 
   // Memory
   int mem_lat_min = 40;
@@ -171,6 +178,31 @@ struct Txn {
   LineState state_at_issue = LS_I;
   bool snooped = false;
   uint64_t first_data_at = 0;  // cycle the first CompData beat left the slice
+  // Exclusives and atomics
+  bool excl = false;
+  int lpid = 0;
+  int size = 6;
+  int atomic_op = 0;
+  int excl_result = -1;  // 1 passed, 0 failed
+  bool drop_data = false;
+  int want_derr = 0;  // atomic: 1 when its inputs are poisoned
+  // Direct transfers
+  uint32_t data_src = 0;  // node that sent the CompData
+  bool dwt = false;
+  uint32_t data_tgt = 0;
+  int data_txn = 0;
+  uint64_t dbid_at = 0;
+  uint64_t comp_at = 0;
+  uint64_t done_at = 0;
+};
+
+// Options of the next request a requester issues
+struct ReqExtras {
+  bool excl = false;
+  int lpid = 0;
+  int size = 6;
+  int offset = 0;
+  int atomic_op = 0;
 };
 
 struct CacheLine {
@@ -186,7 +218,25 @@ struct SnpAnswer {
   bool data;
   uint8_t resp;
   LineState next;
+  bool fwd = false;  // CompData to the requester and SnpRespFwded
+  uint8_t fwd_state = 0;
 };
+
+std::vector<SnpAnswer> legal_fwd_answers(int op, LineState st);
+
+// Operand placement of an atomic, from the specification's rules
+struct AtomicShape {
+  bool legal = false;
+  int bytes = 0;   // bytes that change, at the address
+  int sent = 0;    // bytes the requester sends
+  int base = 0;    // line offset of the first byte sent
+  int target = 0;  // line offset of the bytes that change
+  int swap_at = 0;
+};
+AtomicShape atomic_shape(int op, int size, int offset);
+// Apply an atomic to a line. ret gets the old value at the target bytes and zero elsewhere
+bool atomic_apply(int op, int atomic_op, int size, int offset, const LineData& operand, LineData& line,
+                  LineData& ret);
 
 std::vector<SnpAnswer> legal_snoop_answers(int op, LineState st, bool ret_to_src);
 
@@ -207,6 +257,8 @@ class Requester {
   void store(uint64_t line, bool full);
   void set_write_poison(int txn_id, uint8_t poison);
   void set_write_data(int txn_id, const LineData& data, uint64_t mask);
+  // An atomic whose inputs are poisoned completes with DERR
+  void set_want_derr(int txn_id);
   // A write that the slice will drop: its data is sent but not given to the reference model
   void mark_dropped(int txn_id);
   const Txn* txn(int txn_id) const;
@@ -243,6 +295,22 @@ class Requester {
   std::function<bool(const RspFlit&)> rsp_take;
   int stash_nid = -1;  // stash target of the next request, -1 for none
   uint64_t early_grants = 0;
+  ReqExtras next;  // exclusive and atomic fields of the next request, cleared by issue
+  // Called for every transaction as it completes
+  std::function<void(const Txn&)> on_done;
+  uint64_t excl_pass = 0, excl_fail = 0, atomics_done = 0, direct_fills = 0, fwd_sent = 0;
+  // Exclusive store that follows an exclusive load, per logical processor
+  struct Monitor {
+    bool busy = false;
+    bool store_due = false;
+    uint64_t line = 0;
+    uint64_t due = 0;
+    int retries = 0;
+  };
+  Monitor lp[2];
+  // Issue an exclusive request or an atomic
+  int issue_excl(int op, uint64_t line, int lpid, bool exp_comp_ack);
+  int issue_atomic(int op, uint64_t line, int offset, int size, int atomic_op, const LineData& operand);
 
  private:
   void random_request();
@@ -251,6 +319,12 @@ class Requester {
   void send_comp_ack(Txn& t);
   void send_wdata(Txn& t);
   void answer_snoop(const SnpFlit& f);
+  void answer_fwd(const SnpFlit& f);
+  void random_exclusive(uint64_t line);
+  void random_atomic(uint64_t line);
+  void exclusive_store(int lpid);
+  void excl_outcome(Txn& t, bool pass);
+  void complete_atomic(Txn& t);
   int pick_weighted(const std::vector<int>& ops);
   int alloc_txn_id();
   int pending_allocs() const;
@@ -270,6 +344,7 @@ class Requester {
     Bits flit;
     uint64_t line;
     bool is_ack;
+    bool mesh = false;
   };
   std::deque<Delayed> delayed_;
   std::deque<std::pair<uint64_t, RspFlit>> held_rsp_;
@@ -295,6 +370,9 @@ class Memory {
   std::function<void(uint64_t line, uint32_t txn, DatFlit* beats)> on_read;
   // RespErr of the completion of a write to the line
   std::function<int(uint64_t line)> write_resp_err;
+  // A DMT read whose ReadReceipt the test drops
+  std::function<bool(uint64_t line, uint32_t txn)> drop_receipt;
+  uint64_t dmt_reads = 0, dwt_writes = 0, receipts_dropped = 0;
 
  private:
   struct Op {
@@ -309,6 +387,9 @@ class Memory {
     bool got[2];
     bool comp_sent;
     bool done_for_order;
+    bool direct;
+    uint32_t return_nid;
+    uint32_t return_txn_id;
   };
   Env& env_;
   Rng rng_;
@@ -360,6 +441,20 @@ class RefModel {
   void check_read(int rn, const Txn& t, const char* who);
   void check_comp(int rn, const Txn& t, int resp);
 
+  // Exclusive monitor, 64 slots of {RN-F index, lpid[0]}, in the slice's order
+  void monitor_excl_read(int rn, int lpid, uint64_t line);
+  bool monitor_excl_store(int rn, int lpid, uint64_t line);
+  void monitor_clear(uint64_t line);
+  int64_t monitor_slot(int rn, int lpid) const { return slots_[(rn & 31) << 1 | (lpid & 1)]; }
+  uint64_t monitor_ops = 0;
+
+  // Atomic result against the line value at the slice
+  void check_atomic(const char* who, int rn, const Txn& t, const LineData& operand, const LineData* returned);
+  uint64_t atomics = 0;
+
+  // A cache filled by a direct transfer, which the SF lists only after the result pass
+  void direct_fill(uint64_t line, int rn);
+
   // Per-cycle invariants
   void check_invariants();
   void final_check();
@@ -374,6 +469,8 @@ class RefModel {
   bool sf_lists(uint64_t line, int rn, int* state, int* owner);
   Env& env_;
   std::map<uint64_t, LineRef> lines_;
+  int64_t slots_[64];
+  std::map<std::pair<uint64_t, int>, uint64_t> direct_fills_;
 };
 
 // APB4 requester
@@ -445,6 +542,8 @@ class Env {
 
   // Queue a flit toward the slice, with parity bits to invert on the wire
   void send(Chan ch, const Bits& payload, uint32_t par_xor = 0);
+  // Send a flit from one model to another past the slice (DCT, DMT and DWT)
+  void mesh_send(Chan ch, const Bits& payload);
 
   // Reset the slice and every model for the given number of cycles
   void request_reset(int cycles);
@@ -513,6 +612,13 @@ class Env {
   void apb_cycle();
   void reset_models();
   void progress_line();
+  void mesh_cycle();
+  struct MeshFlit {
+    uint64_t at;
+    Chan ch;
+    Bits payload;
+  };
+  std::deque<MeshFlit> mesh_;
 
   std::unique_ptr<Dut> dut_;
   Test* test_ = nullptr;

@@ -45,7 +45,17 @@ void Memory::on_req(const ReqFlit& f) {
   if (f.addr & 63) fail("memory: %s address %llx is not line aligned", req_op_name(f.opcode), (unsigned long long)f.addr);
   if (!write && (f.txn_id >= 0x40 || !f.allow_retry || f.exp_comp_ack))
     fail("memory: read txn %02x allow_retry %u exp_comp_ack %u", f.txn_id, f.allow_retry, f.exp_comp_ack);
-  if (write && (f.txn_id < 0x80 || f.txn_id > 0x8f)) fail("memory: write txn %02x outside the write slots", f.txn_id);
+
+  // A request whose return_nid is not the slice is a direct transfer for that requester
+  bool direct = f.return_nid != cfg.slice_nid;
+  if (direct) {
+    Requester* r = env_.requester_by_node(f.return_nid);
+    if (!r) fail("memory: %s txn %02x with return_nid %u, which is neither the slice nor a requester",
+                 req_op_name(f.opcode), f.txn_id, f.return_nid);
+    if (f.txn_id >= 0x40) fail("memory: direct %s txn %02x is not a tracker entry", req_op_name(f.opcode), f.txn_id);
+  } else if (write && (f.txn_id < 0x80 || f.txn_id > 0x8f)) {
+    fail("memory: write txn %02x outside the write slots", f.txn_id);
+  }
   if (!env_.mapped(f.addr)) fail("memory: request to unmapped address %llx", (unsigned long long)f.addr);
 
   for (auto& o : ops_) {
@@ -64,6 +74,10 @@ void Memory::on_req(const ReqFlit& f) {
   o.full = f.opcode == REQ_WRITE_NO_SNP_FULL;
   o.state = 0;
   o.dbid = -1;
+  o.direct = direct;
+  o.return_nid = f.return_nid;
+  o.return_txn_id = f.return_txn_id;
+  if (direct) (write ? dwt_writes : dmt_reads)++;
   if (write) {
     int id = 0;
     while (dbids_.count(id)) id++;
@@ -91,6 +105,9 @@ void Memory::on_dat(const DatFlit& f) {
     if (o.got[f.data_id]) fail("memory: write data beat %u twice for DBID %02x", f.data_id, f.txn_id);
     if (o.full && f.be != 0xffffffffu) fail("memory: WriteNoSnpFull beat %u with byte enables %08x", f.data_id, f.be);
     if (f.poison && !env_.cfg.mem_accept_poison) fail("memory: write data with poison %x", f.poison);
+    uint32_t from = o.direct ? o.return_nid : env_.cfg.slice_nid;
+    if (f.src_id != from)
+      fail("memory: write data for DBID %02x from node %u, expected %u", f.txn_id, f.src_id, from);
     for (size_t j = 0; j < i; j++)
       if (ops_[j].write && ops_[j].line == o.line && ops_[j].state < 2)
         fail("memory: write data for line %llx arrived before the data of an older write to it",
@@ -151,9 +168,42 @@ void Memory::cycle() {
           }
           if (on_read) on_read(o.line, o.txn_id, d);
           int first = (int)rng_.below(2);
-          for (int k = 0; k < 2; k++) env_.send(CH_DAT, d[k ^ first].pack());
+          if (!o.direct) {
+            for (int k = 0; k < 2; k++) env_.send(CH_DAT, d[k ^ first].pack());
+          } else {
+            // DMT: the data goes to the requester, the receipt to the slice
+            for (int k = 0; k < 2; k++) {
+              DatFlit b = d[k ^ first];
+              b.tgt_id = o.return_nid;
+              b.txn_id = o.return_txn_id;
+              b.dbid = o.txn_id;
+              b.home_nid = env_.cfg.slice_nid;
+              env_.mesh_send(CH_DAT, b.pack());
+            }
+            if (drop_receipt && drop_receipt(o.line, o.txn_id)) {
+              receipts_dropped++;
+            } else {
+              RspFlit r;
+              r.tgt_id = o.src;
+              r.src_id = env_.cfg.mem_nid;
+              r.txn_id = o.txn_id;
+              r.opcode = RSP_READ_RECEIPT;
+              env_.send(CH_RSP, r.pack());
+            }
+          }
           remove = true;
         }
+      } else if (o.state == 0 && o.direct) {
+        // DWT: DBIDResp to the requester, which sends its data here
+        RspFlit r;
+        r.tgt_id = o.return_nid;
+        r.src_id = env_.cfg.mem_nid;
+        r.txn_id = o.return_txn_id;
+        r.dbid = o.dbid;
+        r.opcode = RSP_DBID_RESP;
+        env_.mesh_send(CH_RSP, r.pack());
+        o.state = 1;
+        o.comp_sent = false;
       } else if (o.state == 0) {
         bool split = rng_.chance(env_.cfg.mem_split_comp_prob);
         RspFlit r;

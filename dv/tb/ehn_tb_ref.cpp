@@ -4,9 +4,15 @@
 
 namespace ehn {
 
-RefModel::RefModel(Env& env) : env_(env) {}
+RefModel::RefModel(Env& env) : env_(env) {
+  for (auto& s : slots_) s = -1;
+}
 
-void RefModel::reset_from_memory() { lines_.clear(); }
+void RefModel::reset_from_memory() {
+  lines_.clear();
+  direct_fills_.clear();
+  for (auto& s : slots_) s = -1;
+}
 
 RefModel::LineRef& RefModel::ref(uint64_t line) {
   auto it = lines_.find(line);
@@ -88,6 +94,147 @@ static bool equal_known(const LineData& a, const LineData& b, uint64_t unknown, 
     }
   }
   return true;
+}
+
+// Atomic operand placement. The changed bytes sit at the address, naturally aligned, and a compare sends its
+// swap value in the other half of the window aligned to the whole size.
+AtomicShape atomic_shape(int op, int size, int offset) {
+  AtomicShape s;
+  if (op == REQ_ATOMIC_COMPARE) {
+    if (size < 1 || size > 4) return s;
+    s.sent = 1 << size;
+    s.bytes = s.sent >> 1;
+  } else if (op == REQ_ATOMIC_STORE || op == REQ_ATOMIC_LOAD || op == REQ_ATOMIC_SWAP) {
+    if (size > 3) return s;
+    s.bytes = 1 << size;
+    s.sent = s.bytes;
+  } else {
+    return s;
+  }
+  if (offset < 0 || offset >= LINE_BYTES || offset % s.bytes) return s;
+  s.target = offset;
+  s.base = offset & ~(s.sent - 1);
+  s.swap_at = s.base == offset ? offset + s.bytes : s.base;
+  s.legal = true;
+  return s;
+}
+
+// Little-endian value of n bytes (n up to 8)
+static uint64_t le_value(const uint8_t* p, int n) {
+  uint64_t v = 0;
+  for (int i = n - 1; i >= 0; i--) v = v << 8 | p[i];
+  return v;
+}
+
+static int64_t sign_extend(uint64_t v, int n) {
+  if (n == 8) return (int64_t)v;
+  uint64_t sign = 1ull << (8 * n - 1);
+  return (int64_t)((v ^ sign) - sign);
+}
+
+bool atomic_apply(int op, int atomic_op, int size, int offset, const LineData& operand, LineData& line,
+                  LineData& ret) {
+  AtomicShape s = atomic_shape(op, size, offset);
+  ret = LineData();
+  if (!s.legal) return false;
+  int n = s.bytes;
+  const uint8_t* old_p = line.b + s.target;
+  std::memcpy(ret.b + s.target, old_p, n);
+
+  // Compare byte by byte, so that 8-byte halves need no wider arithmetic
+  if (op == REQ_ATOMIC_COMPARE) {
+    if (std::memcmp(old_p, operand.b + s.target, n) == 0) std::memcpy(line.b + s.target, operand.b + s.swap_at, n);
+    return true;
+  }
+  if (op == REQ_ATOMIC_SWAP) {
+    std::memcpy(line.b + s.target, operand.b + s.target, n);
+    return true;
+  }
+
+  uint64_t mask = n == 8 ? ~0ull : (1ull << (8 * n)) - 1;
+  uint64_t a = le_value(old_p, n), b = le_value(operand.b + s.target, n), r = 0;
+  switch (atomic_op) {
+    case ATOMIC_ADD: r = a + b; break;
+    case ATOMIC_CLR: r = a & ~b; break;
+    case ATOMIC_EOR: r = a ^ b; break;
+    case ATOMIC_SET: r = a | b; break;
+    case ATOMIC_SMAX: r = sign_extend(a, n) >= sign_extend(b, n) ? a : b; break;
+    case ATOMIC_SMIN: r = sign_extend(a, n) <= sign_extend(b, n) ? a : b; break;
+    case ATOMIC_UMAX: r = a >= b ? a : b; break;
+    default: r = a <= b ? a : b; break;
+  }
+  r &= mask;
+  for (int i = 0; i < n; i++) line.b[s.target + i] = (uint8_t)(r >> (8 * i));
+  return true;
+}
+
+void RefModel::direct_fill(uint64_t line, int rn) { direct_fills_[{line, rn}] = env_.now; }
+
+void RefModel::monitor_excl_read(int rn, int lpid, uint64_t line) {
+  monitor_ops++;
+  slots_[(rn & 31) << 1 | (lpid & 1)] = (int64_t)line;
+}
+
+bool RefModel::monitor_excl_store(int rn, int lpid, uint64_t line) {
+  monitor_ops++;
+  int me = (rn & 31) << 1 | (lpid & 1);
+  bool pass = slots_[me] == (int64_t)line;
+  if (pass) {
+    for (int k = 0; k < 64; k++)
+      if (k != me && slots_[k] == (int64_t)line) slots_[k] = -1;
+  } else {
+    slots_[me] = (int64_t)line;
+  }
+  return pass;
+}
+
+void RefModel::monitor_clear(uint64_t line) {
+  monitor_ops++;
+  for (int k = 0; k < 64; k++)
+    if (slots_[k] == (int64_t)line) slots_[k] = -1;
+}
+
+void RefModel::check_atomic(const char* who, int rn, const Txn& t, const LineData& operand, const LineData* returned) {
+  LineRef& r = ref(t.line);
+  close_overlays(t.line);
+  int offset = (int)(t.addr & 63);
+  AtomicShape s = atomic_shape(t.op, t.size, offset);
+  if (!s.legal) {
+    fail("%s %d: %s txn %02x completed without NDERR, but its shape is illegal (size %d, offset %d)", who, rn,
+         req_op_name(t.op), t.id, t.size, offset);
+    return;
+  }
+  atomics++;
+  uint64_t target = 0;
+  for (int i = 0; i < s.bytes; i++) target |= 1ull << (s.target + i);
+
+  // Bytes the reference does not know are taken from the returned old value
+  if (returned && (r.unknown & target)) {
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (target >> i & 1 && r.unknown >> i & 1) r.base.b[i] = returned->b[i];
+    r.unknown &= ~target;
+  }
+  bool known = !(r.unknown & target);
+  LineData line = r.base, ret;
+  atomic_apply(t.op, t.atomic_op, t.size, offset, operand, line, ret);
+
+  if (returned) {
+    uint64_t poisoned = granule_bytes(t.rpoison);
+    int diff = -1;
+    if (!equal_known(ret, *returned, poisoned, &diff))
+      fail("%s %d: %s txn %02x line %llx offset %d size %d returned %02x at byte %d, expected %02x\n  got      %s\n"
+           "  expected %s",
+           who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, offset, t.size, returned->b[diff], diff,
+           ret.b[diff], hex_line(*returned).c_str(), hex_line(ret).c_str());
+  }
+
+  // Store the new value, and keep bytes computed from unknown ones unknown
+  if (known) {
+    store(-1, t.line, line, target);
+  } else {
+    store(-1, t.line, line, 0);
+    r.unknown |= target;
+  }
 }
 
 void RefModel::check_read(int rn, const Txn& t, const char* who) {
@@ -277,6 +424,23 @@ void RefModel::check_invariants() {
       int st = 0, owner = 0;
       sf_checks++;
       bool in_row = sf_lists(line, h.rn, &st, &owner);
+
+      // A cache filled by DCT is listed by the result pass after SnpRespFwded, which can come after the data
+      auto fill = direct_fills_.find({line, h.rn});
+      if (fill != direct_fills_.end()) {
+        bool owner_ok = !(is_unique(h.st) || h.st == LS_SD) || (in_row && owner == h.rn);
+        if (in_row && owner_ok) {
+          direct_fills_.erase(fill);
+        } else if (env_.now - fill->second <= env_.cfg.direct_sf_grace) {
+          continue;
+        } else {
+          fail("RN-F %d took line %llx by a direct transfer in cycle %llu, and the SF still does not list it as "
+               "%s %llu cycles later",
+               h.rn, (unsigned long long)line, (unsigned long long)fill->second, owner_ok ? "a holder" : "the owner",
+               (unsigned long long)(env_.now - fill->second));
+          return;
+        }
+      }
       if (!in_row && !env_.vb_lists(line, h.rn)) {
         uint64_t set = line & (env_.cfg.sf_sets - 1);
         fail("RN-F %d holds line %llx in %s, but neither SF set %llu (bank %llu, row %llu) nor the victim buffer "

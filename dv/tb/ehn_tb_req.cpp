@@ -97,6 +97,58 @@ std::vector<SnpAnswer> legal_snoop_answers(int op, LineState st, bool ret_to_src
   return a;
 }
 
+// Legal answers of an owner to a forwarding snoop, by the specification's table
+std::vector<SnpAnswer> legal_fwd_answers(int op, LineState st) {
+  std::vector<SnpAnswer> a;
+  const SnpAnswer drop{false, RESP_I, LS_I};
+  auto fwd = [&a](uint8_t final_resp, LineState next, uint8_t fwd_state) {
+    SnpAnswer x{true, final_resp, next};
+    x.fwd = true;
+    x.fwd_state = fwd_state;
+    a.push_back(x);
+  };
+
+  if (st == LS_I || st == LS_UCE || st == LS_UDP) {
+    a.push_back(drop);
+    return a;
+  }
+  bool dirty = is_dirty(st);
+  switch (op) {
+    case SNP_ONCE_FWD:
+      if (st == LS_UD) {
+        fwd(RESP_SD, LS_UD, RESP_I);
+      } else if (st == LS_UC) {
+        fwd(RESP_UC, LS_UC, RESP_I);
+      } else if (st == LS_SC) {
+        fwd(RESP_SC, LS_SC, RESP_I);
+      } else {
+        fwd(RESP_SD, LS_SD, RESP_I);
+      }
+      break;
+
+    case SNP_CLEAN_FWD:
+    case SNP_SHARED_FWD:
+    case SNP_NOT_SHARED_DIRTY_FWD:
+      if (dirty) {
+        fwd(RESP_SD, LS_SD, RESP_SC);
+        if (op != SNP_CLEAN_FWD && st == LS_UD) fwd(RESP_I, LS_I, RESP_UD_PD);
+      } else {
+        fwd(RESP_SC, LS_SC, RESP_SC);
+        fwd(RESP_I, LS_I, RESP_SC);
+        if (op != SNP_CLEAN_FWD && st == LS_UC) fwd(RESP_I, LS_I, RESP_UC);
+      }
+      break;
+
+    case SNP_UNIQUE_FWD:
+      fwd(RESP_I, LS_I, dirty ? RESP_UD_PD : RESP_UC);
+      break;
+
+    default:
+      break;
+  }
+  return a;
+}
+
 Requester::Requester(Env& env, int idx, bool is_caching, uint32_t nid, uint64_t seed)
     : index(idx), caching(is_caching), node_id(nid), env_(env), rng_(seed) {}
 
@@ -107,6 +159,9 @@ void Requester::reset() {
   delayed_.clear();
   held_rsp_.clear();
   acks_in_flight.clear();
+  lp[0] = Monitor();
+  lp[1] = Monitor();
+  next = ReqExtras();
   for (int c = 0; c < 4; c++) {
     credits_[c] = 0;
     pair_mark_[c] = 0;
@@ -158,6 +213,12 @@ int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool
   t.expect_error = expect_error;
   t.first_issue = env_.now;
   t.state_at_issue = state_of(line);
+  t.excl = next.excl;
+  t.lpid = next.lpid;
+  t.size = next.size;
+  t.atomic_op = next.atomic_op;
+  if (is_atomic(op) && !addr_override) t.addr = env_.line_addr(line) + (uint64_t)next.offset;
+  next = ReqExtras();
   busy_lines_.insert(line);
   op_count[op]++;
 
@@ -174,7 +235,8 @@ int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool
     }
   }
 
-  if (op == REQ_ATOMIC_STORE) {
+  // An atomic sent without an operand (the error flow) carries 8 bytes at the address
+  if (is_atomic(op)) {
     t.wmask = 0xff;
     for (int i = 0; i < 8; i++) t.wdata.b[i] = (uint8_t)rng_.next();
   }
@@ -184,6 +246,113 @@ int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool
 
   send_req(t);
   return id;
+}
+
+int Requester::issue_excl(int op, uint64_t line, int lpid, bool exp_comp_ack) {
+  Monitor& m = lp[lpid & 1];
+  if (m.busy || busy(line)) return -1;
+  next = ReqExtras();
+  next.excl = true;
+  next.lpid = lpid;
+  int id = issue(op, line, exp_comp_ack, qos_class);
+  if (id >= 0) {
+    m.busy = true;
+    m.store_due = false;
+  }
+  return id;
+}
+
+int Requester::issue_atomic(int op, uint64_t line, int offset, int size, int atomic_op, const LineData& operand) {
+  if (busy(line)) return -1;
+  next = ReqExtras();
+  next.size = size;
+  next.offset = offset;
+  next.atomic_op = atomic_op;
+  int id = issue(op, line, false, qos_class);
+  if (id < 0) return id;
+
+  // Operand bytes where the shape puts them, else the bytes at the address up to the end of the beat
+  Txn& t = txns_[id];
+  AtomicShape sh = atomic_shape(op, size, offset);
+  int lo = sh.legal ? sh.base : offset;
+  int n = sh.legal ? sh.sent : std::min(1 << std::min(size, 5), 32 - (offset & 31));
+  t.wmask = 0;
+  for (int i = lo; i < lo + n && i < LINE_BYTES; i++) t.wmask |= 1ull << i;
+  t.wdata = operand;
+  return id;
+}
+
+void Requester::excl_outcome(Txn& t, bool pass) {
+  t.excl_result = pass ? 1 : 0;
+  (pass ? excl_pass : excl_fail)++;
+  env_.counters[pass ? "excl_pass" : "excl_fail"]++;
+
+  // Retry a failed store up to twice, because the failure set the slot
+  Monitor& m = lp[t.lpid & 1];
+  if (!pass && random_traffic && m.retries < 2) {
+    m.retries++;
+    m.store_due = true;
+    m.line = t.line;
+    m.due = env_.now + rng_.range(1, 20);
+  } else {
+    m.retries = 0;
+  }
+}
+
+// Exclusive store after an exclusive load: CleanUnique from a shared copy, WriteNoSnp without one
+void Requester::exclusive_store(int lpid) {
+  Monitor& m = lp[lpid & 1];
+  if (busy(m.line)) return;
+  m.store_due = false;
+  LineState st = state_of(m.line);
+  if (st == LS_SC || st == LS_SD) {
+    issue_excl(REQ_CLEAN_UNIQUE, m.line, lpid, true);
+  } else if (st == LS_I) {
+    int op = rng_.one_in(2) ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
+    issue_excl(op, m.line, lpid, rng_.chance(0.5));
+  } else if (is_unique(st) && st != LS_UCE) {
+    store(m.line, rng_.one_in(2));
+  }
+}
+
+void Requester::random_exclusive(uint64_t line) {
+  int lpid = (int)rng_.below(2);
+  if (lp[lpid].busy || lp[lpid].store_due) lpid ^= 1;
+  if (lp[lpid].busy || lp[lpid].store_due) return;
+  static const int loads[] = {REQ_READ_SHARED, REQ_READ_CLEAN, REQ_READ_NOT_SHARED_DIRTY, REQ_READ_NO_SNP};
+  int op = loads[rng_.below(4)];
+  lp[lpid].retries = 0;
+  issue_excl(op, line, lpid, op != REQ_READ_NO_SNP || rng_.chance(0.5));
+}
+
+void Requester::random_atomic(uint64_t line) {
+  static const int ops[] = {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  int op = ops[rng_.below(4)];
+  int size = op == REQ_ATOMIC_COMPARE ? rng_.range(1, 4) : rng_.range(0, 3);
+  int bytes = op == REQ_ATOMIC_COMPARE ? (1 << size) / 2 : 1 << size;
+  int offset = (int)rng_.below(LINE_BYTES / bytes) * bytes;
+  LineData operand;
+  for (int i = 0; i < LINE_BYTES; i++) operand.b[i] = (uint8_t)rng_.next();
+
+  // Copy the line's own bytes now and then, so that compares match and max and min see equal values
+  if (rng_.one_in(3)) {
+    LineData cur = env_.refm->current(line);
+    for (int i = 0; i < bytes; i++) operand.b[offset + i] = cur.b[offset + i];
+  }
+  issue_atomic(op, line, offset, size, (int)rng_.below(8), operand);
+}
+
+void Requester::complete_atomic(Txn& t) {
+  atomics_done++;
+  const LineData* ret = t.op == REQ_ATOMIC_STORE ? nullptr : &t.rdata;
+  env_.refm->check_atomic(caching ? "RN-F" : "RN-I", index, t, t.wdata, ret);
+  if (t.op != REQ_ATOMIC_STORE) {
+    int want = t.want_derr ? ERR_DERR : ERR_OK;
+    if (t.rerr != want || t.rresp != RESP_I)
+      fail("RN %u: %s txn %02x line %llx got CompData %s RespErr %d, expected I and %d", node_id, req_op_name(t.op),
+           t.id, (unsigned long long)t.line, resp_name(t.rresp), t.rerr, want);
+  }
+  env_.refm->monitor_clear(t.line);
 }
 
 void Requester::send_req(Txn& t) {
@@ -198,6 +367,10 @@ void Requester::send_req(Txn& t) {
   f.allow_retry = t.with_credit ? 0 : 1;
   f.pcrd_type = t.with_credit ? t.pcrd_type : 0;
   f.exp_comp_ack = t.exp_comp_ack;
+  f.size = (uint32_t)t.size;
+  f.excl = t.excl;
+  f.lpid = (uint32_t)t.lpid;
+  f.atomic_op = (uint32_t)t.atomic_op;
   if (stash_nid >= 0) {
     f.stash_nid = (uint32_t)stash_nid;
     f.stash_nid_valid = 1;
@@ -236,12 +409,21 @@ void Requester::set_write_poison(int txn_id, uint8_t poison) {
 
 void Requester::set_write_data(int txn_id, const LineData& data, uint64_t mask) {
   auto it = txns_.find(txn_id);
-  if (it == txns_.end() || it->second.data_sent || !is_write_unique(it->second.op)) {
+  if (it == txns_.end() || it->second.data_sent || !(is_write_unique(it->second.op) || is_atomic(it->second.op))) {
     fail("RN %u: no write txn %02x waiting to send data", node_id, txn_id);
     return;
   }
   it->second.wdata = data;
   it->second.wmask = mask;
+}
+
+void Requester::set_want_derr(int txn_id) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end() || !is_atomic(it->second.op)) {
+    fail("RN %u: no atomic txn %02x", node_id, txn_id);
+    return;
+  }
+  it->second.want_derr = 1;
 }
 
 void Requester::mark_dropped(int txn_id) {
@@ -275,6 +457,9 @@ void Requester::finish(Txn& t) {
   busy_lines_.erase(t.line);
   completed++;
   env_.note_progress();
+  t.done_at = env_.now;
+  if (t.excl) lp[t.lpid & 1].busy = false;
+  if (on_done) on_done(t);
   txns_.erase(t.id);
 }
 
@@ -344,9 +529,14 @@ void Requester::random_request() {
   if (!caching) {
     std::vector<int> ops = {REQ_READ_ONCE,        REQ_READ_NO_SNP,       REQ_WRITE_UNIQUE_FULL,
                             REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-                            REQ_CLEAN_SHARED,     REQ_CLEAN_INVALID,     REQ_MAKE_INVALID};
+                            REQ_CLEAN_SHARED,     REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,
+                            OP_ATOMIC};
     int op = pick_weighted(ops);
     if (op < 0) return;
+    if (op == OP_ATOMIC) {
+      random_atomic(line);
+      return;
+    }
     bool ack = ack_optional(op) ? rng_.chance(0.5) : false;
     issue(op, line, ack, qos_class);
     return;
@@ -359,7 +549,7 @@ void Requester::random_request() {
       ops = {REQ_READ_SHARED,       REQ_READ_CLEAN,       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
              REQ_MAKE_UNIQUE,       REQ_READ_ONCE,        REQ_READ_NO_SNP,           REQ_WRITE_UNIQUE_FULL,
              REQ_WRITE_UNIQUE_PTL,  REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,     REQ_CLEAN_SHARED,
-             REQ_CLEAN_INVALID,     REQ_MAKE_INVALID};
+             REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,      OP_EXCL_LOAD,              OP_ATOMIC};
       break;
     case LS_SC:
       ops = {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT, OP_DROP, REQ_CLEAN_SHARED};
@@ -384,7 +574,7 @@ void Requester::random_request() {
   if (op < 0) return;
 
   // Make room before a line is allocated
-  if (st == LS_I && allocating(op) &&
+  if (st == LS_I && (allocating(op) || op == OP_EXCL_LOAD) &&
       (int)cache_.size() + pending_allocs() >= env_.cfg.cache_lines) {
     std::vector<uint64_t> victims;
     for (auto& kv : cache_)
@@ -411,6 +601,14 @@ void Requester::random_request() {
     store(line, rng_.one_in(3));
     return;
   }
+  if (op == OP_EXCL_LOAD) {
+    random_exclusive(line);
+    return;
+  }
+  if (op == OP_ATOMIC) {
+    random_atomic(line);
+    return;
+  }
   if (op == OP_DROP) {
     cache_.erase(line);
     op_count[OP_DROP]++;
@@ -431,7 +629,11 @@ void Requester::cycle() {
   // Release delayed messages
   for (auto it = delayed_.begin(); it != delayed_.end();) {
     if (it->at <= env_.now) {
-      env_.send((Chan)it->chan, it->flit);
+      if (it->mesh) {
+        env_.mesh_send((Chan)it->chan, it->flit);
+      } else {
+        env_.send((Chan)it->chan, it->flit);
+      }
       if (it->is_ack) {
         auto a = acks_in_flight.find(it->line);
         if (a != acks_in_flight.end() && --a->second == 0) acks_in_flight.erase(a);
@@ -449,6 +651,8 @@ void Requester::cycle() {
   for (int id : ready) send_wdata(txns_[id]);
 
   if (!random_traffic) return;
+  for (int k = 0; k < 2; k++)
+    if (lp[k].store_due && !lp[k].busy && lp[k].due <= env_.now) exclusive_store(k);
   if (outstanding() >= (max_outstanding >= 0 ? max_outstanding : env_.cfg.max_outstanding)) return;
   if (env_.cfg.hold_while_retried) {
     for (int c = 0; c < 4; c++)
@@ -504,28 +708,36 @@ void Requester::send_wdata(Txn& t) {
     data = t.wdata;
     mask = t.wmask;
     poison = t.wpoison & granules_touched(mask);
-    if (!t.expect_error) env_.refm->write_unique_data(t.line, data, mask);
+    if (!t.expect_error && !t.drop_data && !is_atomic(t.op)) env_.refm->write_unique_data(t.line, data, mask);
   }
 
-  int first = (int)rng_.below(2);
-  for (int k = 0; k < 2; k++) {
+  // An atomic answered with DBIDResp sends the one beat that holds its operand
+  bool one_beat = is_atomic(t.op) && !t.comp_seen;
+  int first = one_beat ? (int)(t.addr >> 5 & 1) : (int)rng_.below(2);
+  for (int k = 0; k < (one_beat ? 1 : 2); k++) {
     int beat = k ^ first;
     DatFlit& f = d[k];
-    f.tgt_id = t.home;
+    f.tgt_id = t.data_tgt ? t.data_tgt : t.home;
     f.src_id = node_id;
-    f.txn_id = t.ack_dbid;
+    f.txn_id = t.data_txn;
     f.opcode = opcode;
     f.resp = resp;
     f.data_id = beat;
     f.poison = poison >> (4 * beat) & 0xf;
     f.be = (uint32_t)(mask >> (32 * beat));
     for (int i = 0; i < BEAT_BYTES; i++) f.data[i] = (f.be >> i & 1) ? data.b[32 * beat + i] : 0;
-    env_.send(CH_DAT, f.pack());
+    if (t.dwt) {
+      env_.mesh_send(CH_DAT, f.pack());
+    } else {
+      env_.send(CH_DAT, f.pack());
+    }
   }
   t.data_sent = true;
-  debug("RN%s%d wdata %s txn %02x dbid %02x resp %s", caching ? "F" : "I", index, req_op_name(t.op), t.id,
-        t.ack_dbid, resp_name(resp));
+  debug("RN%s%d wdata %s txn %02x to node %u txn %02x resp %s", caching ? "F" : "I", index, req_op_name(t.op), t.id,
+        t.data_tgt, t.data_txn, resp_name(resp));
 
+  // DWT writes and atomics wait for their completion
+  if (t.dwt || one_beat) return;
   if (t.exp_comp_ack) send_comp_ack(t);
   finish(t);
 }
@@ -541,7 +753,7 @@ void Requester::on_rsp(const RspFlit& f) {
 }
 
 void Requester::take_rsp(const RspFlit& f) {
-  if (f.src_id != env_.cfg.slice_nid) {
+  if (f.src_id != env_.cfg.slice_nid && !(f.src_id == env_.cfg.mem_nid && f.opcode == RSP_DBID_RESP)) {
     fail("RN %u: RSP %s from node %u, not the slice", node_id, rsp_op_name(f.opcode), f.src_id);
     return;
   }
@@ -578,7 +790,7 @@ void Requester::take_rsp(const RspFlit& f) {
 
   auto it = txns_.find(f.txn_id);
   if (f.opcode == RSP_COMP_ACK || f.opcode == RSP_SNP_RESP || f.opcode == RSP_READ_RECEIPT ||
-      f.opcode == RSP_SNP_RESP_FWDED || f.opcode == RSP_DBID_RESP || it == txns_.end()) {
+      f.opcode == RSP_SNP_RESP_FWDED || it == txns_.end()) {
     fail("RN %u: unexpected RSP %s txn %02x", node_id, rsp_op_name(f.opcode), f.txn_id);
     return;
   }
@@ -618,29 +830,142 @@ void Requester::take_rsp(const RspFlit& f) {
     return;
   }
 
+  bool from_mem = f.src_id == env_.cfg.mem_nid;
+
+  // DWT: memory's DBIDResp, after which the data goes to memory and the slice sends Comp
+  if (f.opcode == RSP_DBID_RESP && from_mem) {
+    if (!is_write_unique(t.op) || t.dbid_seen || t.expect_error) {
+      fail("RN %u: DBIDResp from memory for %s txn %02x", node_id, req_op_name(t.op), t.id);
+      return;
+    }
+    if (f.resp_err != ERR_OK) fail("RN %u: memory DBIDResp with RespErr %u", node_id, f.resp_err);
+    t.dwt = true;
+    t.dbid_seen = true;
+    t.dbid_at = env_.now;
+    t.data_tgt = f.src_id;
+    t.data_txn = (int)f.dbid;
+    t.data_send_at = env_.now + rng_.below(env_.cfg.wdata_delay_max + 1);
+    if (wdata_delay && wdata_delay(t) >= 0) t.data_send_at = env_.now + wdata_delay(t);
+    env_.refm->close_overlays(t.line);
+    if (t.excl) {
+      bool pass = env_.refm->monitor_excl_store(index, t.lpid, t.line);
+      if (!pass) fail("RN %u: exclusive %s txn %02x line %llx used DWT, but the monitor fails it", node_id,
+                      req_op_name(t.op), t.id, (unsigned long long)t.line);
+      excl_outcome(t, pass);
+    } else {
+      env_.refm->monitor_clear(t.line);
+    }
+    env_.note_progress();
+    return;
+  }
+  if (f.src_id != env_.cfg.slice_nid) {
+    fail("RN %u: RSP %s from node %u, not the slice", node_id, rsp_op_name(f.opcode), f.src_id);
+    return;
+  }
+
+  // RespErr the completion must carry
   int want_err = t.expect_error ? ERR_NDERR : ERR_OK;
+  bool excl_store = t.excl && (t.op == REQ_CLEAN_UNIQUE || t.op == REQ_WRITE_NO_SNP_FULL || t.op == REQ_WRITE_NO_SNP_PTL);
+  bool excl_pass = false;
+  if (excl_store && !t.expect_error) {
+    if (f.opcode == RSP_COMP_DBID_RESP || (f.opcode == RSP_COMP && !t.dwt)) {
+      excl_pass = env_.refm->monitor_excl_store(index, t.lpid, t.line);
+      excl_outcome(t, excl_pass);
+    } else {
+      excl_pass = t.excl_result == 1;
+    }
+    want_err = excl_pass ? ERR_EXOK : ERR_OK;
+  }
+  if (is_atomic(t.op) && f.opcode == RSP_DBID_RESP) want_err = t.expect_error ? (int)f.resp_err : ERR_OK;
+  if (t.op == REQ_ATOMIC_STORE && f.opcode == RSP_COMP && !t.expect_error && t.want_derr) want_err = ERR_DERR;
   if ((int)f.resp_err != want_err) {
-    fail("RN %u: %s for %s txn %02x line %llx has RespErr %u, expected %d", node_id, rsp_op_name(f.opcode),
-         req_op_name(t.op), t.id, (unsigned long long)t.line, f.resp_err, want_err);
+    fail("RN %u: %s for %s%s txn %02x line %llx has RespErr %u, expected %d", node_id, rsp_op_name(f.opcode),
+         t.excl ? "exclusive " : "", req_op_name(t.op), t.id, (unsigned long long)t.line, f.resp_err, want_err);
     return;
   }
   t.home = f.src_id;
   debug("RN%s%d %s txn %02x line %llx resp %s dbid %02x", caching ? "F" : "I", index, rsp_op_name(f.opcode), t.id,
         (unsigned long long)t.line, resp_name(f.resp), f.dbid);
 
+  // Atomic: DBIDResp from the slice, then one beat of operand data
+  if (f.opcode == RSP_DBID_RESP) {
+    if (!is_atomic(t.op) || t.dbid_seen) {
+      fail("RN %u: DBIDResp for %s txn %02x", node_id, req_op_name(t.op), t.id);
+      return;
+    }
+    if (f.dbid >= TRK_ENTRIES) fail("RN %u: DBIDResp DBID %02x outside the tracker range", node_id, f.dbid);
+    t.dbid_seen = true;
+    t.dbid_at = env_.now;
+    t.data_tgt = f.src_id;
+    t.data_txn = (int)f.dbid;
+    t.ack_dbid = (int)f.dbid;
+    t.data_send_at = env_.now + rng_.below(env_.cfg.wdata_delay_max + 1);
+    if (wdata_delay && wdata_delay(t) >= 0) t.data_send_at = env_.now + wdata_delay(t);
+    env_.note_progress();
+    return;
+  }
+
   if (f.opcode == RSP_COMP_DBID_RESP) {
     if (!has_wdata(t.op) || t.dbid_seen) {
       fail("RN %u: CompDBIDResp for %s txn %02x", node_id, req_op_name(t.op), t.id);
       return;
     }
+    if (is_atomic(t.op) && !t.expect_error) {
+      fail("RN %u: CompDBIDResp for %s txn %02x, expected DBIDResp", node_id, req_op_name(t.op), t.id);
+      return;
+    }
     if (f.dbid >= TRK_ENTRIES) fail("RN %u: CompDBIDResp DBID %02x outside the tracker range", node_id, f.dbid);
     t.dbid_seen = true;
     t.comp_seen = true;
+    t.dbid_at = env_.now;
     t.ack_dbid = f.dbid;
+    t.data_tgt = f.src_id;
+    t.data_txn = (int)f.dbid;
     t.data_send_at = env_.now + rng_.below(env_.cfg.wdata_delay_max + 1);
     if (wdata_delay && wdata_delay(t) >= 0) t.data_send_at = env_.now + wdata_delay(t);
-    if (is_write_unique(t.op) && !t.expect_error) env_.refm->close_overlays(t.line);
+    if (is_write_unique(t.op) && !t.expect_error) {
+      env_.refm->close_overlays(t.line);
+      if (excl_store) {
+        t.drop_data = !excl_pass;
+      } else {
+        env_.refm->monitor_clear(t.line);
+      }
+    }
     env_.note_progress();
+    return;
+  }
+
+  if (f.opcode == RSP_COMP && t.dwt) {
+    // DWT: Comp from the slice after memory has the data
+    if (t.comp_seen || !t.data_sent) {
+      fail("RN %u: Comp for DWT %s txn %02x before its data was sent", node_id, req_op_name(t.op), t.id);
+      return;
+    }
+    if (f.resp != RESP_I) fail("RN %u: Comp for DWT %s txn %02x has resp %s", node_id, req_op_name(t.op), t.id,
+                               resp_name(f.resp));
+    if (f.dbid >= TRK_ENTRIES) fail("RN %u: Comp DBID %02x outside the tracker range", node_id, f.dbid);
+    t.comp_seen = true;
+    t.comp_at = env_.now;
+    t.ack_dbid = f.dbid;
+    if (t.exp_comp_ack) send_comp_ack(t);
+    finish(t);
+    return;
+  }
+
+  if (f.opcode == RSP_COMP && is_atomic(t.op)) {
+    if (t.op != REQ_ATOMIC_STORE && !t.expect_error) {
+      fail("RN %u: Comp for %s txn %02x, expected CompData", node_id, req_op_name(t.op), t.id);
+      return;
+    }
+    if (!t.data_sent) {
+      fail("RN %u: Comp for %s txn %02x before its operand was sent", node_id, req_op_name(t.op), t.id);
+      return;
+    }
+    if (f.resp != RESP_I) fail("RN %u: Comp for %s has resp %s", node_id, req_op_name(t.op), resp_name(f.resp));
+    t.comp_seen = true;
+    t.comp_at = env_.now;
+    if (!t.expect_error) complete_atomic(t);
+    finish(t);
     return;
   }
 
@@ -650,12 +975,21 @@ void Requester::take_rsp(const RspFlit& f) {
       return;
     }
     t.comp_seen = true;
+    t.comp_at = env_.now;
     t.ack_dbid = f.dbid;
     if (f.dbid >= TRK_ENTRIES) fail("RN %u: Comp DBID %02x outside the tracker range", node_id, f.dbid);
     if (t.expect_error) {
       if (f.resp != RESP_I) fail("RN %u: error-flow Comp resp %s", node_id, resp_name(f.resp));
+    } else if (excl_store && !excl_pass) {
+      // A failed exclusive CleanUnique leaves the requester as it was
+      if (f.resp != RESP_SC)
+        fail("RN %u: failed exclusive CleanUnique txn %02x line %llx got Comp %s, expected SC", node_id, t.id,
+             (unsigned long long)t.line, resp_name(f.resp));
     } else {
       env_.refm->check_comp(index, t, f.resp);
+      if (t.op == REQ_CLEAN_UNIQUE || t.op == REQ_MAKE_UNIQUE) {
+        if (!excl_store) env_.refm->monitor_clear(t.line);
+      }
       if (t.op == REQ_CLEAN_UNIQUE) {
         auto c = cache_.find(t.line);
         if (c != cache_.end() && c->second.state == LS_SC) {
@@ -686,8 +1020,11 @@ void Requester::take_rsp(const RspFlit& f) {
 
 void Requester::on_dat(const DatFlit& f) {
   auto it = txns_.find(f.txn_id);
-  if (f.opcode != DAT_COMP_DATA || it == txns_.end() || !is_read_op(it->second.op)) {
-    fail("RN %u: unexpected DAT %s txn %02x", node_id, dat_op_name(f.opcode), f.txn_id);
+  bool takes_data = it != txns_.end() && (is_read_op(it->second.op) ||
+                                          (is_atomic(it->second.op) && it->second.op != REQ_ATOMIC_STORE) ||
+                                          (it->second.op == REQ_ATOMIC_STORE && it->second.expect_error));
+  if (f.opcode != DAT_COMP_DATA || !takes_data) {
+    fail("RN %u: unexpected DAT %s txn %02x from node %u", node_id, dat_op_name(f.opcode), f.txn_id, f.src_id);
     return;
   }
   Txn& t = it->second;
@@ -695,8 +1032,32 @@ void Requester::on_dat(const DatFlit& f) {
     fail("RN %u: CompData for txn %02x that was retried", node_id, t.id);
     return;
   }
-  if (f.src_id != env_.cfg.slice_nid || f.home_nid != env_.cfg.slice_nid)
-    fail("RN %u: CompData src %u home %u, slice is %u", node_id, f.src_id, f.home_nid, env_.cfg.slice_nid);
+
+  // CompData comes from the slice, from memory (DMT) or from the owner's cache (DCT)
+  uint32_t slice = env_.cfg.slice_nid;
+  bool from_mem = f.src_id == env_.cfg.mem_nid;
+  Requester* peer = from_mem || f.src_id == slice ? nullptr : env_.requester_by_node(f.src_id);
+  if (f.home_nid != slice)
+    fail("RN %u: CompData src %u home %u, slice is %u", node_id, f.src_id, f.home_nid, slice);
+  if (f.src_id != slice && !from_mem && !(peer && peer->caching && peer != this))
+    fail("RN %u: CompData from node %u, which is neither the slice, memory nor another RN-F", node_id, f.src_id);
+  if (t.beat_seen[0] || t.beat_seen[1]) {
+    if (f.src_id != t.data_src)
+      fail("RN %u: CompData beats of txn %02x from nodes %u and %u", node_id, t.id, t.data_src, f.src_id);
+  }
+  t.data_src = f.src_id;
+  bool direct = f.src_id != slice;
+  if (direct && (t.excl || is_atomic(t.op)))
+    fail("RN %u: %s%s txn %02x line %llx served by a direct transfer from node %u", node_id, t.excl ? "exclusive " : "",
+         req_op_name(t.op), t.id, (unsigned long long)t.line, f.src_id);
+  if (direct && t.expect_error) fail("RN %u: error-flow %s txn %02x served by a direct transfer", node_id,
+                                     req_op_name(t.op), t.id);
+  if (from_mem && f.resp != RESP_UC) fail("RN %u: DMT CompData with resp %s, expected UC", node_id, resp_name(f.resp));
+  if (is_atomic(t.op) && !t.data_sent) {
+    fail("RN %u: CompData for %s txn %02x before its operand was sent", node_id, req_op_name(t.op), t.id);
+    return;
+  }
+
   if (t.beat_seen[f.data_id]) {
     fail("RN %u: CompData beat %u twice for txn %02x", node_id, f.data_id, t.id);
     return;
@@ -705,8 +1066,8 @@ void Requester::on_dat(const DatFlit& f) {
   if (t.rresp >= 0 && ((int)f.resp != t.rresp || (int)f.dbid != t.dbid || err_differs))
     fail("RN %u: CompData beats of txn %02x differ (resp %s/%s dbid %02x/%02x err %u/%d)", node_id, t.id,
          resp_name(f.resp), resp_name(t.rresp), f.dbid, t.dbid, f.resp_err, t.rerr);
-  if (f.poison && f.resp_err == ERR_OK)
-    fail("RN %u: CompData beat with poison %x and RespErr OK", node_id, f.poison);
+  if (f.poison && (f.resp_err == ERR_OK || f.resp_err == ERR_EXOK))
+    fail("RN %u: CompData beat with poison %x and RespErr %u", node_id, f.poison, f.resp_err);
   if (f.be != 0xffffffffu) fail("RN %u: CompData beat %u with byte enables %08x", node_id, f.data_id, f.be);
   if (!t.beat_seen[0] && !t.beat_seen[1]) t.first_data_at = env_.now;
   t.beat_seen[f.data_id] = true;
@@ -715,25 +1076,67 @@ void Requester::on_dat(const DatFlit& f) {
   t.rerr = std::max(t.rerr, (int)f.resp_err);
   t.rerr_beat[f.data_id] = f.resp_err;
   t.rpoison |= f.poison << (4 * f.data_id);
-  t.home = f.src_id;
+  t.home = f.home_nid;
   std::memcpy(t.rdata.b + 32 * f.data_id, f.data, BEAT_BYTES);
   if (!(t.beat_seen[0] && t.beat_seen[1])) return;
-  debug("RN%s%d CompData txn %02x line %llx resp %s dbid %02x err %d", caching ? "F" : "I", index, t.id,
-        (unsigned long long)t.line, resp_name(t.rresp), t.dbid, t.rerr);
+  debug("RN%s%d CompData txn %02x line %llx resp %s dbid %02x err %d from %u", caching ? "F" : "I", index, t.id,
+        (unsigned long long)t.line, resp_name(t.rresp), t.dbid, t.rerr, t.data_src);
 
   if (f.dbid >= TRK_ENTRIES) fail("RN %u: CompData DBID %02x outside the tracker range", node_id, f.dbid);
   t.ack_dbid = t.dbid;
+
+  // Atomic: the old value in place
+  if (is_atomic(t.op)) {
+    if (t.expect_error) {
+      LineData zero;
+      if (t.rerr != ERR_NDERR || t.rresp != RESP_I || t.rdata != zero)
+        fail("RN %u: CompData for malformed %s txn %02x: RespErr %d resp %s data %s", node_id, req_op_name(t.op),
+             t.id, t.rerr, resp_name(t.rresp), hex_line(t.rdata).c_str());
+    } else {
+      complete_atomic(t);
+    }
+    finish(t);
+    return;
+  }
+
+  // A read that takes its data from memory takes resp UC as I
+  if (from_mem && (t.op == REQ_READ_ONCE || t.op == REQ_READ_NO_SNP)) t.rresp = RESP_I;
+  if (direct) env_.counters[from_mem ? "dmt_fills" : "dct_fills"]++;
+
   if (t.expect_error) {
     LineData zero;
     if (t.rerr != ERR_NDERR || t.rresp != RESP_I || t.rdata != zero)
       fail("RN %u: error-flow CompData for %s txn %02x: RespErr %d resp %s data %s", node_id, req_op_name(t.op),
            t.id, t.rerr, resp_name(t.rresp), hex_line(t.rdata).c_str());
   } else {
-    if (t.rerr != ERR_OK && !env_.cfg.accept_data_errors) {
+    // An exclusive load carries EXOK unless its data is bad
+    int want = t.excl ? ERR_EXOK : ERR_OK;
+    bool bad = t.rpoison || t.rerr == ERR_DERR;
+    if (t.rerr == ERR_NDERR)
+      fail("RN %u: %s%s txn %02x line %llx got RespErr NDERR", node_id, t.excl ? "exclusive " : "", req_op_name(t.op),
+           t.id, (unsigned long long)t.line);
+    else if (t.excl && !bad && (t.rerr_beat[0] != ERR_EXOK || t.rerr_beat[1] != ERR_EXOK))
+      fail("RN %u: exclusive %s txn %02x line %llx got RespErr %d/%d, expected EXOK", node_id, req_op_name(t.op),
+           t.id, (unsigned long long)t.line, t.rerr_beat[0], t.rerr_beat[1]);
+    else if (t.excl && bad && (t.rerr_beat[0] == ERR_EXOK || t.rerr_beat[1] == ERR_EXOK))
+      fail("RN %u: exclusive %s txn %02x line %llx has bad data and EXOK", node_id, req_op_name(t.op), t.id,
+           (unsigned long long)t.line);
+    else if (!t.excl && t.rerr != ERR_OK && !env_.cfg.accept_data_errors)
       fail("RN %u: CompData for %s txn %02x line %llx has RespErr %d", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line, t.rerr);
-    }
+    else if (!t.excl && (t.rerr_beat[0] == ERR_EXOK || t.rerr_beat[1] == ERR_EXOK))
+      fail("RN %u: %s txn %02x line %llx is not exclusive but got EXOK", node_id, req_op_name(t.op), t.id,
+           (unsigned long long)t.line);
+    (void)want;
     env_.refm->check_read(index, t, caching ? "RN-F" : "RN-I");
+    if (t.excl) {
+      env_.refm->monitor_excl_read(index, t.lpid, t.line);
+      Monitor& m = lp[t.lpid & 1];
+      m.store_due = true;
+      m.line = t.line;
+      m.due = env_.now + rng_.range(1, 40);
+    }
+    if (t.op == REQ_READ_UNIQUE) env_.refm->monitor_clear(t.line);
     if (caching && t.op != REQ_READ_ONCE && t.op != REQ_READ_NO_SNP) {
       CacheLine& cl = cache_[t.line];
       cl.data = t.rdata;
@@ -747,6 +1150,10 @@ void Requester::on_dat(const DatFlit& f) {
         case RESP_UD_PD: cl.state = LS_UD; break;
         case RESP_SD_PD: cl.state = LS_SD; break;
         default: cl.state = LS_SC; break;
+      }
+      if (direct) {
+        direct_fills++;
+        env_.refm->direct_fill(t.line, index);
       }
     }
   }
@@ -763,7 +1170,7 @@ void Requester::on_snp(const SnpFlit& f) {
   }
   if (f.src_id != env_.cfg.slice_nid) fail("RN %u: snoop from node %u", node_id, f.src_id);
   if (snoop_override && snoop_override(f)) return;
-  if (f.opcode < SNP_ONCE || f.opcode > SNP_MAKE_INVALID) {
+  if (f.opcode < SNP_ONCE || f.opcode > SNP_UNIQUE_FWD) {
     fail("RN %u: snoop opcode %s is not used in this build", node_id, snp_op_name(f.opcode));
     return;
   }
@@ -782,7 +1189,94 @@ void Requester::on_snp(const SnpFlit& f) {
     if (is_copy_back(t.op) && !t.data_sent) crossing_cb++;
     if (t.op == REQ_CLEAN_UNIQUE && !t.comp_seen) crossing_cu++;
   }
-  answer_snoop(f);
+  if (is_fwd_snoop(f.opcode)) {
+    answer_fwd(f);
+  } else {
+    answer_snoop(f);
+  }
+}
+
+void Requester::answer_fwd(const SnpFlit& f) {
+  uint64_t line = f.addr >> 3;
+  Requester* target = env_.requester_by_node(f.fwd_nid);
+  if (!target || target == this || !target->caching) {
+    fail("RN %u: %s txn %02x forwards to node %u, which is not another RN-F", node_id, snp_op_name(f.opcode),
+         f.txn_id, f.fwd_nid);
+    return;
+  }
+  if (!f.ret_to_src) {
+    // RetToSrc is not part of a forwarding snoop's answer table, so it is only noted
+    debug("RN %u: %s without RetToSrc", node_id, snp_op_name(f.opcode));
+  }
+
+  // A clean owner may have dropped the line silently before the snoop arrives
+  LineState st = state_of(line);
+  if ((st == LS_UC || st == LS_SC) && rng_.chance(env_.cfg.fwd_drop_prob)) {
+    cache_.erase(line);
+    op_count[OP_DROP]++;
+    st = LS_I;
+  }
+  auto answers = legal_fwd_answers(f.opcode, st);
+  int pick = snoop_pick ? snoop_pick(f, answers) : -1;
+  if (pick < 0 || pick >= (int)answers.size())
+    pick = env_.cfg.snoop_keep ? 0 : (int)rng_.below((uint32_t)answers.size());
+  SnpAnswer a = answers[pick];
+
+  LineData data;
+  uint32_t poison = 0;
+  auto it = cache_.find(line);
+  if (it != cache_.end()) {
+    data = it->second.data;
+    poison = it->second.poison;
+    if (a.next == LS_I) {
+      cache_.erase(it);
+    } else {
+      it->second.state = a.next;
+    }
+  }
+
+  // Record the answer as the plain snoop's: dirty data passed, or a copy kept
+  uint8_t rec = RESP_I;
+  if (a.fwd && (a.fwd_state & RESP_PD)) rec = RESP_I_PD;
+  if (a.fwd && !(a.fwd_state & RESP_PD) && (a.resp == RESP_SC || a.resp == RESP_SD)) rec = a.resp;
+  env_.refm->snoop_answer(line, f.txn_id, plain_snoop(f.opcode), index, a.fwd, rec);
+  debug("RNF%d %s txn %02x line %llx %s -> %s %s fwd %s to %u", index, snp_op_name(f.opcode), f.txn_id,
+        (unsigned long long)line, state_name(st), a.fwd ? "SnpRespFwded" : "SnpResp", resp_name(a.resp),
+        a.fwd ? resp_name(a.fwd_state) : "-", f.fwd_nid);
+
+  uint64_t at = env_.now + rng_.below(env_.cfg.snoop_delay_max + 1);
+  if (snoop_delay && snoop_delay(f) >= 0) at = env_.now + snoop_delay(f);
+  if (snoop_answered) snoop_answered(f, a, at);
+  RspFlit r;
+  r.tgt_id = f.src_id;
+  r.src_id = node_id;
+  r.txn_id = f.txn_id;
+  r.opcode = a.fwd ? RSP_SNP_RESP_FWDED : RSP_SNP_RESP;
+  r.resp = a.resp;
+  r.fwd_state = a.fwd ? a.fwd_state : 0;
+  if (a.fwd) {
+    fwd_sent++;
+    env_.counters["fwd_data"]++;
+    for (int beat = 0; beat < 2; beat++) {
+      DatFlit d;
+      d.tgt_id = f.fwd_nid;
+      d.src_id = node_id;
+      d.txn_id = f.fwd_txn_id;
+      d.home_nid = f.src_id;
+      d.opcode = DAT_COMP_DATA;
+      d.resp = a.fwd_state;
+      d.resp_err = poison ? ERR_DERR : ERR_OK;
+      d.dbid = f.txn_id;
+      d.data_id = beat;
+      d.poison = poison >> (4 * beat) & 0xf;
+      d.be = 0xffffffffu;
+      std::memcpy(d.data, data.b + 32 * beat, BEAT_BYTES);
+      Delayed m{at, CH_DAT, d.pack(), line, false};
+      m.mesh = true;
+      delayed_.push_back(m);
+    }
+  }
+  delayed_.push_back({at, CH_RSP, r.pack(), line, false});
 }
 
 void Requester::answer_snoop(const SnpFlit& f) {
