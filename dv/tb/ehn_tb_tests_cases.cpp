@@ -8,8 +8,6 @@ namespace {
 
 // Request and snoop opcodes of the stash and forwarding flows
 constexpr int REQ_WRITE_UNIQUE_FULL_STASH = 0x16;
-constexpr int SNP_SHARED_FWD = 0x0b;
-constexpr int SNP_UNIQUE_FWD = 0x0d;
 constexpr int SNP_UNIQUE_STASH = 0x0e;
 
 bool forwarding(int op) { return op >= 0x09 && op <= 0x0d; }
@@ -374,7 +372,12 @@ struct SdOwnerTest : CaseTest {
   bool answer(Env& env, Requester& r, const SnpFlit& f) override {
     if (r.index != 0) return false;
     if (dct) {
-      if (f.opcode != SNP_SHARED_FWD) fail("A got %s with DCT enabled, expected SnpSharedFwd", snp_op_name(f.opcode));
+      // A unique line is forwarded with SnpSharedFwd, an owned-shared one with SnpCleanFwd
+      bool shared = r.state_of(f.addr >> 3) == LS_SD;
+      int want = shared ? SNP_CLEAN_FWD : SNP_SHARED_FWD;
+      if ((int)f.opcode != want)
+        fail("A in %s got %s with DCT enabled, expected %s", state_name(r.state_of(f.addr >> 3)),
+             snp_op_name(f.opcode), snp_op_name(want));
       return false;
     }
     if (!bad_answer) return false;
@@ -461,13 +464,14 @@ struct SdOwnerTest : CaseTest {
 // ReadUnique forwards only from a sole holder
 struct DctReadUniqueTest : CaseTest {
   bool expect_fwd = false;
+  bool sharers = false;  // C's ReadUnique while B shares the line
   uint64_t answered[4] = {};
 
   bool answer(Env& env, Requester& r, const SnpFlit& f) override {
     if (expect_fwd && r.index == 0 && f.opcode != SNP_UNIQUE_FWD)
       fail("A got %s for a ReadUnique of its sole UD line, expected SnpUniqueFwd", snp_op_name(f.opcode));
-    if (!expect_fwd && forwarding(f.opcode)) fail("forwarding snoop %s with sharers listed", snp_op_name(f.opcode));
-    if (!expect_fwd && f.opcode == SNP_UNIQUE && r.index == 0 && !f.ret_to_src)
+    if (sharers && forwarding(f.opcode)) fail("forwarding snoop %s with sharers listed", snp_op_name(f.opcode));
+    if (sharers && f.opcode == SNP_UNIQUE && r.index == 0 && !f.ret_to_src)
       fail("SnpUnique to the SD owner without RetToSrc");
     answered[r.index] = env.now;
     return false;
@@ -489,12 +493,14 @@ struct DctReadUniqueTest : CaseTest {
     request(1, REQ_READ_SHARED, x);
     expect_state(0, x, LS_SD);
     act("", [this](Env& e) {
+      sharers = true;
       e.rnf[0]->snoop_pick = nullptr;
       e.rnf[0]->snoop_delay = [](const SnpFlit&) { return 30; };
       e.rnf[2]->issue(REQ_READ_UNIQUE, x, true, 0);
     });
     wait_quiet();
     act("", [this](Env& e) {
+      sharers = false;
       e.rnf[0]->snoop_delay = nullptr;
       auto it = reads.find({2, x});
       if (it == reads.end()) {
