@@ -15,3 +15,17 @@ KNOWN_FAIL += test-top-stash-declined-with-own-request
 KNOWN_FAIL += test-top-sd-owner-keeps-sd
 # DCT is not built, so a sole UD owner gets SnpUnique instead of SnpUniqueFwd.
 KNOWN_FAIL += test-top-dct-readunique-sole-holder
+
+# Direct transfers, exclusives and atomics, written ahead of their RTL
+KNOWN_FAIL += test-top-latency-dct  # DCT not built: the owner gets a snoop without forwarding
+KNOWN_FAIL += test-top-dct-forward  # DCT not built
+KNOWN_FAIL += test-top-dmt-compack  # DMT not built: no memory read names the requester
+KNOWN_FAIL += test-top-dwt  # DWT not built: writes get CompDBIDResp from the slice
+KNOWN_FAIL += test-top-dmt-poison-write-waits  # DMT not built: the poisoned data comes through the slice
+KNOWN_FAIL += test-top-watchdog-direct  # DMT and DCT not built, so no ReadReceipt or SnpRespFwded can be lost
+KNOWN_FAIL += test-top-direct-fenced  # DMT not built: the read after the fence clear is not served by memory
+KNOWN_FAIL += test-top-excl-two-stores  # exclusive monitor not built: exclusive requests take the error flow
+KNOWN_FAIL += test-top-excl-retry  # exclusive monitor not built: exclusive requests take the error flow
+KNOWN_FAIL += test-top-atomics  # atomics not built: they complete with NDERR
+KNOWN_FAIL += test-top-random-direct  # direct transfers, exclusives and atomics not built
+KNOWN_FAIL += test-top-random-direct-hot  # direct transfers, exclusives and atomics not built

@@ -89,6 +89,24 @@ TOP_SEED_watchdog-lost-snoop := 101
 TOP_SEED_stray-compack := 102
 TOP_SEED_vb-watchdog := 103
 TOP_SEED_db-merge-syndrome := 104
+
+# Direct transfers, exclusives and atomics
+TOP_TESTS += latency-dct dct-forward dmt-compack dwt dmt-poison-write-waits watchdog-direct direct-fenced \
+  direct-broadcast excl-two-stores excl-retry atomics random-direct random-direct-hot
+TOP_SEED_latency-dct := 111
+TOP_SEED_dct-forward := 112
+TOP_SEED_dmt-compack := 113
+TOP_SEED_dwt := 114
+TOP_SEED_dmt-poison-write-waits := 115
+TOP_SEED_watchdog-direct := 116
+TOP_SEED_direct-fenced := 117
+TOP_SEED_direct-broadcast := 123
+TOP_SEED_excl-two-stores := 118
+TOP_SEED_excl-retry := 119
+TOP_SEED_atomics := 120
+TOP_SEED_random-direct := 121
+TOP_SEED_random-direct-hot := 122
+
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
 TOP_SEED_recovery := 97
