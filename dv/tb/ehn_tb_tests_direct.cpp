@@ -694,7 +694,13 @@ struct DirectBroadcastTest : DirectTest {
       if (!w || w->dwt) fail("the full write used DWT under whole-filter broadcast");
       if (e.mem->dmt_reads || e.mem->dwt_writes) fail("memory saw a direct request under whole-filter broadcast");
     });
-    set_ctrl(0);
+    act("broadcast off through the drain handshake", [](Env& e) {
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | EHN_CTRL_BCAST_ALL);
+      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ);
+      e.apb.push_write(EHN_CTRL, 0);
+    });
+    wait_apb();
     set_modes(0, 0);
     finish();
   }
