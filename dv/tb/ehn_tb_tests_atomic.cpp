@@ -110,7 +110,22 @@ struct ExclRetryTest : ExclTest {
     prologue(0);
     uint64_t z = spare_line(env.cfg, 3);
 
-    act("B holds the line, A loads it exclusively", [](Env& e) { e.rnf[1]->snoop_pick = keep_shared; });
+    act("A's exclusive load hits in its own cache, so its first store fails", [](Env& e) {
+      e.rnf[1]->snoop_pick = keep_shared;
+      e.rnf[0]->snoop_pick = keep_shared;
+    });
+    request(0, REQ_READ_SHARED, y);
+    request(1, REQ_READ_SHARED, y);
+    expect_state(0, y, LS_SC);
+    excl(0, REQ_CLEAN_UNIQUE, y, 1);
+    expect_excl(0, y, REQ_CLEAN_UNIQUE, 0, "CleanUnique with an empty slot");
+    excl(0, REQ_CLEAN_UNIQUE, y, 1);
+    expect_excl(0, y, REQ_CLEAN_UNIQUE, 1, "retried CleanUnique");
+    expect_state(0, y, LS_UC);
+    expect_state(1, y, LS_I);
+    flush_line(y);
+
+    act("B holds the line, A loads it exclusively", [](Env& e) { e.rnf[0]->snoop_pick = nullptr; });
     request(1, REQ_READ_SHARED, x);
     excl(0, REQ_READ_SHARED, x, 0);
     expect_state(0, x, LS_SC);

@@ -638,6 +638,28 @@ struct DirectFencedTest : DirectTest {
       if (t && t->dwt) fail("the write in the fenced set used DWT");
     });
 
+    act("WriteUniquePtl of granules 0 to 3 in the fenced set, which DWT would serve elsewhere", [this](Env& e) {
+      int id = e.rnf[3]->issue(REQ_WRITE_UNIQUE_PTL, in_set(e, 6), false, 0);
+      if (id < 0) {
+        fail("WriteUniquePtl not issued");
+        return;
+      }
+      LineData d;
+      for (int i = 0; i < LINE_BYTES; i++) d.b[i] = (uint8_t)(0xa5 ^ i);
+      e.rnf[3]->set_write_data(id, d, 0xffffffffull);
+    });
+    wait_quiet();
+    then("", clean_step({in_set(env, 6)}));
+    act("", [this](Env& e) {
+      uint64_t p = in_set(e, 6);
+      const Txn* t = last(*e.rnf[3], p);
+      if (!t) fail("the partial write did not complete");
+      if (t && t->dwt) fail("the partial write in the fenced set used DWT");
+      if (e.mem->poison(p) != 0xf0)
+        fail("memory line %llx holds poison %02x after a partial write of granules 0 to 3 in the fenced set, "
+             "expected f0", (unsigned long long)p, e.mem->poison(p));
+    });
+
     act("fence cleared", [](Env& e) {
       e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
       e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
