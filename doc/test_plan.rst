@@ -88,20 +88,69 @@ These cases belong to parts that are not built yet. Each becomes a directed test
 ============================================================ =====================================================
 Case                                                         Part
 ============================================================ =====================================================
-DMT reads with CompAck under load, with memif IDs reused     DMT
 A tag double-bit error on a dirty SLC way, then a read of    SLC tag errors and fences
 that line and of another line of the set
-A DMT read and a partial DWT write in a fenced set return    SLC fences, DMT, DWT
-or leave the data poisoned
 Double-bit errors on a partial-write merge, on a read hit    SLC data, maintenance passes, scrubber
 and found by the scrubber
-A watchdog expiry after a DMT read or a forwarding snoop     watchdog error completion, DMT, DCT
-has been sent: no error completion, and late data is not
-taken as good
-An exclusive store after an exclusive load that hit in the   exclusives
-requester's own cache: the first store fails and sets the
-slot, the retry passes
 ============================================================ =====================================================
+
+Direct transfers, exclusives and atomics
+----------------------------------------
+
+These tests are written from the specification's sections on direct transfers, the exclusive monitor and atomic
+operations, the atomic flow and watchdog expiry. The memory model serves a read whose ``return_nid`` names a
+requester as DMT and a write that names one as DWT, and messages between models (forwarded CompData, DMT data,
+DWT DBIDResp and data) travel outside the slice with up to 2 cycles of delay. The caching requesters answer
+forwarding snoops by the specification's table, and a clean owner drops its line before 15 % of them.
+The reference model keeps the 64 monitor slots in the order that the completions reach the requesters, which is
+the slice's order for requests to one line, because each logical processor has at most one exclusive request
+outstanding. It computes every atomic result with its own code. A cache filled by DCT or DMT may stay unlisted
+in the snoop filter for up to 2,000 cycles, until the result pass.
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+latency-dct              ReadShared, ReadClean, ReadUnique and ReadNotSharedDirty of a line held UD by one
+                         cache, on an idle slice: the snoop must be a forwarding snoop, at most 10 cycles after
+                         the REQ flit is sampled. Prints the figure
+dct-forward              every forwarding snoop with every legal SnpRespFwded, and SnpResp I from an owner that
+                         dropped its clean line: the snoop's TxnID, fwd_nid and fwd_txn_id, the source, state
+                         and DBID of the CompData, and the snoop filter after the result pass
+dmt-compack              8 RN-F and 2 RN-I reading 160 lines with CompAck delayed up to 80 cycles and memory
+                         answering in 40 to 60, so that tracker entries and memory TxnIDs are reused. At least
+                         200 DMT reads, and 16 tracker entries used more than once
+dwt                      WriteUniqueFull, WriteNoSnpFull, WriteUniquePtl and WriteNoSnpPtl with and without
+                         CompAck, with and without a dirty owner: DWT exactly where the specification allows
+                         it, the slice's Comp after memory's DBIDResp, poisoned data reaching memory
+dmt-poison-write-waits   a DMT read answered with poison and DERR while a WriteUniqueFull waits: the write gets
+                         its DBID only after the read completed, the poison reaches the reader unchanged, and a
+                         later read returns the written data clean
+watchdog-direct          a DMT read whose ReadReceipt is lost and a forwarding snoop whose SnpRespFwded is lost:
+                         the record and interrupt, no completion from the slice, NDERR for a later request to
+                         the line, the drain and the absorb clear
+direct-fenced            after a tag double-bit error fences a set: a read there comes through the slice with
+                         every granule poisoned and DERR, an owner there gets no forwarding snoop, full and
+                         partial writes there use no DWT, and a read after the fence clear is a DMT read
+direct-broadcast         under whole-filter broadcast with DCT, DMT and DWT on, no forwarding snoop and no
+                         direct memory request
+excl-two-stores          two CleanUnique and two WriteNoSnpFull exclusive stores to one line in one cycle: the
+                         first passes, the second fails and its data is dropped. A store after another
+                         requester's ReadUnique fails
+excl-retry               a CleanUnique exclusive with an empty slot (the load hit in the requester's cache) and
+                         with the slot moved to another line, and a WriteNoSnpPtl exclusive after another
+                         requester's ReadUnique: each fails, keeps the requester's state and passes on retry
+atomics                  AtomicStore and AtomicLoad with every operation and size, AtomicSwap and AtomicCompare
+                         (matching and not) at every size, at offsets in both beats, on lines held dirty, shared,
+                         in the SLC or only in memory, plus five refused shapes (NDERR) and two poisoned
+                         operands (DERR)
+random-direct            32 RN-F and 16 RN-I with DCT, DMT and DWT on, groups with policy all, victim only and
+                         none, exclusive loads and stores and atomics mixed into the random traffic. Every
+                         exclusive outcome and atomic result is checked against the model
+random-direct-hot        the same on 12 lines, with slow snoop answers and CompAcks
+======================== =====================================================================================
+
+Every test of this section but ``direct-broadcast`` fails until its flows are built, and stands in the
+known-issues list until then.
 
 System-level cache tests
 ------------------------
