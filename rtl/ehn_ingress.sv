@@ -76,6 +76,7 @@ module ehn_ingress
   logic src_rni;
   logic op_known;
   logic op_io_ok;
+  logic excl_ok;
   logic ack_must;
   logic ack_never;
   logic illegal;
@@ -222,11 +223,17 @@ module ehn_ingress
   assign src_rni = rni_offset < NODE_ID_W'(NUM_RNI);
 
   // Check opcode legality
-  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_MAKE_INVALID]};
+  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_MAKE_INVALID],
+                                         [REQ_ATOMIC_STORE : REQ_ATOMIC_COMPARE]};
   assign op_io_ok = i_req.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
                                          REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
                                          REQ_WRITE_NO_SNP_PTL, REQ_CLEAN_SHARED,
-                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_ATOMIC_STORE,
+                                         REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  assign excl_ok = src_rnf && (i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
+                                                    REQ_READ_NOT_SHARED_DIRTY, REQ_READ_NO_SNP,
+                                                    REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL,
+                                                    REQ_WRITE_NO_SNP_PTL});
   assign ack_must = i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
                                          REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
                                          REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
@@ -234,9 +241,9 @@ module ehn_ingress
                                           REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT,
                                           REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
 
-  // Exclusives are not served yet, so they take the error flow
   assign illegal = !op_known || !(src_rnf || src_rni) || (!src_rnf && !op_io_ok) ||
-      (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) || i_req.excl;
+      (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) ||
+      (i_req.excl && !excl_ok);
 
   // Check the address map and the slice hash
   always_comb begin
