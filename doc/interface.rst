@@ -223,7 +223,8 @@ Requests                                                 exp_comp_ack
 ======================================================== ===================================
 ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,   must be 1
 CleanUnique, MakeUnique
-ReadNoSnp, ReadOnce, WriteUnique*, WriteNoSnp*           0 or 1
+ReadNoSnp, ReadOnce, WriteUnique*, WriteNoSnp*,          0 or 1
+the atomic requests
 WriteBack*, WriteClean*, WriteEvict*, Evict,             must be 0
 CleanShared, CleanInvalid, MakeInvalid
 ======================================================== ===================================
