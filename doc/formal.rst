@@ -56,7 +56,9 @@ Results
 
 All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 80 owners (64 tracker entries and 16
 victim-buffer TxnIDs), 32 read and 16 write memory slots, 48 requesters, 4 QoS classes and 64 tracker
-entries. The data-buffer pool tasks run with the bitwuzla solver, and the others with yices.
+entries. The data-buffer pool tasks and the bounded memory-interface task run with the bitwuzla solver, and
+the others with yices. With direct reads and writes added, the bounded memory-interface task ran past its
+15-minute limit with yices and took 88 s of processor time with bitwuzla.
 
 ======================  ========================  ==================================================  ==================  =====
 Unit                    Size                      Property                                            Result              Time
@@ -79,12 +81,14 @@ Unit                    Size                      Property                      
 ``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    69 s
                                                   of set bits of the free mask, the offered count,
                                                   and ``o_all_free``
-``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    67 s
+``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    88 s
                                                   is in flight, a marked command is sent after every
-                                                  older one to its line, a read is sent once per
-                                                  command, write data once per DBID, and the write
-                                                  data of an SLC victim only after its line has
-                                                  filled
+                                                  older one to its line, a read or direct write is
+                                                  sent once per command with the return node of its
+                                                  command, write data once per DBID, the write data
+                                                  of an SLC victim only after its line has filled,
+                                                  and every ReadReceipt and direct-write Comp
+                                                  reaches its tracker entry a cycle later
 ``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    52 s
                                                   a RetryAck owed to it
 ``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   6 s
@@ -94,7 +98,8 @@ Unit                    Size                      Property                      
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
-are checked by cover tasks (``reach``), which take 79 and 71 seconds.
+are checked by cover tasks (``reach``), which take 107 and 71 seconds. The memory-interface cover task also
+reaches a second operation to the watched line after a ReadReceipt or a direct write's Comp, at step 6.
 
 Assumptions
 -----------
@@ -108,9 +113,11 @@ limit of the proof, and each is met by the simulator testbench.
   the first rule once the count and the mask agree (checked by the bounded task and by the simulator).
   The owner-lookup task assumes the pool facts proved by the first task and looks up the watched owner.
 * ``ehn_databuf_pool``: at most 124 frees wait to be announced on ``o_freed``. See the limit below.
-* ``ehn_memif``: commands only into a free slot, one outstanding read per tracker entry, memory answers only
-  operations it was sent, each answer once, and write data is reported done only after it left. Commands
-  name the watched line or the line next to it, which keeps the bounded search small.
+* ``ehn_memif``: commands only into a free slot, one outstanding read or direct write per tracker entry, a
+  direct command never returns to the slice's own node ID, which stays steady, memory answers only operations
+  it was sent, each answer once (CompData for a read, ReadReceipt for a direct read, Comp for a direct write),
+  and write data is reported done only after it left. Commands name the watched line or the line next to it,
+  which keeps the bounded search small.
 * ``ehn_ingress``: the configuration is steady after reset, only the watched pair sends with ``allow_retry
   = 0`` and only while it holds a credit, and an entry retires only from a class that holds one.
 

@@ -27,6 +27,8 @@ module ehn_memif
     input owner_t i_send_done_tag,
     input logic i_slc_done_valid,
     input slc_ddone_t i_slc_done,
+    output logic o_done_valid,
+    output trk_id_t o_done_trk,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic o_idle
@@ -78,7 +80,10 @@ module ehn_memif
   line_addr_t [SLOTS-1:0] addr_r;
   node_id_t [SLOTS-1:0] tgt_r;
   slot_vec_t [SLOTS-1:0] dep_r;
-  trk_id_t [RD_SLOTS-1:0] rd_trk_r;
+  slot_vec_t direct_r;
+  trk_id_t [SLOTS-1:0] trk_r;
+  node_id_t [SLOTS-1:0] ret_nid_r;
+  txn_id_t [SLOTS-1:0] ret_txn_r;
   logic [RD_SLOTS-1:0][1:0] rd_err_r;
   logic [WR_SLOTS-1:0] wr_full_r;
   db_line_t [WR_SLOTS-1:0] wr_line_r;
@@ -91,6 +96,8 @@ module ehn_memif
 
   rd_slot_t rd_next_r;
   wr_slot_t wr_next_r;
+  logic done_valid_r;
+  trk_id_t done_trk_r;
   logic [5:0] rd_free_r;
   logic [4:0] wr_free_r;
   logic rd_freed_r;
@@ -106,21 +113,30 @@ module ehn_memif
     cmd_mapped = map_hit(i_cfg, {i_cmd.addr, LINE_OFF_W'(0)}, cmd_tgt);
   end
 
-  // Complete a read on the second CompData beat for its entry
+  // Complete a read on the second CompData beat for its entry, or a direct
+  // read on its ReadReceipt
   logic [RD_SLOTS-1:0] rd_match;
+  logic [RD_SLOTS-1:0] rd_receipt;
   logic [RD_SLOTS-1:0] rd_done;
   logic rd_evt;
+  logic rsp_to_entry;
+  logic receipt_evt;
   logic [1:0] rd_worst;
   line_addr_t rd_addr;
 
   assign rd_evt = i_dat_evt_valid && (i_dat_evt.opcode == DAT_COMP_DATA) &&
       (i_dat_evt.owner < OWNER_W'(TRK_ENTRIES));
+  assign rsp_to_entry = i_rsp_valid && (i_rsp.txn_id < TXN_ID_W'(TRK_ENTRIES));
+  assign receipt_evt = rsp_to_entry && (i_rsp.opcode == RSP_READ_RECEIPT);
 
   always_comb begin
     for (int r = 0; r < RD_SLOTS; r++) begin
-      rd_match[r] = rd_evt && busy_r[r] && issued_r[r] && (rd_trk_r[r] == i_dat_evt.owner[TRK_ID_W-1:0]);
+      rd_match[r] = rd_evt && busy_r[r] && issued_r[r] && !direct_r[r] &&
+          (trk_r[r] == i_dat_evt.owner[TRK_ID_W-1:0]);
+      rd_receipt[r] = receipt_evt && busy_r[r] && issued_r[r] && direct_r[r] &&
+          (trk_r[r] == i_rsp.txn_id[TRK_ID_W-1:0]);
     end
-    rd_done  = i_dat_evt.last ? rd_match : '0;
+    rd_done  = (i_dat_evt.last ? rd_match : '0) | rd_receipt;
 
     // Select the matching slot's fields with the one-hot match
     rd_worst = '0;
@@ -134,7 +150,11 @@ module ehn_memif
     end
   end
 
-  // Write responses from memory
+  // Write responses from memory. A posted write is answered under its slot's
+  // TxnID, a direct write only with Comp under its entry's.
+  logic posted_rsp;
+  logic [WR_SLOTS-1:0] direct_comp;
+  wr_slot_t direct_comp_slot;
   logic wr_rsp;
   wr_slot_t wr_rsp_slot;
   logic wr_rsp_dbid;
@@ -143,9 +163,20 @@ module ehn_memif
   logic [WR_SLOTS-1:0] wr_sent_now;
   logic [WR_SLOTS-1:0] wr_done;
 
-  assign wr_rsp = i_rsp_valid && (i_rsp.txn_id[TXN_ID_W-1:MEM_WR_ID_W] == WR_TXN_HIGH) &&
+  assign posted_rsp = i_rsp_valid && (i_rsp.txn_id[TXN_ID_W-1:MEM_WR_ID_W] == WR_TXN_HIGH) &&
       (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP, RSP_COMP});
-  assign wr_rsp_slot = i_rsp.txn_id[MEM_WR_ID_W-1:0];
+
+  always_comb begin
+    direct_comp_slot = '0;
+    for (int w = 0; w < WR_SLOTS; w++) begin
+      direct_comp[w] = rsp_to_entry && (i_rsp.opcode == RSP_COMP) && busy_r[RD_SLOTS+w] &&
+          issued_r[RD_SLOTS+w] && direct_r[RD_SLOTS+w] && (trk_r[RD_SLOTS+w] == i_rsp.txn_id[TRK_ID_W-1:0]);
+      direct_comp_slot = direct_comp_slot | (direct_comp[w] ? wr_slot_t'(w) : '0);
+    end
+  end
+
+  assign wr_rsp = posted_rsp || (direct_comp != '0);
+  assign wr_rsp_slot = (direct_comp != '0) ? direct_comp_slot : i_rsp.txn_id[MEM_WR_ID_W-1:0];
   assign wr_rsp_dbid = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP});
   assign wr_rsp_comp = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_COMP});
 
@@ -159,8 +190,8 @@ module ehn_memif
       wr_sent_now[i_send_done_tag[MEM_WR_ID_W-1:0]] = 1'b1;
     end
     for (int w = 0; w < WR_SLOTS; w++) begin
-      wr_done[w] = busy_r[RD_SLOTS+w] && (wr_comp_got_r[w] || wr_comp_now[w]) &&
-          (wr_send_done_r[w] || wr_sent_now[w]) && (wr_comp_now[w] || wr_sent_now[w]);
+      wr_done[w] = direct_comp[w] || (busy_r[RD_SLOTS+w] && (wr_comp_got_r[w] || wr_comp_now[w]) &&
+          (wr_send_done_r[w] || wr_sent_now[w]) && (wr_comp_now[w] || wr_sent_now[w]));
     end
   end
 
@@ -212,20 +243,26 @@ module ehn_memif
   line_addr_t issue_addr;
   node_id_t issue_tgt;
   trk_id_t issue_trk;
+  logic issue_direct;
+  node_id_t issue_ret_nid;
+  txn_id_t issue_ret_txn;
 
   // Select the wide fields with the one-hot grant, which keeps the encoded index
   // and its fanout off the path
   always_comb begin
     issue_addr = '0;
-    issue_tgt  = '0;
-    issue_trk  = '0;
+    issue_tgt = '0;
+    issue_trk = '0;
+    issue_ret_nid = '0;
+    issue_ret_txn = '0;
     for (int s = 0; s < SLOTS; s++) begin
       issue_addr = issue_addr | (addr_r[s] & {LINE_ADDR_W{issue_grant[s]}});
-      issue_tgt  = issue_tgt | (tgt_r[s] & {NODE_ID_W{issue_grant[s]}});
+      issue_tgt = issue_tgt | (tgt_r[s] & {NODE_ID_W{issue_grant[s]}});
+      issue_trk = issue_trk | (trk_r[s] & {TRK_ID_W{issue_grant[s]}});
+      issue_ret_nid = issue_ret_nid | (ret_nid_r[s] & {NODE_ID_W{issue_grant[s]}});
+      issue_ret_txn = issue_ret_txn | (ret_txn_r[s] & {TXN_ID_W{issue_grant[s]}});
     end
-    for (int r = 0; r < RD_SLOTS; r++) begin
-      issue_trk = issue_trk | (rd_trk_r[r] & {TRK_ID_W{issue_grant[r]}});
-    end
+    issue_direct = (direct_r & issue_grant) != '0;
   end
 
   always_comb begin
@@ -234,9 +271,9 @@ module ehn_memif
     req_nxt = '0;
     req_nxt.tgt_id = issue_tgt;
     req_nxt.src_id = i_node_id;
-    req_nxt.txn_id = issue_write ? {WR_TXN_HIGH, issue_wr_slot} : TXN_ID_W'(issue_trk);
-    req_nxt.return_nid = i_node_id;
-    req_nxt.return_txn_id = req_nxt.txn_id;
+    req_nxt.txn_id = (issue_write && !issue_direct) ? {WR_TXN_HIGH, issue_wr_slot} : TXN_ID_W'(issue_trk);
+    req_nxt.return_nid = issue_direct ? issue_ret_nid : i_node_id;
+    req_nxt.return_txn_id = issue_direct ? issue_ret_txn : req_nxt.txn_id;
     req_nxt.opcode = !issue_write ? REQ_READ_NO_SNP :
         wr_full_r[issue_wr_slot] ? REQ_WRITE_NO_SNP_FULL : REQ_WRITE_NO_SNP_PTL;
     req_nxt.size = SIZE_LINE;
@@ -290,7 +327,7 @@ module ehn_memif
   always_comb begin
     for (int w = 0; w < WR_SLOTS; w++) begin
       send_ready[w] = busy_r[RD_SLOTS+w] && wr_dbid_got_r[w] && !wr_send_started_r[w] &&
-          !wr_fill_wait_r[w];
+          !wr_fill_wait_r[w] && !direct_r[RD_SLOTS+w];
     end
   end
 
@@ -394,6 +431,8 @@ module ehn_memif
       issued_r <= '0;
       dep_r <= '0;
       issue_ready_r <= '0;
+      direct_r <= '0;
+      done_valid_r <= 1'b0;
       rd_err_r <= '0;
       wr_dbid_got_r <= '0;
       wr_comp_got_r <= '0;
@@ -412,6 +451,10 @@ module ehn_memif
       issued_r <= issued_nxt;
       dep_r <= dep_nxt;
       issue_ready_r <= ready_of(busy_nxt, issued_nxt, dep_nxt);
+      if (i_cmd_valid) begin
+        direct_r[new_slot] <= i_cmd.direct;
+      end
+      done_valid_r <= (rd_receipt != '0) || (direct_comp != '0);
       for (int r = 0; r < RD_SLOTS; r++) begin
         if (rd_match[r]) begin
           rd_err_r[r] <= rd_done[r] ? 2'b00 : rd_worst;
@@ -453,10 +496,13 @@ module ehn_memif
   always_ff @(posedge i_clk) begin
     if (i_cmd_valid) begin
       addr_r[new_slot] <= i_cmd.addr;
-      tgt_r[new_slot]  <= cmd_tgt;
+      tgt_r[new_slot] <= cmd_tgt;
+      trk_r[new_slot] <= i_cmd.trk;
+      ret_nid_r[new_slot] <= i_cmd.return_nid;
+      ret_txn_r[new_slot] <= i_cmd.return_txn_id;
     end
-    if (rd_alloc) begin
-      rd_trk_r[rd_next_r] <= i_cmd.trk;
+    if (rsp_to_entry) begin
+      done_trk_r <= i_rsp.txn_id[TRK_ID_W-1:0];
     end
     if (wr_alloc) begin
       wr_full_r[wr_next_r] <= i_cmd.full;
@@ -466,6 +512,9 @@ module ehn_memif
       wr_dbid_r[wr_rsp_slot] <= i_rsp.dbid;
     end
   end
+
+  assign o_done_valid = done_valid_r;
+  assign o_done_trk = done_trk_r;
 
   // Pulse once per freed write slot, since two may free in one cycle
   assign wr_owed_total = wr_owed_r + 5'($countones(wr_done));
@@ -510,7 +559,7 @@ module ehn_memif
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done, i_cmd.direct, i_cmd.return_nid, i_cmd.return_txn_id};
+  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done};
 
   // Assertions
   a_rd_slot_free :
@@ -524,7 +573,23 @@ module ehn_memif
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd_valid |-> cmd_mapped);
 
   a_rd_one_match :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(rd_match));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      rd_match
+  ) && $onehot0(
+      rd_receipt
+  ));
+
+  a_direct_one_match :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(direct_comp));
+
+  a_direct_no_data :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_load |-> !direct_r[RD_SLOTS+32'(send_idx)])
+  else $error("write data sent for a direct write");
+
+  a_direct_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_cmd_valid && i_cmd.direct |-> i_cmd.return_nid != i_node_id)
+  else $error("direct command returns to the slice");
 
   a_wr_rsp_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) wr_rsp |-> busy_r[RD_SLOTS+32'(wr_rsp_slot)]);

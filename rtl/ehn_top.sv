@@ -244,6 +244,8 @@ module ehn_top
   logic memrd_freed;
   logic memwr_freed;
   logic mem_handoff;
+  logic mem_done_valid;
+  trk_id_t mem_done_trk;
 
   // Exclusive monitor and atomic ALU
   logic monitor_req_valid;
@@ -418,6 +420,8 @@ module ehn_top
       .i_rsp            (rx_rsp),
       .i_dat_evt_valid  (dat_evt_valid),
       .i_dat_evt        (dat_evt),
+      .i_mem_done_valid (mem_done_valid),
+      .i_mem_done_trk   (mem_done_trk),
       .i_slc_done_valid (slc_ddone_valid),
       .i_slc_done       (slc_ddone),
       .i_monitor_valid  (monitor_rsp_valid),
@@ -723,7 +727,7 @@ module ehn_top
   );
 
   // Shared data buffer. A posted memory write takes over its line.
-  assign mem_handoff = mem_valid && mem.write;
+  assign mem_handoff = mem_valid && mem.write && !mem.direct;
 
   ehn_databuf u_databuf (
       .i_clk             (i_clk),
@@ -807,6 +811,8 @@ module ehn_top
       .i_send_done_tag  (msend_done_tag),
       .i_slc_done_valid (slc_ddone_valid),
       .i_slc_done       (slc_ddone),
+      .o_done_valid     (mem_done_valid),
+      .o_done_trk       (mem_done_trk),
       .o_err_valid      (err_valid[ERR_SRC_MEM]),
       .o_err            (err[ERR_SRC_MEM]),
       .o_idle           (idle_memif)

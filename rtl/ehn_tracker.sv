@@ -46,6 +46,8 @@ module ehn_tracker
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
     input db_evt_t i_dat_evt,
+    input logic i_mem_done_valid,
+    input trk_id_t i_mem_done_trk,
     input logic i_slc_done_valid,
     input slc_ddone_t i_slc_done,
     input logic i_monitor_valid,
@@ -334,6 +336,9 @@ module ehn_tracker
     end
     if (dat_last && i_dat_evt.opcode == DAT_COMP_DATA) begin
       mem_en[trk_id_t'(i_dat_evt.owner)] = 1'b1;
+    end
+    if (i_mem_done_valid) begin
+      mem_en[i_mem_done_trk] = 1'b1;
     end
     if (dat_last && (i_dat_evt.opcode == DAT_COPY_BACK_WR_DATA ||
                      i_dat_evt.opcode == DAT_NON_COPY_BACK_WR_DATA)) begin

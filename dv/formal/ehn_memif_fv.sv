@@ -40,6 +40,8 @@ module ehn_memif_fv
   req_flit_t txreq;
   logic send_valid;
   db_send_t send;
+  logic done_valid;
+  trk_id_t done_trk;
 
   ehn_memif u_dut (
       .i_clk            (i_clk),
@@ -66,6 +68,8 @@ module ehn_memif_fv
       .i_send_done_tag  (i_send_done_tag),
       .i_slc_done_valid (i_slc_done_valid),
       .i_slc_done       (i_slc_done),
+      .o_done_valid     (done_valid),
+      .o_done_trk       (done_trk),
       .o_err_valid      (),
       .o_err            (),
       .o_idle           ()
@@ -82,11 +86,18 @@ module ehn_memif_fv
   logic sent;
   logic sent_read;
   logic sent_write;
+  logic sent_posted;
+  logic sent_direct;
   trk_id_t sent_trk;
   logic [WR_SLOT_W-1:0] sent_slot;
   line_addr_t sent_line;
   logic rd_cmd;
   logic wr_cmd;
+  logic posted_cmd;
+  logic direct_wr_cmd;
+  logic entry_cmd;
+  logic receipt;
+  logic direct_comp;
   logic rd_beat;
   logic rd_last;
   trk_id_t rd_beat_trk;
@@ -101,12 +112,21 @@ module ehn_memif_fv
   assign sent = txreq_valid && i_txreq_ready;
   assign sent_read = sent && (txreq.opcode == REQ_READ_NO_SNP);
   assign sent_write = sent && (txreq.opcode inside {REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+  assign sent_posted = sent_write && (txreq.txn_id[TXN_ID_W-1:WR_SLOT_W] == WR_TXN_HIGH);
+  assign sent_direct = sent_write && (txreq.txn_id[TXN_ID_W-1:TRK_ID_W] == '0);
   assign sent_trk = txreq.txn_id[TRK_ID_W-1:0];
   assign sent_slot = txreq.txn_id[WR_SLOT_W-1:0];
   assign sent_line = txreq.addr[ADDR_W-1:LINE_OFF_W];
 
   assign rd_cmd = i_cmd_valid && !i_cmd.write;
   assign wr_cmd = i_cmd_valid && i_cmd.write;
+  assign posted_cmd = wr_cmd && !i_cmd.direct;
+  assign direct_wr_cmd = wr_cmd && i_cmd.direct;
+  assign entry_cmd = rd_cmd || direct_wr_cmd;
+  assign receipt = i_rsp_valid && (i_rsp.opcode == RSP_READ_RECEIPT) &&
+      (i_rsp.txn_id[TXN_ID_W-1:TRK_ID_W] == '0);
+  assign direct_comp = i_rsp_valid && (i_rsp.opcode == RSP_COMP) &&
+      (i_rsp.txn_id[TXN_ID_W-1:TRK_ID_W] == '0);
 
   assign rd_beat = i_dat_evt_valid && (i_dat_evt.opcode == DAT_COMP_DATA) &&
       (32'(i_dat_evt.owner) < TRK_ENTRIES);
@@ -122,26 +142,48 @@ module ehn_memif_fv
   assign data_go_slot = send.tag[WR_SLOT_W-1:0];
   assign data_done_slot = i_send_done_tag[WR_SLOT_W-1:0];
 
-  // Reads by tracker entry: accepted, then sent to memory
+  // Operations by tracker entry (reads, and direct writes): accepted, then
+  // sent to memory
   logic [TRK_ENTRIES-1:0] trk_live_r;
   logic [TRK_ENTRIES-1:0] trk_sent_r;
+  logic [TRK_ENTRIES-1:0] trk_write_r;
+  logic [TRK_ENTRIES-1:0] trk_direct_r;
   logic [TRK_ENTRIES-1:0] trk_on_line_r;
+  trk_id_t rsp_trk;
+  logic event_r;
+  trk_id_t event_trk_r;
+
+  assign rsp_trk = i_rsp.txn_id[TRK_ID_W-1:0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       trk_live_r <= '0;
       trk_sent_r <= '0;
+      event_r <= 1'b0;
     end else begin
+      event_r <= receipt || direct_comp;
       if (rd_last) begin
         trk_live_r[rd_beat_trk] <= 1'b0;
         trk_sent_r[rd_beat_trk] <= 1'b0;
       end
-      if (sent_read) begin
+      if (receipt || direct_comp) begin
+        trk_live_r[rsp_trk] <= 1'b0;
+        trk_sent_r[rsp_trk] <= 1'b0;
+      end
+      if (sent_read || sent_direct) begin
         trk_sent_r[sent_trk] <= 1'b1;
       end
-      if (rd_cmd) begin
+      if (entry_cmd) begin
         trk_live_r[i_cmd.trk] <= 1'b1;
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    event_trk_r <= rsp_trk;
+    if (entry_cmd) begin
+      trk_write_r[i_cmd.trk]  <= i_cmd.write;
+      trk_direct_r[i_cmd.trk] <= i_cmd.direct;
     end
   end
 
@@ -187,7 +229,7 @@ module ehn_memif_fv
       if (data_go) begin
         wr_go_r[data_go_slot] <= 1'b1;
       end
-      if (sent_write) begin
+      if (sent_posted) begin
         wr_sent_r[sent_slot] <= 1'b1;
       end
     end
@@ -207,7 +249,7 @@ module ehn_memif_fv
       if (fill) begin
         fill_wait_r[i_slc_done.line] <= 1'b0;
       end
-      if (wr_cmd && i_cmd.data_pending) begin
+      if (posted_cmd && i_cmd.data_pending) begin
         fill_wait_r[i_cmd.line] <= 1'b1;
       end
     end
@@ -221,7 +263,7 @@ module ehn_memif_fv
       if (data_go) begin
         line_held_r[send.line] <= 1'b0;
       end
-      if (wr_cmd) begin
+      if (posted_cmd) begin
         line_held_r[i_cmd.line] <= 1'b1;
       end
     end
@@ -248,10 +290,10 @@ module ehn_memif_fv
       trk_on_line_r <= '0;
       wr_on_line_r  <= '0;
     end else begin
-      if (sent_read) begin
+      if (sent_read || sent_direct) begin
         trk_on_line_r[sent_trk] <= (sent_line == watch_r);
       end
-      if (sent_write) begin
+      if (sent_posted) begin
         wr_on_line_r[sent_slot] <= (sent_line == watch_r);
       end
     end
@@ -271,15 +313,19 @@ module ehn_memif_fv
   // Track one marked command to the watched line and the ones ahead of it
   logic track_busy_r;
   logic track_write_r;
+  logic track_direct_r;
   trk_id_t track_trk_r;
+  node_id_t track_ret_nid_r;
+  txn_id_t track_ret_txn_r;
   logic [PEND_W-1:0] track_ahead_r;
   logic track_start;
   logic track_out;
   logic track_match;
 
   assign track_start = i_mark && cmd_on_line && !track_busy_r;
-  assign track_out   = track_busy_r && sent_on_line && (track_ahead_r == '0);
-  assign track_match = track_write_r ? sent_write : (sent_read && sent_trk == track_trk_r);
+  assign track_out = track_busy_r && sent_on_line && (track_ahead_r == '0);
+  assign track_match = (track_write_r && !track_direct_r) ? sent_posted :
+      ((track_write_r ? sent_direct : sent_read) && sent_trk == track_trk_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -297,8 +343,11 @@ module ehn_memif_fv
 
   always_ff @(posedge i_clk) begin
     if (track_start) begin
-      track_write_r <= i_cmd.write;
-      track_trk_r   <= i_cmd.trk;
+      track_write_r  <= i_cmd.write;
+      track_direct_r <= i_cmd.direct;
+      track_ret_nid_r <= i_cmd.return_nid;
+      track_ret_txn_r <= i_cmd.return_txn_id;
+      track_trk_r    <= i_cmd.trk;
     end
   end
 
@@ -306,12 +355,22 @@ module ehn_memif_fv
 
   // Derived checks
   logic read_sent_once;
+  logic direct_sent_once;
+  logic returns_right;
+  logic event_right;
   logic data_sent_once;
   logic early_read;
   logic data_unfilled;
 
   assign read_sent_once = !sent_read || (trk_live_r[sent_trk] && !trk_sent_r[sent_trk] &&
+                                         !trk_write_r[sent_trk] &&
                                          txreq.txn_id[TXN_ID_W-1:TRK_ID_W] == '0);
+  assign direct_sent_once = !sent_direct || (trk_live_r[sent_trk] && !trk_sent_r[sent_trk] &&
+                                             trk_write_r[sent_trk] && trk_direct_r[sent_trk]);
+  assign returns_right = !track_out ||
+      (track_direct_r ? (txreq.return_nid == track_ret_nid_r && txreq.return_txn_id == track_ret_txn_r) :
+                        (txreq.return_nid == i_node_id && txreq.return_txn_id == txreq.txn_id));
+  assign event_right = (done_valid == event_r) && (!event_r || done_trk == event_trk_r);
   assign data_sent_once = !data_go ||
       (wr_dbid_r[data_go_slot] && !wr_go_r[data_go_slot] && send.tag[OWNER_W-1:WR_SLOT_W] == '0);
   assign data_unfilled = data_go && fill_wait_r[send.line];
@@ -338,16 +397,34 @@ module ehn_memif_fv
     assume (!i_cmd_valid || i_cmd.addr[LINE_ADDR_W-1:1] == watch_r[LINE_ADDR_W-1:1]);
   end
 
+  // The node ID is a strap, steady while the clock runs
+  node_id_t node_id_r;
+
+  always_ff @(posedge i_clk) begin
+    node_id_r <= i_node_id;
+  end
+
+  always_comb begin
+    if (started_r) begin
+      assume (i_node_id == node_id_r);
+    end
+  end
+
   // Commands only into free slots, one read per tracker entry
   always_comb begin
     assume (!rd_cmd || rd_free != '0);
     assume (!wr_cmd || wr_free != '0);
-    assume (!rd_cmd || !trk_live_r[i_cmd.trk]);
+    assume (!entry_cmd || !trk_live_r[i_cmd.trk]);
+    assume (!i_cmd_valid || !i_cmd.direct || i_cmd.return_nid != i_node_id);
+    assume (!direct_wr_cmd || !i_cmd.data_pending);
   end
 
   // Memory answers only what was sent to it, each answer once
   always_comb begin
-    assume (!rd_beat || trk_sent_r[rd_beat_trk]);
+    assume (!rd_beat || (trk_sent_r[rd_beat_trk] && !trk_write_r[rd_beat_trk] &&
+                         !trk_direct_r[rd_beat_trk]));
+    assume (!receipt || (trk_sent_r[rsp_trk] && !trk_write_r[rsp_trk] && trk_direct_r[rsp_trk]));
+    assume (!direct_comp || (trk_sent_r[rsp_trk] && trk_write_r[rsp_trk]));
     assume (!dbid_rsp || (wr_sent_r[wr_rsp_slot] && !wr_dbid_r[wr_rsp_slot]));
     assume (!comp_rsp || (wr_sent_r[wr_rsp_slot] && !wr_comp_r[wr_rsp_slot]));
     assume (!i_send_done_valid || (wr_go_r[data_done_slot] && !wr_data_r[data_done_slot]));
@@ -357,8 +434,8 @@ module ehn_memif_fv
   // The SLC fills only lines that wait, and a held line takes no new write
   always_comb begin
     assume (!fill || fill_wait_r[i_slc_done.line]);
-    assume (!wr_cmd || !line_held_r[i_cmd.line]);
-    assume (!(wr_cmd && i_cmd.data_pending && fill) || i_slc_done.line != i_cmd.line);
+    assume (!posted_cmd || !line_held_r[i_cmd.line]);
+    assume (!(posted_cmd && i_cmd.data_pending && fill) || i_slc_done.line != i_cmd.line);
   end
 
   // Reach a second operation to the watched line, after the first completed
@@ -376,6 +453,7 @@ module ehn_memif_fv
     if (i_rst_n) begin
       c_line_again : cover (sent_on_line && line_used_r);
       c_filled_data : cover (data_go && fill_wait_r == '0 && wr_dbid_r != '0 && line_used_r);
+      c_direct_again : cover (sent_on_line && line_used_r && event_r);
     end
   end
 
@@ -386,6 +464,9 @@ module ehn_memif_fv
       f_line_order : assert (!track_out || track_match);
       f_no_early_read : assert (!early_read);
       f_read_once : assert (read_sent_once);
+      f_direct_once : assert (direct_sent_once);
+      f_returns : assert (returns_right);
+      f_event : assert (event_right);
       f_data_once : assert (data_sent_once);
       f_data_filled : assert (!data_unfilled);
     end
@@ -407,6 +488,18 @@ module ehn_memif_fv
   a_read_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_read |-> read_sent_once)
   else $error("read for entry %0d sent twice or unasked", sent_trk);
+
+  a_direct_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sent_direct |-> direct_sent_once)
+  else $error("direct write for entry %0d sent twice or unasked", sent_trk);
+
+  a_returns :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) returns_right)
+  else $error("marked operation to line %h returns to the wrong node", watch_r);
+
+  a_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) event_right)
+  else $error("memory event missing, unasked or for the wrong entry");
 
   a_data_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) data_go |-> data_sent_once)

@@ -10,7 +10,8 @@ reach: depth 7
 timeout 900
 
 [engines]
-smtbmc yices
+bounded: smtbmc bitwuzla
+reach: smtbmc yices
 
 [script]
 read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_err_merge.sv ehn_memif.sv --top ehn_memif

@@ -12,6 +12,7 @@ module sim_memif;
   typedef struct {
     int unsigned due;
     logic write;
+    logic direct;
     txn_id_t txn_id;
     int stage;
   } mem_op_t;
@@ -177,16 +178,23 @@ module sim_memif;
         while (line_held[cmd.line]) cmd.line = cmd.line + 1'b1;
         trk = $urandom_range(TRK_ENTRIES - 1);
         cmd.trk = TRK_ID_W'(trk);
+        cmd.direct = ($urandom_range(3) == 0);
+        if (cmd.direct) begin
+          cmd.return_nid = NODE_ID_W'($urandom_range(8, 39));
+          cmd.return_txn_id = TXN_ID_W'($urandom);
+        end
         if (cmd.write) begin
-          cmd_valid = (wr_free != '0);
+          cmd_valid = (wr_free != '0) && !(cmd.direct && trk_live[trk]);
         end else begin
           cmd_valid = (rd_free != '0) && !trk_live[trk];
         end
-        if (cmd_valid && !cmd.write) trk_live[trk] = 1'b1;
-        if (cmd_valid && cmd.write) line_held[cmd.line] = 1'b1;
+        if (cmd_valid && (!cmd.write || cmd.direct)) trk_live[trk] = 1'b1;
+        if (cmd_valid && cmd.write && !cmd.direct) line_held[cmd.line] = 1'b1;
 
         // Some writes are SLC victims whose line fills 1 to 60 cycles later
-        if (cmd_valid && cmd.write && $urandom_range(2) == 0 && !fill_wait[cmd.line]) begin
+        if (cmd_valid && cmd.write && !cmd.direct && $urandom_range(
+                2
+            ) == 0 && !fill_wait[cmd.line]) begin
           cmd.data_pending = 1'b1;
           fill_wait[cmd.line] = 1'b1;
           fill_due.push_back(now + $urandom_range(1, 60));
@@ -200,7 +208,13 @@ module sim_memif;
       rsp = '0;
       dat_evt_valid = 1'b0;
       dat_evt = '0;
-      if (reads.size() > 0 && reads[0].due <= now && rst_n) begin
+      if (reads.size() > 0 && reads[0].due <= now && rst_n && reads[0].direct) begin
+        op = reads.pop_front();
+        rsp_valid = 1'b1;
+        rsp.txn_id = op.txn_id;
+        rsp.opcode = RSP_READ_RECEIPT;
+        trk_live[op.txn_id[TRK_ID_W-1:0]] = 1'b0;
+      end else if (reads.size() > 0 && reads[0].due <= now && rst_n) begin
         op = reads.pop_front();
         dat_evt_valid = 1'b1;
         dat_evt.owner = OWNER_W'(op.txn_id[TRK_ID_W-1:0]);
@@ -214,12 +228,15 @@ module sim_memif;
           trk_live[op.txn_id[TRK_ID_W-1:0]] = 1'b0;
         end
       end
-      if (writes.size() > 0 && writes[0].due <= now && rst_n) begin
+      if (writes.size() > 0 && writes[0].due <= now && rst_n && !rsp_valid) begin
         op = writes.pop_front();
         rsp_valid = 1'b1;
         rsp.txn_id = op.txn_id;
         rsp.dbid = TXN_ID_W'($urandom);
-        if (op.stage == 0 && $urandom_range(1) == 0) begin
+        if (op.direct) begin
+          rsp.opcode = RSP_COMP;
+          trk_live[op.txn_id[TRK_ID_W-1:0]] = 1'b0;
+        end else if (op.stage == 0 && $urandom_range(1) == 0) begin
           rsp.opcode = RSP_COMP_DBID_RESP;
         end else if (op.stage == 0) begin
           rsp.opcode = RSP_DBID_RESP;
@@ -262,6 +279,7 @@ module sim_memif;
         op.txn_id = txreq.txn_id;
         op.stage = 0;
         op.write = (txreq.opcode != REQ_READ_NO_SNP);
+        op.direct = (txreq.return_nid != NODE_ID_W'(7'h40));
         if (op.write) writes.push_back(op);
         else reads.push_back(op);
         sent_ops++;
