@@ -2,9 +2,12 @@ Test plan
 =========
 
 The slice is verified at its top level by a C++ harness around ``ehn_top`` (``dv/tb``), with requester, memory
-and SRAM models, one transaction-level reference model and per-cycle invariant checks. The tag pipe, tracker and
-snoop engine also have unit testbenches (``dv/unit``), and the shared modules one of their own. This page lists
-the tests that exist and the cases planned for parts that are not built yet.
+and SRAM models, one transaction-level reference model and per-cycle invariant checks. The tag pipe, tracker,
+snoop engine and memory interface also have unit testbenches (``dv/unit``), and the shared modules one of their
+own. The snoop engine's testbench answers forwarding snoops with every legal SnpRespFwded and with SnpResp I, and
+the memory interface's runs DMT reads and DWT writes among posted traffic, so both work before the requester and
+memory models of the harness serve direct transfers. This page lists the tests that exist and the cases planned
+for parts that are not built yet.
 
 Top-level tests
 ---------------
