@@ -58,7 +58,7 @@ All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 80 owner
 victim-buffer TxnIDs), 32 read and 16 write memory slots, 48 requesters, 4 QoS classes and 64 tracker
 entries. The data-buffer pool tasks and the bounded memory-interface task run with the bitwuzla solver, and
 the others with yices. With direct reads and writes added, the bounded memory-interface task ran past its
-15-minute limit with yices and took 88 s of processor time with bitwuzla.
+15-minute limit with yices, and took 106 s with bitwuzla.
 
 ======================  ========================  ==================================================  ==================  =====
 Unit                    Size                      Property                                            Result              Time
@@ -81,14 +81,14 @@ Unit                    Size                      Property                      
 ``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    69 s
                                                   of set bits of the free mask, the offered count,
                                                   and ``o_all_free``
-``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    88 s
+``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    106 s
                                                   is in flight, a marked command is sent after every
                                                   older one to its line, a read or direct write is
                                                   sent once per command with the return node of its
                                                   command, write data once per DBID, the write data
                                                   of an SLC victim only after its line has filled,
                                                   and every ReadReceipt and direct-write Comp
-                                                  reaches its tracker entry a cycle later
+                                                  reaches its tracker entry two cycles later
 ``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    52 s
                                                   a RetryAck owed to it
 ``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   6 s
@@ -98,8 +98,8 @@ Unit                    Size                      Property                      
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
-are checked by cover tasks (``reach``), which take 107 and 71 seconds. The memory-interface cover task also
-reaches a second operation to the watched line after a ReadReceipt or a direct write's Comp, at step 6.
+are checked by cover tasks (``reach``), which take 20 and 71 seconds. The memory-interface cover task also
+reaches a memory event for a direct operation after the watched line was used, at step 6.
 
 Assumptions
 -----------

@@ -39,7 +39,7 @@ module ehn_memif
   localparam int SLOTS = RD_SLOTS + WR_SLOTS;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int RD_SLOT_W = $clog2(RD_SLOTS);
-  localparam int ERR_IN = 2;
+  localparam int ERR_IN = 3;
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam logic [TXN_ID_W-MEM_WR_ID_W-1:0] WR_TXN_HIGH = TXN_MEMIF_BASE[TXN_ID_W-1:MEM_WR_ID_W];
 
@@ -113,28 +113,52 @@ module ehn_memif
     cmd_mapped = map_hit(i_cfg, {i_cmd.addr, LINE_OFF_W'(0)}, cmd_tgt);
   end
 
+  // Register ReadReceipt and Comp under an entry's TxnID before they are
+  // matched to a direct read or write, so the compare against every slot
+  // starts from flops. A direct operation therefore completes a cycle later.
+  logic entry_rsp;
+  logic entry_rsp_r;
+  logic entry_receipt_r;
+  trk_id_t entry_trk_r;
+  resp_err_e entry_err_r;
+
+  assign entry_rsp = i_rsp_valid && (i_rsp.txn_id < TXN_ID_W'(TRK_ENTRIES)) &&
+      (i_rsp.opcode inside {RSP_READ_RECEIPT, RSP_COMP});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      entry_rsp_r <= 1'b0;
+    end else begin
+      entry_rsp_r <= entry_rsp;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (entry_rsp) begin
+      entry_receipt_r <= (i_rsp.opcode == RSP_READ_RECEIPT);
+      entry_trk_r <= i_rsp.txn_id[TRK_ID_W-1:0];
+      entry_err_r <= i_rsp.resp_err;
+    end
+  end
+
   // Complete a read on the second CompData beat for its entry, or a direct
   // read on its ReadReceipt
   logic [RD_SLOTS-1:0] rd_match;
   logic [RD_SLOTS-1:0] rd_receipt;
   logic [RD_SLOTS-1:0] rd_done;
   logic rd_evt;
-  logic rsp_to_entry;
-  logic receipt_evt;
   logic [1:0] rd_worst;
   line_addr_t rd_addr;
 
   assign rd_evt = i_dat_evt_valid && (i_dat_evt.opcode == DAT_COMP_DATA) &&
       (i_dat_evt.owner < OWNER_W'(TRK_ENTRIES));
-  assign rsp_to_entry = i_rsp_valid && (i_rsp.txn_id < TXN_ID_W'(TRK_ENTRIES));
-  assign receipt_evt = rsp_to_entry && (i_rsp.opcode == RSP_READ_RECEIPT);
 
   always_comb begin
     for (int r = 0; r < RD_SLOTS; r++) begin
       rd_match[r] = rd_evt && busy_r[r] && issued_r[r] && !direct_r[r] &&
           (trk_r[r] == i_dat_evt.owner[TRK_ID_W-1:0]);
-      rd_receipt[r] = receipt_evt && busy_r[r] && issued_r[r] && direct_r[r] &&
-          (trk_r[r] == i_rsp.txn_id[TRK_ID_W-1:0]);
+      rd_receipt[r] = entry_rsp_r && entry_receipt_r && busy_r[r] && issued_r[r] && direct_r[r] &&
+          (trk_r[r] == entry_trk_r);
     end
     rd_done  = (i_dat_evt.last ? rd_match : '0) | rd_receipt;
 
@@ -152,9 +176,8 @@ module ehn_memif
 
   // Write responses from memory. A posted write is answered under its slot's
   // TxnID, a direct write only with Comp under its entry's.
-  logic posted_rsp;
   logic [WR_SLOTS-1:0] direct_comp;
-  wr_slot_t direct_comp_slot;
+  line_addr_t direct_comp_addr;
   logic wr_rsp;
   wr_slot_t wr_rsp_slot;
   logic wr_rsp_dbid;
@@ -163,20 +186,18 @@ module ehn_memif
   logic [WR_SLOTS-1:0] wr_sent_now;
   logic [WR_SLOTS-1:0] wr_done;
 
-  assign posted_rsp = i_rsp_valid && (i_rsp.txn_id[TXN_ID_W-1:MEM_WR_ID_W] == WR_TXN_HIGH) &&
+  assign wr_rsp = i_rsp_valid && (i_rsp.txn_id[TXN_ID_W-1:MEM_WR_ID_W] == WR_TXN_HIGH) &&
       (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP, RSP_COMP});
+  assign wr_rsp_slot = i_rsp.txn_id[MEM_WR_ID_W-1:0];
 
   always_comb begin
-    direct_comp_slot = '0;
+    direct_comp_addr = '0;
     for (int w = 0; w < WR_SLOTS; w++) begin
-      direct_comp[w] = rsp_to_entry && (i_rsp.opcode == RSP_COMP) && busy_r[RD_SLOTS+w] &&
-          issued_r[RD_SLOTS+w] && direct_r[RD_SLOTS+w] && (trk_r[RD_SLOTS+w] == i_rsp.txn_id[TRK_ID_W-1:0]);
-      direct_comp_slot = direct_comp_slot | (direct_comp[w] ? wr_slot_t'(w) : '0);
+      direct_comp[w] = entry_rsp_r && !entry_receipt_r && busy_r[RD_SLOTS+w] && issued_r[RD_SLOTS+w] &&
+          direct_r[RD_SLOTS+w] && (trk_r[RD_SLOTS+w] == entry_trk_r);
+      direct_comp_addr = direct_comp_addr | (addr_r[RD_SLOTS+w] & {LINE_ADDR_W{direct_comp[w]}});
     end
   end
-
-  assign wr_rsp = posted_rsp || (direct_comp != '0);
-  assign wr_rsp_slot = (direct_comp != '0) ? direct_comp_slot : i_rsp.txn_id[MEM_WR_ID_W-1:0];
   assign wr_rsp_dbid = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_DBID_RESP});
   assign wr_rsp_comp = wr_rsp && (i_rsp.opcode inside {RSP_COMP_DBID_RESP, RSP_COMP});
 
@@ -501,9 +522,7 @@ module ehn_memif
       ret_nid_r[new_slot] <= i_cmd.return_nid;
       ret_txn_r[new_slot] <= i_cmd.return_txn_id;
     end
-    if (rsp_to_entry) begin
-      done_trk_r <= i_rsp.txn_id[TRK_ID_W-1:0];
-    end
+    done_trk_r <= entry_trk_r;
     if (wr_alloc) begin
       wr_full_r[wr_next_r] <= i_cmd.full;
       wr_line_r[wr_next_r] <= i_cmd.line;
@@ -539,6 +558,11 @@ module ehn_memif
     err_in[1].sev = ERR_SEV_UNCORR;
     err_in[1].addr = {addr_r[RD_SLOTS+32'(wr_rsp_slot)], LINE_OFF_W'(0)};
     err_in[1].info = 32'(i_rsp.resp_err);
+    err_in_valid[2] = (direct_comp != '0) && entry_err_r[1];
+    err_in[2] = '0;
+    err_in[2].sev = ERR_SEV_UNCORR;
+    err_in[2].addr = {direct_comp_addr, LINE_OFF_W'(0)};
+    err_in[2].info = 32'(entry_err_r);
   end
 
   ehn_err_merge #(

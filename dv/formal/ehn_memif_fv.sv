@@ -150,8 +150,8 @@ module ehn_memif_fv
   logic [TRK_ENTRIES-1:0] trk_direct_r;
   logic [TRK_ENTRIES-1:0] trk_on_line_r;
   trk_id_t rsp_trk;
-  logic event_r;
-  trk_id_t event_trk_r;
+  logic [1:0] event_r;
+  trk_id_t [1:0] event_trk_r;
 
   assign rsp_trk = i_rsp.txn_id[TRK_ID_W-1:0];
 
@@ -159,9 +159,9 @@ module ehn_memif_fv
     if (!i_rst_n) begin
       trk_live_r <= '0;
       trk_sent_r <= '0;
-      event_r <= 1'b0;
+      event_r <= '0;
     end else begin
-      event_r <= receipt || direct_comp;
+      event_r <= {event_r[0], receipt || direct_comp};
       if (rd_last) begin
         trk_live_r[rd_beat_trk] <= 1'b0;
         trk_sent_r[rd_beat_trk] <= 1'b0;
@@ -180,7 +180,7 @@ module ehn_memif_fv
   end
 
   always_ff @(posedge i_clk) begin
-    event_trk_r <= rsp_trk;
+    event_trk_r <= {event_trk_r[0], rsp_trk};
     if (entry_cmd) begin
       trk_write_r[i_cmd.trk]  <= i_cmd.write;
       trk_direct_r[i_cmd.trk] <= i_cmd.direct;
@@ -370,7 +370,7 @@ module ehn_memif_fv
   assign returns_right = !track_out ||
       (track_direct_r ? (txreq.return_nid == track_ret_nid_r && txreq.return_txn_id == track_ret_txn_r) :
                         (txreq.return_nid == i_node_id && txreq.return_txn_id == txreq.txn_id));
-  assign event_right = (done_valid == event_r) && (!event_r || done_trk == event_trk_r);
+  assign event_right = (done_valid == event_r[1]) && (!event_r[1] || done_trk == event_trk_r[1]);
   assign data_sent_once = !data_go ||
       (wr_dbid_r[data_go_slot] && !wr_go_r[data_go_slot] && send.tag[OWNER_W-1:WR_SLOT_W] == '0);
   assign data_unfilled = data_go && fill_wait_r[send.line];
@@ -453,7 +453,7 @@ module ehn_memif_fv
     if (i_rst_n) begin
       c_line_again : cover (sent_on_line && line_used_r);
       c_filled_data : cover (data_go && fill_wait_r == '0 && wr_dbid_r != '0 && line_used_r);
-      c_direct_again : cover (sent_on_line && line_used_r && event_r);
+      c_direct_done : cover (done_valid && line_used_r);
     end
   end
 

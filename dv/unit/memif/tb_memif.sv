@@ -114,6 +114,7 @@ module tb_memif;
   mem_job_t done_jobs[$];
   mem_job_t fill_jobs[$];
   int expect_done[$];
+  int direct_done[$];
   int model_rd_free;
   int model_wr_free;
   int unsigned now;
@@ -170,6 +171,7 @@ module tb_memif;
     done_jobs.delete();
     fill_jobs.delete();
     expect_done.delete();
+    direct_done.delete();
     model_rd_free = MEM_RD_MAX;
     model_wr_free = MEM_WR_MAX;
   endfunction
@@ -290,8 +292,19 @@ module tb_memif;
     done_jobs.push_back('{due: now + $urandom_range(1, 10), id: id, stage: int'(send.tag)});
   endtask
 
+  // A direct operation completes a cycle after its ReadReceipt or Comp, and
+  // its memory event shows a cycle after that
+  function automatic void finish_direct();
+    foreach (direct_done[i]) begin
+      complete(direct_done[i]);
+      expect_done.push_back(int'(ops[direct_done[i]].cmd.trk));
+    end
+    direct_done.delete();
+  endfunction
+
   // Deliver at most one memory response and one data beat, in due order
   task automatic drive_memory();
+    finish_direct();
     rsp_valid = 1'b0;
     rsp = '0;
     dat_evt_valid = 1'b0;
@@ -318,8 +331,7 @@ module tb_memif;
             rsp.src_id = MEM_NID;
             rsp.opcode = RSP_READ_RECEIPT;
             rsp.txn_id = txn_id_t'(ops[id].cmd.trk);
-            complete(id);
-            expect_done.push_back(int'(ops[id].cmd.trk));
+            direct_done.push_back(id);
           end
           OP_DWT: begin
             rsp_valid  = 1'b1;
@@ -327,8 +339,7 @@ module tb_memif;
             rsp.src_id = MEM_NID;
             rsp.opcode = RSP_COMP;
             rsp.txn_id = txn_id_t'(ops[id].cmd.trk);
-            complete(id);
-            expect_done.push_back(int'(ops[id].cmd.trk));
+            direct_done.push_back(id);
           end
           default: begin
             rsp_valid  = 1'b1;
