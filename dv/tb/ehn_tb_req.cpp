@@ -1199,8 +1199,8 @@ void Requester::on_snp(const SnpFlit& f) {
 void Requester::answer_fwd(const SnpFlit& f) {
   uint64_t line = f.addr >> 3;
   Requester* target = env_.requester_by_node(f.fwd_nid);
-  if (!target || target == this || !target->caching) {
-    fail("RN %u: %s txn %02x forwards to node %u, which is not another RN-F", node_id, snp_op_name(f.opcode),
+  if (!target || target == this) {
+    fail("RN %u: %s txn %02x forwards to node %u, which is not another requester", node_id, snp_op_name(f.opcode),
          f.txn_id, f.fwd_nid);
     return;
   }
