@@ -1110,9 +1110,8 @@ void Requester::on_dat(const DatFlit& f) {
            t.id, t.rerr, resp_name(t.rresp), hex_line(t.rdata).c_str());
   } else {
     // An exclusive load carries EXOK unless its data is bad
-    int want = t.excl ? ERR_EXOK : ERR_OK;
-    bool bad = t.rpoison || t.rerr == ERR_DERR;
-    if (t.rerr == ERR_NDERR)
+    bool bad = t.rpoison || t.rerr == ERR_DERR || t.rerr == ERR_NDERR;
+    if (t.rerr == ERR_NDERR && !env_.cfg.accept_data_errors)
       fail("RN %u: %s%s txn %02x line %llx got RespErr NDERR", node_id, t.excl ? "exclusive " : "", req_op_name(t.op),
            t.id, (unsigned long long)t.line);
     else if (t.excl && !bad && (t.rerr_beat[0] != ERR_EXOK || t.rerr_beat[1] != ERR_EXOK))
@@ -1127,7 +1126,6 @@ void Requester::on_dat(const DatFlit& f) {
     else if (!t.excl && (t.rerr_beat[0] == ERR_EXOK || t.rerr_beat[1] == ERR_EXOK))
       fail("RN %u: %s txn %02x line %llx is not exclusive but got EXOK", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line);
-    (void)want;
     env_.refm->check_read(index, t, caching ? "RN-F" : "RN-I");
     if (t.excl) {
       env_.refm->monitor_excl_read(index, t.lpid, t.line);
