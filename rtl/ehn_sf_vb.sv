@@ -92,6 +92,10 @@ module ehn_sf_vb
   vb_mask_t absorb_want;
   vb_id_t absorb_idx;
   logic absorb;
+  logic absorb_wr_r;
+  logic [VB_ID_W:0] absorb_slot_r;
+  vb_id_t absorb_entry_r;
+  id_mask_t absorb_pending;
   logic abort_valid_r;
   owner_t abort_owner_r;
 
@@ -344,8 +348,34 @@ module ehn_sf_vb
     if (|free_want) begin
       free_line_r <= line_r[free_idx];
     end
+    if (absorb_wr_r) begin
+      absorb_addr_r[absorb_slot_r] <= addr_r[absorb_entry_r];
+    end
+  end
+
+  // Write a record's address a cycle after its absorb, from registers, to keep the
+  // wide record write off the gather result path. The entry keeps its address
+  // meanwhile, since it is freed no earlier than the cycle after the absorb.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      absorb_wr_r <= 1'b0;
+    end else begin
+      absorb_wr_r <= absorb;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (absorb) begin
-      absorb_addr_r[{alt_r[absorb_idx], absorb_idx}] <= addr_r[absorb_idx];
+      absorb_slot_r  <= {alt_r[absorb_idx], absorb_idx};
+      absorb_entry_r <= absorb_idx;
+    end
+  end
+
+  // Show a record only once its address is written
+  always_comb begin
+    absorb_pending = '0;
+    if (absorb_wr_r) begin
+      absorb_pending[absorb_slot_r] = 1'b1;
     end
   end
 
@@ -386,7 +416,7 @@ module ehn_sf_vb
   assign o_err = err_r;
   assign o_abort_valid = abort_valid_r;
   assign o_abort_owner = abort_owner_r;
-  assign o_absorbed = absorbed_r;
+  assign o_absorbed = absorbed_r & ~absorb_pending;
   assign o_absorb_addr = absorb_addr_r;
   assign o_idle = (valid_r == '0) && !abort_valid_r;
 
@@ -422,6 +452,10 @@ module ehn_sf_vb
                    o_vpass_valid && !i_vpass_ready |=> o_vpass_valid && $stable(
       o_vpass
   ));
+
+  a_absorb_entry_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_wr_r |-> valid_r[absorb_entry_r] && phase_r[absorb_entry_r] == VB_FREE);
 
   a_no_free_and_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
