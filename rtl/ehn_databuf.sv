@@ -15,6 +15,7 @@ module ehn_databuf
     output db_line_t [1:0] o_take_line,
     input logic [1:0] i_take_valid,
     input owner_t [1:0] i_take_owner,
+    input logic [1:0] i_take_operand,
     input line_addr_t [1:0] i_take_addr,
     input logic i_fence_valid,
     input db_line_t i_fence_line,
@@ -52,13 +53,22 @@ module ehn_databuf
     output logic [1:0] o_ram_we,
     output logic [1:0][DB_LINE_W-1:0] o_ram_waddr,
     output logic [1:0][DB_ROW_W-1:0] o_ram_wdata,
+    input logic i_alu_cmd_valid,
+    input alu_cmd_t i_alu_cmd,
+    output logic o_alu_cmd_ready,
+    output logic o_alu_done_valid,
+    output alu_done_t o_alu_done,
+    output logic o_alu_valid,
+    output alu_req_t o_alu,
+    input logic i_alu_valid,
+    input alu_rsp_t i_alu,
     output logic o_err_valid,
     output err_rpt_t o_err,
     output logic [CE_SOURCES-1:0] o_ce,
     output logic o_idle
 );
 
-  localparam int ERR_IN = 4;
+  localparam int ERR_IN = 5;
 
   // Only the poison policy is read here
   /* verilator lint_off UNUSEDSIGNAL */
@@ -88,35 +98,41 @@ module ehn_databuf
   owner_t look_owner;
   logic look_has;
   db_line_t look_line;
+  logic look_operand_has;
+  db_line_t look_operand_line;
   logic rel_valid;
   db_line_t rel_line;
   logic all_free;
 
   ehn_databuf_pool u_pool (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_take_valid    (i_take_valid),
-      .i_take_owner    (i_take_owner),
-      .o_free_count    (o_free_count),
-      .o_take_line     (o_take_line),
-      .i_trk_free_valid(i_trk_free_valid),
-      .i_trk_free_line (i_trk_free_line),
-      .i_vb_free_valid (i_vb_free_valid),
-      .i_vb_free_line  (i_vb_free_line),
-      .i_handoff_valid (handoff_valid_r),
-      .i_handoff_line  (handoff_line_r),
-      .i_rel_valid     (rel_valid),
-      .i_rel_line      (rel_line),
-      .o_freed         (o_freed),
-      .i_look_owner    (look_owner),
-      .o_look_has      (look_has),
-      .o_look_line     (look_line),
-      .o_all_free      (all_free)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_take_valid       (i_take_valid),
+      .i_take_owner       (i_take_owner),
+      .i_take_operand     (i_take_operand),
+      .o_free_count       (o_free_count),
+      .o_take_line        (o_take_line),
+      .i_trk_free_valid   (i_trk_free_valid),
+      .i_trk_free_line    (i_trk_free_line),
+      .i_vb_free_valid    (i_vb_free_valid),
+      .i_vb_free_line     (i_vb_free_line),
+      .i_handoff_valid    (handoff_valid_r),
+      .i_handoff_line     (handoff_line_r),
+      .i_rel_valid        (rel_valid),
+      .i_rel_line         (rel_line),
+      .o_freed            (o_freed),
+      .i_look_owner       (look_owner),
+      .o_look_has         (look_has),
+      .o_look_line        (look_line),
+      .o_look_operand_has (look_operand_has),
+      .o_look_operand_line(look_operand_line),
+      .o_all_free         (all_free)
   );
 
   // Inbound writes
   logic [DB_LINES-1:0][1:0] beat_any;
   logic [DB_LINES-1:0][1:0] line_err;
+  logic [DB_LINES-1:0][1:0] beat_derr;
   logic merge_rd_valid;
   logic merge_rd_beat;
   db_line_t merge_rd_line;
@@ -127,43 +143,59 @@ module ehn_databuf
   logic [ERR_IN-1:0] err_in_valid;
   err_rpt_t [ERR_IN-1:0] err_in;
   logic ce_merge;
-  logic ce_send;
-  logic ce_slc;
+  logic [1:0] ce_send;
+  logic [1:0] ce_slc;
+  logic ce_alu;
   logic [1:0] slc_wr;
   logic idle_wr;
   logic idle_tx;
+  logic idle_alu;
+  logic alu_rd_valid;
+  logic alu_rd_enable;
+  logic alu_rd_beat;
+  db_line_t alu_rd_line;
+  logic alu_wr_valid;
+  logic alu_wr_beat;
+  db_line_t alu_wr_line;
+  logic [DB_ROW_W-1:0] alu_wr_row;
 
   ehn_databuf_wr u_wr (
-      .i_clk            (i_clk),
-      .i_rst_n          (i_rst_n),
-      .i_dat_valid      (i_dat_valid),
-      .i_dat            (i_dat),
-      .o_look_owner     (look_owner),
-      .i_look_has       (look_has),
-      .i_look_line      (look_line),
-      .i_take_valid     (i_take_valid),
-      .i_take_line      (o_take_line),
-      .i_take_owner     (i_take_owner),
-      .i_slc_wr_valid   (slc_wr),
-      .i_slc_wr_line    (i_slc_wr_line),
-      .o_beat_any       (beat_any),
-      .o_line_err       (line_err),
-      .o_rd_valid       (merge_rd_valid),
-      .o_rd_beat        (merge_rd_beat),
-      .o_rd_line        (merge_rd_line),
-      .i_ram_rdata      (i_ram_rdata),
-      .o_wr_valid       (wr_valid),
-      .o_wr_beat        (wr_beat),
-      .o_wr_line        (wr_line),
-      .o_wr_row         (wr_row),
-      .o_evt_valid      (o_evt_valid),
-      .o_evt            (o_evt),
-      .o_route_err_valid(err_in_valid[0]),
-      .o_route_err      (err_in[0]),
-      .o_merge_err_valid(err_in_valid[1]),
-      .o_merge_err      (err_in[1]),
-      .o_ce             (ce_merge),
-      .o_idle           (idle_wr)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_dat_valid        (i_dat_valid),
+      .i_dat              (i_dat),
+      .o_look_owner       (look_owner),
+      .i_look_has         (look_has),
+      .i_look_line        (look_line),
+      .i_look_operand_has (look_operand_has),
+      .i_look_operand_line(look_operand_line),
+      .i_take_valid       (i_take_valid),
+      .i_take_line        (o_take_line),
+      .i_take_owner       (i_take_owner),
+      .i_slc_wr_valid     (slc_wr),
+      .i_slc_wr_line      (i_slc_wr_line),
+      .i_alu_wr_valid     (alu_wr_valid),
+      .i_alu_wr_beat      (alu_wr_beat),
+      .i_alu_wr_line      (alu_wr_line),
+      .o_beat_any         (beat_any),
+      .o_line_err         (line_err),
+      .o_beat_derr        (beat_derr),
+      .o_rd_valid         (merge_rd_valid),
+      .o_rd_beat          (merge_rd_beat),
+      .o_rd_line          (merge_rd_line),
+      .i_ram_rdata        (i_ram_rdata),
+      .o_wr_valid         (wr_valid),
+      .o_wr_beat          (wr_beat),
+      .o_wr_line          (wr_line),
+      .o_wr_row           (wr_row),
+      .o_evt_valid        (o_evt_valid),
+      .o_evt              (o_evt),
+      .o_route_err_valid  (err_in_valid[0]),
+      .o_route_err        (err_in[0]),
+      .o_merge_err_valid  (err_in_valid[1]),
+      .o_merge_err        (err_in[1]),
+      .o_ce               (ce_merge),
+      .o_idle             (idle_wr)
   );
 
   // Lines of partial memory writes in fenced SLC sets, until the line is taken again
@@ -204,11 +236,12 @@ module ehn_databuf
       .o_msend_ready     (o_msend_ready),
       .o_msend_done_valid(o_msend_done_valid),
       .o_msend_done_tag  (o_msend_done_tag),
-      .i_port_busy       (merge_rd_valid || slc_rd_grant),
+      .i_port_busy       (merge_rd_valid || alu_rd_valid || slc_rd_grant),
       .o_rd_valid        (send_rd_valid),
       .o_rd_line         (send_rd_line),
       .i_ram_rdata       (i_ram_rdata),
       .i_beat_any        (beat_any),
+      .i_beat_derr       (beat_derr),
       .i_line_err        (line_err),
       .i_line_fence      (line_fence_r),
       .o_rel_valid       (rel_valid),
@@ -222,15 +255,50 @@ module ehn_databuf
       .o_idle            (idle_tx)
   );
 
-  // SLC line reads and writes
+  // Atomic compute
   logic [1:0] inbound_wr;
-  logic [1:0][DB_ROW_W-1:0] slc_wr_row;
+  logic [1:0] alu_wr;
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
       inbound_wr[b] = wr_valid && (wr_beat == b[0]);
+      alu_wr[b] = alu_wr_valid && (alu_wr_beat == b[0]);
     end
   end
+
+  ehn_databuf_alu u_alu (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_cmd_valid (i_alu_cmd_valid),
+      .i_cmd       (i_alu_cmd),
+      .o_cmd_ready (o_alu_cmd_ready),
+      .o_alu_valid (o_alu_valid),
+      .o_alu       (o_alu),
+      .i_alu_valid (i_alu_valid),
+      .i_alu       (i_alu),
+      .i_beat_any  (beat_any),
+      .i_beat_derr (beat_derr),
+      .i_rd_busy   (merge_rd_valid),
+      .o_rd_valid  (alu_rd_valid),
+      .o_rd_enable (alu_rd_enable),
+      .o_rd_beat   (alu_rd_beat),
+      .o_rd_line   (alu_rd_line),
+      .i_ram_rdata (i_ram_rdata),
+      .i_wr_busy   (inbound_wr),
+      .o_wr_valid  (alu_wr_valid),
+      .o_wr_beat   (alu_wr_beat),
+      .o_wr_line   (alu_wr_line),
+      .o_wr_row    (alu_wr_row),
+      .o_done_valid(o_alu_done_valid),
+      .o_done      (o_alu_done),
+      .o_err_valid (err_in_valid[4]),
+      .o_err       (err_in[4]),
+      .o_ce        (ce_alu),
+      .o_idle      (idle_alu)
+  );
+
+  // SLC line reads and writes
+  logic [1:0][DB_ROW_W-1:0] slc_wr_row;
 
   ehn_databuf_slc u_slc (
       .i_clk       (i_clk),
@@ -243,32 +311,51 @@ module ehn_databuf
       .i_wr_line   (i_slc_wr_line),
       .i_wr_data   (i_slc_wr_data),
       .o_wr_ready  (o_slc_wr_ready),
-      .i_merge_busy(merge_rd_valid),
+      .i_merge_busy(merge_rd_valid || alu_rd_valid),
       .i_send_want (i_tsend_valid || i_msend_valid),
       .o_grant     (slc_rd_grant),
-      .i_wr_busy   (inbound_wr),
+      .i_wr_busy   (inbound_wr | alu_wr),
       .o_ram_we    (slc_wr),
       .o_ram_wdata (slc_wr_row),
       .i_beat_any  (beat_any),
+      .i_beat_derr (beat_derr),
       .i_ram_rdata (i_ram_rdata),
       .o_err_valid (err_in_valid[3]),
       .o_err       (err_in[3]),
       .o_ce        (ce_slc)
   );
 
-  // RAM ports. An inbound merge reads first, then an SLC line read or a send.
+  // RAM ports. An inbound merge reads first, then the atomic compute, then an
+  // SLC line read or a send. Inbound writes go first, then the atomic compute.
+  // A send or SLC read skips a beat that holds no data, since its row is stale.
+  logic [1:0] send_beats;
+  logic [1:0] slc_beats;
+
+  assign send_beats = beat_any[send_rd_line];
+  assign slc_beats  = beat_any[i_slc_rd_line];
+
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      o_ram_re[b] = send_rd_valid || slc_rd_grant || (merge_rd_valid && (merge_rd_beat == b[0]));
+      o_ram_re[b] = (send_rd_valid && send_beats[b]) || (slc_rd_grant && slc_beats[b]) ||
+          (merge_rd_valid && (merge_rd_beat == b[0])) || (alu_rd_enable && (alu_rd_beat == b[0]));
       o_ram_raddr[b] = send_rd_line;
       if (merge_rd_valid) begin
         o_ram_raddr[b] = merge_rd_line;
+      end else if (alu_rd_valid) begin
+        o_ram_raddr[b] = alu_rd_line;
       end else if (slc_rd_grant) begin
         o_ram_raddr[b] = i_slc_rd_line;
       end
-      o_ram_we[b] = inbound_wr[b] || slc_wr[b];
-      o_ram_waddr[b] = inbound_wr[b] ? wr_line : i_slc_wr_line;
-      o_ram_wdata[b] = inbound_wr[b] ? wr_row : slc_wr_row[b];
+      o_ram_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
+      o_ram_waddr[b] = i_slc_wr_line;
+      o_ram_wdata[b] = slc_wr_row[b];
+      if (inbound_wr[b]) begin
+        o_ram_waddr[b] = wr_line;
+        o_ram_wdata[b] = wr_row;
+      end else if (alu_wr[b]) begin
+        o_ram_waddr[b] = alu_wr_line;
+        o_ram_wdata[b] = alu_wr_row;
+      end
     end
   end
 
@@ -310,9 +397,35 @@ module ehn_databuf
       .o_rpt  (o_err)
   );
 
+  // Count every row read with a corrected error. A line read checks two rows
+  // at once, so the pulses are queued and sent one per cycle.
+  localparam int CE_OWED_W = 4;
+
+  logic [CE_OWED_W-1:0] ce_owed_r;
+  logic [CE_OWED_W:0] ce_owed_sum;
+  logic [CE_OWED_W-1:0] ce_owed_sat;
+  logic ce_pulse_r;
+
+  always_comb begin
+    ce_owed_sum = (CE_OWED_W + 1)'(ce_owed_r) + (CE_OWED_W + 1)'(ce_merge) +
+        (CE_OWED_W + 1)'(ce_alu) + (CE_OWED_W + 1)'(ce_send[0]) + (CE_OWED_W + 1)'(ce_send[1]) +
+        (CE_OWED_W + 1)'(ce_slc[0]) + (CE_OWED_W + 1)'(ce_slc[1]);
+    ce_owed_sat = ce_owed_sum[CE_OWED_W] ? '1 : ce_owed_sum[CE_OWED_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ce_owed_r  <= '0;
+      ce_pulse_r <= 1'b0;
+    end else begin
+      ce_owed_r  <= ce_owed_sat - CE_OWED_W'(ce_owed_sat != '0);
+      ce_pulse_r <= (ce_owed_sat != '0);
+    end
+  end
+
   always_comb begin
     o_ce = '0;
-    o_ce[CE_DB] = ce_merge || ce_send || ce_slc;
+    o_ce[CE_DB] = ce_pulse_r;
   end
 
   assign o_idle = all_free && idle_wr && idle_tx;
@@ -320,11 +433,22 @@ module ehn_databuf
   // Assertions
   a_port_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {send_rd_valid, merge_rd_valid, slc_rd_grant}
+      {send_rd_valid, merge_rd_valid, slc_rd_grant, alu_rd_valid}
   ));
 
+  // An atomic computes on lines that its entry holds until it retires, so the
+  // pool is not idle while the compute runs
+  a_alu_lines_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !idle_alu |-> !all_free);
+
   a_write_shared :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (inbound_wr & slc_wr) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (inbound_wr & slc_wr) == '0 && (inbound_wr & alu_wr) == '0 && (alu_wr & slc_wr) == '0);
+
+  // The lines of an atomic take no inbound data while it computes
+  a_alu_line_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   alu_wr_valid |-> !(wr_valid && wr_line == alu_wr_line));
 
   // A line that the SLC writes takes no inbound data meanwhile
   a_slc_line_alone :

@@ -9,6 +9,7 @@ module ehn_databuf_pool
     // Takes from the tag pipe
     input logic [1:0] i_take_valid,
     input owner_t [1:0] i_take_owner,
+    input logic [1:0] i_take_operand,
     output logic [DB_LINE_W:0] o_free_count,
     output db_line_t [1:0] o_take_line,
 
@@ -29,6 +30,8 @@ module ehn_databuf_pool
     input owner_t i_look_owner,
     output logic o_look_has,
     output db_line_t o_look_line,
+    output logic o_look_operand_has,
+    output db_line_t o_look_operand_line,
 
     output logic o_all_free
 );
@@ -130,6 +133,9 @@ module ehn_databuf_pool
   logic [OWNERS-1:0] owner_has_r;
   db_line_t [OWNERS-1:0] owner_line_r;
   owner_t [DB_LINES-1:0] line_owner_r;
+  logic [TRK_ENTRIES-1:0] operand_has_r;
+  db_line_t [TRK_ENTRIES-1:0] operand_line_r;
+  logic [TRK_ENTRIES-1:0] operand_clear;
 
   logic [FREES-1:0] free_valid;
   db_line_t [FREES-1:0] free_line;
@@ -245,12 +251,19 @@ module ehn_databuf_pool
   // line with the freed one, in parallel with the lookup of the line's
   // owner, rather than after it.
   always_comb begin
-    owner_clear = '0;
+    owner_clear   = '0;
+    operand_clear = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (i_handoff_valid && (32'(line_owner_r[i_handoff_line]) < OWNERS) &&
           (line_owner_r[i_handoff_line] == OWNER_W'(o)) &&
           (owner_line_r[o] == i_handoff_line)) begin
         owner_clear[o] = 1'b1;
+      end
+    end
+    for (int o = 0; o < TRK_ENTRIES; o++) begin
+      if (i_handoff_valid && (line_owner_r[i_handoff_line] == OWNER_W'(o)) &&
+          (operand_line_r[o] == i_handoff_line)) begin
+        operand_clear[o] = 1'b1;
       end
     end
     for (int f = 0; f < FREES; f++) begin
@@ -260,21 +273,36 @@ module ehn_databuf_pool
           owner_clear[o] = 1'b1;
         end
       end
+      for (int o = 0; o < TRK_ENTRIES; o++) begin
+        if (free_valid[f] && (free_owner[f] == OWNER_W'(o)) && (operand_line_r[o] == free_line[f])) begin
+          operand_clear[o] = 1'b1;
+        end
+      end
     end
   end
 
+  // Link each taken line to its owner, as the owner's line or its operand line
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      owner_has_r  <= '0;
+      owner_has_r <= '0;
       owner_line_r <= '0;
       line_owner_r <= '0;
+      operand_has_r <= '0;
+      operand_line_r <= '0;
     end else begin
-      owner_has_r <= owner_has_r & ~owner_clear;
+      owner_has_r   <= owner_has_r & ~owner_clear;
+      operand_has_r <= operand_has_r & ~operand_clear;
       for (int k = 0; k < 2; k++) begin
         for (int o = 0; o < OWNERS; o++) begin
-          if (i_take_valid[k] && i_take_owner[k] == OWNER_W'(o)) begin
+          if (i_take_valid[k] && !i_take_operand[k] && i_take_owner[k] == OWNER_W'(o)) begin
             owner_has_r[o]  <= 1'b1;
             owner_line_r[o] <= take_line_r[k];
+          end
+        end
+        for (int o = 0; o < TRK_ENTRIES; o++) begin
+          if (i_take_valid[k] && i_take_operand[k] && i_take_owner[k] == OWNER_W'(o)) begin
+            operand_has_r[o]  <= 1'b1;
+            operand_line_r[o] <= take_line_r[k];
           end
         end
         if (i_take_valid[k]) begin
@@ -287,12 +315,20 @@ module ehn_databuf_pool
   // Look an owner up by compare, so that no owner code past the last entry
   // indexes the arrays
   always_comb begin
-    o_look_has  = 1'b0;
+    o_look_has = 1'b0;
     o_look_line = '0;
+    o_look_operand_has = 1'b0;
+    o_look_operand_line = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (i_look_owner == OWNER_W'(o)) begin
         o_look_has  = owner_has_r[o];
         o_look_line = owner_line_r[o];
+      end
+    end
+    for (int o = 0; o < TRK_ENTRIES; o++) begin
+      if (i_look_owner == OWNER_W'(o)) begin
+        o_look_operand_has  = operand_has_r[o];
+        o_look_operand_line = operand_line_r[o];
       end
     end
   end
@@ -328,6 +364,14 @@ module ehn_databuf_pool
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (avail_r == '0 || take_onehot_r[0] == (DB_LINES'(1) << take_line_r[0])) &&
                    (avail_r < 2 || take_onehot_r[1] == (DB_LINES'(1) << take_line_r[1])));
+
+  a_operand_owner :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_take_valid[0] && i_take_operand[0] |-> 32'(i_take_owner[0]) < TRK_ENTRIES);
+
+  a_operand_owner_1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_take_valid[1] && i_take_operand[1] |-> 32'(i_take_owner[1]) < TRK_ENTRIES);
 
   a_look_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(i_look_owner) < OWNERS);

@@ -30,11 +30,12 @@ module ehn_databuf_slc
 
     // Line state
     input logic [DB_LINES-1:0][1:0] i_beat_any,
+    input logic [DB_LINES-1:0][1:0] i_beat_derr,
     input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
 
     output logic o_err_valid,
     output err_rpt_t o_err,
-    output logic o_ce
+    output logic [1:0] o_ce
 );
 
   localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
@@ -59,15 +60,18 @@ module ehn_databuf_slc
   logic ram_valid_r;
   db_line_t ram_line_r;
   logic [1:0] ram_any_r;
+  logic [1:0] ram_derr_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ram_valid_r <= 1'b0;
       ram_any_r   <= '0;
+      ram_derr_r  <= '0;
     end else begin
       ram_valid_r <= o_grant;
       if (o_grant) begin
-        ram_any_r <= i_beat_any[i_rd_line];
+        ram_any_r  <= i_beat_any[i_rd_line];
+        ram_derr_r <= i_beat_derr[i_rd_line];
       end
     end
   end
@@ -113,6 +117,7 @@ module ehn_databuf_slc
   logic rd_valid_r;
   db_line_t rd_line_r;
   logic [1:0] rd_any_r;
+  logic [1:0] rd_derr_r;
   logic [1:0][GRANS_PER_BEAT-1:0][GRAN_W-1:0] rd_data_r;
   logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] rd_syndrome_r;
   db_meta_t [1:0] rd_meta_r;
@@ -122,10 +127,12 @@ module ehn_databuf_slc
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
       rd_any_r   <= '0;
+      rd_derr_r  <= '0;
     end else begin
       rd_valid_r <= ram_valid_r;
       if (ram_valid_r) begin
-        rd_any_r <= ram_any_r;
+        rd_any_r  <= ram_any_r;
+        rd_derr_r <= ram_derr_r;
       end
     end
   end
@@ -185,19 +192,20 @@ module ehn_databuf_slc
     assign dec_meta_syndrome[b] = rd_meta_syndrome_r[b];
   end
 
-  // Poison bad granules. A bad meta word poisons the whole beat and sets
-  // every byte enable. A beat never written reads as no bytes.
+  // Poison bad granules, and every granule of a beat that arrived with DERR and
+  // no poison bits. A bad meta word poisons the whole beat and sets every byte
+  // enable. A beat never written reads as no bytes.
   logic [1:0][GRANS_PER_BEAT-1:0] bad;
-  logic any_single;
+  logic [1:0] beat_single;
 
   always_comb begin
-    any_single = 1'b0;
     for (int b = 0; b < 2; b++) begin
       bad[b] = rd_any_r[b] ? (dec_double[b] | {GRANS_PER_BEAT{dec_meta_double[b]}}) : '0;
-      any_single = any_single || (rd_any_r[b] && ((dec_single[b] != '0) || dec_meta_single[b]));
+      beat_single[b] = rd_any_r[b] && ((dec_single[b] != '0) || dec_meta_single[b]);
       for (int g = 0; g < GRANS_PER_BEAT; g++) begin
-        o_rd_data.data[b*GRANS_PER_BEAT+g]   = dec_data[b][g];
-        o_rd_data.poison[b*GRANS_PER_BEAT+g] = bad[b][g] || (rd_any_r[b] && dec_meta[b].poison[g]);
+        o_rd_data.data[b*GRANS_PER_BEAT+g] = dec_data[b][g];
+        o_rd_data.poison[b*GRANS_PER_BEAT+g] = bad[b][g] ||
+            (rd_any_r[b] && (dec_meta[b].poison[g] || rd_derr_r[b]));
       end
       if (!rd_any_r[b]) begin
         o_rd_data.be[b*BE_W+:BE_W] = '0;
@@ -211,7 +219,7 @@ module ehn_databuf_slc
 
   // Report from registers a cycle after the check
   logic check_valid_r;
-  logic ce_r;
+  logic [1:0] ce_r;
   logic [1:0][GRANS_PER_BEAT-1:0] check_bad_r;
   logic [7:0] check_syndrome_r;
   db_line_t check_line_r;
@@ -234,10 +242,10 @@ module ehn_databuf_slc
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
-      ce_r <= 1'b0;
+      ce_r <= '0;
     end else begin
       check_valid_r <= rd_valid_r && (bad != '0);
-      ce_r <= rd_valid_r && any_single;
+      ce_r <= rd_valid_r ? beat_single : '0;
     end
   end
 

@@ -28,6 +28,7 @@ module ehn_databuf_tx
 
     // Line state
     input logic [DB_LINES-1:0][1:0] i_beat_any,
+    input logic [DB_LINES-1:0][1:0] i_beat_derr,
     input logic [DB_LINES-1:0][1:0] i_line_err,
     input logic [DB_LINES-1:0] i_line_fence,
 
@@ -43,7 +44,7 @@ module ehn_databuf_tx
     // Errors
     output logic o_err_valid,
     output err_rpt_t o_err,
-    output logic o_ce,
+    output logic [1:0] o_ce,
 
     output logic o_idle
 );
@@ -85,6 +86,7 @@ module ehn_databuf_tx
   logic rd_port_r;
   db_send_t rd_send_r;
   logic [1:0] rd_any_r;
+  logic [1:0] rd_derr_r;
   logic [1:0] rd_line_err_r;
   logic rd_line_fence_r;
 
@@ -135,6 +137,7 @@ module ehn_databuf_tx
       rd_port_r <= accept_m;
       rd_send_r <= send;
       rd_any_r <= i_beat_any[send.line];
+      rd_derr_r <= i_beat_derr[send.line];
       rd_line_err_r <= i_line_err[send.line];
       rd_line_fence_r <= i_line_fence[send.line];
     end
@@ -185,7 +188,7 @@ module ehn_databuf_tx
   // check off the RAM read path.
   logic [1:0] present;
   logic [1:0] meta_bad;
-  logic any_single;
+  logic [1:0] beat_single;
   logic [1:0] base_err;
   slot_t fill;
 
@@ -194,8 +197,9 @@ module ehn_databuf_tx
       present[b]  = rd_any_r[b] && !rd_send_r.zero;
       meta_bad[b] = present[b] && dec_meta_double[b];
     end
-    any_single = (present[0] && ((dec_single[0] != '0) || dec_meta_single[0])) ||
-        (present[1] && ((dec_single[1] != '0) || dec_meta_single[1]));
+    for (int b = 0; b < 2; b++) begin
+      beat_single[b] = present[b] && ((dec_single[b] != '0) || dec_meta_single[b]);
+    end
 
     fill.port = rd_port_r;
     fill.tag = rd_send_r.tag;
@@ -211,6 +215,12 @@ module ehn_databuf_tx
       // Poison every granule of data that the send itself marks DERR, such as memory data
       // read in a fenced SLC set, which may be stale
       if (present[b] && (rd_send_r.resp_err == RESP_ERR_DERR)) begin
+        fill.beat[b].poison = '1;
+      end
+
+      // Poison a beat that arrived with DERR and no poison bits on its way to
+      // memory, which keeps no response code. A requester gets the beat as it came.
+      if (present[b] && rd_derr_r[b] && (rd_port_r == PORT_MEM)) begin
         fill.beat[b].poison = '1;
       end
 
@@ -250,7 +260,7 @@ module ehn_databuf_tx
   // Register the check results and report errors from them a cycle after the
   // read, which keeps the error record off the RAM read path
   logic check_valid_r;
-  logic check_ce_r;
+  logic [1:0] check_ce_r;
   logic [1:0][GRANS_PER_BEAT-1:0] check_double_r;
   logic [1:0] check_meta_bad_r;
   logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] check_syndrome_r;
@@ -261,10 +271,10 @@ module ehn_databuf_tx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
-      check_ce_r <= 1'b0;
+      check_ce_r <= '0;
     end else begin
       check_valid_r <= rd_valid_r;
-      check_ce_r <= rd_valid_r && any_single;
+      check_ce_r <= rd_valid_r ? beat_single : '0;
     end
   end
 

@@ -14,6 +14,8 @@ module ehn_databuf_wr
     output owner_t o_look_owner,
     input logic i_look_has,
     input db_line_t i_look_line,
+    input logic i_look_operand_has,
+    input db_line_t i_look_operand_line,
 
     // Lines taken this cycle
     input logic [1:0] i_take_valid,
@@ -24,9 +26,15 @@ module ehn_databuf_wr
     input logic [1:0] i_slc_wr_valid,
     input db_line_t i_slc_wr_line,
 
+    // Beat written whole by the atomic compute
+    input logic i_alu_wr_valid,
+    input logic i_alu_wr_beat,
+    input db_line_t i_alu_wr_line,
+
     // Line state for sends
     output logic [DB_LINES-1:0][1:0] o_beat_any,
     output logic [DB_LINES-1:0][1:0] o_line_err,
+    output logic [DB_LINES-1:0][1:0] o_beat_derr,
 
     // RAM read for merges, which outranks sends
     output logic o_rd_valid,
@@ -69,6 +77,7 @@ module ehn_databuf_wr
   typedef struct packed {
     logic route;
     logic has;
+    logic operand;
     owner_t owner;
     db_line_t line;
     logic beat;
@@ -158,6 +167,11 @@ module ehn_databuf_wr
   logic [DB_LINES-1:0][1:0] any_r;
   logic [DB_LINES-1:0][1:0] all_r;
   logic [DB_LINES-1:0][1:0] err_r;
+  // Beats that arrived with DERR and no poison bits, and lines where a DERR
+  // beat did carry poison bits. A sender that marks its bad granules may send
+  // DERR on a clean beat of the same line, so such a beat is taken as clean.
+  logic [DB_LINES-1:0][1:0] derr_bare_r;
+  logic [DB_LINES-1:0] derr_marked_r;
   // Beat parity per owner and message class, so that memory data, snoop data
   // and write data to one owner may interleave
   localparam int CLASS_SNOOP = 0;
@@ -180,8 +194,12 @@ module ehn_databuf_wr
     end
   end
 
-  // Route by TxnID and find the owner's line (stage A)
+  // Route by TxnID and find the owner's line (stage A). Write data to an owner
+  // with an operand line goes there.
+  logic look_operand;
+
   assign o_look_owner = (i_dat.txn_id < OWNER_LIMIT) ? OWNER_W'(i_dat.txn_id) : '0;
+  assign look_operand = i_look_operand_has && (i_dat.opcode == DAT_NON_COPY_BACK_WR_DATA);
 
   // Routing and link fields of the flit are not needed past this point
   /* verilator lint_off UNUSEDSIGNAL */
@@ -192,9 +210,10 @@ module ehn_databuf_wr
 
   always_comb begin
     a_nxt.route = (i_dat.txn_id < OWNER_LIMIT);
-    a_nxt.has = i_look_has;
+    a_nxt.has = i_look_has || look_operand;
+    a_nxt.operand = look_operand;
     a_nxt.owner = o_look_owner;
-    a_nxt.line = i_look_line;
+    a_nxt.line = look_operand ? i_look_operand_line : i_look_line;
     a_nxt.beat = i_dat.data_id;
     a_nxt.opcode = i_dat.opcode;
     a_nxt.resp = i_dat.resp;
@@ -238,13 +257,19 @@ module ehn_databuf_wr
     b_nxt.resp = a_r.resp;
     b_nxt.src_id = a_r.src_id;
     b_nxt.resp_err = a_r.resp_err;
-    b_nxt.last = a_beat_odd[b_class];
+    b_nxt.last = a_r.operand || a_beat_odd[b_class];
     b_nxt.poison = a_r.poison;
     b_nxt.mask = b_mask;
     b_nxt.data = a_r.data;
   end
 
-  assign o_rd_valid = a_valid_r && b_nxt.rmw;
+  // Skip the RAM read when stage D will take the old row from a write register.
+  // The read would be thrown away, and an error found in it would go uncounted.
+  logic bypass_soon;
+
+  assign bypass_soon = (b_valid_r && b_r.write && (b_r.line == a_r.line) && (b_r.beat == a_r.beat)) ||
+      (c_valid_r && c_r.write && (c_r.line == a_r.line) && (c_r.beat == a_r.beat));
+  assign o_rd_valid = a_valid_r && b_nxt.rmw && !bypass_soon;
   assign o_rd_beat = a_r.beat;
   assign o_rd_line = a_r.line;
 
@@ -264,11 +289,19 @@ module ehn_databuf_wr
       any_r <= '0;
       all_r <= '0;
       err_r <= '0;
+      derr_bare_r <= '0;
+      derr_marked_r <= '0;
       beat_odd_r <= '0;
     end else begin
       if (a_valid_r && b_keep) begin
         if (!b_noop) begin
           any_r[a_r.line][a_r.beat] <= 1'b1;
+        end
+        if (!b_noop && (a_r.resp_err == RESP_ERR_DERR) && (a_r.poison == '0)) begin
+          derr_bare_r[a_r.line][a_r.beat] <= 1'b1;
+        end
+        if (!b_noop && (a_r.resp_err == RESP_ERR_DERR) && (a_r.poison != '0)) begin
+          derr_marked_r[a_r.line] <= 1'b1;
         end
         if (!b_noop && (b_mask == '1)) begin
           all_r[a_r.line][a_r.beat] <= 1'b1;
@@ -278,7 +311,7 @@ module ehn_databuf_wr
         end
       end
       for (int o = 0; o < OWNERS; o++) begin
-        if (a_valid_r && a_r.route && a_r.owner == OWNER_W'(o)) begin
+        if (a_valid_r && a_r.route && !a_r.operand && a_r.owner == OWNER_W'(o)) begin
           beat_odd_r[o][b_class] <= !a_beat_odd[b_class];
         end
       end
@@ -286,13 +319,20 @@ module ehn_databuf_wr
         if (i_slc_wr_valid[b]) begin
           any_r[i_slc_wr_line][b] <= 1'b1;
           all_r[i_slc_wr_line][b] <= 1'b1;
+          derr_bare_r[i_slc_wr_line][b] <= 1'b0;
         end
+      end
+      if (i_alu_wr_valid) begin
+        any_r[i_alu_wr_line][i_alu_wr_beat] <= 1'b1;
+        all_r[i_alu_wr_line][i_alu_wr_beat] <= 1'b1;
       end
       for (int k = 0; k < 2; k++) begin
         if (i_take_valid[k]) begin
           any_r[i_take_line[k]] <= '0;
           all_r[i_take_line[k]] <= '0;
           err_r[i_take_line[k]] <= '0;
+          derr_bare_r[i_take_line[k]] <= '0;
+          derr_marked_r[i_take_line[k]] <= 1'b0;
           for (int o = 0; o < OWNERS; o++) begin
             if (i_take_owner[k] == OWNER_W'(o)) begin
               beat_odd_r[o] <= '0;
@@ -305,6 +345,11 @@ module ehn_databuf_wr
 
   assign o_beat_any = any_r;
   assign o_line_err = err_r;
+  always_comb begin
+    for (int l = 0; l < DB_LINES; l++) begin
+      o_beat_derr[l] = derr_marked_r[l] ? 2'b00 : derr_bare_r[l];
+    end
+  end
 
   // Check the old row (stage C)
   logic [DB_ROW_W-1:0] rd_row;
@@ -547,6 +592,11 @@ module ehn_databuf_wr
 
   a_read_before_merge :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |=> b_valid_r && b_r.rmw);
+
+  a_read_when_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r && b_nxt.rmw |=> $past(
+      o_rd_valid
+  ) == from_ram);
 
   a_event_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) b_valid_r |=> c_valid_r);

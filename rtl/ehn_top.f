@@ -32,7 +32,11 @@ rtl/ehn_databuf_pool.sv
 rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
+rtl/ehn_databuf_alu.sv
 rtl/ehn_databuf.sv
+rtl/ehn_atomic_mon.sv
+rtl/ehn_atomic_alu.sv
+rtl/ehn_atomic.sv
 rtl/ehn_memif.sv
 rtl/ehn_atomic_mon.sv
 rtl/ehn_atomic_alu.sv

@@ -283,6 +283,22 @@ module ehn_top
   logic msend_ready;
   logic msend_done_valid;
   owner_t msend_done_tag;
+  logic [1:0] db_take_operand;
+
+  // Atomic unit
+  logic alu_cmd_valid;
+  alu_cmd_t alu_cmd;
+  logic alu_cmd_ready;
+  logic alu_done_valid;
+  alu_done_t alu_done;
+  logic alu_req_valid;
+  alu_req_t alu_req;
+  logic alu_rsp_valid;
+  alu_rsp_t alu_rsp;
+  logic monitor_valid;
+  monitor_req_t monitor_req;
+  logic monitor_rsp_valid;
+  monitor_rsp_t monitor_rsp;
 
   // Errors and idle
   logic [ERR_SOURCES-1:0] err_valid;
@@ -742,6 +758,7 @@ module ehn_top
       .o_take_line       (db_take_line),
       .i_take_valid      (db_take_valid),
       .i_take_owner      (db_take_owner),
+      .i_take_operand    (db_take_operand),
       .i_take_addr       (db_take_addr),
       .i_fence_valid     (db_fence_valid),
       .i_fence_line      (db_fence_line),
@@ -779,11 +796,47 @@ module ehn_top
       .o_ram_we          (o_db_we),
       .o_ram_waddr       (o_db_waddr),
       .o_ram_wdata       (o_db_wdata),
+      .i_alu_cmd_valid   (alu_cmd_valid),
+      .i_alu_cmd         (alu_cmd),
+      .o_alu_cmd_ready   (alu_cmd_ready),
+      .o_alu_done_valid  (alu_done_valid),
+      .o_alu_done        (alu_done),
+      .o_alu_valid       (alu_req_valid),
+      .o_alu             (alu_req),
+      .i_alu_valid       (alu_rsp_valid),
+      .i_alu             (alu_rsp),
       .o_err_valid       (err_valid[ERR_SRC_DB]),
       .o_err             (err[ERR_SRC_DB]),
       .o_ce              (ce_db),
       .o_idle            (idle_db)
   );
+
+  // Exclusive monitor and the near-data ALU of the data buffer
+  ehn_atomic u_atomic (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_monitor_valid(monitor_valid),
+      .i_monitor      (monitor_req),
+      .o_monitor_valid(monitor_rsp_valid),
+      .o_monitor      (monitor_rsp),
+      .i_alu_valid    (alu_req_valid),
+      .i_alu          (alu_req),
+      .o_alu_valid    (alu_rsp_valid),
+      .o_alu          (alu_rsp)
+  );
+
+  // Atomic flow ports that the tag pipe and the tracker do not drive or read yet
+  assign db_take_operand = '0;
+  assign alu_cmd_valid = 1'b0;
+  assign alu_cmd = '0;
+  assign monitor_valid = 1'b0;
+  assign monitor_req = '0;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_atomic;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_atomic = ^{alu_cmd_ready, alu_done_valid, alu_done, monitor_rsp_valid, monitor_rsp};
 
   // Memory interface
   ehn_memif u_memif (

@@ -42,6 +42,7 @@ module ehn_databuf_pool_fv
       .i_rst_n         (i_rst_n),
       .i_take_valid    (i_take_valid),
       .i_take_owner    (i_take_owner),
+      .i_take_operand  ('0),
       .o_free_count    (free_count),
       .o_take_line     (take_line),
       .i_trk_free_valid(i_trk_free_valid),
@@ -56,6 +57,8 @@ module ehn_databuf_pool_fv
       .i_look_owner    (i_look_owner),
       .o_look_has      (look_has),
       .o_look_line     (look_line),
+      .o_look_operand_has(),
+      .o_look_operand_line(),
       .o_all_free      (all_free)
   );
 

@@ -51,3 +51,15 @@ formal-atomic:
 	cd dv/unit/atomic && timeout 900 $(SBY) -f -j 1 --prefix $(abspath $(BUILD))/$@/monitor monitor.sby \
 	  > $(abspath $(BUILD))/$@/monitor.log 2>&1 || { tail -n 30 $(abspath $(BUILD))/$@/monitor.log; exit 1; }
 	@grep -a -h "DONE\|summary: Elapsed clock" $(BUILD)/$@/monitor.log | sed 's/^SBY [0-9:]* //'
+
+# Atomic compute in the data buffer, against the ALU's reference model
+ATOMIC_DB_FILES := dv/unit/atomic/files_databuf.f
+
+TESTS += test-atomic-databuf
+
+.PHONY: test-atomic-databuf
+
+test-atomic-databuf:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(ATOMIC_SEED)"
+	$(SIM_RUN) -f $(ATOMIC_DB_FILES) --top tb_atomic_databuf --seed $(ATOMIC_SEED) 2>&1 | tee $(BUILD)/$@/sim.log

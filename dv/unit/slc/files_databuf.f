@@ -1,5 +1,6 @@
 rtl/ehn_pkg.sv
 rtl/ehn_secded_pkg.sv
+rtl/ehn_fifo.sv
 rtl/ehn_err_merge.sv
 rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
@@ -7,5 +8,6 @@ rtl/ehn_databuf_pool.sv
 rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
+rtl/ehn_databuf_alu.sv
 rtl/ehn_databuf.sv
 dv/unit/slc/tb_slc_databuf.sv
