@@ -581,6 +581,7 @@ package ehn_pkg;
     logic got_data;
     logic data_pd;
     db_line_t line;
+    rnf_idx_t owner;  // cache that held the line, for the SLC allocation policy
   } vb_pass_t;
 
   // Exclusive monitor: one slot per logical processor, {RN-F index, LPID[0]}

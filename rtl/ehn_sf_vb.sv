@@ -24,6 +24,9 @@ module ehn_sf_vb
     input logic i_vpass_ready,
     input logic i_done_valid,
     input vb_id_t i_done_idx,
+    input logic i_done_slc,
+    input logic i_slc_done_valid,
+    input slc_ddone_t i_slc_done,
     output logic o_free_valid,
     output db_line_t o_free_line,
     output logic o_abort_valid,
@@ -45,7 +48,8 @@ module ehn_sf_vb
     VB_GATHER = 3'd1,
     VB_PASS   = 3'd2,
     VB_WRITE  = 3'd3,
-    VB_FREE   = 3'd4
+    VB_FREE   = 3'd4,
+    VB_SLC    = 3'd5
   } vb_phase_e;
 
   typedef logic [VB_ENTRIES-1:0] vb_mask_t;
@@ -180,6 +184,7 @@ module ehn_sf_vb
     o_vpass.got_data = 1'b1;
     o_vpass.data_pd = data_pd_r[pass_idx];
     o_vpass.line = line_r[pass_idx];
+    o_vpass.owner = owner_r[pass_idx];
   end
 
   always_ff @(posedge i_clk) begin
@@ -221,6 +226,24 @@ module ehn_sf_vb
 
   // Free one clean entry's line per cycle
   assign free_idx = first_index(free_want);
+
+  // Find the entry whose line the SLC has now written. The line is named by
+  // its data-buffer line, which only that entry holds.
+  vb_mask_t slc_hit;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_slc_done;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign unused_slc_done = ^{i_slc_done.trk, i_slc_done.set, i_slc_done.way, i_slc_done.addr,
+                             i_slc_done.bad, i_slc_done.corrected};
+
+  always_comb begin
+    for (int i = 0; i < VB_ENTRIES; i++) begin
+      slc_hit[i] = i_slc_done_valid && (i_slc_done.op == SLC_DCMD_WRITE) && !i_slc_done.trk_valid &&
+          valid_r[i] && (phase_r[i] == VB_SLC) && (i_slc_done.line == line_r[i]);
+    end
+  end
 
   // Watchdog tick every 256 cycles
   assign tick = &tick_count_r;
@@ -285,9 +308,19 @@ module ehn_sf_vb
       absorbed_nxt[{alt_r[absorb_idx], absorb_idx}] = 1'b1;
     end
 
-    if (i_done_valid) begin
+    // A victim pass that wrote the line into the SLC keeps the entry and its
+    // line until the SLC has read the line, then frees both as a clean entry
+    if (i_done_valid && i_done_slc) begin
+      phase_nxt[i_done_idx] = VB_SLC;
+    end else if (i_done_valid) begin
       valid_nxt[i_done_idx] = 1'b0;
       freed_nxt[i_done_idx] = 1'b1;
+    end
+
+    for (int i = 0; i < VB_ENTRIES; i++) begin
+      if (slc_hit[i]) begin
+        phase_nxt[i] = VB_FREE;
+      end
     end
 
     if (|free_want) begin
@@ -457,13 +490,16 @@ module ehn_sf_vb
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    absorb_wr_r |-> valid_r[absorb_entry_r] && phase_r[absorb_entry_r] == VB_FREE);
 
+  a_slc_done_one :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(slc_hit));
+
   a_no_free_and_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_done_valid && (|free_want) |-> i_done_idx != free_idx);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_alloc_valid, i_snp_ready, i_snp_done_valid, i_vpass_ready, i_done_valid}
+      {i_alloc_valid, i_snp_ready, i_snp_done_valid, i_vpass_ready, i_done_valid, i_slc_done_valid}
   ));
 
 endmodule

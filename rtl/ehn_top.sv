@@ -180,6 +180,7 @@ module ehn_top
   logic vpass_ready;
   logic vb_done_valid;
   vb_id_t vb_done_idx;
+  logic vb_done_slc;
 
   // Tag pipe and snoop filter arrays
   logic sf_rd_valid;
@@ -632,6 +633,9 @@ module ehn_top
       .i_vpass_ready   (vpass_ready),
       .i_vb_done_valid (vb_done_valid),
       .i_vb_done_idx   (vb_done_idx),
+      .i_vb_done_slc   (vb_done_slc),
+      .i_slc_done_valid(slc_ddone_valid),
+      .i_slc_done      (slc_ddone),
       .o_free_valid    (vb_free_valid),
       .o_free_line     (vb_free_line),
       .o_abort_valid   (snp_abort_valid),
@@ -825,8 +829,10 @@ module ehn_top
       .o_alu          (alu_rsp)
   );
 
-  // Atomic flow ports that the tag pipe and the tracker do not drive or read yet
+  // Atomic flow ports that the tag pipe and the tracker do not drive or read yet,
+  // and the victim pass that writes back-invalidation data into the SLC
   assign db_take_operand = '0;
+  assign vb_done_slc = 1'b0;
   assign alu_cmd_valid = 1'b0;
   assign alu_cmd = '0;
   assign monitor_valid = 1'b0;

@@ -73,6 +73,9 @@ module tb_vb;
       .i_vpass_ready   (vpass_ready),
       .i_done_valid    (pass_done_valid),
       .i_done_idx      (pass_done_idx),
+      .i_done_slc      (pass_done_slc),
+      .i_slc_done_valid(slc_done_valid),
+      .i_slc_done      (slc_done),
       .o_free_valid    (free_valid),
       .o_free_line     (free_line),
       .o_abort_valid   (abort_valid),
@@ -168,15 +171,22 @@ module tb_vb;
     end
   end
 
-  // Take every victim pass and finish it a few cycles later
+  // Take every victim pass and finish it a few cycles later, writing the line
+  // into the SLC while pass_to_slc is set
   int pass_due[$];
   vb_id_t pass_index[$];
+  logic pass_done_slc;
+  logic pass_to_slc;
+  logic slc_done_valid;
+  slc_ddone_t slc_done;
 
   always @(posedge clk) begin
     pass_done_valid <= 1'b0;
+    pass_done_slc   <= 1'b0;
     if (rst_n && pass_due.size() > 0 && pass_due[0] <= cycle) begin
       void'(pass_due.pop_front());
       pass_done_valid <= 1'b1;
+      pass_done_slc   <= pass_to_slc;
       pass_done_idx   <= pass_index.pop_front();
     end
     if (rst_n && vpass_valid && vpass_ready) begin
@@ -305,6 +315,9 @@ module tb_vb;
     vpass_ready = 1'b1;
     pass_done_valid = 1'b0;
     pass_done_idx = '0;
+    pass_to_slc = 1'b0;
+    slc_done_valid = 1'b0;
+    slc_done = '0;
     absorb_clear = 1'b0;
     txsnp_ready = 1'b1;
     rsp_valid = 1'b0;
@@ -408,6 +421,39 @@ module tb_vb;
     end
     for (int i = 1; i < VB_ENTRIES; i++) wait_free(i, 200);
     vb_errs.delete();
+
+    // Dirty data written into the SLC keeps the entry and its line until the
+    // SLC reports the write
+    $display("tb_vb: dirty back-invalidation written into the SLC");
+    pass_to_slc = 1'b1;
+    prior = passes;
+    put_victim(42'h600, 32'h0000_0004, 6'd60, e0);
+    wait_flit(2, id_a);
+    answer_dirty(id_a, 2);
+    repeat (20) @(posedge clk);
+    check(passes == prior + 1, "no victim pass for the dirty data");
+    check(vb_valid[e0], "entry freed before the SLC wrote its line");
+    check(!line_freed(6'd60), "line freed before the SLC wrote it");
+    @(negedge clk);
+    slc_done_valid = 1'b1;
+    slc_done = '0;
+    slc_done.op = SLC_DCMD_READ;
+    slc_done.line = 6'd60;
+    @(negedge clk);
+    slc_done.op = SLC_DCMD_WRITE;
+    slc_done.trk_valid = 1'b1;
+    @(negedge clk);
+    slc_done_valid = 1'b0;
+    repeat (4) @(posedge clk);
+    check(vb_valid[e0], "entry freed by another SLC access to its line number");
+    @(negedge clk);
+    slc_done_valid = 1'b1;
+    slc_done.trk_valid = 1'b0;
+    @(negedge clk);
+    slc_done_valid = 1'b0;
+    wait_free(e0, 20);
+    check(line_freed(6'd60), "line not freed after the SLC wrote it");
+    pass_to_slc = 1'b0;
 
     repeat (10) @(posedge clk);
     check(vb_idle && snp_idle, "not idle at the end");
