@@ -38,8 +38,5 @@ rtl/ehn_atomic_mon.sv
 rtl/ehn_atomic_alu.sv
 rtl/ehn_atomic.sv
 rtl/ehn_memif.sv
-rtl/ehn_atomic_mon.sv
-rtl/ehn_atomic_alu.sv
-rtl/ehn_atomic.sv
 rtl/ehn_ras_csr.sv
 rtl/ehn_top.sv

@@ -248,23 +248,13 @@ module ehn_top
   logic mem_done_valid;
   trk_id_t mem_done_trk;
 
-  // Exclusive monitor and atomic ALU
-  logic monitor_req_valid;
-  monitor_req_t monitor_req;
-  logic monitor_rsp_valid;
-  monitor_rsp_t monitor_rsp;
-  logic alu_cmd_valid;
-  alu_cmd_t alu_cmd;
-  logic alu_rsp_valid;
-  alu_rsp_t alu_rsp;
-
   // Data buffer
   logic [DB_LINE_W:0] db_free_count;
   db_line_t [1:0] db_take_line;
   logic [1:0] db_take_valid;
   owner_t [1:0] db_take_owner;
   line_addr_t [1:0] db_take_addr;
-  logic db_take_operand;
+  logic pipe_take_operand;
   logic db_fence_valid;
   db_line_t db_fence_line;
   logic db_freed;
@@ -443,8 +433,8 @@ module ehn_top
       .i_slc_done       (slc_ddone),
       .i_monitor_valid  (monitor_rsp_valid),
       .i_monitor        (monitor_rsp),
-      .i_alu_done_valid (1'b0),
-      .i_alu_done       ('0),
+      .i_alu_done_valid (alu_done_valid),
+      .i_alu_done       (alu_done),
       .o_txrsp_valid    (tx_rsp_valid),
       .o_txrsp          (tx_rsp),
       .i_txrsp_ready    (tx_rsp_ready),
@@ -556,38 +546,22 @@ module ehn_top
       .o_db_take_valid   (db_take_valid),
       .o_db_take_owner   (db_take_owner),
       .o_db_take_addr    (db_take_addr),
-      .o_db_take_operand (db_take_operand),
+      .o_db_take_operand (pipe_take_operand),
       .o_db_fence_valid  (db_fence_valid),
       .o_db_fence_line   (db_fence_line),
       .o_err_valid       (err_valid[ERR_SRC_PLRU]),
       .o_err             (err[ERR_SRC_PLRU]),
-      .o_monitor_valid   (monitor_req_valid),
+      .o_monitor_valid   (monitor_valid),
       .o_monitor         (monitor_req),
       .o_alu_cmd_valid   (alu_cmd_valid),
       .o_alu_cmd         (alu_cmd),
-      .i_alu_cmd_ready   (1'b1),
+      .i_alu_cmd_ready   (alu_cmd_ready),
       .o_ce              (ce_tagpipe),
       .o_idle            (idle_tagpipe)
   );
 
-  // Exclusive monitor and atomic ALU
-  ehn_atomic u_atomic (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_monitor_valid(monitor_req_valid),
-      .i_monitor      (monitor_req),
-      .o_monitor_valid(monitor_rsp_valid),
-      .o_monitor      (monitor_rsp),
-      .i_alu_valid    (1'b0),
-      .i_alu          ('0),
-      .o_alu_valid    (alu_rsp_valid),
-      .o_alu          (alu_rsp)
-  );
-
-  // The tracker takes the monitor's answer, and the data buffer the operand line and
-  // the compute, once their ports exist
-  logic unused_atomic;
-  assign unused_atomic = ^{db_take_operand, alu_cmd_valid, alu_cmd, alu_rsp_valid, alu_rsp};
+  // The tag pipe's operand line is always the second line taken
+  assign db_take_operand = {pipe_take_operand, 1'b0};
 
   // Snoop filter arrays and victim buffer
   ehn_sf #(
@@ -829,20 +803,8 @@ module ehn_top
       .o_alu          (alu_rsp)
   );
 
-  // Atomic flow ports that the tag pipe and the tracker do not drive or read yet,
-  // and the victim pass that writes back-invalidation data into the SLC
-  assign db_take_operand = '0;
+  // Back-invalidation data is not yet written into the SLC
   assign vb_done_slc = 1'b0;
-  assign alu_cmd_valid = 1'b0;
-  assign alu_cmd = '0;
-  assign monitor_valid = 1'b0;
-  assign monitor_req = '0;
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_atomic;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  assign unused_atomic = ^{alu_cmd_ready, alu_done_valid, alu_done, monitor_rsp_valid, monitor_rsp};
 
   // Memory interface
   ehn_memif u_memif (
