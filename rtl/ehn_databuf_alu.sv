@@ -87,7 +87,7 @@ module ehn_databuf_alu
   ) u_queue (
       .i_clk       (i_clk),
       .i_rst_n     (i_rst_n),
-      .i_push_valid(i_cmd_valid),
+      .i_push_valid(i_cmd_valid && o_cmd_ready),
       .o_push_ready(o_cmd_ready),
       .i_push_data (i_cmd),
       .o_pop_valid (queue_valid),
