@@ -186,7 +186,9 @@ module ehn_tracker
   assign alloc_ok   = (i_alloc.err == REQ_ERR_NONE);
   assign alloc_line = line_of(i_alloc.addr);
 
-  // Compare the new line against every chain tail and every victim entry
+  // Compare the new line against every chain tail and every victim entry. The
+  // registered results already leave out a line that is absorbed, to keep that
+  // compare off the new entry's link and issue in the next cycle.
   logic new_valid_r;
   trk_id_t new_id_r;
   line_addr_t new_line_r;
@@ -194,6 +196,8 @@ module ehn_tracker
   logic new_vb_hit_r;
   vb_id_t new_vb_idx_r;
   logic new_absorb_r;
+  logic new_free_r;
+  logic absorb_hit;
   pass_req_t fresh_r;
   entry_vec_t line_eq;
   entry_vec_t tail_hit;
@@ -212,6 +216,7 @@ module ehn_tracker
     end else begin
       match_nxt = tail_hit;
     end
+    absorb_hit = ((absorbing & line_eq) != '0);
     vb_hit_idx = '0;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_hit[v] = i_vb_valid[v] && !i_vb_freed[v] && (i_vb_addr[v] == alloc_line);
@@ -247,11 +252,13 @@ module ehn_tracker
       new_match_r  <= '0;
       new_vb_hit_r <= 1'b0;
       new_absorb_r <= 1'b0;
+      new_free_r   <= 1'b0;
     end else begin
       new_valid_r  <= i_alloc_valid && alloc_ok;
-      new_match_r  <= (i_alloc_valid && alloc_ok) ? match_nxt : '0;
+      new_match_r  <= (i_alloc_valid && alloc_ok && !absorb_hit) ? match_nxt : '0;
       new_vb_hit_r <= i_alloc_valid && alloc_ok && (|vb_hit);
-      new_absorb_r <= i_alloc_valid && alloc_ok && ((absorbing & line_eq) != '0);
+      new_absorb_r <= i_alloc_valid && alloc_ok && absorb_hit;
+      new_free_r   <= i_alloc_valid && alloc_ok && !(|vb_hit) && !absorb_hit;
     end
   end
 
@@ -271,10 +278,10 @@ module ehn_tracker
   logic new_vb_wait;
   logic new_go;
 
-  assign pred = (new_valid_r && !new_absorb_r) ? (new_match_r & ~retire_sel) : '0;
+  assign pred = new_match_r & ~retire_sel;
   assign new_link = |pred;
   assign new_vb_wait = new_vb_hit_r;
-  assign new_go = new_valid_r && !new_link && !new_vb_wait && !new_absorb_r;
+  assign new_go = new_free_r && !new_link;
   assign set_next = pred;
 
   // Request and result passes
