@@ -44,7 +44,9 @@ module ehn_slc_tag
 
   logic rd_valid_s2_r;
   logic [SLC_SET_W-1:0] set_s2_r;
-  logic [TAG_BANKS-1:0] bank_hot_s2_r;
+  // One copy of the bank select for each way, kept apart so that each drives
+  // only its own way's select
+  (* keep *) logic [WAYS-1:0][TAG_BANKS-1:0] bank_hot_s2_r;
   tag_word_row_t words_s2;
   tag_check_t [WAYS-1:0] syndrome_s2;
   logic [WAYS-1:0][SLC_TAG_ENTRY_W-1:0] flip_s2;
@@ -119,8 +121,10 @@ module ehn_slc_tag
   always_ff @(posedge i_clk) begin
     if (i_rd_valid) begin
       set_s2_r <= rd_set;
-      for (int bank = 0; bank < TAG_BANKS; bank++) begin
-        bank_hot_s2_r[bank] <= (rd_set[BANK_W-1:0] == BANK_W'(bank));
+      for (int way = 0; way < WAYS; way++) begin
+        for (int bank = 0; bank < TAG_BANKS; bank++) begin
+          bank_hot_s2_r[way][bank] <= (rd_set[BANK_W-1:0] == BANK_W'(bank));
+        end
       end
     end
   end
@@ -129,8 +133,12 @@ module ehn_slc_tag
   // registers with no decode ahead of its wide fanout
   always_comb begin
     words_s2 = '0;
-    for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      words_s2 = words_s2 | (i_ram_rdata[bank] & {SLC_TAG_ROW_W{bank_hot_s2_r[bank]}});
+    for (int way = 0; way < WAYS; way++) begin
+      for (int bank = 0; bank < TAG_BANKS; bank++) begin
+        words_s2[way] = words_s2[way] |
+            (i_ram_rdata[bank][way*SLC_TAG_WAY_W+:SLC_TAG_WAY_W] &
+             {SLC_TAG_WAY_W{bank_hot_s2_r[way][bank]}});
+      end
     end
   end
 
@@ -242,10 +250,13 @@ module ehn_slc_tag
   a_ram_single_port :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
 
-  a_bank_hot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_valid_s2_r |-> $onehot(
-      bank_hot_s2_r
-  ));
+  for (genvar way = 0; way < WAYS; way++) begin : g_bank_hot
+    a_bank_hot :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rd_valid_s2_r |-> bank_hot_s2_r[way] == bank_hot_s2_r[0] && $onehot(
+        bank_hot_s2_r[way]
+    ));
+  end
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
