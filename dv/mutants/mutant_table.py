@@ -32,3 +32,15 @@ def read(path):
 def write(path, header, rows):
     lines = header + ["\t".join(COLUMNS)] + ["\t".join(row[name] for name in COLUMNS) for row in rows]
     pathlib.Path(path).write_text("\n".join(lines) + "\n")
+
+
+# Replace the row's line, found exactly once by its text, keeping its indentation.
+# Returns the new text, or the verdict gone or no-build.
+def mutate(row, text):
+    lines = text.split("\n")
+    hits = [n for n, line in enumerate(lines) if line.strip() == row["old"]]
+    if len(hits) != 1:
+        return "gone" if not hits else "no-build"
+    line = lines[hits[0]]
+    lines[hits[0]] = line[: len(line) - len(line.lstrip())] + row["new"]
+    return "\n".join(lines)

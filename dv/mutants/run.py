@@ -52,16 +52,13 @@ def copy(tree):
             shutil.copy2(ROOT / name, tree / name)
 
 
-# Replace the row's line, found exactly once by its text, keeping its indentation
+# Apply the row to its file in the copy
 def apply(row, tree):
     path = tree / row["file"]
-    lines = path.read_text().split("\n")
-    hits = [n for n, line in enumerate(lines) if line.strip() == row["old"]]
-    if len(hits) != 1:
-        return "gone" if not hits else "no-build"
-    line = lines[hits[0]]
-    lines[hits[0]] = line[: len(line) - len(line.lstrip())] + row["new"]
-    path.write_text("\n".join(lines))
+    text = mutant_table.mutate(row, path.read_text())
+    if text in ("gone", "no-build"):
+        return text
+    path.write_text(text)
     return None
 
 
