@@ -5,10 +5,13 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_UNITS := fifo rr_arb databuf_pool memif ingress
 
+# Equivalence proofs of surviving mutants, each against a copy of the RTL with the row applied
+FORMAL_MUTANTS := m15 m29
+
 # Hard limit for one proof file, in seconds; each .sby sets its own timeout too
 FORMAL_TIMEOUT ?= 1200
 
-FORMAL_PROVE := $(FORMAL_UNITS:%=formal-prove-%)
+FORMAL_PROVE := $(FORMAL_UNITS:%=formal-prove-%) $(FORMAL_MUTANTS:%=formal-prove-mutant_%)
 FORMAL_SIM := $(FORMAL_UNITS:%=formal-sim-%)
 
 .PHONY: formal $(FORMAL_PROVE) $(FORMAL_SIM)
