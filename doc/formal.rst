@@ -21,7 +21,9 @@ Running
 ``make formal`` runs every proof and every simulation. ``make formal-prove-<unit>`` and
 ``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. Each proof file runs
 its tasks on one core. The whole target took 88 seconds with ``-j3``. The exclusive monitor's proof is run
-by ``make formal-atomic`` from ``dv/unit/atomic``, which ``make formal`` includes.
+by ``make formal-atomic`` from ``dv/unit/atomic``, which ``make formal`` includes. The equivalence proofs of
+surviving mutants run as ``make formal-prove-mutant_m15`` and ``make formal-prove-mutant_m29``. They have no
+simulation, because their second copy exists only inside the proof.
 
 The target fails when a task fails, when an induction step is not proved (status UNKNOWN), when a cover
 point is not reached, and when a task runs past its timeout (900 seconds in each ``.sby`` file, 1,200
@@ -49,6 +51,10 @@ Wrapper                       Registers read
 ============================  ===========================================================================
 ``ehn_databuf_pool_fv``       ``free_r``, ``owed_r``, ``count_r``, ``take_onehot_r``, ``owner_has_r``,
                               ``owner_line_r``, ``line_owner_r``
+``ehn_sf_vb_m15_fv``          every register of both copies of ``ehn_sf_vb``
+``ehn_tracker_m29_fv``        ``txrsp_valid_r``, ``txrsp_trk_r``, ``txrsp_id_r``, ``rsp_load_en``,
+                              ``pick_ingress``, ``rsp_any`` and each entry's ``rsp_busy_r``, read by
+                              hierarchical name; ``rsp_want`` and ``alloc_en`` are made cut points
 ============================  ===========================================================================
 
 Results
@@ -94,7 +100,17 @@ Unit                    Size                      Property                      
 ``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   6 s
                                                   model of the slots says its slot holds the line
 ``ehn_atomic_mon``      64 slots, two lines       as above                                            bounded, depth 8    16 s
+``ehn_sf_vb``           full, two copies          mutant M15 matches the RTL at every output (each    unbounded           15 s
+                                                  payload under its valid) and in every register      (k-induction,
+                                                                                                      depth 1)
+``ehn_tracker``         full, response requests   mutant M29 leaves every register of the RTL         unbounded           56 s
+                        and allocations free      unchanged: the extra ``rsp_done`` reaches only an   (k-induction,
+                                                  entry whose ``rsp_busy_r`` is clear                 depth 1)
 ======================  ========================  ==================================================  ==================  =====
+
+The two mutant proofs are described with their rows in the mutant documentation. Their times are processor
+times, as the wall-clock time depended on the load of the machine. Each also has a cover task that reaches
+a cycle in which the two copies differ inside (step 1 for M15, step 2 for M29).
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both

@@ -164,8 +164,70 @@ Survivors
 A surviving mutant is closed in one of three ways:
 
 1. A new or stronger test kills it. The row's test column names that test, and its status becomes ``killed``.
-2. It is proved equivalent to the RTL with eqy or mcy. The row becomes ``equivalent``, and note names the
-   proof and where it is kept.
+2. It is proved equivalent to the RTL. The row becomes ``equivalent``, and note names the proof and where it
+   is kept. Where the two copies agree only from reset, which eqy cannot assume, the proof is a SymbiYosys
+   miter under ``dv/formal``, run by ``make formal``.
 3. It is waived, with its reason in note. At most two rows in the table may be waived.
 
 Waived and equivalent rows are not run.
+
+A miter proof reads the unchanged file and a copy with the row applied, whose module
+``dv/mutants/mutant_copy.py`` renames with the row's id (``ehn_sf_vb_m15``). The copy is made inside the
+proof's own folder from the committed table, so the proof always checks the row as it stands. Both copies
+start in reset from the same state and get the same inputs. The proof is by k-induction, and it fails when
+the induction is not decided. Each proof also has a cover task that reaches a cycle in which the two
+copies differ inside, which shows that the proof is not vacuous.
+
+M15, victim buffer
+~~~~~~~~~~~~~~~~~~
+
+The row changes the index that ``first_index`` returns for an empty mask from 0 to 7. Every index drawn
+from an empty mask is either unused or read while its valid is low: ``o_alloc_idx`` and ``o_alloc_owner``
+without ``o_avail``, ``o_snp`` without ``o_snp_valid``, ``o_vpass`` without ``o_vpass_valid`` and
+``o_abort_owner`` without ``o_abort_valid``. The consumers read these payloads only under their valid. The
+tag pipe uses the allocation owner only on ``o_vb_alloc_valid`` and asserts that ``i_vb_avail`` is then
+set, and it leaves the allocation index unread. The snoop engine pushes a victim snoop only on its valid,
+the tag pipe starts a victim pass only on its valid, and the snoop gather matches the abort owner only on
+its valid.
+
+``mutant_m15.sby`` proves that every output of the two copies of ``ehn_sf_vb`` matches, each payload while
+its valid is asserted, and that every register matches (the held snoop and pass indices while held, the
+abort owner while valid). The only input rule is the one the tag pipe asserts: allocation only while
+``o_avail`` is set. The induction is decided at depth 1 in about 20 seconds.
+
+M29, tracker
+~~~~~~~~~~~~
+
+The row sets ``txrsp_trk_r`` in two more cases. With no response in either source the slot stays empty and
+the flag is never read. When an ingress response is loaded while an entry also waits, the slot holds the
+ingress flit but is marked as the tracker's, and when it leaves, ``rsp_done`` pulses for the entry named by
+``txrsp_id_r``, the entry the arbiter offered in that cycle. ``rsp_done`` only clears ``rsp_busy_r``, so the
+two copies stay equal as long as that entry never has ``rsp_busy_r`` set at that time.
+
+``mutant_m29.sby`` proves this on the tracker alone, with the mutant's flag computed beside the real one
+from the same signals. It shows that an entry holds ``rsp_busy_r`` only while its own flit is in the slot,
+so the extra pulse always reaches an entry whose flag is already clear, and both copies move to the same
+state in every cycle. The entries' response requests and allocations are cut points, free in every cycle,
+which keeps the model small and only widens what the proof covers. The induction is decided at depth 1.
+The proof reads ``txrsp_valid_r``, ``txrsp_trk_r``, ``txrsp_id_r``, ``rsp_load_en``, ``pick_ingress``,
+``rsp_any``, ``rsp_want`` and ``alloc_en`` of ``ehn_tracker`` and ``rsp_busy_r`` of each entry by name, so a
+rename or a move of these signals makes the proof stop with an error.
+
+M32, ingress
+~~~~~~~~~~~~
+
+M32 survives, and no test in the suite is written to kill it. The row replaces ``recalc || recalc_q_r``
+by ``recalc && recalc_q_r``. The mutant's ``resync`` is therefore low in the first cycle of a drain and in
+the cycle after the drain request clears. In the first cycle it changes nothing, because grants and
+request decisions also wait for ``i_drain_req`` and the decode register is empty. In the cycle after the
+drain, the held ``need`` count is already correct, because the margins are recomputed in every drained
+cycle and a floor write and the write that clears the drain request are at least two cycles apart on APB.
+So the only difference at the ports is that the first PCrdGrant after a drain can be sent one cycle
+earlier, in the first cycle after the drain request clears.
+
+The interface specification (Retry and protocol credits) states which pair gets a grant and in what order,
+not the cycle in which a grant is sent, and the original design itself waits a cycle after the drain. A
+test that kills M32 would have to require the grant in a given cycle, which the specification does not
+support, so none was added. The row stays ``survived`` for the project to decide on: it can either
+specify the grant timing after a drain, which would make a test possible, or accept the row as a known
+survivor in place of a waiver.
