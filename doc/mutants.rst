@@ -176,7 +176,8 @@ A miter proof reads the unchanged file and a copy with the row applied, whose mo
 proof's own folder from the committed table, so the proof always checks the row as it stands. Both copies
 start in reset from the same state and get the same inputs. The proof is by k-induction, and it fails when
 the induction is not decided. Each proof also has a cover task that reaches a cycle in which the two
-copies differ inside, which shows that the proof is not vacuous.
+copies differ inside, which shows that the proof is not vacuous. The M15 miter, run as a bounded check with
+row M16 (which the victim-buffer unit test kills) in place of M15, fails at step 3.
 
 M15, victim buffer
 ~~~~~~~~~~~~~~~~~~
