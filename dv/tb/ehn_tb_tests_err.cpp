@@ -2,7 +2,7 @@
 
 #include <memory>
 
-#include "ehn_tb_steps.h"
+#include "ehn_tb_watchdog.h"
 
 namespace ehn {
 
@@ -611,23 +611,14 @@ struct ErrorModeTest : StepTest {
 };
 
 // Watchdog expiry of each request kind, the absorbing entries, the drain and the absorb clear
-struct WatchdogTest : StepTest {
-  const uint32_t limit = 8;
+struct WatchdogTest : WatchdogStepTest {
   uint64_t read_line = 0, write_line = 0, late_line = 0, dataless_line = 0;
   bool hold_read = true, read_seen = false;
   int late_txn = -1;
   uint64_t issued_at = 0, done_before = 0;
 
   void configure(Config& cfg) override {
-    mixed_weights(cfg);
-    for (int i = 0; i < 60; i++) cfg.footprint.push_back(region_line(cfg, 200 + 29 * i));
-    cfg.num_rnf = 5;
-    cfg.num_rni = 2;
-    cfg.max_outstanding = 3;
-    cfg.issue_prob = 0.2;
-    cfg.wdog_limit = limit;
-    cfg.allow_irq = true;
-    traffic_rnf = 3;
+    WatchdogStepTest::configure(cfg);
     read_line = spare_line(cfg, 0);
     write_line = spare_line(cfg, 1);
     late_line = spare_line(cfg, 2);
@@ -642,18 +633,8 @@ struct WatchdogTest : StepTest {
   // Wait for the interrupt of one expiry, check the record's address and clear it
   void expiry(const std::string& what, uint64_t* line) {
     wait_for(what + ": error interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
-    act(what + ": interrupt raised", [this, line](Env& e) {
-      uint64_t waited = e.now - issued_at;
-      note("interrupt %llu cycles after the request (limit %u x 256)", (unsigned long long)waited, limit);
-      if (waited < 256ull * (limit - 1)) fail("the watchdog expired before its limit");
-      uint64_t addr = e.line_addr(*line);
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_WDOG), ~0u, (uint32_t)addr);
-      e.apb.push_check(EHN_ERR_ADDR_HI(EHN_ERR_SRC_WDOG), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, EHN_IRQ_SRC(EHN_ERR_SRC_WDOG));
-      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, 0);
-    });
+    act(what + ": interrupt raised",
+        [this, line](Env& e) { expect_watchdog_record(e, *line, issued_at, "request"); });
     wait_apb();
   }
 

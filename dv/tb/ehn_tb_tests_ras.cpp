@@ -2,7 +2,7 @@
 
 #include <algorithm>
 
-#include "ehn_tb_steps.h"
+#include "ehn_tb_watchdog.h"
 
 namespace ehn {
 
@@ -43,23 +43,14 @@ int dataless_answer(const std::vector<SnpAnswer>& answers) {
 }  // namespace
 
 // A snoop response dropped for a header parity error, the watchdog expiry that follows, and the clear
-struct WatchdogLostSnoopTest : StepTest {
-  const uint32_t limit = 8;
+struct WatchdogLostSnoopTest : WatchdogStepTest {
   uint64_t line = 0;
   bool corrupt_armed = false;
   int lost_txn = -1;
   uint64_t issued_at = 0, done_before = 0;
 
   void configure(Config& cfg) override {
-    mixed_weights(cfg);
-    for (int i = 0; i < 60; i++) cfg.footprint.push_back(region_line(cfg, 200 + 29 * i));
-    cfg.num_rnf = 5;
-    cfg.num_rni = 2;
-    cfg.max_outstanding = 3;
-    cfg.issue_prob = 0.2;
-    cfg.wdog_limit = limit;
-    cfg.allow_irq = true;
-    traffic_rnf = 3;
+    WatchdogStepTest::configure(cfg);
     line = spare_line(cfg, 4);
   }
 
@@ -111,18 +102,7 @@ struct WatchdogLostSnoopTest : StepTest {
     wait_apb();
 
     wait_for("the watchdog interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
-    act("watchdog record", [this](Env& e) {
-      uint64_t waited = e.now - issued_at;
-      note("interrupt %llu cycles after the CleanInvalid (limit %u x 256)", (unsigned long long)waited, limit);
-      if (waited < 256ull * (limit - 1)) fail("the watchdog expired before its limit");
-      uint64_t addr = e.line_addr(line);
-      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_WDOG), ~0u, (uint32_t)addr);
-      e.apb.push_check(EHN_ERR_ADDR_HI(EHN_ERR_SRC_WDOG), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, EHN_IRQ_SRC(EHN_ERR_SRC_WDOG));
-      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_MASK, 0);
-    });
+    act("watchdog record", [this](Env& e) { expect_watchdog_record(e, line, issued_at, "CleanInvalid"); });
     wait_apb();
     wait_for("Comp I NDERR to the CleanInvalid", [this, other](Env&) { return !other->busy(line); }, 400);
 
@@ -267,8 +247,7 @@ struct StrayCompAckTest : StepTest {
 };
 
 // A back-invalidation whose response is lost, the victim-buffer watchdog record and its clear
-struct VictimWatchdogTest : StepTest {
-  const uint32_t limit = 8;
+struct VictimWatchdogTest : WatchdogStepTest {
   std::vector<uint64_t> set_lines;
   bool armed = false;
   int lost_txn = -1;
@@ -277,16 +256,8 @@ struct VictimWatchdogTest : StepTest {
   int later_invalidations = 0;
 
   void configure(Config& cfg) override {
-    mixed_weights(cfg);
-    for (int i = 0; i < 60; i++) cfg.footprint.push_back(region_line(cfg, 200 + 29 * i));
-    cfg.num_rnf = 5;
-    cfg.num_rni = 2;
-    cfg.max_outstanding = 3;
-    cfg.issue_prob = 0.2;
+    WatchdogStepTest::configure(cfg);
     cfg.cache_lines = 40;
-    cfg.wdog_limit = limit;
-    cfg.allow_irq = true;
-    traffic_rnf = 3;
     for (int k = 0; k < 20; k++) set_lines.push_back(region_line(cfg, 3500 + (uint64_t)k * cfg.sf_sets));
   }
 

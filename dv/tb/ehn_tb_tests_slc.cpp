@@ -2,8 +2,7 @@
 
 #include <memory>
 
-#include "ehn_regs.h"
-#include "ehn_tb_env.h"
+#include "ehn_tb_steps.h"
 
 namespace ehn {
 
@@ -12,8 +11,6 @@ namespace {
 constexpr int SLC_TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
 constexpr int SLC_TAG_BITS = SLC_TAG_ENTRY_W - 10;
 constexpr int GRAN_ECC_W = 72;
-
-uint64_t region_line(const Config& cfg, uint64_t offset) { return (cfg.region_base >> 6) + offset; }
 
 // One way of an SLC tag row, read from the RAM model without its check bits
 struct TagWay {
@@ -82,13 +79,8 @@ uint32_t group_map_word(const std::map<int, int>& group_of, int word) {
   return v;
 }
 
-// Test driven by a list of steps, each called once per cycle until it reports done
-struct SlcTest : Test {
-  using Step = std::function<bool(Env&)>;
-  struct Entry {
-    std::string label;
-    Step run;
-  };
+// Step test that follows the SLC arrays and the memory traffic of each line
+struct SlcTest : StepTest {
   struct ReadSeen {
     int resp = -1;
     int err[2] = {-1, -1};
@@ -96,88 +88,14 @@ struct SlcTest : Test {
     uint64_t latency = 0;
     LineData data;
   };
-  std::deque<Entry> steps;
-  bool entered = false;
   std::map<uint64_t, ReadSeen> seen;  // last read of each line
-  std::map<uint64_t, uint64_t> mem_reads, mem_writes, base_reads, base_writes;
+  std::map<uint64_t, uint64_t> line_reads, line_writes, base_reads, base_writes;
   std::vector<std::pair<int, int>> data_writes;  // SLC data-bank row writes as (bank, row)
-
-  void then(const std::string& label, Step s) { steps.push_back({label, std::move(s)}); }
-
-  void act(const std::string& label, std::function<void(Env&)> f) {
-    then(label, [f](Env& e) {
-      f(e);
-      return true;
-    });
-  }
-
-  void wait_cycles(uint64_t n) {
-    auto start = std::make_shared<uint64_t>(~0ull);
-    then("", [n, start](Env& e) {
-      if (*start == ~0ull) *start = e.now;
-      return e.now - *start >= n;
-    });
-  }
-
-  void wait_for(const std::string& what, std::function<bool(Env&)> cond, uint64_t limit = 60000) {
-    auto start = std::make_shared<uint64_t>(~0ull);
-    then("", [what, cond, limit, start](Env& e) {
-      if (*start == ~0ull) *start = e.now;
-      if (cond(e)) return true;
-      if (e.now - *start > limit) {
-        fail("%s: not reached within %llu cycles", what.c_str(), (unsigned long long)limit);
-        return true;
-      }
-      return false;
-    });
-  }
-
-  void wait_quiet() {
-    auto since = std::make_shared<uint64_t>(~0ull);
-    wait_for("quiet slice", [since](Env& e) {
-      if (!e.quiesced() || !e.apb.idle()) {
-        *since = ~0ull;
-        return false;
-      }
-      if (*since == ~0ull) *since = e.now;
-      return e.now - *since >= 100;
-    });
-  }
-
-  void wait_apb() {
-    wait_for("register accesses", [](Env& e) { return e.apb.idle(); }, 400000);
-  }
-
-  void traffic(Env& env, bool on) {
-    for (auto& r : env.rnf) r->random_traffic = on;
-    for (auto& r : env.rni) r->random_traffic = on;
-  }
-
-  void flush(Env& env) {
-    for (auto& r : env.rnf) {
-      std::vector<std::pair<uint64_t, LineState>> lines;
-      for (auto& kv : r->cache()) lines.push_back({kv.first, kv.second.state});
-      for (auto& l : lines) {
-        if (l.second == LS_UD || l.second == LS_SD) {
-          r->issue(REQ_WRITE_BACK_FULL, l.first, false, r->qos_class);
-        } else if (l.second == LS_UDP) {
-          r->issue(REQ_WRITE_BACK_PTL, l.first, false, r->qos_class);
-        } else {
-          r->issue(REQ_EVICT, l.first, false, r->qos_class);
-        }
-      }
-    }
-  }
-
-  void prologue() {
-    then("", [](Env& e) { return !e.in_reset(); });
-    act("", [](Env& e) { e.start_config(); });
-    wait_for("register programming", [](Env& e) { return e.config_done(); }, 400000);
-  }
 
   // Write every dirty SLC copy of the lines to memory
   void clean_lines(std::vector<uint64_t> lines) { then("", clean_step(lines)); }
 
+  // Flush the caches and clean every SLC line before the final check
   void epilogue() {
     act("draining", [this](Env& e) { traffic(e, false); });
     wait_quiet();
@@ -247,20 +165,20 @@ struct SlcTest : Test {
   void mark(std::vector<uint64_t> lines) {
     act("", [this, lines](Env&) {
       for (uint64_t l : lines) {
-        base_reads[l] = mem_reads[l];
-        base_writes[l] = mem_writes[l];
+        base_reads[l] = line_reads[l];
+        base_writes[l] = line_writes[l];
       }
     });
   }
 
   void expect_memory(uint64_t line, int reads, int writes, const std::string& what) {
     act("", [this, line, reads, writes, what](Env&) {
-      uint64_t r = mem_reads[line] - base_reads[line], w = mem_writes[line] - base_writes[line];
+      uint64_t r = line_reads[line] - base_reads[line], w = line_writes[line] - base_writes[line];
       if ((reads >= 0 && r != (uint64_t)reads) || (writes >= 0 && w != (uint64_t)writes))
         fail("%s: line %llx saw %llu memory reads and %llu writes, expected %d and %d", what.c_str(),
              (unsigned long long)line, (unsigned long long)r, (unsigned long long)w, reads, writes);
-      base_reads[line] = mem_reads[line];
-      base_writes[line] = mem_writes[line];
+      base_reads[line] = line_reads[line];
+      base_writes[line] = line_writes[line];
     });
   }
 
@@ -362,16 +280,14 @@ struct SlcTest : Test {
   }
 
   void start(Env& env) override {
-    env.mem->on_read = [this](uint64_t line, uint32_t, DatFlit*) { mem_reads[line]++; };
-    env.mem->on_write = [this](uint64_t line, bool) { mem_writes[line]++; };
+    env.mem->on_read = [this](uint64_t line, uint32_t, DatFlit*) { line_reads[line]++; };
+    env.mem->on_write = [this](uint64_t line, bool) { line_writes[line]++; };
     for (int b = 0; b < SLC_DATA_BANKS; b++)
       env.slcd[b]->on_write = [this, b](int row, Bits&) { data_writes.push_back({b, row}); };
-    build(env);
+    StepTest::start(env);
   }
 
-  virtual void build(Env& env) = 0;
-
-  void read_done(Env& env, Requester& r, const Txn& t) override {
+  void read_checked(Env& env, Requester& r, const Txn& t) override {
     ReadSeen s;
     s.resp = t.rresp;
     s.err[0] = t.rerr_beat[0];
@@ -381,21 +297,6 @@ struct SlcTest : Test {
     uint64_t sampled = env.req_sample_cycle(r.node_id, (uint32_t)t.id);
     s.latency = sampled && t.first_data_at >= sampled ? t.first_data_at - sampled : 0;
     seen[t.line] = s;
-  }
-
-  bool step(Env& env) override {
-    while (!steps.empty()) {
-      Entry& s = steps.front();
-      if (!entered) {
-        if (!s.label.empty()) note("%s", s.label.c_str());
-        entered = true;
-      }
-      if (!s.run(env)) return false;
-      steps.pop_front();
-      entered = false;
-      if (g_log.failed) return true;
-    }
-    return true;
   }
 };
 
@@ -427,7 +328,7 @@ struct LatencyTest : SlcTest {
   void build(Env& env) override {
     Requester* i0 = env.rni[0].get();
     Requester* f0 = env.rnf[0].get();
-    prologue();
+    prologue(0);
     act("bringing the lines into the SLC", [](Env&) {});
     for (uint64_t l : lines) {
       mark({l});
@@ -499,7 +400,7 @@ struct ThroughputTest : SlcTest {
   void build(Env& env) override {
     for (int k = 0; k < 32; k++)
       for (int i = 0; i < LINES_EACH; i++) env.rnf[k]->footprint.push_back(env.cfg.footprint[k * LINES_EACH + i]);
-    prologue();
+    prologue(0);
     act("warming the footprint into the SLC", [](Env& e) {
       for (auto& r : e.rnf)
         for (uint64_t l : r->footprint)
@@ -628,7 +529,7 @@ struct HitTest : SlcTest {
   void build(Env& env) override {
     Requester* i0 = env.rni[0].get();
     Requester* f1 = env.rnf[1].get();
-    prologue();
+    prologue(0);
     for (uint64_t l : lines) {
       auto before = std::make_shared<size_t>(0);
       act("read miss", [this, before](Env&) { *before = data_writes.size(); });
@@ -678,7 +579,7 @@ struct PolicyTest : SlcTest {
     int slc_sets = env.cfg.slc_sets;
     uint32_t policies = EHN_POLICY_ALL << EHN_GROUP_POLICY_SHIFT(0) | EHN_POLICY_VICTIM << EHN_GROUP_POLICY_SHIFT(1) |
                         EHN_POLICY_NONE << EHN_GROUP_POLICY_SHIFT(2) | EHN_POLICY_ALL << EHN_GROUP_POLICY_SHIFT(3);
-    prologue();
+    prologue(0);
     set_groups({{0, 0}, {1, 1}, {2, 2}, {3, 3}, {32, 2}}, policies, {0xffff, 0xffff, 0xffff, 0x0f00});
 
     // Read misses
@@ -789,7 +690,7 @@ struct VictimRaceTest : SlcTest {
     Requester* writer = env.rni[1].get();
     Requester* reader = env.rni[0].get();
     uint32_t policies = EHN_POLICY_NONE << EHN_GROUP_POLICY_SHIFT(2) | EHN_POLICY_ALL << EHN_GROUP_POLICY_SHIFT(3);
-    prologue();
+    prologue(0);
     set_groups({{32, 2}, {33, 3}}, policies, {0xffff, 0xffff, 0xffff, 0x0001});
     for (int i = 0; i < rounds; i++) {
       uint64_t a = region_line(env.cfg, 1500 + i), b = a + (uint64_t)env.cfg.slc_sets;
@@ -813,11 +714,11 @@ struct VictimRaceTest : SlcTest {
         bool skipped = wa == 0 && wb < 0;
         if (victim) {
           victim_rounds++;
-          if (mem_writes[a] - base_writes[a] != 1) fail("victim line %llx was not written to memory once", (unsigned long long)a);
+          if (line_writes[a] - base_writes[a] != 1) fail("victim line %llx was not written to memory once", (unsigned long long)a);
           if (e.mem->line(a) != e.refm->current(a)) fail("memory does not hold the victim line %llx", (unsigned long long)a);
         } else if (skipped) {
           skipped_rounds++;
-          if (mem_writes[b] - base_writes[b] != 1) fail("line %llx was neither allocated nor written to memory", (unsigned long long)b);
+          if (line_writes[b] - base_writes[b] != 1) fail("line %llx was neither allocated nor written to memory", (unsigned long long)b);
         } else {
           fail("after the race, line %llx is in way %d and line %llx in way %d of a set with one allowed way",
                (unsigned long long)a, wa, (unsigned long long)b, wb);
@@ -846,7 +747,7 @@ struct PullTest : SlcTest {
     Requester* obs = env.rni[0].get();
     uint32_t policies = EHN_POLICY_VICTIM << EHN_GROUP_POLICY_SHIFT(1) | EHN_POLICY_NONE << EHN_GROUP_POLICY_SHIFT(2);
     uint64_t x = region_line(env.cfg, 1700), y = x + 1, z = x + 2;
-    prologue();
+    prologue(0);
     set_groups({{0, 0}, {1, 1}, {2, 2}, {32, 2}}, policies, {0xffff, 0xffff, 0xffff, 0xffff});
 
     act("dirty copy-back", [](Env&) {});
@@ -907,15 +808,15 @@ struct PullTest : SlcTest {
     });
     then("", [this, victim, obs](Env& e) {
       uint64_t v = *victim;
-      if (mem_writes[v] != base_writes[v]) fail("back-invalidation data of line %llx went to memory", (unsigned long long)v);
+      if (line_writes[v] != base_writes[v]) fail("back-invalidation data of line %llx went to memory", (unsigned long long)v);
       if (slc_way(e, v) < 0) fail("back-invalidation data of line %llx was not taken into the SLC", (unsigned long long)v);
-      base_reads[v] = mem_reads[v];
+      base_reads[v] = line_reads[v];
       if (obs->issue(REQ_READ_ONCE, v, false, 0) < 0) fail("read of line %llx not issued", (unsigned long long)v);
       return true;
     });
     wait_quiet();
     act("", [this, victim](Env&) {
-      if (mem_reads[*victim] != base_reads[*victim]) fail("the read of line %llx missed the SLC", (unsigned long long)*victim);
+      if (line_reads[*victim] != base_reads[*victim]) fail("the read of line %llx missed the SLC", (unsigned long long)*victim);
     });
     epilogue();
   }
@@ -935,7 +836,7 @@ struct RmwTest : SlcTest {
     Requester* i0 = env.rni[0].get();
     uint64_t x = region_line(env.cfg, 2000), y = x + 1;
     env.mem->poison(x) = 0x03;
-    prologue();
+    prologue(0);
 
     act("fill from memory with granules 0 and 1 poisoned", [](Env&) {});
     mark({x, y});
@@ -1033,7 +934,7 @@ struct CorrectedTest : SlcTest {
     Requester* i0 = env.rni[0].get();
     uint64_t x = region_line(env.cfg, 2100), y = x + 1;
     auto saved = std::make_shared<Bits>();
-    prologue();
+    prologue(0);
     read_line(i0, x);
     read_line(i0, y);
 
@@ -1112,7 +1013,7 @@ struct DataErrorTest : SlcTest {
   void build(Env& env) override {
     Requester* i0 = env.rni[0].get();
     uint64_t x = region_line(env.cfg, 2200), y = x + 1;
-    prologue();
+    prologue(0);
     read_line(i0, x);
 
     act("two bits flipped in granule 5 of a clean line", [x](Env& e) { flip2(e, x, 5); });
@@ -1171,7 +1072,7 @@ struct TagErrorTest : SlcTest {
     auto in_set = [&env, s0](int k) { return s0 + (uint64_t)k * env.cfg.slc_sets; };
     uint64_t dirty = in_set(0), clean = in_set(1), lost = in_set(2), trigger = in_set(3), other = in_set(4),
              partial = in_set(5), fresh = in_set(6);
-    prologue();
+    prologue(0);
     write_full(i0, dirty);
     read_line(i0, clean);
     write_full(i0, lost);
@@ -1272,7 +1173,7 @@ struct ScrubTest : SlcTest {
     auto data_saved = std::make_shared<Bits>();
     auto record = std::make_shared<std::array<uint32_t, 2>>();
     auto tag_saved = std::make_shared<Bits>();
-    prologue();
+    prologue(0);
     read_line(i0, x);
     read_line(i0, y);
     read_line(i0, z);
@@ -1357,7 +1258,7 @@ struct ModesTest : SlcTest {
     Requester* i0 = env.rni[0].get();
     uint64_t a = region_line(env.cfg, 2400), b = a + 1, c = a + 2, d = a + 3;
     uint32_t i0_word = EHN_GROUP_MAP(32);
-    prologue();
+    prologue(0);
 
     act("mode writes outside the drained state are refused", [i0_word](Env& e) {
       e.apb.push_write(EHN_GROUP_POLICY, EHN_POLICY_NONE, true);
@@ -1417,7 +1318,7 @@ struct CmoTest : SlcTest {
     Requester* i1 = env.rni[1].get();
     Requester* f0 = env.rnf[0].get();
     uint64_t x = region_line(env.cfg, 2500), y = x + 1;
-    prologue();
+    prologue(0);
 
     act("CleanShared of a dirty line", [](Env&) {});
     mark({x});
@@ -1496,7 +1397,7 @@ struct SlcRandomTest : SlcTest {
   }
 
   void build(Env& env) override {
-    prologue();
+    prologue(0);
     if (mixed) {
       // Groups: 0 all, 1 victim only in ways 0 to 7, 2 none, 3 all in ways 12 to 15
       std::map<int, int> group_of;
@@ -1527,11 +1428,6 @@ struct SlcRandomTest : SlcTest {
     if (data_reads == 0 || data_writes_count == 0) fail("the SLC data banks were never read or never written");
   }
 };
-
-template <typename T>
-TestMaker maker() {
-  return [] { return std::make_unique<T>(); };
-}
 
 TestRegistration reg_latency("latency-slc-hit", maker<LatencyTest>());
 TestRegistration reg_throughput("throughput", maker<ThroughputTest>());
