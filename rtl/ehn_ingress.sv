@@ -165,9 +165,13 @@ module ehn_ingress
   qos_class_t grant_class;
   rn_idx_t grant_rn;
 
-  // RSP slot
+  // RSP slots: the one presented and a spare behind it
+  logic rsp_push;
+  ingress_rsp_t rsp_push_data;
   logic rsp_valid_r;
   ingress_rsp_t rsp_r;
+  logic spare_valid_r;
+  ingress_rsp_t spare_r;
 
   // Error log
   logic err_valid_r;
@@ -454,8 +458,9 @@ module ehn_ingress
 
   assign owed_may_take = |eligible;
 
-  // Send one RetryAck or PCrdGrant per cycle, grants first
-  assign slot_free = !rsp_valid_r || i_rsp_ready;
+  // Send one RetryAck or PCrdGrant per cycle, grants first. A slot is free while
+  // the spare is empty, so that the tracker's ready does not reach the owed counters.
+  assign slot_free = !spare_valid_r;
   assign grant_fire = owed_may_take && slot_free && !i_drain_req && !resync && !no_retry_wait;
 
   // Decide the request in the decode register
@@ -673,28 +678,40 @@ module ehn_ingress
     end
   end
 
-  // Hold RetryAck or PCrdGrant until the tracker takes it
+  // Form RetryAck or PCrdGrant
+  assign rsp_push = grant_fire || retry_fire;
+
+  always_comb begin
+    if (grant_fire) begin
+      rsp_push_data.opcode = RSP_PCRD_GRANT;
+      rsp_push_data.tgt_id = rn_node(i_cfg.rnf_base, i_cfg.rni_base, grant_rn);
+      rsp_push_data.txn_id = '0;
+      rsp_push_data.pcrd_type = grant_class;
+    end else begin
+      rsp_push_data.opcode = RSP_RETRY_ACK;
+      rsp_push_data.tgt_id = dec_r.alloc.src_id;
+      rsp_push_data.txn_id = dec_r.alloc.txn_id;
+      rsp_push_data.pcrd_type = req_class;
+    end
+  end
+
+  // Hold each response until the tracker takes it, in order
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rsp_valid_r <= 1'b0;
-    end else if (grant_fire || retry_fire) begin
-      rsp_valid_r <= 1'b1;
-    end else if (i_rsp_ready) begin
-      rsp_valid_r <= 1'b0;
+      rsp_valid_r   <= 1'b0;
+      spare_valid_r <= 1'b0;
+    end else begin
+      rsp_valid_r   <= (rsp_valid_r && !i_rsp_ready) || spare_valid_r || rsp_push;
+      spare_valid_r <= rsp_valid_r && !i_rsp_ready && (spare_valid_r || rsp_push);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (grant_fire) begin
-      rsp_r.opcode <= RSP_PCRD_GRANT;
-      rsp_r.tgt_id <= rn_node(i_cfg.rnf_base, i_cfg.rni_base, grant_rn);
-      rsp_r.txn_id <= '0;
-      rsp_r.pcrd_type <= grant_class;
-    end else if (retry_fire) begin
-      rsp_r.opcode <= RSP_RETRY_ACK;
-      rsp_r.tgt_id <= dec_r.alloc.src_id;
-      rsp_r.txn_id <= dec_r.alloc.txn_id;
-      rsp_r.pcrd_type <= req_class;
+    if (!rsp_valid_r || i_rsp_ready) begin
+      rsp_r <= spare_valid_r ? spare_r : rsp_push_data;
+    end
+    if (rsp_push) begin
+      spare_r <= rsp_push_data;
     end
   end
 
@@ -756,6 +773,12 @@ module ehn_ingress
 
   a_rsp_hold_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_stall |=> $stable(o_rsp));
+
+  a_spare_behind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) spare_valid_r |-> rsp_valid_r);
+
+  a_push_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rsp_push |-> !spare_valid_r);
 
   a_free_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
