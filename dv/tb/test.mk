@@ -106,6 +106,11 @@ TOP_SEED_excl-retry := 119
 TOP_SEED_atomics := 120
 TOP_SEED_random-direct := 121
 TOP_SEED_random-direct-hot := 122
+# Error records, mode refusals, poison policy and reset
+TOP_TESTS += error-records-arrays error-records-watchdogs mode-refusals
+TOP_SEED_error-records-arrays := 111
+TOP_SEED_error-records-watchdogs := 112
+TOP_SEED_mode-refusals := 113
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
