@@ -4,31 +4,12 @@
 #include <cstdarg>
 #include <memory>
 
+#include "ehn_tb_arrays.h"
 #include "ehn_tb_steps.h"
 
 namespace ehn {
 
 namespace {
-
-constexpr int SLC_TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
-constexpr int SLC_TAG_BITS = SLC_TAG_ENTRY_W - 10;
-constexpr int GRANULE_W = 72;
-
-int slc_set(const Env& e, uint64_t line) { return (int)(line & (uint64_t)(e.cfg.slc_sets - 1)); }
-
-// Way of the SLC that holds the line, or -1
-int slc_way(const Env& e, uint64_t line) {
-  int set = slc_set(e, line);
-  uint64_t tag = line >> __builtin_ctz(e.cfg.slc_sets);
-  const Bits& row = e.slct[set & 3]->peek(set >> 2);
-  for (int w = 0; w < WAYS; w++) {
-    int lo = w * SLC_TAG_WAY_W;
-    if (row.bit(lo + SLC_TAG_BITS + 9) && row.get(lo, SLC_TAG_BITS) == tag) return w;
-  }
-  return -1;
-}
-
-int slc_data_row(int set, int way) { return (set >> 2) * WAYS + way; }
 
 // Record fields as expected from the register map
 struct Expected {
@@ -189,13 +170,13 @@ struct ArrayRecordsTest : RecordTest {
     read_once(io0, tag_line[1]);
     act("", [this, tag_line](Env& e) {
       for (int k = 0; k < 2; k++) {
-        tag_way[k] = slc_way(e, tag_line[k]);
+        tag_way[k] = slc_way_of(e, tag_line[k]);
         if (tag_way[k] < 0) {
           miss("line %llx was not allocated in the SLC, so its tag cannot be corrupted",
                (unsigned long long)tag_line[k]);
           continue;
         }
-        int set = slc_set(e, tag_line[k]);
+        int set = slc_set_of(e, tag_line[k]);
         int lo = tag_way[k] * SLC_TAG_WAY_W + SLC_TAG_ENTRY_W;
         e.slct[set & 3]->upset(set >> 2, lo + 1);
         e.slct[set & 3]->upset(set >> 2, lo + 4);
@@ -211,7 +192,7 @@ struct ArrayRecordsTest : RecordTest {
       x.addr = e.line_addr(tag_line[0]);
       uint32_t way = tag_way[0] < 0 ? 0 : (uint32_t)tag_way[0];
       x.info_mask = ~0u;
-      x.info = (1u << way) << 16 | (uint32_t)slc_set(e, tag_line[0]) << 4 | way;
+      x.info = (1u << way) << 16 | (uint32_t)slc_set_of(e, tag_line[0]) << 4 | way;
       return x;
     });
     act("", [](Env& e) {
@@ -226,13 +207,13 @@ struct ArrayRecordsTest : RecordTest {
     read_once(io0, data_line[1]);
     act("", [this, data_line](Env& e) {
       for (int k = 0; k < 2; k++) {
-        data_way[k] = slc_way(e, data_line[k]);
+        data_way[k] = slc_way_of(e, data_line[k]);
         if (data_way[k] < 0) {
           miss("line %llx was not allocated in the SLC, so its data cannot be corrupted",
                (unsigned long long)data_line[k]);
           continue;
         }
-        int set = slc_set(e, data_line[k]);
+        int set = slc_set_of(e, data_line[k]);
         for (int b : DATA_CHECKS[k])
           e.slcd[set & 3]->upset(slc_data_row(set, data_way[k]), GRANULE_W * DATA_GRANULE[k] + 64 + b);
       }
@@ -257,7 +238,7 @@ struct ArrayRecordsTest : RecordTest {
     read_once(io0, db_line[1]);
     for (int k = 0; k < 2; k++) {
       act("", [this, k, db_line](Env& e) {
-        if (slc_way(e, db_line[k]) < 0)
+        if (slc_way_of(e, db_line[k]) < 0)
           miss("line %llx was not allocated in the SLC, so its second read may be merged as well as sent",
                (unsigned long long)db_line[k]);
         db_armed = true;

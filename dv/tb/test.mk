@@ -111,6 +111,9 @@ TOP_TESTS += error-records-arrays error-records-watchdogs mode-refusals
 TOP_SEED_error-records-arrays := 111
 TOP_SEED_error-records-watchdogs := 112
 TOP_SEED_mode-refusals := 113
+TOP_TESTS += poison-paths-poison poison-paths-error
+TOP_SEED_poison-paths-poison := 114
+TOP_SEED_poison-paths-error := 115
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
