@@ -322,6 +322,8 @@ Requester* Env::requester_by_node(uint32_t nid) {
 
 void Env::request_reset(int cycles) { reset_left_ = cycles; }
 
+bool Env::apb_ready() const { return dut_->top->o_pready; }
+
 bool Env::sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const {
   int set_w = __builtin_ctz(cfg.sf_sets);
   uint64_t set = line & (cfg.sf_sets - 1);
@@ -372,6 +374,7 @@ void Env::reset_models() {
   cfg_done_ = false;
   cfg_started_ = false;
   req_credit_seen_ = false;
+  for (uint64_t& c : first_credit_) c = 0;
   req_sent_cycles_.clear();
   req_sampled_.clear();
   slcd_pipe_.clear();
@@ -714,6 +717,7 @@ void Env::link_cycle() {
         if (reset_seen_ > 1) fail("slice returned a %s credit during reset", chan_name(ch));
       } else {
         il.credits++;
+        if (!first_credit_[ch]) first_credit_[ch] = now;
         if (ch == CH_REQ && !req_credit_seen_) {
           req_credit_seen_ = true;
           first_req_credit_ = now;

@@ -556,6 +556,9 @@ class Env {
   bool in_reset() const { return reset_left_ > 0; }
   bool req_credit_seen() const { return req_credit_seen_; }
   uint64_t first_req_credit_cycle() const { return first_req_credit_; }
+  // Cycle of the first credit on an inbound channel since reset ended, 0 if none
+  uint64_t first_credit_cycle(int ch) const { return first_credit_[ch]; }
+  bool apb_ready() const;
   uint64_t req_sent_cycle(size_t i) const { return i < req_sent_cycles_.size() ? req_sent_cycles_[i] : 0; }
   // Cycle in which link RX sampled the last REQ flit with this source and TxnID, 0 if none
   uint64_t req_sample_cycle(uint32_t src, uint32_t txn) const {
@@ -631,6 +634,7 @@ class Env {
   bool cfg_started_ = false;
   bool req_credit_seen_ = false;
   uint64_t first_req_credit_ = 0;
+  uint64_t first_credit_[CH_COUNT] = {};
   std::vector<uint64_t> req_sent_cycles_;
   std::map<uint32_t, uint64_t> req_sampled_;
   // SRAM read pipelines
