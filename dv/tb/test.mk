@@ -114,6 +114,8 @@ TOP_SEED_mode-refusals := 113
 TOP_TESTS += poison-paths-poison poison-paths-error
 TOP_SEED_poison-paths-poison := 114
 TOP_SEED_poison-paths-error := 115
+TOP_TESTS += reset-busy
+TOP_SEED_reset-busy := 116
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
