@@ -12,12 +12,15 @@ namespace {
 
 std::string strprintf(const char* fmt, ...) __attribute__((format(printf, 1, 2)));
 std::string strprintf(const char* fmt, ...) {
-  char buf[512];
-  va_list ap;
+  va_list ap, again;
   va_start(ap, fmt);
-  vsnprintf(buf, sizeof buf, fmt, ap);
+  va_copy(again, ap);
+  int n = vsnprintf(nullptr, 0, fmt, ap);
   va_end(ap);
-  return buf;
+  std::string text(n > 0 ? (size_t)n : 0, '\0');
+  if (n > 0) vsnprintf(&text[0], (size_t)n + 1, fmt, again);
+  va_end(again);
+  return text;
 }
 
 constexpr int SLC_TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
@@ -217,49 +220,62 @@ struct RecoveryTest : StepTest {
     };
   }
 
-  // Flips that a sampled register did not count within the window around them
+  // Flips that a sampled register had not counted 60 cycles later. The samples of each register are walked in
+  // order, and every rise of the deficit (flips older than 60 cycles minus the count) names the flips injected
+  // since the previous sample as the candidates for the miss.
+  static constexpr uint64_t COUNT_LATENCY = 60;
+  std::vector<std::string> uncounted;
+
+  std::string describe(const FlipRecord& f) const {
+    std::string where = strprintf("%s bank %d row %d bit %d", ARRAY_NAMES[f.kind], f.bank, f.row, f.bit[0]);
+    if (f.bits == 2) where += strprintf("/%d", f.bit[1]);
+    std::string after = f.write_after < 0 ? "row not written within 40 cycles"
+                                          : strprintf("row written %lld cycles later", (long long)f.write_after);
+    if (f.kind == ARR_SLCD && f.write_after >= 0 && (f.written_words >> (f.bit[0] / GRANULE_W) & 1))
+      after += ", granule overwritten";
+    return strprintf("cycle %llu %s (%s)", (unsigned long long)f.cycle, where.c_str(), after.c_str());
+  }
+
   void explain(Env&) {
-    int shown = 0;
-    uint64_t table[ARR_COUNT][2][2] = {};  // by counted, then row written within 40 cycles
-    for (size_t i = 0; i < flips.size(); i++) {
-      const FlipRecord& f = flips[i];
-      int reg = sampled_reg(f.kind, f.bits);
+    static const char* const REG_NAMES[SAMPLED] = {"CE 0 (SF)",        "CE 1 (SLC tag)",     "CE 2 (SLC data)",
+                                                   "CE 3 (data buffer)", "CE 4 (pLRU)",        "SF record",
+                                                   "SLC tag record",   "SLC data record",    "data-buffer record",
+                                                   "pLRU record"};
+    for (int reg = 0; reg < SAMPLED; reg++) {
+      std::vector<size_t> mine;
+      for (size_t i = 0; i < flips.size(); i++)
+        if (sampled_reg(flips[i].kind, flips[i].bits) == reg) mine.push_back(i);
       const std::vector<Sample>& s = samples[reg];
-      size_t a = 0, b = s.size();
-      for (size_t k = 0; k < s.size(); k++) {
-        if (s[k].cycle <= f.cycle) a = k;
-        if (s[k].cycle >= f.cycle + 60 && b == s.size()) b = k;
+      uint64_t saturate = reg < (int)EHN_CE_SOURCES ? 0xffff : 256;
+      int64_t worst = 0;
+      bool over_shown = false;
+      size_t next = 0, window_from = 0;
+      for (const Sample& k : s) {
+        if (k.value >= saturate || k.cycle < COUNT_LATENCY) continue;
+        uint64_t due_by = k.cycle - COUNT_LATENCY;
+        while (next < mine.size() && flips[mine[next]].cycle < due_by) next++;
+        int64_t deficit = (int64_t)next - (int64_t)k.value;
+        size_t injected_by_sample = next;
+        while (injected_by_sample < mine.size() && flips[mine[injected_by_sample]].cycle < k.cycle)
+          injected_by_sample++;
+        if (!over_shown && k.value > injected_by_sample) {
+          over_shown = true;
+          uncounted.push_back(strprintf("%s: %llu counted by cycle %llu, only %zu injected", REG_NAMES[reg],
+                                        (unsigned long long)k.value, (unsigned long long)k.cycle, injected_by_sample));
+        }
+        if (deficit > worst) {
+          std::string names;
+          for (size_t j = window_from; j < next; j++) names += (names.empty() ? "" : "; ") + describe(flips[mine[j]]);
+          uncounted.push_back(strprintf("%s: %lld more not counted by cycle %llu, among: %s", REG_NAMES[reg],
+                                        (long long)(deficit - worst), (unsigned long long)k.cycle,
+                                        names.empty() ? "no flip of this window" : names.c_str()));
+          worst = deficit;
+        }
+        window_from = next;
       }
-      if (s.empty() || b == s.size() || s[a].cycle > f.cycle) continue;
-      uint64_t delta = s[b].value - s[a].value, in_window = 0;
-      for (const FlipRecord& g : flips)
-        if (sampled_reg(g.kind, g.bits) == reg && g.cycle >= s[a].cycle && g.cycle < s[b].cycle) in_window++;
-      if (f.bits == 1) table[f.kind][delta >= in_window][f.write_after >= 0]++;
-      if (delta >= in_window) continue;
-      if (shown++ < 60)
-        note("  not counted? %s %d-bit flip cycle %llu bank %d row %d bit %d/%d: counter +%llu for %llu flips in "
-             "cycles %llu to %llu; previous read row %lld at -%llu, next read row %lld at +%lld, row written at +%lld "
-             "(words %x)",
-             ARRAY_NAMES[f.kind], f.bits, (unsigned long long)f.cycle, f.bank, f.row, f.bit[0], f.bit[1],
-             (unsigned long long)delta, (unsigned long long)in_window, (unsigned long long)s[a].cycle,
-             (unsigned long long)s[b].cycle, (long long)f.prev_read_row,
-             (unsigned long long)(f.cycle - f.prev_read_cycle), (long long)f.next_read_row,
-             f.next_read_row < 0 ? -1ll : (long long)(f.next_read_cycle - f.cycle), (long long)f.write_after,
-             f.written_words);
     }
-    note("flips the sampled registers did not account for: %d", shown);
-    note("single flips by array: counted with and without a write of the row in the next 40 cycles, then not "
-         "counted with and without");
-    for (int k = 0; k < ARR_COUNT; k++)
-      note("  %-12s %5llu %5llu   %5llu %5llu", ARRAY_NAMES[k], (unsigned long long)table[k][1][1],
-           (unsigned long long)table[k][1][0], (unsigned long long)table[k][0][1], (unsigned long long)table[k][0][0]);
-    for (const FlipRecord& f : flips)
-      if (f.kind == ARR_SLCD)
-        note("  SLC data %d-bit flip cycle %llu bank %d row %d granule %d: next read row %lld at +%lld, row "
-             "written at +%lld (granules %02x)",
-             f.bits, (unsigned long long)f.cycle, f.bank, f.row, f.bit[0] / GRANULE_W, (long long)f.next_read_row,
-             f.next_read_row < 0 ? -1ll : (long long)(f.next_read_cycle - f.cycle), (long long)f.write_after,
-             f.written_words);
+    note("uncounted injections, by the sample that showed them: %zu", uncounted.size());
+    for (const std::string& u : uncounted) note("  %s", u.c_str());
   }
 
   // Keep the flips of an SLC data read until a write shows whether a read-modify-write may have covered them
@@ -401,7 +417,12 @@ struct RecoveryTest : StepTest {
     act("", [this](Env&) {
       std::string all;
       for (const std::string& m : mismatches) all += (all.empty() ? "" : "; ") + m;
-      if (!all.empty()) fail("%s", all.c_str());
+      if (all.empty()) return;
+      const size_t shown = 12;
+      all += strprintf(". Uncounted injections (%zu, the first %zu):", uncounted.size(),
+                       std::min(shown, uncounted.size()));
+      for (size_t i = 0; i < uncounted.size() && i < shown; i++) all += " [" + uncounted[i] + "]";
+      fail("%s", all.c_str());
     });
   }
 
