@@ -513,6 +513,37 @@ struct ModeRefusalTest : RecordTest {
     wait_apb();
     refuse_all("drain request cleared after the drained state", 0);
 
+    // CTRL: a write that changes no mode is taken outside the drained state, by whole word or by byte
+    act("CTRL writes that change no mode, and every byte lane of every mode register while drained",
+        [](Env& e) {
+          e.apb.push_write_strb(EHN_CTRL, EHN_CTRL_BCAST_ALL | EHN_CTRL_SCRUB_EN, 0x0);
+          e.apb.push_write_strb(EHN_CTRL, 0xffffff00u, 0xe);
+          e.apb.push_write(EHN_CTRL, 0);
+          e.apb.push_check(EHN_CTRL, ~0u, 0);
+          program_drain(e, true);
+          for (const ModeReg& r : mode_registers()) {
+            uint32_t now = programmed(e, r);
+            for (uint32_t lane = 0; lane < 4; lane++) {
+              uint32_t bits = 0xffu << (8 * lane);
+              if (!(r.mask & bits)) continue;
+              uint32_t next = (now & ~bits) | (flipped(r, now) & bits);
+              uint32_t kept = next & r.mask;
+              if (r.addr >= EHN_REGION_CTRL(0) && (r.addr & 0xf) == 0x8) {
+                uint32_t size = next & EHN_REGION_CTRL_SIZE_MASK;
+                if (size < EHN_REGION_CTRL_SIZE_MIN) size = EHN_REGION_CTRL_SIZE_MIN;
+                if (size > EHN_REGION_CTRL_SIZE_MAX) size = EHN_REGION_CTRL_SIZE_MAX;
+                kept = (next & 0x80007f00u) | size;
+              }
+              e.apb.push_write_strb(r.addr, flipped(r, now), 1u << lane);
+              e.apb.push_check(r.addr, ~0u, kept);
+              e.apb.push_write(r.addr, now);
+            }
+            e.apb.push_check(r.addr, ~0u, now);
+          }
+          program_drain(e, false);
+        });
+    wait_apb();
+
     // Every word address reads as the map gives, and an unused one ignores writes
     act("every word of the register space", [](Env& e) {
       std::set<uint32_t> used = {EHN_ID, EHN_CTRL, EHN_STATUS, EHN_DEGRADE_CLEAR, EHN_FENCE_CLEAR, EHN_ABSORB_CLEAR,
