@@ -280,7 +280,7 @@ exclusive load            the flow of the non-exclusive request, with RespErr EX
 CleanUnique, passed       the CleanUnique flow, Comp UC with EXOK
 CleanUnique, failed       no snoop and no change to the snoop filter. Comp SC with OK, and the
                           requester keeps the state it holds
-WriteNoSnp, passed        the WriteNoSnp flow, with EXOK on CompDBIDResp (or on Comp after DWT)
+WriteNoSnp, passed        the WriteNoSnp flow, with EXOK on CompDBIDResp
 WriteNoSnp, failed        no snoop. CompDBIDResp with OK, the data is accepted and dropped, and memory
                           and the SLC are not written
 ========================= ===========================================================================
@@ -295,7 +295,8 @@ outbound data, half of it the compare value and half the swap value. The operand
 bytes its address names, and the byte enables must be exactly those bytes. For AtomicCompare the address must
 be aligned to half the size, the compare value sits at the address and the swap value in the other half of the
 size-aligned window. Only the bytes at the address change, and they are written even when a compare does not
-match. AtomicLoad, AtomicSwap and AtomicCompare return the old value in place in their CompData. A poisoned old
+match. AtomicLoad, AtomicSwap and AtomicCompare return the old value of the bytes at the address (for AtomicCompare
+the compare half) in place in their CompData, with every other byte zero. A poisoned old
 granule, operand granule or (for a matching compare) swap granule poisons the result granule and the response
 carries RespErr DERR. A full 8-byte AtomicSwap takes only the swap value's poison into the new granule. A
 request with an illegal size, alignment or byte enables changes nothing and completes with NDERR. The CHI
@@ -641,7 +642,9 @@ The snoop filter is exact outside degraded sets: every line that a cache holds i
 snoop-filter row or in a live victim-buffer entry (its line address and presence vector, which a testbench
 reads inside the design). The one exception is a cache whose copy-back for the line has been served (it has
 been sent CompDBIDResp, or will be) and whose CopyBackWrData has not yet arrived. Its copy is no longer
-listed, and the copy-back's transaction holds every other request to the line until the data arrives.
+listed, and the copy-back's transaction holds every other request to the line until the data arrives. The
+other is a requester that receives a line from a forwarding owner (DCT). It is listed by the result pass that
+follows SnpRespFwded, and until then its transaction holds every other request to the line.
 
 System-level cache
 ------------------
