@@ -82,15 +82,15 @@ module ehn_tracker_m29_probe
       .o_idle           ()
   );
 
-  assign o_txrsp_valid = u_dut.txrsp_valid_r;
-  assign o_txrsp_trk = u_dut.txrsp_trk_r;
-  assign o_txrsp_id = u_dut.txrsp_id_r;
-  assign o_load_en = u_dut.rsp_load_en;
-  assign o_pick_ingress = u_dut.pick_ingress;
-  assign o_rsp_any = u_dut.rsp_any;
+  assign o_txrsp_valid = u_dut.u_tx.txrsp_valid_r;
+  assign o_txrsp_trk = u_dut.u_tx.txrsp_trk_r;
+  assign o_txrsp_id = u_dut.u_tx.txrsp_id_r;
+  assign o_load_en = u_dut.u_tx.rsp_load_en;
+  assign o_pick_ingress = u_dut.u_tx.pick_ingress;
+  assign o_rsp_any = u_dut.u_tx.rsp_any;
 
   for (genvar e = 0; e < TRK_ENTRIES; e++) begin : g_busy
-    assign o_rsp_busy[e] = u_dut.g_entry[e].u_entry.rsp_busy_r;
+    assign o_rsp_busy[e] = u_dut.g_entry[e].u_entry.u_resp.rsp_busy_r;
   end
 
 endmodule
