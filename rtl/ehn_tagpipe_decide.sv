@@ -47,6 +47,7 @@ module ehn_tagpipe_decide
     output resp_err_e o_resp_err,
     output flow_ctx_t o_ctx,
     output logic o_direct,
+    output logic o_dmt,
     output logic o_dwt,
     output logic o_exp_monitor,
     output logic o_exp_alu,
@@ -94,7 +95,6 @@ module ehn_tagpipe_decide
   logic excl_pass;
   logic unique_grant;
   logic dwt;
-  logic dmt;
 
   // Fields of the pass that the table does not read
   logic unused_pass;
@@ -645,15 +645,11 @@ module ehn_tagpipe_decide
     end
 
     // Read memory straight to the requester for a UC or I grant that neither the SLC
-    // serves nor takes
-    dmt = i_dmt_ok && !blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
+    // serves nor takes. S4 applies it after the SLC decision, which it does not change,
+    // to keep it off the path through that decision.
+    o_dmt = i_dmt_ok && !blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
         o_then_compdata && !ctx.fill && (o_resp == RESP_UC || o_resp == RESP_I) && !i_slc_hit &&
         !i_slc_alloc;
-    if (dmt) begin
-      o_then_compdata = 1'b0;
-      o_direct = 1'b1;
-      o_need_line = o_need_line && !first;
-    end
 
     o_entry = next_entry;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);
@@ -766,7 +762,7 @@ module ehn_tagpipe_decide
 
   a_direct_no_completion :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && o_direct |-> !o_then_compdata && !o_then_comp)
+                   i_valid && o_direct |-> !o_then_compdata && !o_then_comp && !o_dmt)
   else $error("direct transfer with a completion from the slice");
 
   a_dwt_no_dbid :

@@ -63,6 +63,7 @@ module ehn_tagpipe_s4
   flow_ctx_t dec_ctx;
   logic dec_need_operand;
   logic dec_direct;
+  logic dec_dmt;
   logic dec_dwt;
   logic dec_exp_monitor;
   logic dec_exp_alu;
@@ -169,6 +170,7 @@ module ehn_tagpipe_s4
       .o_resp_err     (dec_resp_err),
       .o_ctx          (dec_ctx),
       .o_direct       (dec_direct),
+      .o_dmt          (dec_dmt),
       .o_dwt          (dec_dwt),
       .o_exp_monitor  (dec_exp_monitor),
       .o_exp_alu      (dec_exp_alu),
@@ -301,9 +303,10 @@ module ehn_tagpipe_s4
     o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
     o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
     o_act.mem_fenced = i_stage.trk && !dec_mem_full && i_look.fenced;
-    o_act.take_entry = dec_need_line && !i_stage.pass.has_line;
+    // A direct read takes no line, though the resource check above still asks for one
+    o_act.take_entry = dec_need_line && !i_stage.pass.has_line && !dec_dmt;
     o_act.take_operand = dec_need_operand;
-    o_act.mem_direct = dec_direct || dec_dwt;
+    o_act.mem_direct = dec_direct || dec_dmt || dec_dwt;
 
     // Monitor operation; an exclusive load sets its slot in the pass that sends the data
     o_act.monitor_valid = dec_monitor_valid || excl_load_done;
@@ -381,12 +384,12 @@ module ehn_tagpipe_s4
     o_act.taken.send_dbid = dec_send_dbid;
     o_act.taken.dbid_op = dec_dbid_op;
     o_act.taken.then_result = slc.then_result;
-    o_act.taken.then_compdata = slc.then_compdata;
+    o_act.taken.then_compdata = slc.then_compdata && !dec_dmt;
     o_act.taken.then_comp = dec_then_comp;
     o_act.taken.resp = dec_resp;
     o_act.taken.resp_err = slc.poisoned ? RESP_ERR_DERR :
         (excl_load_done && dec_resp_err == RESP_ERR_OK) ? RESP_ERR_EXOK : dec_resp_err;
-    o_act.taken.direct = dec_direct;
+    o_act.taken.direct = dec_direct || dec_dmt;
     o_act.taken.dwt = dec_dwt;
     o_act.taken.exp_monitor = dec_exp_monitor;
     o_act.taken.exp_alu = dec_exp_alu;
