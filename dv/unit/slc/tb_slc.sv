@@ -692,6 +692,10 @@ module tb_slc;
         tag_err_valid && tag_err.info[3:0] == 4'd9 && tag_err.info[15:4] == 12'(set) &&
                 tag_err.addr[LINE_OFF_W+:SET_W] == SET_W'(set),
         $sformatf("tag error report %p", tag_err));
+
+    // The report carries the tag bits as read, with the flip in tag bit 2
+    expect_true(tag_err.addr[LINE_OFF_W+SET_W+:SLC_TAG_W] == (entries[9].tag ^ SLC_TAG_W'(4)),
+                $sformatf("tag error address %h for tag %h", tag_err.addr, entries[9].tag));
     @(negedge clk);
     expect_true(ce_tag == ce_before + 1, "tag correction not counted once");
   endtask
