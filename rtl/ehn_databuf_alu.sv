@@ -137,16 +137,16 @@ module ehn_databuf_alu
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       got_valid_r <= 1'b0;
+      got_operand_r <= 1'b0;
+      got_present_r <= 1'b0;
+      got_derr_r <= 1'b0;
     end else begin
       got_valid_r <= rd_fire;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (rd_fire) begin
-      got_operand_r <= (state_r == ST_READ_OPERAND);
-      got_present_r <= o_rd_enable;
-      got_derr_r <= i_beat_derr[o_rd_line][beat];
+      if (rd_fire) begin
+        got_operand_r <= (state_r == ST_READ_OPERAND);
+        got_present_r <= o_rd_enable;
+        got_derr_r <= i_beat_derr[o_rd_line][beat];
+      end
     end
   end
 
@@ -214,6 +214,13 @@ module ehn_databuf_alu
     end
     if (got_valid_r && got_operand_r) begin
       operand_r <= got;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      operand_bad_r <= 1'b0;
+    end else if (got_valid_r && got_operand_r) begin
       operand_bad_r <= got_meta_double;
     end
   end
