@@ -456,7 +456,8 @@ the data instead (see `System-level cache`_), and where a flow writes memory, an
   other beat is zero. AtomicStore gets Comp I. The new line is written to the SLC when the line hits there
   (it becomes dirty), otherwise to memory as a full-line write. The snoop-filter entry becomes invalid and
   every monitor slot holding the line is emptied. A request whose size, alignment or byte enables break the
-  rules above writes nothing and completes with NDERR.
+  rules above changes no byte of the line and completes with NDERR. The line is still written back, so dirty
+  data taken from the owner is kept.
 
 Rules settled by the protocol model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -802,6 +803,11 @@ granules are delivered and the bad ones poisoned, with RespErr DERR. In error mo
 zeroed and poisoned, with RespErr DERR on both beats. Data that the slice itself marks DERR (a read that
 misses in a fenced SLC set, or snoop data returned with DERR) is delivered with every granule poisoned. Both beats of a line are checked before the first is
 sent, so the first beat's RespErr already reflects an error in the second.
+
+Memory or snoop data that arrives with RespErr DERR but without poison bits is kept as it came for a requester.
+Where the slice uses such a line itself (an SLC fill or update, a memory write, an atomic), every granule of a
+DERR beat is taken as poisoned, unless another DERR beat of the line carried poison bits, which then name the
+bad granules.
 
 Watchdog expiry
 ~~~~~~~~~~~~~~~
