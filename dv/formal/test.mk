@@ -6,7 +6,7 @@ FORMAL_BUILD := $(BUILD)/formal
 FORMAL_UNITS := fifo rr_arb databuf_pool memif ingress
 
 # Equivalence proofs of surviving mutants, each against a copy of the RTL with the row applied
-FORMAL_MUTANTS := m15 m29
+FORMAL_MUTANTS := m15 m29 m33
 
 # Hard limit for one proof file, in seconds; each .sby sets its own timeout too
 FORMAL_TIMEOUT ?= 1200
