@@ -22,8 +22,9 @@ Running
 ``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. Each proof file runs
 its tasks on one core. The whole target took 88 seconds with ``-j3``. The exclusive monitor's proof is run
 by ``make formal-atomic`` from ``dv/unit/atomic``, which ``make formal`` includes. The equivalence proofs of
-surviving mutants run as ``make formal-prove-mutant_m15`` and ``make formal-prove-mutant_m29``. They have no
-simulation, because their second copy exists only inside the proof.
+surviving mutants run as ``make formal-prove-mutant_m15``, ``make formal-prove-mutant_m29`` and
+``make formal-prove-mutant_m33``. They have no simulation, because their second copy exists only inside the
+proof.
 
 The target fails when a task fails, when an induction step is not proved (status UNKNOWN), when a cover
 point is not reached, and when a task runs past its timeout (900 seconds in each ``.sby`` file, 1,200
@@ -55,6 +56,8 @@ Wrapper                       Registers read
 ``ehn_tracker_m29_fv``        ``txrsp_valid_r``, ``txrsp_trk_r``, ``txrsp_id_r``, ``rsp_load_en``,
                               ``pick_ingress``, ``rsp_any`` and each entry's ``rsp_busy_r``, read by
                               hierarchical name; ``rsp_want`` and ``alloc_en`` are made cut points
+``ehn_tagpipe_m33_fv``        ``s1.pass.addr``, read by hierarchical name; ``init_start_r`` and
+                              ``init_busy_r`` are made cut points
 ============================  ===========================================================================
 
 Results
@@ -106,11 +109,16 @@ Unit                    Size                      Property                      
 ``ehn_tracker``         full, response requests   mutant M29 leaves every register of the RTL         unbounded           56 s
                         and allocations free      unchanged: the extra ``rsp_done`` reaches only an   (k-induction,
                                                   entry whose ``rsp_busy_r`` is clear                 depth 1)
+``ehn_tagpipe``         full, initialization      mutant M33 drives the same SLC tag read command     unbounded           24 s
+                        walk free                 as the RTL in every cycle                           (k-induction,
+                                                                                                      depth 2)
 ======================  ========================  ==================================================  ==================  =====
 
-The two mutant proofs are described with their rows in the mutant documentation. Their times are processor
-times, as the wall-clock time depended on the load of the machine. Each also has a cover task that reaches
-a cycle in which the two copies differ inside (step 1 for M15, step 2 for M29).
+The mutant proofs are described with their rows in the mutant documentation. Their times are processor
+times, as the wall-clock time depended on the load of the machine. Each also has a cover task. For M15 and
+M29 it reaches a cycle in which the two copies differ inside (step 1 for M15, step 2 for M29). For M33 it
+reaches, at step 1, an SLC tag read whose set has its top bit set, in 26 seconds. The M33 proof holds for
+the full build only. With the layout build's sizes the same miter fails at step 1.
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
