@@ -176,9 +176,11 @@ A miter proof reads the unchanged file and a copy with the row applied, whose mo
 ``dv/mutants/mutant_copy.py`` renames with the row's id (``ehn_sf_vb_m15``). The copy is made inside the
 proof's own folder from the committed table, so the proof always checks the row as it stands. Both copies
 start in reset from the same state and get the same inputs. The proof is by k-induction, and it fails when
-the induction is not decided. Each proof also has a cover task that reaches a cycle in which the two
-copies differ inside, which shows that the proof is not vacuous. The M15 miter, run as a bounded check with
-row M16 (which the victim-buffer unit test kills) in place of M15, fails at step 3.
+the induction is not decided. The M29 and M33 proofs instead compute the mutant's changed signal beside the
+real one from the same signals, which keeps the model to one copy of a large unit. Each proof also has a
+cover task, which shows that the proof is not vacuous. For M15 and M29 it reaches a cycle in which the two
+copies differ inside, and for M33 a read of a set whose top bit is set. The M15 miter, run as a bounded
+check with row M16 (which the victim-buffer unit test kills) in place of M15, fails at step 3.
 
 M15, victim buffer
 ~~~~~~~~~~~~~~~~~~
@@ -218,18 +220,38 @@ rename or a move of these signals makes the proof stop with an error.
 M32, ingress
 ~~~~~~~~~~~~
 
-M32 survives, and no test in the suite is written to kill it. The row replaces ``recalc || recalc_q_r``
-by ``recalc && recalc_q_r``. The mutant's ``resync`` is therefore low in the first cycle of a drain and in
-the cycle after the drain request clears. In the first cycle it changes nothing, because grants and
-request decisions also wait for ``i_drain_req`` and the decode register is empty. In the cycle after the
-drain, the held ``need`` count is already correct, because the margins are recomputed in every drained
-cycle and a floor write and the write that clears the drain request are at least two cycles apart on APB.
-So the only difference at the ports is that the first PCrdGrant after a drain can be sent one cycle
-earlier, in the first cycle after the drain request clears.
+M32 is waived. The row replaces ``recalc || recalc_q_r`` by ``recalc && recalc_q_r``. The mutant's
+``resync`` is therefore low in the first cycle of a drain and in the cycle after the drain request clears.
+In the first cycle it changes nothing, because grants and request decisions also wait for ``i_drain_req``
+and the decode register is empty. In the cycle after the drain, the held ``need`` count is already correct,
+because the margins are recomputed in every drained cycle and a floor write and the write that clears the
+drain request are at least two cycles apart on APB. So the only difference at the ports is that the first
+PCrdGrant after a drain can be sent one cycle earlier, in the first cycle after the drain request clears.
 
 The interface specification (Retry and protocol credits) states which pair gets a grant and in what order,
 not the cycle in which a grant is sent, and the original design itself waits a cycle after the drain. A
 test that kills M32 would have to require the grant in a given cycle, which the specification does not
-support, so none was added. The row stays ``survived`` for the project to decide on: it can either
-specify the grant timing after a drain, which would make a test possible, or accept the row as a known
-survivor in place of a waiver.
+support. The row is one of the two waivers, with M14.
+
+M33, tag pipe
+~~~~~~~~~~~~~
+
+The row fills the SLC tag read command ``o_slc_rd`` with ones instead of zeros before the set is written
+into it. ``slc_rd_t`` holds only the set, ``SLC_SET_W_MAX`` (11) bits wide, and the next line writes its low
+``SLC_SET_W`` bits. In the full build (2,048 sets) ``SLC_SET_W`` is 11, so every bit of the fill is
+overwritten.
+
+``mutant_m33.sby`` proves this on the full-build tag pipe, with the mutant's command computed beside the
+real one from the same S1 address, and shows that the two are equal in every cycle from reset. Because the
+value is the same, nothing that reads it can differ. The initialization walk's ``init_start_r`` and
+``init_busy_r`` are cut points, free in every cycle, so that a pass can reach S1 without the 4,096-cycle
+walk. This only widens what the proof covers. The induction is decided at depth 2, and the cover task
+reaches a read whose set has its top bit set at step 1. The proof reads ``s1.pass.addr`` of
+``ehn_tagpipe`` by name. The SECDED decoders of the tag pipe are black boxes with free outputs, because the
+proof flow does not read their ``$onehot``.
+
+The proof does not cover the layout build. There ``SLC_SET_W`` is 8, and the mutant drives bits 10 to 8 of
+the set high. Run with the layout build's sizes, the same miter fails at step 1. These bits are not read.
+``ehn_top`` connects ``o_slc_rd`` only to ``ehn_slc``, which passes it only to ``ehn_slc_tag``, and that
+module reads only ``i_rd.set[SLC_SET_W-1:0]``. This was checked by reading the RTL, not by a proof, because
+the proof flow cannot elaborate ``ehn_slc_tag``, which uses ``$onehot`` in its logic.
