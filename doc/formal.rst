@@ -67,7 +67,8 @@ All sizes not listed are those of ``ehn_pkg``: 64 data-buffer lines and 80 owner
 victim-buffer TxnIDs), 32 read and 16 write memory slots, 48 requesters, 4 QoS classes and 64 tracker
 entries. The data-buffer pool tasks and the bounded memory-interface task run with the bitwuzla solver, and
 the others with yices. With direct reads and writes added, the bounded memory-interface task ran past its
-15-minute limit with yices, and took 106 s with bitwuzla.
+15-minute limit with yices at depth 7. It runs at depth 9 with bitwuzla, because an operation issues two
+cycles after its command or after the completion it waits for.
 
 ======================  ========================  ==================================================  ==================  =====
 Unit                    Size                      Property                                            Result              Time
@@ -90,7 +91,7 @@ Unit                    Size                      Property                      
 ``ehn_databuf_pool``    full                      all of the above, plus the count equals the number  bounded, depth 8    69 s
                                                   of set bits of the free mask, the offered count,
                                                   and ``o_all_free``
-``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 7    106 s
+``ehn_memif``           full, two lines           no operation is sent to a line while another to it  bounded, depth 9    218 s
                                                   is in flight, a marked command is sent after every
                                                   older one to its line, a read or direct write is
                                                   sent once per command with the return node of its
@@ -121,9 +122,9 @@ reaches, at step 1, an SLC tag read whose set has its top bit set, in 26 seconds
 the full build only. With the layout build's sizes the same miter fails at step 1.
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
-operation to the watched line at step 6, and the bounded ingress run reaches a PCrdGrant at step 6. Both
-are checked by cover tasks (``reach``), which take 20 and 71 seconds. The memory-interface cover task also
-reaches a memory event for a direct operation after the watched line was used, at step 6.
+operation to the watched line at step 8, and the bounded ingress run reaches a PCrdGrant at step 6. Both
+are checked by cover tasks (``reach``), which take 58 and 71 seconds. The memory-interface cover task also
+reaches a memory event for a direct operation after the watched line was used, at step 7.
 
 Assumptions
 -----------

@@ -40,6 +40,10 @@ module ehn_memif
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int ERR_IN = 3;
+  localparam int ISSUE_GROUP = 16;
+  localparam int ISSUE_GROUPS = (SLOTS + ISSUE_GROUP - 1) / ISSUE_GROUP;
+  localparam int ISSUE_GROUP_W = $clog2(ISSUE_GROUP);
+  localparam int ISSUE_GROUPS_W = (ISSUE_GROUPS > 1) ? $clog2(ISSUE_GROUPS) : 1;
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam logic [TXN_ID_W-MEM_WR_ID_W-1:0] WR_TXN_HIGH = TXN_MEMIF_BASE[TXN_ID_W-1:MEM_WR_ID_W];
 
@@ -65,11 +69,13 @@ module ehn_memif
   endfunction
 
   // Slots that may be sent: taken, not yet sent, and behind no older operation
+  // that is still in a slot. A dependency on a slot that has since freed is
+  // void, and is cleared when that slot is taken again.
   function automatic slot_vec_t ready_of(input slot_vec_t busy, input slot_vec_t issued,
                                          input slot_vec_t [SLOTS-1:0] dep);
     slot_vec_t ready;
     for (int s = 0; s < SLOTS; s++) begin
-      ready[s] = busy[s] && !issued[s] && (dep[s] == '0);
+      ready[s] = busy[s] && !issued[s] && ((dep[s] & busy) == '0);
     end
     return ready;
   endfunction
@@ -104,6 +110,8 @@ module ehn_memif
   logic wr_freed_r;
   logic [4:0] wr_owed_r;
   logic [4:0] wr_owed_total;
+  logic [1:0] rd_done_count_r;
+  logic [1:0] wr_done_count_r;
 
   // Memory node of a new command
   node_id_t cmd_tgt;
@@ -230,12 +238,15 @@ module ehn_memif
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      line_match[s] = busy_r[s] && !done_now[s] && (addr_r[s] == i_cmd.addr);
+      line_match[s] = busy_r[s] && (addr_r[s] == i_cmd.addr);
     end
   end
 
   // Pick the next operation to issue on REQ. The ready vector is registered from
-  // the next slot state, so the dependency check stays off the arbiter path.
+  // the present slot state, less the slot that issues now, so neither the
+  // dependency check nor a completion or command of this cycle is on the
+  // arbiter path. An operation therefore issues two cycles after its command
+  // or after the completion that it waits for.
   slot_vec_t issue_ready_r;
   logic issue_any;
   slot_vec_t issue_grant;
@@ -246,17 +257,57 @@ module ehn_memif
 
   assign req_load = issue_any && (!req_valid_r || i_txreq_ready);
 
+  // Arbitrate round-robin in two levels, among the groups of 16 slots and
+  // within the picked group, because a single arbiter over all slots missed
+  // the clock in its priority update
+  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP-1:0] group_req;
+  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP-1:0] group_grant;
+  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP_W-1:0] group_idx;
+  logic [ISSUE_GROUPS-1:0] group_valid;
+  logic [ISSUE_GROUPS-1:0] top_grant;
+  logic [ISSUE_GROUPS_W-1:0] top_idx;
+  logic [ISSUE_GROUP_W-1:0] issue_low;
+
+  assign group_req = (ISSUE_GROUPS * ISSUE_GROUP)'(issue_ready_r);
+
+  for (genvar g = 0; g < ISSUE_GROUPS; g++) begin : g_issue
+    ehn_rr_arb #(
+        .N(ISSUE_GROUP)
+    ) u_issue_group (
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_req      (group_req[g]),
+        .i_advance  (req_load && top_grant[g]),
+        .o_valid    (group_valid[g]),
+        .o_grant    (group_grant[g]),
+        .o_grant_idx(group_idx[g])
+    );
+  end
+
   ehn_rr_arb #(
-      .N(SLOTS)
+      .N(ISSUE_GROUPS)
   ) u_issue_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (issue_ready_r),
+      .i_req      (group_valid),
       .i_advance  (req_load),
       .o_valid    (issue_any),
-      .o_grant    (issue_grant),
-      .o_grant_idx(issue_idx)
+      .o_grant    (top_grant),
+      .o_grant_idx(top_idx)
   );
+
+  // Select the picked group's grant and index with the one-hot group grant
+  always_comb begin
+    logic [ISSUE_GROUPS*ISSUE_GROUP-1:0] grant_all;
+    issue_low = '0;
+    for (int g = 0; g < ISSUE_GROUPS; g++) begin
+      grant_all[g*ISSUE_GROUP+:ISSUE_GROUP] = group_grant[g] & {ISSUE_GROUP{top_grant[g]}};
+      issue_low = issue_low | (group_idx[g] & {ISSUE_GROUP_W{top_grant[g]}});
+    end
+    issue_grant = grant_all[SLOTS-1:0];
+  end
+
+  assign issue_idx = SLOT_W'({top_idx, issue_low});
 
   req_flit_t req_nxt;
   logic issue_write;
@@ -413,16 +464,17 @@ module ehn_memif
   wr_slot_t wr_next_move;
 
   // Find the next free slots both with and without the command of this cycle,
-  // so the command only selects between them
+  // so the command only selects between them. A slot that frees now is taken
+  // from the next cycle on, and the free counts follow a cycle later still.
   always_comb begin
     logic [RD_SLOTS-1:0] rd_open;
     logic [RD_SLOTS-1:0] rd_open_after;
     logic [WR_SLOTS-1:0] wr_open;
     logic [WR_SLOTS-1:0] wr_open_after;
     busy_kept = busy_r & ~done_now;
-    rd_open = ~busy_kept[RD_SLOTS-1:0];
+    rd_open = ~busy_r[RD_SLOTS-1:0];
     rd_open_after = rd_open & ~(RD_SLOTS'(1) << rd_next_r);
-    wr_open = ~busy_kept[SLOTS-1:RD_SLOTS];
+    wr_open = ~busy_r[SLOTS-1:RD_SLOTS];
     wr_open_after = wr_open & ~(WR_SLOTS'(1) << wr_next_r);
     rd_next_stay = rd_slot_t'(lowest(SLOTS'(rd_open)));
     rd_next_move = rd_slot_t'(lowest(SLOTS'(rd_open_after)));
@@ -437,7 +489,10 @@ module ehn_memif
       issued_nxt = issued_nxt | issue_grant;
     end
     for (int s = 0; s < SLOTS; s++) begin
-      dep_nxt[s] = dep_r[s] & ~done_now;
+      dep_nxt[s] = dep_r[s];
+      if (i_cmd_valid) begin
+        dep_nxt[s][new_slot] = 1'b0;
+      end
     end
     if (i_cmd_valid) begin
       busy_nxt[new_slot] = 1'b1;
@@ -467,11 +522,13 @@ module ehn_memif
       rd_freed_r <= 1'b0;
       wr_freed_r <= 1'b0;
       wr_owed_r <= '0;
+      rd_done_count_r <= '0;
+      wr_done_count_r <= '0;
     end else begin
       busy_r <= busy_nxt;
       issued_r <= issued_nxt;
       dep_r <= dep_nxt;
-      issue_ready_r <= ready_of(busy_nxt, issued_nxt, dep_nxt);
+      issue_ready_r <= ready_of(busy_r, issued_r, dep_r) & ~(req_load ? issue_grant : '0);
       if (i_cmd_valid) begin
         direct_r[new_slot] <= i_cmd.direct;
       end
@@ -503,13 +560,15 @@ module ehn_memif
           wr_send_done_r[w] <= 1'b0;
         end
       end
-      rd_next_r  <= rd_alloc ? rd_next_move : rd_next_stay;
-      wr_next_r  <= wr_alloc ? wr_next_move : wr_next_stay;
-      rd_free_r  <= rd_free_r - 6'(rd_alloc) + 6'($countones(rd_done));
-      wr_free_r  <= wr_free_r - 5'(wr_alloc) + 5'($countones(wr_done));
-      rd_freed_r <= (rd_done != '0);
+      rd_next_r <= rd_alloc ? rd_next_move : rd_next_stay;
+      wr_next_r <= wr_alloc ? wr_next_move : wr_next_stay;
+      rd_done_count_r <= 2'($countones(rd_done));
+      wr_done_count_r <= 2'($countones(wr_done));
+      rd_free_r <= rd_free_r - 6'(rd_alloc) + 6'(rd_done_count_r);
+      wr_free_r <= wr_free_r - 5'(wr_alloc) + 5'(wr_done_count_r);
+      rd_freed_r <= (rd_done_count_r != '0);
       wr_freed_r <= (wr_owed_total != '0);
-      wr_owed_r  <= wr_owed_total - 5'(wr_owed_total != '0);
+      wr_owed_r <= wr_owed_total - 5'(wr_owed_total != '0);
     end
   end
 
@@ -536,7 +595,7 @@ module ehn_memif
   assign o_done_trk = done_trk_r;
 
   // Pulse once per freed write slot, since two may free in one cycle
-  assign wr_owed_total = wr_owed_r + 5'($countones(wr_done));
+  assign wr_owed_total = wr_owed_r + 5'(wr_done_count_r);
 
   assign o_rd_free = rd_free_r;
   assign o_wr_free = wr_free_r;
@@ -635,11 +694,20 @@ module ehn_memif
   ));
 
   a_free_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_free_r) == RD_SLOTS - $countones(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(rd_free_r) + 32'(rd_done_count_r) ==
+                   RD_SLOTS - $countones(
       busy_r[RD_SLOTS-1:0]
-  ) && 32'(wr_free_r) == WR_SLOTS - $countones(
+  ) && 32'(wr_free_r) + 32'(wr_done_count_r) == WR_SLOTS - $countones(
       busy_r[SLOTS-1:RD_SLOTS]
   ));
+
+  a_done_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      rd_done
+  ) <= 2 && $countones(
+      wr_done
+  ) <= 3)
+  else $error("more slots completed in one cycle than the counts take");
 
   a_fill_wait_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -653,9 +721,9 @@ module ehn_memif
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (issued_r & ~busy_r) == '0);
 
   a_issue_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue_ready_r == ready_of(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (issue_ready_r & ~ready_of(
       busy_r, issued_r, dep_r
-  ))
-  else $error("registered issue-ready vector differs from the slot state");
+  )) == '0)
+  else $error("registered issue-ready vector names a slot that may not be sent");
 
 endmodule

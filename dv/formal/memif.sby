@@ -4,9 +4,9 @@ reach
 
 [options]
 bounded: mode bmc
-bounded: depth 7
+bounded: depth 9
 reach: mode cover
-reach: depth 7
+reach: depth 9
 timeout 900
 
 [engines]

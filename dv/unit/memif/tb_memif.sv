@@ -117,6 +117,8 @@ module tb_memif;
   int direct_done[$];
   int model_rd_free;
   int model_wr_free;
+  int rd_freed_next;
+  int wr_freed_next;
   int unsigned now;
   int errors;
   int checks;
@@ -142,14 +144,15 @@ module tb_memif;
     return -1;
   endfunction
 
+  // A completed slot shows in the free counts a cycle after it frees
   function automatic void complete(input int id);
     ops[id].done = 1'b1;
     count_done[ops[id].kind]++;
     if (ops[id].kind inside {OP_READ, OP_DMT}) begin
-      model_rd_free++;
+      rd_freed_next++;
       trk_live[ops[id].cmd.trk] = 1'b0;
     end else begin
-      model_wr_free++;
+      wr_freed_next++;
       if (ops[id].kind == OP_DWT) trk_live[ops[id].cmd.trk] = 1'b0;
     end
   endfunction
@@ -174,6 +177,8 @@ module tb_memif;
     direct_done.delete();
     model_rd_free = MEM_RD_MAX;
     model_wr_free = MEM_WR_MAX;
+    rd_freed_next = 0;
+    wr_freed_next = 0;
   endfunction
 
   // Make a random command, or none when its resource is taken
@@ -304,6 +309,10 @@ module tb_memif;
 
   // Deliver at most one memory response and one data beat, in due order
   task automatic drive_memory();
+    model_rd_free += rd_freed_next;
+    model_wr_free += wr_freed_next;
+    rd_freed_next = 0;
+    wr_freed_next = 0;
     finish_direct();
     rsp_valid = 1'b0;
     rsp = '0;
