@@ -6,7 +6,9 @@ and SRAM models, one transaction-level reference model and per-cycle invariant c
 snoop engine and memory interface also have unit testbenches (``dv/unit``), and the shared modules one of their
 own. The snoop engine's testbench answers forwarding snoops with every legal SnpRespFwded and with SnpResp I, and
 the memory interface's runs DMT reads and DWT writes among posted traffic, so both work before the requester and
-memory models of the harness serve direct transfers. This page lists the tests that exist and the cases planned
+memory models of the harness serve direct transfers. ``test-snoop-udp`` runs the snoop testbench with the gather
+built to accept partial data from UDP owners, which the slice does not use yet. ``test-snoop`` checks that the
+slice's build drops every SnpRespDataPtl as a protocol error. This page lists the tests that exist and the cases planned
 for parts that are not built yet.
 
 Top-level tests
