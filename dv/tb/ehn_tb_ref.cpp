@@ -235,6 +235,9 @@ void RefModel::check_atomic(const char* who, int rn, const Txn& t, const LineDat
     store(-1, t.line, line, 0);
     r.unknown |= target;
   }
+
+  // Drop the atomic's own snoop answers, so that no later read of the line takes them as its own
+  r.snoops.clear();
 }
 
 void RefModel::check_read(int rn, const Txn& t, const char* who) {
@@ -270,10 +273,11 @@ void RefModel::check_read(int rn, const Txn& t, const char* who) {
     return;
   }
 
-  // Snoop answers that belong to this transaction
+  // Snoop answers that belong to this transaction. Take only those after the attempt that the slice accepted,
+  // because a retried request can get the tracker entry that an earlier transaction to the line snooped under.
   bool pd = false, kept = false;
   for (auto& s : r.snoops) {
-    if (s.txn != (uint32_t)t.dbid || s.cycle < t.first_issue) continue;
+    if (s.txn != (uint32_t)t.dbid || s.cycle < t.issue) continue;
     if (s.op != SNP_CLEAN && s.op != SNP_SHARED && s.op != SNP_NOT_SHARED_DIRTY && s.op != SNP_UNIQUE) continue;
     if (s.data && (s.resp & RESP_PD)) pd = true;
     if (s.data && !(s.resp & RESP_PD) && ((s.resp & 3) == RESP_SC || (s.resp & 3) == RESP_SD)) kept = true;
