@@ -91,6 +91,8 @@ void Memory::on_req(const ReqFlit& f) {
     reads++;
   }
   ops_.push_back(o);
+  debug("MEM %s txn %02x line %llx from %u return_nid %u return_txn %02x", req_op_name(f.opcode), f.txn_id,
+        (unsigned long long)l, f.src_id, f.return_nid, f.return_txn_id);
   env_.note_progress();
 }
 
@@ -168,6 +170,8 @@ void Memory::cycle() {
           }
           if (on_read) on_read(o.line, o.txn_id, d);
           int first = (int)rng_.below(2);
+          debug("MEM CompData txn %02x line %llx to %u%s", o.direct ? o.return_txn_id : o.txn_id,
+                (unsigned long long)o.line, o.direct ? o.return_nid : o.src, o.direct ? " (DMT)" : "");
           if (!o.direct) {
             for (int k = 0; k < 2; k++) env_.send(CH_DAT, d[k ^ first].pack());
           } else {
@@ -182,7 +186,9 @@ void Memory::cycle() {
             }
             if (drop_receipt && drop_receipt(o.line, o.txn_id)) {
               receipts_dropped++;
+              debug("MEM ReadReceipt txn %02x line %llx dropped", o.txn_id, (unsigned long long)o.line);
             } else {
+              debug("MEM ReadReceipt txn %02x line %llx", o.txn_id, (unsigned long long)o.line);
               RspFlit r;
               r.tgt_id = o.src;
               r.src_id = env_.cfg.mem_nid;
@@ -201,6 +207,8 @@ void Memory::cycle() {
         r.txn_id = o.return_txn_id;
         r.dbid = o.dbid;
         r.opcode = RSP_DBID_RESP;
+        debug("MEM DBIDResp txn %02x dbid %02x line %llx to %u (DWT)", r.txn_id, r.dbid, (unsigned long long)o.line,
+              r.tgt_id);
         env_.mesh_send(CH_RSP, r.pack());
         o.state = 1;
         o.comp_sent = false;
@@ -213,6 +221,7 @@ void Memory::cycle() {
         r.dbid = o.dbid;
         r.opcode = split ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
         if (!split && write_resp_err) r.resp_err = (uint32_t)write_resp_err(o.line);
+        debug("MEM %s txn %02x dbid %02x line %llx", rsp_op_name(r.opcode), r.txn_id, r.dbid, (unsigned long long)o.line);
         env_.send(CH_RSP, r.pack());
         o.state = 1;
         o.comp_sent = !split;
@@ -225,6 +234,7 @@ void Memory::cycle() {
           r.txn_id = o.txn_id;
           r.opcode = RSP_COMP;
           if (write_resp_err) r.resp_err = (uint32_t)write_resp_err(o.line);
+          debug("MEM Comp txn %02x line %llx", r.txn_id, (unsigned long long)o.line);
           env_.send(CH_RSP, r.pack());
         }
         remove = true;

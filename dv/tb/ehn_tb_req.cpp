@@ -394,6 +394,8 @@ void Requester::send_comp_ack(Txn& t) {
   f.txn_id = t.ack_dbid;
   f.opcode = RSP_COMP_ACK;
   uint64_t at = env_.now + rng_.below(env_.cfg.comp_ack_delay_max + 1);
+  debug("RN %u CompAck txn %02x line %llx due %llu", node_id, f.txn_id, (unsigned long long)t.line,
+        (unsigned long long)at);
   delayed_.push_back({at, CH_RSP, f.pack(), t.line, true});
   acks_in_flight[t.line]++;
 }
