@@ -680,6 +680,8 @@ struct DirectFencedTest : DirectTest {
 
 // Direct transfers are not used while whole-filter broadcast is selected
 struct DirectBroadcastTest : DirectTest {
+  uint64_t dmt_before = 0, dwt_before = 0;
+
   void configure(Config& cfg) override {
     DirectTest::configure(cfg);
     cfg.num_rnf = NUM_RNF;
@@ -694,7 +696,10 @@ struct DirectBroadcastTest : DirectTest {
     wait_quiet();
     set_ctrl(EHN_CTRL_BCAST_ALL);
 
+    // Count direct requests from here, because taking the line dirty may have used DMT
     act("ReadShared of a line no cache holds", [this](Env& e) {
+      dmt_before = e.mem->dmt_reads;
+      dwt_before = e.mem->dwt_writes;
       snoops.clear();
       e.rnf[0]->issue(REQ_READ_SHARED, x, true, 0);
     });
@@ -714,7 +719,8 @@ struct DirectBroadcastTest : DirectTest {
       if (!a || a->data_src != e.cfg.slice_nid) fail("the read of the uncached line was not served by the slice");
       if (!b || b->data_src != e.cfg.slice_nid) fail("the read of the dirty line was not served by the slice");
       if (!w || w->dwt) fail("the full write used DWT under whole-filter broadcast");
-      if (e.mem->dmt_reads || e.mem->dwt_writes) fail("memory saw a direct request under whole-filter broadcast");
+      if (e.mem->dmt_reads != dmt_before || e.mem->dwt_writes != dwt_before)
+        fail("memory saw a direct request under whole-filter broadcast");
     });
     act("broadcast off through the drain handshake", [](Env& e) {
       e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | EHN_CTRL_BCAST_ALL);
