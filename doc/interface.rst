@@ -829,7 +829,9 @@ dataless request                           Comp I
 ========================================== ===========================================================
 
 The entry then stays allocated as an absorbing entry. It closes its snoop gather, and it frees its data-buffer
-line once its completion has been sent. It keeps its IDs and way locks until the clear, so no new transaction
+line once its completion has been sent. The memory interface releases a read of the entry, and a direct write,
+at once, so a memory response that is lost does not hold the drain or the line's memory order. A memory
+response that arrives later is dropped. It keeps its IDs and way locks until the clear, so no new transaction
 uses its IDs and its line stays blocked. Messages that arrive later for its IDs are dropped: a CompAck reaches
 the entry, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
 a protocol error (see `Unexpected responses`_). A snoop command that is still waiting in the tag pipe at expiry

@@ -27,6 +27,7 @@ module ehn_memif
     input owner_t i_send_done_tag,
     input logic i_slc_done_valid,
     input slc_ddone_t i_slc_done,
+    input logic [TRK_ENTRIES-1:0] i_trk_absorbing,
     output logic o_done_valid,
     output trk_id_t o_done_trk,
     output logic o_err_valid,
@@ -110,8 +111,8 @@ module ehn_memif
   logic wr_freed_r;
   logic [4:0] wr_owed_r;
   logic [4:0] wr_owed_total;
-  logic [1:0] rd_done_count_r;
-  logic [1:0] wr_done_count_r;
+  logic [2:0] rd_done_count_r;
+  logic [2:0] wr_done_count_r;
 
   // Memory node of a new command
   node_id_t cmd_tgt;
@@ -149,6 +150,24 @@ module ehn_memif
     end
   end
 
+  // Release one slot a cycle whose tracker entry has become absorbing: a read, or
+  // a direct write. Its response may never come, and the drain must not wait for
+  // it. A late response then finds no slot and is dropped.
+  slot_vec_t drop_want;
+  slot_vec_t drop_pick;
+  logic [RD_SLOTS-1:0] rd_drop;
+  logic [WR_SLOTS-1:0] wr_drop;
+
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && i_trk_absorbing[trk_r[s]];
+    end
+    drop_pick = drop_want & ~(drop_want - SLOTS'(1));
+  end
+
+  assign rd_drop = drop_pick[RD_SLOTS-1:0];
+  assign wr_drop = drop_pick[SLOTS-1:RD_SLOTS];
+
   // Complete a read on the second CompData beat for its entry, or a direct
   // read on its ReadReceipt
   logic [RD_SLOTS-1:0] rd_match;
@@ -168,7 +187,7 @@ module ehn_memif
       rd_receipt[r] = entry_rsp_r && entry_receipt_r && busy_r[r] && issued_r[r] && direct_r[r] &&
           (trk_r[r] == entry_trk_r);
     end
-    rd_done  = (i_dat_evt.last ? rd_match : '0) | rd_receipt;
+    rd_done  = (i_dat_evt.last ? rd_match : '0) | rd_receipt | rd_drop;
 
     // Select the matching slot's fields with the one-hot match
     rd_worst = '0;
@@ -219,7 +238,8 @@ module ehn_memif
       wr_sent_now[i_send_done_tag[MEM_WR_ID_W-1:0]] = 1'b1;
     end
     for (int w = 0; w < WR_SLOTS; w++) begin
-      wr_done[w] = direct_comp[w] || (busy_r[RD_SLOTS+w] && (wr_comp_got_r[w] || wr_comp_now[w]) &&
+      wr_done[w] = direct_comp[w] || wr_drop[w] ||
+          (busy_r[RD_SLOTS+w] && (wr_comp_got_r[w] || wr_comp_now[w]) &&
           (wr_send_done_r[w] || wr_sent_now[w]) && (wr_comp_now[w] || wr_sent_now[w]));
     end
   end
@@ -562,8 +582,8 @@ module ehn_memif
       end
       rd_next_r <= rd_alloc ? rd_next_move : rd_next_stay;
       wr_next_r <= wr_alloc ? wr_next_move : wr_next_stay;
-      rd_done_count_r <= 2'($countones(rd_done));
-      wr_done_count_r <= 2'($countones(wr_done));
+      rd_done_count_r <= 3'($countones(rd_done));
+      wr_done_count_r <= 3'($countones(wr_done));
       rd_free_r <= rd_free_r - 6'(rd_alloc) + 6'(rd_done_count_r);
       wr_free_r <= wr_free_r - 5'(wr_alloc) + 5'(wr_done_count_r);
       rd_freed_r <= (rd_done_count_r != '0);

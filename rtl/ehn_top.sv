@@ -245,6 +245,7 @@ module ehn_top
   logic memrd_freed;
   logic memwr_freed;
   logic mem_handoff;
+  logic [TRK_ENTRIES-1:0] trk_absorbing;
   logic mem_done_valid;
   trk_id_t mem_done_trk;
 
@@ -452,6 +453,7 @@ module ehn_top
       .o_proto_err_valid(trk_proto_err_valid),
       .o_proto_err      (trk_proto_err),
       .i_absorb_clear   (absorb_clear),
+      .o_absorbing      (trk_absorbing),
       .o_idle           (idle_tracker)
   );
 
@@ -832,6 +834,7 @@ module ehn_top
       .i_send_done_tag  (msend_done_tag),
       .i_slc_done_valid (slc_ddone_valid),
       .i_slc_done       (slc_ddone),
+      .i_trk_absorbing  (trk_absorbing),
       .o_done_valid     (mem_done_valid),
       .o_done_trk       (mem_done_trk),
       .o_err_valid      (err_valid[ERR_SRC_MEM]),

@@ -71,6 +71,7 @@ module ehn_tracker
     output logic o_proto_err_valid,
     output err_rpt_t o_proto_err,
     input logic i_absorb_clear,
+    output logic [TRK_ENTRIES-1:0] o_absorbing,
     output logic o_idle
 );
 
@@ -704,6 +705,8 @@ module ehn_tracker
 
   // Idle once no entry is busy and no retirement or response is still on its way
   // out. Absorbing entries with nothing left to send count as idle.
+  assign o_absorbing = absorbing;
+
   assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid &&
       !proto_valid_r && !close_valid_r;
 

@@ -68,6 +68,7 @@ module ehn_memif_fv
       .i_send_done_tag  (i_send_done_tag),
       .i_slc_done_valid (i_slc_done_valid),
       .i_slc_done       (i_slc_done),
+      .i_trk_absorbing  ('0),
       .o_done_valid     (done_valid),
       .o_done_trk       (done_trk),
       .o_err_valid      (),

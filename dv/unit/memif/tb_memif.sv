@@ -96,6 +96,7 @@ module tb_memif;
       .i_send_done_tag  (send_done_tag),
       .i_slc_done_valid (slc_done_valid),
       .i_slc_done       (slc_done),
+      .i_trk_absorbing  ('0),
       .o_done_valid     (done_valid),
       .o_done_trk       (done_trk),
       .o_err_valid      (err_valid),
