@@ -3,18 +3,21 @@
 module ehn_sf_vb_m15_fv
   import ehn_pkg::*;
 (
-    input logic             i_clk,
-    input logic             i_rst_n,
-    input logic      [11:0] i_wdog_limit,
-    input logic             i_alloc_valid,
-    input vb_alloc_t        i_alloc,
-    input logic             i_snp_ready,
-    input logic             i_snp_done_valid,
-    input snp_done_t        i_snp_done,
-    input logic             i_vpass_ready,
-    input logic             i_done_valid,
-    input vb_id_t           i_done_idx,
-    input logic             i_absorb_clear
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic       [11:0] i_wdog_limit,
+    input logic              i_alloc_valid,
+    input vb_alloc_t         i_alloc,
+    input logic              i_snp_ready,
+    input logic              i_snp_done_valid,
+    input snp_done_t         i_snp_done,
+    input logic              i_vpass_ready,
+    input logic              i_done_valid,
+    input vb_id_t            i_done_idx,
+    input logic              i_done_slc,
+    input logic              i_slc_done_valid,
+    input slc_ddone_t        i_slc_done,
+    input logic              i_absorb_clear
 );
 
   localparam int PHASE_W = 3;
@@ -69,6 +72,9 @@ module ehn_sf_vb_m15_fv
       .i_vpass_ready   (i_vpass_ready),
       .i_done_valid    (i_done_valid),
       .i_done_idx      (i_done_idx),
+      .i_done_slc      (i_done_slc),
+      .i_slc_done_valid(i_slc_done_valid),
+      .i_slc_done      (i_slc_done),
       .o_free_valid    (gold.free_valid),
       .o_free_line     (gold.free_line),
       .o_abort_valid   (gold.abort_valid),
@@ -103,6 +109,9 @@ module ehn_sf_vb_m15_fv
       .i_vpass_ready   (i_vpass_ready),
       .i_done_valid    (i_done_valid),
       .i_done_idx      (i_done_idx),
+      .i_done_slc      (i_done_slc),
+      .i_slc_done_valid(i_slc_done_valid),
+      .i_slc_done      (i_slc_done),
       .o_free_valid    (mutant.free_valid),
       .o_free_line     (mutant.free_line),
       .o_abort_valid   (mutant.abort_valid),
@@ -139,7 +148,6 @@ module ehn_sf_vb_m15_fv
     sf_state_e [VB_ENTRIES-1:0] state;
     db_line_t [VB_ENTRIES-1:0] line;
     db_line_t free_line;
-    line_addr_t [VB_TXN_IDS-1:0] absorb_addr;
     err_rpt_t err;
   } vb_regs_t;
 
@@ -197,6 +205,16 @@ module ehn_sf_vb_m15_fv
   wire owner_t peek_mutant_abort_owner;
   wire vb_id_t peek_mutant_snp_idx;
   wire vb_id_t peek_mutant_pass_idx;
+  wire peek_gold_absorb_wr;
+  wire [VB_ID_W:0] peek_gold_absorb_slot;
+  wire vb_id_t peek_gold_absorb_entry;
+  wire peek_mutant_absorb_wr;
+  wire [VB_ID_W:0] peek_mutant_absorb_slot;
+  wire vb_id_t peek_mutant_absorb_entry;
+  logic [VB_TXN_IDS-1:0] absorb_pending;
+  logic [VB_TXN_IDS-1:0] absorb_shown;
+  logic [VB_TXN_IDS-1:0] absorb_addr_same;
+  logic [VB_TXN_IDS-1:0] absorb_record_same;
 
   assign peek_gold = {
     peek_gold_valid,
@@ -220,7 +238,6 @@ module ehn_sf_vb_m15_fv
     peek_gold_state,
     peek_gold_line,
     peek_gold_free_line,
-    peek_gold_absorb_addr,
     peek_gold_err
   };
 
@@ -246,11 +263,12 @@ module ehn_sf_vb_m15_fv
     peek_mutant_state,
     peek_mutant_line,
     peek_mutant_free_line,
-    peek_mutant_absorb_addr,
     peek_mutant_err
   };
 
-  // Start in reset, with both copies in the same power-up state
+  // Start in reset, with both copies in the same power-up state. The record
+  // write and the record addresses start free, because a write left over from
+  // power-up can land in either copy's records, and only absorbed records are read.
   logic started_r = 1'b0;
 
   always_ff @(posedge i_clk) begin
@@ -288,8 +306,8 @@ module ehn_sf_vb_m15_fv
       f_free : assert (gold.free_valid == mutant.free_valid && gold.free_line == mutant.free_line);
       f_abort_valid : assert (gold.abort_valid == mutant.abort_valid);
       f_abort : assert (!gold.abort_valid || gold.abort_owner == mutant.abort_owner);
-      f_absorbed :
-      assert (gold.absorbed == mutant.absorbed && gold.absorb_addr == mutant.absorb_addr);
+      f_absorbed : assert (gold.absorbed == mutant.absorbed);
+      f_absorb_addr : assert (&(~gold.absorbed | absorb_addr_same));
       f_err : assert (gold.err_valid == mutant.err_valid && gold.err == mutant.err);
       f_idle : assert (gold.idle == mutant.idle);
     end
@@ -302,6 +320,19 @@ module ehn_sf_vb_m15_fv
     end
   end
 
+  // Mark the record slot whose address is written this cycle
+  always_comb begin
+    absorb_pending = '0;
+    if (peek_gold_absorb_wr) begin
+      absorb_pending[peek_gold_absorb_slot] = 1'b1;
+    end
+    absorb_shown = peek_gold_absorbed & ~absorb_pending;
+    for (int i = 0; i < VB_TXN_IDS; i++) begin
+      absorb_addr_same[i]   = gold.absorb_addr[i] == mutant.absorb_addr[i];
+      absorb_record_same[i] = peek_gold_absorb_addr[i] == peek_mutant_absorb_addr[i];
+    end
+  end
+
   // Registers match, the held indices and the abort owner only while they are used
   always_comb begin
     if (started_r) begin
@@ -310,6 +341,11 @@ module ehn_sf_vb_m15_fv
       f_pass_idx : assert (!peek_gold.pass_hold || peek_gold_pass_idx == peek_mutant_pass_idx);
       f_abort_owner :
       assert (!peek_gold.abort_valid || peek_gold_abort_owner == peek_mutant_abort_owner);
+      f_absorb_wr : assert (peek_gold_absorb_wr == peek_mutant_absorb_wr);
+      f_absorb_slot :
+      assert (!peek_gold_absorb_wr || (peek_gold_absorb_slot == peek_mutant_absorb_slot &&
+                                       peek_gold_absorb_entry == peek_mutant_absorb_entry));
+      f_absorb_record : assert (&(~absorb_shown | absorb_record_same));
     end
   end
 

@@ -46,6 +46,9 @@ connect -set peek_gold_err u_gold.err_r
 connect -set peek_gold_abort_owner u_gold.abort_owner_r
 connect -set peek_gold_snp_idx u_gold.snp_hold_idx_r
 connect -set peek_gold_pass_idx u_gold.pass_hold_idx_r
+connect -set peek_gold_absorb_wr u_gold.absorb_wr_r
+connect -set peek_gold_absorb_slot u_gold.absorb_slot_r
+connect -set peek_gold_absorb_entry u_gold.absorb_entry_r
 connect -set peek_mutant_valid u_mutant.valid_r
 connect -set peek_mutant_phase u_mutant.phase_r
 connect -set peek_mutant_data_pd u_mutant.data_pd_r
@@ -72,6 +75,9 @@ connect -set peek_mutant_err u_mutant.err_r
 connect -set peek_mutant_abort_owner u_mutant.abort_owner_r
 connect -set peek_mutant_snp_idx u_mutant.snp_hold_idx_r
 connect -set peek_mutant_pass_idx u_mutant.pass_hold_idx_r
+connect -set peek_mutant_absorb_wr u_mutant.absorb_wr_r
+connect -set peek_mutant_absorb_slot u_mutant.absorb_slot_r
+connect -set peek_mutant_absorb_entry u_mutant.absorb_entry_r
 cd ..
 prove: chformal -cover -remove
 
