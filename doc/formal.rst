@@ -105,8 +105,8 @@ Unit                    Size                      Property                      
                                                   model of the slots says its slot holds the line
 ``ehn_atomic_mon``      64 slots, two lines       as above                                            bounded, depth 8    16 s
 ``ehn_sf_vb``           full, two copies          mutant M15 matches the RTL at every output (each    unbounded           15 s
-                                                  payload under its valid) and in every register      (k-induction,
-                                                                                                      depth 1)
+                                                  payload under its valid, each record address under  (k-induction,
+                                                  its absorbed bit) and in every register             depth 1)
 ``ehn_tracker``         full, response requests   mutant M29 leaves every register of the RTL         unbounded           56 s
                         and allocations free      unchanged: the extra ``rsp_done`` reaches only an   (k-induction,
                                                   entry whose ``rsp_busy_r`` is clear                 depth 1)

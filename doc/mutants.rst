@@ -195,9 +195,17 @@ the tag pipe starts a victim pass only on its valid, and the snoop gather matche
 its valid.
 
 ``mutant_m15.sby`` proves that every output of the two copies of ``ehn_sf_vb`` matches, each payload while
-its valid is asserted, and that every register matches (the held snoop and pass indices while held, the
-abort owner while valid). The only input rule is the one the tag pipe asserts: allocation only while
-``o_avail`` is set. The induction is decided at depth 1 in about 20 seconds.
+its valid is asserted and each record address (``o_absorb_addr``) while its ``o_absorbed`` bit is set. It
+also proves that every register matches (the held snoop and pass indices while held, the abort owner while
+valid, the record slot and entry while ``absorb_wr_r`` is set, and the record addresses while absorbed and
+not being written). The only input rule is the one the tag pipe asserts: allocation only while ``o_avail``
+is set. The SLC-pull inputs (``i_done_slc``, ``i_slc_done_valid`` and ``i_slc_done``) are free.
+
+The record write (``absorb_wr_r``, ``absorb_slot_r`` and ``absorb_entry_r``) and the record addresses are
+left out of the common start state. A record write left over from power-up lands in the reset cycle, in a
+different slot in each copy, so the record addresses can differ after reset. No consumer sees this, because
+reset clears every ``o_absorbed`` bit and a slot's address is rewritten before its bit is shown again. The
+induction is decided at depth 1 in about 15 seconds.
 
 M29, tracker
 ~~~~~~~~~~~~
