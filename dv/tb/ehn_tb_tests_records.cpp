@@ -110,7 +110,8 @@ struct ArrayRecordsTest : RecordTest {
   static constexpr int DATA_CHECKS[2][2] = {{0, 3}, {1, 5}};
   static constexpr int DB_GRANULE = 1;
   static constexpr int DB_CHECKS[2] = {2, 4};
-  int tag_way[2] = {-1, -1}, data_way[2] = {-1, -1};
+  static constexpr int FENCE_SETS = 9;
+  int tag_way[2] = {-1, -1}, data_way[2] = {-1, -1}, fence_way[FENCE_SETS] = {};
   bool db_armed = false;
   uint64_t db_corrupted = 0;
   std::set<uint64_t> mem_error_lines;
@@ -193,6 +194,51 @@ struct ArrayRecordsTest : RecordTest {
       uint32_t way = tag_way[0] < 0 ? 0 : (uint32_t)tag_way[0];
       x.info_mask = ~0u;
       x.info = (1u << way) << 16 | (uint32_t)slc_set_of(e, tag_line[0]) << 4 | way;
+      return x;
+    });
+    act("", [](Env& e) {
+      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE | EHN_STATUS_FENCE_ALL, 0);
+    });
+    wait_apb();
+
+    // Nine fenced sets overflow the fence table of eight, and the whole SLC is fenced
+    act("SLC tag record: nine sets fenced, one past the table", [](Env&) {});
+    for (int k = 0; k < FENCE_SETS; k++) read_once(io0, spare_line(c, 11 + k));
+    act("", [this](Env& e) {
+      for (int k = 0; k < FENCE_SETS; k++) {
+        uint64_t line = spare_line(e.cfg, 11 + k);
+        fence_way[k] = slc_way_of(e, line);
+        if (fence_way[k] < 0) {
+          miss("line %llx was not allocated in the SLC, so its tag cannot be corrupted", (unsigned long long)line);
+          continue;
+        }
+        int set = slc_set_of(e, line);
+        int lo = fence_way[k] * SLC_TAG_WAY_W + SLC_TAG_ENTRY_W;
+        e.slct[set & 3]->upset(set >> 2, lo + 2);
+        e.slct[set & 3]->upset(set >> 2, lo + 5);
+      }
+    });
+    for (int k = 0; k < FENCE_SETS; k++) {
+      read_once(io1, spare_line(c, 11 + k) + c.slc_sets);
+      if (k == FENCE_SETS - 2)
+        act("", [](Env& e) {
+          e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE | EHN_STATUS_FENCE_ALL, EHN_STATUS_FENCE_ACTIVE);
+        });
+    }
+    act("", [](Env& e) {
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE | EHN_STATUS_FENCE_ALL,
+                       EHN_STATUS_FENCE_ACTIVE | EHN_STATUS_FENCE_ALL);
+    });
+    check_record(EHN_ERR_SRC_SLC_TAG, [this](Env& e) {
+      Expected x;
+      x.overflow = FENCE_SETS - 1;
+      x.check_addr = true;
+      uint64_t line = spare_line(e.cfg, 11);
+      x.addr = e.line_addr(line);
+      uint32_t way = fence_way[0] < 0 ? 0 : (uint32_t)fence_way[0];
+      x.info_mask = ~0u;
+      x.info = (1u << way) << 16 | (uint32_t)slc_set_of(e, line) << 4 | way;
       return x;
     });
     act("", [](Env& e) {
