@@ -8,6 +8,13 @@ const
   VICTIM_COUNT: 1;
   ACTIVE_LIMIT: 1;
 
+  -- Flows in the run. make model runs the model once per set of flows (see doc/models.rst).
+  DCT_ON: true;
+  DMT_ON: true;
+  EXCL_ON: true;
+  STASH_WRITE_ON: true;
+  STASH_ONCE_ON: true;
+
 type
   Node: scalarset(NODE_COUNT);
   Line: 0..LINE_COUNT - 1;
@@ -22,12 +29,13 @@ type
 
   Opcode: enum {
     ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
-    WriteCleanFull, ReadOnce, WriteUniqueFull, WriteUniqueFullStash, StashOnceShared
+    WriteCleanFull, ReadOnce, WriteUniqueFull, WriteUniqueFullStash, StashOnceShared,
+    WriteUniquePtlStash, StashOnceUnique
   };
 
   SnoopOp: enum {
     SnpOnce, SnpShared, SnpUnique, SnpCleanInvalid, SnpMakeInvalid,
-    SnpOnceFwd, SnpSharedFwd, SnpUniqueFwd, SnpUniqueStash, SnpStashShared
+    SnpOnceFwd, SnpSharedFwd, SnpUniqueFwd, SnpUniqueStash, SnpStashShared, SnpStashUnique
   };
 
   -- Each message class has one place per node (and line), which is all that the protocol
@@ -78,6 +86,13 @@ type
     entry: Entry;
   end;
 
+  -- A direct memory read names the tracker entry as its TxnID, so memory's CompData carries it as DBID.
+  MemReadMessage: record
+    line: Line;
+    target: Node;
+    state: CacheState;
+  end;
+
   WriteType: enum {CopyBackWrData, NonCopyBackWrData};
   WriteMessage: record
     kind: WriteType;
@@ -102,6 +117,7 @@ type
     line: Line;
     target: Node;
     credit: boolean;
+    excl: boolean;
   end;
 
   TrackerPhase: enum {TFree, TSleep, TReady, TActive};
@@ -128,6 +144,9 @@ type
     targetHeld: boolean;
     targetState: CacheState;
     pulled: boolean;
+    receiptWait: boolean;
+    excl: boolean;
+    snoopData: boolean;
   end;
 
   SfEntry: record
@@ -161,6 +180,14 @@ var
   creditCount: QueueCount;
   reserved: 0..TRACKER_COUNT;
   memory: array [Line] of boolean;
+
+  memRead: array [Entry] of MemReadMessage;
+  receipt: array [Entry] of boolean;
+
+  -- Exclusive monitor, one slot per requester. exclFresh is a ghost: no write to the slot's line since the
+  -- exclusive load (or failed exclusive store) that set the slot.
+  monitor: array [Node] of Line;
+  exclFresh: array [Node] of boolean;
 
 -- Channels
 
@@ -250,9 +277,14 @@ end;
 
 -- Data are tracked by freshness: a write makes every other copy of the line stale.
 -- Write data on its way to the home is the newer value and stays fresh.
-procedure Overwrite(l: Line);
+procedure Overwrite(l: Line; writer: Node);
 begin
   memory[l] := false;
+  for n: Node do
+    if !isundefined(monitor[n]) & monitor[n] = l & n != writer then
+      exclFresh[n] := false;
+    end;
+  end;
   for n: Node do
     if cache[n][l].state != CI then
       cache[n][l].data := false;
@@ -282,6 +314,45 @@ procedure WriteMemory(l: Line; d: boolean);
 begin
   assert d "memory written with stale data";
   memory[l] := true;
+end;
+
+-- Exclusive monitor
+
+-- Empty every slot that holds the line, but the keeper's
+procedure ClearSlots(l: Line; keeper: Node; keep: boolean);
+begin
+  for n: Node do
+    if !isundefined(monitor[n]) & monitor[n] = l & !(keep & n = keeper) then
+      undefine monitor[n];
+      undefine exclFresh[n];
+    end;
+  end;
+end;
+
+-- A read that grants UC or UD lets its requester write the line without a further request
+procedure GrantUnique(l: Line; n: Node);
+begin
+  ClearSlots(l, n, true);
+end;
+
+procedure SetSlot(n: Node; l: Line; fresh: boolean);
+begin
+  monitor[n] := l;
+  exclFresh[n] := fresh;
+end;
+
+-- Direct memory transfer
+
+procedure PostMemRead(e: Entry; n: Node; st: CacheState);
+begin
+  if !isundefined(memRead[e].line) then
+    error "memory read place busy";
+  end;
+  memRead[e].line := tracker[e].line;
+  memRead[e].target := n;
+  memRead[e].state := st;
+  tracker[e].receiptWait := true;
+  tracker[e].compSent := true;
 end;
 
 -- Snoop filter
@@ -359,7 +430,7 @@ end;
 function NeedsEntry(op: Opcode): boolean;
 begin
   return op = ReadShared | op = ReadUnique | op = CleanUnique | op = MakeUnique |
-         op = WriteUniqueFullStash | op = StashOnceShared;
+         op = WriteUniqueFullStash | op = StashOnceShared | op = WriteUniquePtlStash | op = StashOnceUnique;
 end;
 
 function NeedsVictim(e: Entry): boolean;
@@ -445,12 +516,17 @@ end;
 
 function IsStash(op: Opcode): boolean;
 begin
-  return op = WriteUniqueFullStash | op = StashOnceShared;
+  return op = WriteUniqueFullStash | op = StashOnceShared | op = WriteUniquePtlStash | op = StashOnceUnique;
+end;
+
+function IsStashWrite(op: Opcode): boolean;
+begin
+  return op = WriteUniqueFullStash | op = WriteUniquePtlStash;
 end;
 
 -- Request pass
 
-procedure RequestPass(e: Entry; w: Way; dct: boolean);
+procedure RequestPass(e: Entry; w: Way; dct: boolean; dmt: boolean);
 var r: Node; l: Line; t: Node; x: Way; o: Node; op: Opcode; others: boolean;
 begin
   r := tracker[e].requester;
@@ -467,6 +543,9 @@ begin
   end;
 
   if op = ReadShared then
+    if tracker[e].excl then
+      SetSlot(r, l, false);
+    end;
     -- a listing of the requester is stale, as it reads from I
     sf[x].present[r] := false;
     if !isundefined(sf[x].owner) & sf[x].owner = r then
@@ -490,13 +569,22 @@ begin
         PostCompData(r, l, e, CSC, false, memory[l], false);
       else
         sf[x].owner := r;
-        PostCompData(r, l, e, CUC, false, memory[l], false);
+        GrantUnique(l, r);
+        if dmt then
+          PostMemRead(e, r, CUC);
+        else
+          PostCompData(r, l, e, CUC, false, memory[l], false);
+        end;
       end;
       tracker[e].compSent := true;
       tracker[e].stage := Finish;
     end;
 
   elsif op = ReadUnique then
+    ClearSlots(l, r, false);
+    if dmt then
+      PostMemRead(e, r, CUC);
+    end;
     if !isundefined(sf[x].owner) & sf[x].owner = r then
       undefine sf[x].owner;
     end;
@@ -519,7 +607,24 @@ begin
     end;
     sf[x].present[r] := true;
 
+  elsif op = CleanUnique & tracker[e].excl & (isundefined(monitor[r]) | monitor[r] != l) then
+    -- failed exclusive store: no snoop and no change to the filter
+    if forall k: Node do !sf[x].present[k] end then
+      undefine sf[x];
+    end;
+    SetSlot(r, l, true);
+    tracker[e].ackWait := true;
+    PostResponse(Comp, r, l, e, CSC);
+    tracker[e].compSent := true;
+    tracker[e].stage := Finish;
+
   elsif op = CleanUnique | op = MakeUnique then
+    if tracker[e].excl then
+      assert exclFresh[r] "exclusive store passes after another write to the line";
+      ClearSlots(l, r, true);
+    else
+      ClearSlots(l, r, false);
+    end;
     tracker[e].ackWait := true;
     for k: Node do
       if k != r & sf[x].present[k] then
@@ -552,6 +657,9 @@ begin
       else
         PostSnoop(SnpOnce, o, e, true);
       end;
+    elsif dmt then
+      PostMemRead(e, r, CI);
+      tracker[e].stage := Finish;
     else
       PostCompData(r, l, e, CI, false, memory[l], false);
       tracker[e].compSent := true;
@@ -559,6 +667,7 @@ begin
     end;
 
   elsif op = WriteUniqueFull | op = WriteUniqueFullStash then
+    ClearSlots(l, r, false);
     if SfHas(l) then
       for k: Node do
         if k != r & sf[x].present[k] then
@@ -586,6 +695,42 @@ begin
       PostSnoop(SnpShared, o, e, true);
     end;
 
+  elsif op = WriteUniquePtlStash then
+    ClearSlots(l, r, false);
+    for k: Node do
+      if k != r & sf[x].present[k] then
+        tracker[e].snoopWait[k] := true;
+        if !isundefined(sf[x].owner) & sf[x].owner = k then
+          tracker[e].owner := k;
+          PostSnoop(SnpCleanInvalid, k, e, true);
+        else
+          PostSnoop(SnpCleanInvalid, k, e, false);
+        end;
+      end;
+    end;
+    sf[x].present[tracker[e].target] := true;
+    tracker[e].dataWait := true;
+    PostResponse(CompDBIDResp, r, l, e, CI);
+
+  elsif op = StashOnceUnique then
+    t := tracker[e].target;
+    ClearSlots(l, t, false);
+    PostResponse(Comp, r, l, e, CI);
+    tracker[e].targetHeld := sf[x].present[t];
+    sf[x].present[t] := true;
+    -- every other holder gives up the line, and an owner returns its data
+    for k: Node do
+      if k != t & sf[x].present[k] then
+        tracker[e].snoopWait[k] := true;
+        if !isundefined(sf[x].owner) & sf[x].owner = k then
+          tracker[e].owner := k;
+          PostSnoop(SnpUnique, k, e, true);
+        else
+          PostSnoop(SnpUnique, k, e, false);
+        end;
+      end;
+    end;
+
   else
     error "unknown opcode";
   end;
@@ -594,7 +739,7 @@ end;
 -- Result pass
 
 procedure ResultPass(e: Entry);
-var r: Node; l: Line; t: Node; x: Way; o: Node; op: Opcode; st: CacheState;
+var r: Node; l: Line; t: Node; x: Way; o: Node; op: Opcode; st: CacheState; base: boolean;
 begin
   r := tracker[e].requester;
   l := tracker[e].line;
@@ -615,6 +760,7 @@ begin
         end;
         sf[x].present[o] := false;
         sf[x].owner := r;
+        GrantUnique(l, r);
       elsif st = CSD then
         sf[x].owner := o;
       else
@@ -633,6 +779,7 @@ begin
       end;
       sf[x].present[o] := false;
       sf[x].owner := r;
+      GrantUnique(l, r);
       PostCompData(r, l, e, CUD, true, tracker[e].data, false);
     else
       sf[x].present[o] := false;
@@ -641,6 +788,7 @@ begin
         PostCompData(r, l, e, CSC, false, memory[l], false);
       else
         sf[x].owner := r;
+        GrantUnique(l, r);
         PostCompData(r, l, e, CUC, false, memory[l], false);
       end;
     end;
@@ -692,7 +840,7 @@ begin
     end;
 
   elsif op = WriteUniqueFull then
-    Overwrite(l);
+    Overwrite(l, r);
     memory[l] := true;
     if SfHas(l) then
       undefine sf[x];
@@ -700,7 +848,7 @@ begin
 
   elsif op = WriteUniqueFullStash then
     t := tracker[e].target;
-    Overwrite(l);
+    Overwrite(l, r);
     tracker[e].data := true;
     tracker[e].dirty := true;
     for k: Node do
@@ -710,6 +858,38 @@ begin
     tracker[e].snoopWait[t] := true;
     tracker[e].stage := Stash;
     PostSnoop(SnpUniqueStash, t, e, false);
+
+  elsif op = WriteUniquePtlStash then
+    t := tracker[e].target;
+    -- merge the partial write into the owner's dirty data, else into memory
+    if !isundefined(tracker[e].snoopData) then
+      base := tracker[e].snoopData;
+    else
+      base := memory[l];
+    end;
+    Overwrite(l, r);
+    tracker[e].haveData := true;
+    tracker[e].data := base;
+    tracker[e].dirty := true;
+    for k: Node do
+      sf[x].present[k] := (k = t);
+    end;
+    undefine sf[x].owner;
+    tracker[e].snoopWait[t] := true;
+    tracker[e].stage := Stash;
+    PostSnoop(SnpUniqueStash, t, e, false);
+
+  elsif op = StashOnceUnique then
+    t := tracker[e].target;
+    for k: Node do
+      sf[x].present[k] := (k = t);
+    end;
+    if !isundefined(sf[x].owner) & sf[x].owner != t then
+      undefine sf[x].owner;
+    end;
+    tracker[e].snoopWait[t] := true;
+    tracker[e].stage := Stash;
+    PostSnoop(SnpStashUnique, t, e, false);
 
   elsif op = StashOnceShared then
     t := tracker[e].target;
@@ -742,7 +922,7 @@ begin
   tracker[e].stage := Finish;
   if tracker[e].pulled then
     tracker[e].ackWait := true;
-    if tracker[e].op = WriteUniqueFullStash then
+    if IsStashWrite(tracker[e].op) then
       sf[x].owner := t;
       PostCompData(t, l, e, CUD, true, tracker[e].data, true);
     else
@@ -760,7 +940,7 @@ begin
     end;
   else
     -- refused: the line goes to memory (the SLC is bypassed)
-    if tracker[e].op = WriteUniqueFullStash then
+    if IsStashWrite(tracker[e].op) then
       WriteMemory(l, tracker[e].data);
       DropHolder(l, t);
     elsif !tracker[e].targetHeld & tracker[e].targetState = CI then
@@ -777,7 +957,8 @@ begin
   if tracker[e].stage = Stash & !Waiting(e) then
     StashResult(e);
   end;
-  if tracker[e].stage = Finish & !Waiting(e) & !tracker[e].dataWait & !tracker[e].ackWait then
+  if tracker[e].stage = Finish & !Waiting(e) & !tracker[e].dataWait & !tracker[e].ackWait &
+     !tracker[e].receiptWait then
     Retire(e);
   end;
 end;
@@ -822,6 +1003,8 @@ begin
       tracker[e].listed := false;
       tracker[e].targetHeld := false;
       tracker[e].pulled := false;
+      tracker[e].receiptWait := false;
+      tracker[e].excl := requester[n].excl;
       if busy then
         tracker[e].phase := TSleep;
       else
@@ -861,12 +1044,18 @@ begin
       tracker[e].ownerState := a.state;
       tracker[e].fwd := a.fwd;
       tracker[e].compSent := true;
+    elsif a.kind = SnpRespData & op = WriteUniquePtlStash then
+      -- the write data also arrives into the entry, so the snoop data is kept apart
+      tracker[e].ownerState := a.state;
+      if a.pd then
+        tracker[e].snoopData := a.data;
+      end;
     elsif a.kind = SnpRespData then
       tracker[e].ownerState := a.state;
       tracker[e].haveData := true;
       tracker[e].data := a.data;
       tracker[e].dirty := a.pd;
-      if op = StashOnceShared & a.pd then
+      if (op = StashOnceShared | op = StashOnceUnique) & a.pd then
         WriteMemory(l, a.data);
         tracker[e].dirty := false;
       end;
@@ -962,8 +1151,7 @@ end;
 
 function Legal(op: Opcode; st: CacheState): boolean;
 begin
-  if op = ReadShared | op = ReadOnce | op = WriteUniqueFull |
-     op = WriteUniqueFullStash | op = StashOnceShared then
+  if op = ReadShared | op = ReadOnce | op = WriteUniqueFull | IsStash(op) then
     return st = CI;
   elsif op = ReadUnique | op = MakeUnique then
     return st = CI;
@@ -1132,7 +1320,7 @@ begin
     Answer(n, l, s, SnpResp, CI, false, false, pull);
     cache[n][l].pulled := pull;
 
-  elsif s.op = SnpStashShared then
+  elsif s.op = SnpStashShared | s.op = SnpStashUnique then
     if st != CI then
       Answer(n, l, s, SnpResp, st, false, false, false);
     else
@@ -1162,23 +1350,30 @@ begin
     requester[n].phase := RRetried;
 
   elsif m.kind = Comp then
-    if !pending | !(op = CleanUnique | op = MakeUnique | op = Evict | op = StashOnceShared) then
+    if !pending | !(op = CleanUnique | op = MakeUnique | op = Evict | op = StashOnceShared |
+                    op = StashOnceUnique) then
       error "unexpected Comp";
     end;
-    if op = CleanUnique then
+    if op = CleanUnique & m.state = CSC then
+      -- failed exclusive store: the requester keeps its state
+      if !requester[n].excl then
+        error "CleanUnique failed without Excl";
+      end;
+      PostAck(n, l, m.entry);
+    elsif op = CleanUnique then
       -- a copy lost meanwhile comes back as UCE, which is written whole
       if st = CSC then
         cache[n][l].state := CUC;
       elsif st = CSD then
         cache[n][l].state := CUD;
       else
-        Overwrite(l);
+        Overwrite(l, n);
         cache[n][l].state := CUD;
         cache[n][l].data := true;
       end;
       PostAck(n, l, m.entry);
     elsif op = MakeUnique then
-      Overwrite(l);
+      Overwrite(l, n);
       cache[n][l].state := CUD;
       cache[n][l].data := true;
       PostAck(n, l, m.entry);
@@ -1187,7 +1382,7 @@ begin
 
   elsif m.kind = CompDBIDResp then
     if !pending | !(op = WriteBackFull | op = WriteCleanFull | op = WriteUniqueFull |
-                    op = WriteUniqueFullStash) then
+                    IsStashWrite(op)) then
       error "unexpected CompDBIDResp";
     end;
     if !isundefined(writeData[n][l].kind) then
@@ -1226,6 +1421,9 @@ begin
       cache[n][l].data := m.data;
       PostAck(n, l, m.entry);
     end;
+    if requester[n].excl & !isundefined(monitor[n]) & monitor[n] = l then
+      exclFresh[n] := m.data;
+    end;
     Complete(n);
 
   else
@@ -1243,7 +1441,8 @@ begin
             (!isundefined(writeData[n][l].kind) & writeData[n][l].line = l & writeData[n][l].pd)
           end) |
          (exists e: Entry do
-            tracker[e].phase = TActive & tracker[e].line = l & tracker[e].haveData & tracker[e].dirty
+            tracker[e].phase = TActive & tracker[e].line = l &
+            ((tracker[e].haveData & tracker[e].dirty) | !isundefined(tracker[e].snoopData))
           end);
 end;
 
@@ -1272,6 +1471,12 @@ begin
     undefine sf;
     undefine victim;
     undefine creditQueue;
+    undefine memRead;
+    undefine monitor;
+    undefine exclFresh;
+    for e: Entry do
+      receipt[e] := false;
+    end;
     for n: Node do
       for l: Line do
         cache[n][l].state := CI;
@@ -1305,10 +1510,11 @@ begin
   return active < ACTIVE_LIMIT;
 end;
 
-procedure Issue(n: Node; l: Line; op: Opcode; t: Node);
+procedure Issue(n: Node; l: Line; op: Opcode; t: Node; x: boolean);
 begin
   requester[n].phase := RPending;
   requester[n].op := op;
+  requester[n].excl := x;
   requester[n].line := l;
   if IsStash(op) then
     requester[n].target := t;
@@ -1325,31 +1531,25 @@ begin
   return l = 0 | op = ReadShared;
 end;
 
-ruleset n: Node; l: Line; op: Opcode do
+-- Exclusive loads are ReadShared and exclusive stores CleanUnique, both to line 0.
+ruleset n: Node; l: Line; op: Opcode; x: boolean do
   rule "issue request"
     !IsStash(op) & LineTakes(l, op) & requester[n].phase = RIdle & !cache[n][l].pulled &
-    Legal(op, cache[n][l].state) & MayIssue()
+    Legal(op, cache[n][l].state) & MayIssue() &
+    (x -> (EXCL_ON & l = 0 & (op = ReadShared | op = CleanUnique)))
   ==>
   begin
-    Issue(n, l, op, n);
+    Issue(n, l, op, n, x);
   end;
 end;
 
-ruleset n: Node; l: Line; t: Node do
-  rule "issue WriteUniqueFullStash"
-    l = 0 & t != n & requester[n].phase = RIdle & !cache[n][l].pulled & cache[n][l].state = CI &
-    MayIssue()
+ruleset n: Node; l: Line; op: Opcode; t: Node do
+  rule "issue stash request"
+    IsStash(op) & (IsStashWrite(op) -> STASH_WRITE_ON) & (!IsStashWrite(op) -> STASH_ONCE_ON) & l = 0 & t != n & requester[n].phase = RIdle & !cache[n][l].pulled &
+    cache[n][l].state = CI & MayIssue()
   ==>
   begin
-    Issue(n, l, WriteUniqueFullStash, t);
-  end;
-
-  rule "issue StashOnceShared"
-    l = 0 & t != n & requester[n].phase = RIdle & !cache[n][l].pulled & cache[n][l].state = CI &
-    MayIssue()
-  ==>
-  begin
-    Issue(n, l, StashOnceShared, t);
+    Issue(n, l, op, t, false);
   end;
 end;
 
@@ -1392,7 +1592,7 @@ ruleset n: Node; l: Line do
     !(requester[n].phase != RIdle & requester[n].line = l)
   ==>
   begin
-    Overwrite(l);
+    Overwrite(l, n);
     cache[n][l].state := CUD;
     cache[n][l].data := true;
   end;
@@ -1423,7 +1623,7 @@ ruleset n: Node; l: Line; c: Choice do
   rule "cache takes snoop"
     !isundefined(snoop[n][l].op) &
     (c = 0 | snoop[n][l].op = SnpShared | snoop[n][l].op = SnpSharedFwd |
-     snoop[n][l].op = SnpUniqueStash | snoop[n][l].op = SnpStashShared)
+     snoop[n][l].op = SnpUniqueStash | snoop[n][l].op = SnpStashShared | snoop[n][l].op = SnpStashUnique)
   ==>
   var s: SnoopMessage;
   begin
@@ -1484,6 +1684,34 @@ ruleset n: Node; l: Line do
   end;
 end;
 
+ruleset e: Entry do
+  rule "memory serves a direct read"
+    !isundefined(memRead[e].line)
+  ==>
+  var m: MemReadMessage;
+  begin
+    m := memRead[e];
+    undefine memRead[e];
+    PostCompData(m.target, m.line, e, m.state, false, memory[m.line], false);
+    if receipt[e] then
+      error "ReadReceipt place busy";
+    end;
+    receipt[e] := true;
+  end;
+
+  rule "home takes ReadReceipt"
+    receipt[e]
+  ==>
+  begin
+    receipt[e] := false;
+    if tracker[e].phase != TActive | !tracker[e].receiptWait then
+      error "unexpected ReadReceipt";
+    end;
+    tracker[e].receiptWait := false;
+    Advance(e);
+  end;
+end;
+
 rule "grant credit"
   creditCount > 0 & FreeEntries() > 0
 ==>
@@ -1524,7 +1752,7 @@ begin
   l := tracker[e].line;
   r := tracker[e].requester;
   op := tracker[e].op;
-  if !(op = ReadShared | op = ReadUnique | op = ReadOnce) | !SfHas(l) then
+  if !DCT_ON | tracker[e].excl | !(op = ReadShared | op = ReadUnique | op = ReadOnce) | !SfHas(l) then
     return false;
   end;
   if isundefined(sf[SfWay(l)].owner) then
@@ -1534,13 +1762,30 @@ begin
   return o != r & (op != ReadUnique | !OthersPresent(l, r, o));
 end;
 
-ruleset e: Entry; w: Way; dct: boolean do
+-- DMT is a choice at each pass that reads memory with no snoop, like DCT.
+function DmtPossible(e: Entry): boolean;
+var l: Line; r: Node; op: Opcode; owned: boolean;
+begin
+  l := tracker[e].line;
+  r := tracker[e].requester;
+  op := tracker[e].op;
+  if !DMT_ON | tracker[e].excl | !(op = ReadShared | op = ReadUnique | op = ReadOnce) then
+    return false;
+  end;
+  owned := SfHas(l) & !isundefined(sf[SfWay(l)].owner) & sf[SfWay(l)].owner != r;
+  if op = ReadOnce then
+    return !owned;
+  end;
+  return !owned & !OthersPresent(l, r, r);
+end;
+
+ruleset e: Entry; w: Way; dct: boolean; dmt: boolean do
   rule "request pass"
     tracker[e].phase = TReady & !VictimLive(tracker[e].line) &
-    (!NeedsVictim(e) | CanVictimize(w)) & (dct -> DctPossible(e))
+    (!NeedsVictim(e) | CanVictimize(w)) & (dct -> DctPossible(e)) & (dmt -> DmtPossible(e))
   ==>
   begin
-    RequestPass(e, w, dct);
+    RequestPass(e, w, dct, dmt);
     Advance(e);
   end;
 end;
@@ -1618,17 +1863,39 @@ cover "snoop crossing the holder's CleanUnique"
   end;
 
 cover "owner forwards data to the requester"
-  exists n: Node do exists l: Line do
+  !DCT_ON | exists n: Node do exists l: Line do
     !isundefined(answer[n][l].kind) & answer[n][l].kind = SnpRespFwded
   end end;
 
 cover "stash target pulls the data"
-  exists n: Node do exists l: Line do !isundefined(stashData[n][l].entry) end end;
+  !(STASH_WRITE_ON | STASH_ONCE_ON) | exists n: Node do exists l: Line do !isundefined(stashData[n][l].entry) end end;
 
 cover "refused stash while a third cache holds the line dirty"
-  exists e: Entry do
+  !STASH_ONCE_ON | exists e: Entry do
     tracker[e].phase = TActive & tracker[e].op = StashOnceShared & tracker[e].stage = Stash &
     exists n: Node do
       n != tracker[e].target & (cache[n][tracker[e].line].state = CUD | cache[n][tracker[e].line].state = CSD)
     end
   end;
+
+cover "StashOnceUnique data pull"
+  !STASH_ONCE_ON | exists e: Entry do tracker[e].phase = TActive & tracker[e].op = StashOnceUnique & tracker[e].pulled end;
+
+cover "WriteUniquePtlStash merged into dirty snoop data"
+  !STASH_WRITE_ON | exists e: Entry do
+    tracker[e].phase = TActive & tracker[e].op = WriteUniquePtlStash & !isundefined(tracker[e].snoopData)
+  end;
+
+cover "CompAck of a direct read before its ReadReceipt"
+  !DMT_ON | exists e: Entry do
+    tracker[e].phase = TActive & tracker[e].receiptWait & !tracker[e].ackWait &
+    (tracker[e].op = ReadShared | tracker[e].op = ReadUnique)
+  end;
+
+cover "exclusive store passes"
+  !EXCL_ON | exists e: Entry do
+    tracker[e].phase = TActive & tracker[e].excl & tracker[e].op = CleanUnique & tracker[e].stage = Gather
+  end;
+
+cover "exclusive store fails"
+  !EXCL_ON | exists n: Node do !isundefined(response[n].kind) & response[n].kind = Comp & response[n].state = CSC end;
