@@ -153,14 +153,23 @@ module ehn_memif
   // Release one slot a cycle whose tracker entry has become absorbing: a read, or
   // a direct write. Its response may never come, and the drain must not wait for
   // it. A late response then finds no slot and is dropped.
+  logic [TRK_ENTRIES-1:0] absorbing_r;
   slot_vec_t drop_want;
   slot_vec_t drop_pick;
   logic [RD_SLOTS-1:0] rd_drop;
   logic [WR_SLOTS-1:0] wr_drop;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      absorbing_r <= '0;
+    end else begin
+      absorbing_r <= i_trk_absorbing;
+    end
+  end
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
-      drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && i_trk_absorbing[trk_r[s]];
+      drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && absorbing_r[trk_r[s]];
     end
     drop_pick = drop_want & ~(drop_want - SLOTS'(1));
   end
