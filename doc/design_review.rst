@@ -22,8 +22,9 @@ Findings
      - high
      - A memory request made for a tracker entry carries the entry's own ID. Ordering per line is kept by
        address, whatever the ID.
-     - Partly. The memory model of every top-level test refuses a read whose TxnID is not a tracker entry
-       (``test-top-random``). DMT is not built, so no test yet covers DMT reads with reused memory IDs.
+     - ``test-top-dmt-compack``: DMT reads under load with the requester's CompAck delayed up to 80 cycles,
+       while tracker entries and memory-interface IDs are reused. The memory model of every top-level test
+       refuses a read whose TxnID is not a tracker entry.
    * - R2. Replays that outrank victim passes starve a full victim buffer, and a victim pass that matches its
        own entry waits for itself.
      - high
@@ -97,18 +98,24 @@ Findings
      - high
      - On expiry the slice completes the requester only when no data can still reach it from elsewhere.
        Otherwise it only logs, interrupts and absorbs. Written into the specification.
-     - Not built yet (no DMT, DCT or error completion on expiry). No test exists yet.
+     - ``test-top-watchdog-direct``: a DMT read whose ReadReceipt is lost and a forwarding snoop whose
+       SnpRespFwded is lost, each expiring with its record and interrupt and no completion, the next request to
+       the line completing with NDERR, the drain and the absorb clear.
    * - 2. A DMT read or partial DWT write in a fenced set bypasses the data buffer, so stale memory data is
        returned or left unpoisoned.
      - high
      - DMT reads and partial DWT writes are not used in a fenced set, or anywhere while the whole SLC is
        fenced. Written into the specification.
-     - Not built yet. No test exists yet.
+     - ``test-top-direct-fenced``: after a tag double-bit error fences a set, a read of another line of the set
+       is served through the slice poisoned with DERR and without a forwarding snoop, full and partial writes
+       there use no DWT, and DMT is used again after the fence clear.
    * - 3. An exclusive load that hits in the requester's own cache never sets the monitor slot, so every
        exclusive store fails.
      - high
      - A failed exclusive store sets its slot to the line. Written into the specification.
-     - Not built yet (exclusives complete through the error flow in this build). No test exists yet.
+     - ``test-top-excl-retry``: an exclusive store whose load hit in the requester's own cache fails, sets its
+       slot, and its retry passes, also after the slot has moved and after another requester's ReadUnique.
+       ``test-top-excl-two-stores`` covers two exclusive stores to one line in one cycle.
    * - 4. A single round-robin over requesters, skipped by class floors, starves 46 requesters when class-0
        and class-1 entries retire alternately.
      - high
