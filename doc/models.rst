@@ -5,7 +5,9 @@ Two Murphi models check the slice before its RTL is relied on. The message model
 (``dv/murphi/ehn_protocol.m``) runs the coherence protocol between three caching requesters and
 the home. The pipe model (``dv/murphi/ehn_pipe.m``) runs the tag pipe cycle by cycle against a
 tiny snoop filter. Both are checked by rumur. ``make model`` builds and runs them from
-``dv/murphi/test.mk``, outside CI.
+``dv/murphi/test.mk``, outside CI. The message model runs four times, each time with a different set
+of flows switched on by the constants ``DCT_ON``, ``DMT_ON``, ``EXCL_ON``, ``STASH_WRITE_ON`` and
+``STASH_ONCE_ON`` at its top.
 
 Running the models
 ------------------
@@ -14,14 +16,35 @@ You need the ``rumur`` package (``apt-get install rumur``). The target generates
 with one thread, compiles it with ``-O2 -mcx16`` and runs it under a limit of 300 seconds. It
 fails when rumur reports any error (a violated invariant or assertion, an unexpected message, a
 deadlock, or a cover that is never reached) or when a checker is still running at the limit.
-Logs and traces are written to ``build/murphi/``. Run one model with ``make model-ehn_protocol``
-or ``make model-ehn_pipe``.
+Logs and traces are written to ``build/murphi/``. Run one check with
+``make model-ehn_protocol-RUN`` (RUN from the table below) or ``make model-ehn_pipe``.
 
-The times below were measured on a shared machine under load. The message model runs close to
-the limit, so a slower or busier machine can push it past 300 seconds. The constants at the top
-of each model set its size.
+=============== ========================================================================
+Run             Flows added to the common set
+=============== ========================================================================
+flows           DCT forwarding, DMT with ReadReceipt
+exclusive       exclusive loads and stores, and the monitor
+stash-write     WriteUniqueFullStash and WriteUniquePtlStash
+stash-once      StashOnceShared and StashOnceUnique
+=============== ========================================================================
 
-.. list-table:: Results of ``make model`` (one core)
+The common set is ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
+WriteCleanFull, ReadOnce and WriteUniqueFull, with RetryAck, P-credits and snoop-filter victims.
+The runs other than flows leave out ReadOnce and WriteCleanFull (constant ``ALL_COMMON``), which the
+flows run covers. With them, the exclusive and stash-write runs reached 2,369,508 and 2,369,026
+states in 486 and 532 seconds of processor time, past the limit.
+
+The message model runs below used the generate and compile commands of ``make model``, started by
+hand so that their processor time could be measured. Their times are the checker's processor time
+on one core, measured with ``time`` on a shared machine under heavy load (a load average between
+10 and 30 on 8 cores). The
+wall-clock time there was two to four times longer, so the 300-second wall-clock limit of
+``make model`` was exceeded on that machine. The exclusive, stash-write and stash-once runs also
+take more than 300 seconds of processor time there, so they must be cut down further before
+``make model`` passes. The pipe model was not run again after these changes, and its row is from
+an earlier run. The constants at the top of each model set its size.
+
+.. list-table:: Results of the model checks (one core)
    :header-rows: 1
 
    * - Model
@@ -29,11 +52,26 @@ of each model set its size.
      - States
      - Time
      - Result
-   * - ehn_protocol
+   * - ehn_protocol, flows
      - 3 RN-F, 2 lines, SF of 1 way, 1 victim entry, 1 tracker entry, one request outstanding
-     - 2,307,186
-     - 275 s
+     - 762,826
+     - 163 s
      - no error, every cover reached
+   * - ehn_protocol, exclusive
+     - the same, without ReadOnce and WriteCleanFull
+     - 1,899,722
+     - 361 s
+     - no error, every cover reached, past the limit
+   * - ehn_protocol, stash-write
+     - the same, without ReadOnce and WriteCleanFull
+     - 2,016,634
+     - 428 s
+     - no error, every cover reached, past the limit
+   * - ehn_protocol, stash-once
+     - the same, without ReadOnce and WriteCleanFull
+     - 1,537,281
+     - 308 s
+     - no error, every cover reached, past the limit
    * - ehn_pipe
      - S1 to S6, 2 sets of 2 ways, 1 bank, 3 tracker entries, 1 victim entry, 2 buffer lines
      - 3,355,742
@@ -50,11 +88,27 @@ message of its flow (CompAck included), so a snoop never leaves before the previ
 its line. The request pass, the result pass and the stash result pass are atomic steps.
 
 Requesters issue ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
-WriteCleanFull, ReadOnce, WriteUniqueFull, WriteUniqueFullStash and StashOnceShared. Caches hold
+WriteCleanFull, ReadOnce and WriteUniqueFull, and in the runs that switch them on the exclusive
+forms of ReadShared and CleanUnique and the four stash requests (WriteUniqueFullStash,
+WriteUniquePtlStash, StashOnceShared and StashOnceUnique). Caches hold
 I, SC, SD, UC and UD. UCE and UDP are folded. A CleanUnique whose copy was lost meanwhile leaves
 the line in UCE, which the cache writes whole (UD), and a MakeUnique requester always writes the
 whole line. Dropping a UCE line instead would match a silent drop of a clean line. A UC line may
 become UD or I without a request. A stash target may accept or refuse, within the rules below.
+
+DMT is a choice at every request pass that would read memory with no snoop outstanding, like the
+DCT enable. The memory node then sends CompData straight to the requester, with the tracker entry
+as DBID, and ReadReceipt to the home. The requester's CompAck names the entry, and the entry
+retires after both. Memory sends the data that it holds when it serves the read.
+
+The exclusive monitor has one slot per requester. An exclusive ReadShared sets the slot at its
+request pass. An exclusive CleanUnique passes when its slot holds the line and fails otherwise
+(no snoop, Comp SC, and the slot is set). A ghost bit per slot records that no other requester
+has written the line since the exclusive load, or since the failed store, that set the slot. An
+exclusive store that passes without that bit is an error. WriteUniquePtlStash merges its partial
+data into the owner's dirty data when the owner returns it (SnpCleanInvalid with RetToSrc), and
+otherwise into memory. StashOnceUnique invalidates every holder but the target (SnpUnique, with
+RetToSrc for the owner, dirty data written to memory) before the target gets SnpStashUnique.
 
 Each message class has one place per node, or per node and line, which is all that the protocol
 ever needs in flight. The places are delivered in any order, so no channel is ordered. Posting
@@ -85,15 +139,21 @@ reserves an entry.
 
 Covers show that the run reaches a retried request, a PCrdGrant that arrives before its RetryAck,
 a back-invalidation of a dirty holder, a copy-back crossed by a snoop that took the line, a snoop
-crossing its holder's CleanUnique, DCT forwarding, a stash data pull, and a refused
-StashOnceShared while a third cache holds the line dirty.
+crossing its holder's CleanUnique, DCT forwarding, a stash data pull, a refused
+StashOnceShared while a third cache holds the line dirty, a StashOnceUnique data pull, a
+WriteUniquePtlStash merged into dirty snoop data, the CompAck of a direct read arriving before its
+ReadReceipt, and an exclusive store that passes and one that fails. A cover of a flow that a run
+switches off is met at once in that run.
 
 What the message model leaves out
 ---------------------------------
 
 The configuration that ``make model`` runs is cut down to finish within the limit. With two
 requests outstanding at once the state space passed 15 million states without finishing, so the
-run lets one requester have a request outstanding at a time. The constants ``ACTIVE_LIMIT`` and
+run lets one requester have a request outstanding at a time. With every flow switched on at once
+the run did not finish within the limit either, so each run leaves out the flows of the other
+three (see the first table above), and the runs other than flows also leave out ReadOnce and
+WriteCleanFull. The constants ``ACTIVE_LIMIT`` and
 ``TRACKER_COUNT`` at the top of the model set these sizes if you want a longer run. Tracker entries
 still outlive their requester (CompAck, copy-back data and snoop answers are still to come), so
 RetryAck, P-credit grants and requests that sleep behind a victim entry do occur. The run also
@@ -110,9 +170,15 @@ leaves out:
 - a clean UC owner that gives up its copy on SnpShared or SnpSharedFwd (it keeps SC, while a UD
   owner may still keep SD or pass dirty and invalidate)
 - the liveness property (see above)
-- the SLC, error paths, degraded sets, QoS classes and their floors, exclusives, atomics, DMT and
-  DWT, ReadClean, ReadNotSharedDirty, CleanShared, CleanInvalid, MakeInvalid, partial writes,
-  WriteEvictFull and RN-I requesters.
+- exclusive requests other than ReadShared and CleanUnique (ReadClean, ReadNotSharedDirty,
+  ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl), exclusives to the second line, and a second
+  logical processor per requester
+- DMT for a memory read that follows a snoop which returned no data (DMT is chosen only at the
+  request pass)
+- the SLC fallback of a refused stash (a refused stash write goes to memory)
+- the SLC, error paths, degraded sets, QoS classes and their floors, atomics, DWT, ReadClean,
+  ReadNotSharedDirty, CleanShared, CleanInvalid, MakeInvalid, partial writes other than
+  WriteUniquePtlStash, WriteEvictFull and RN-I requesters.
 
 Memory is an array that a write updates at once. This stands for the memory interface's per-line
 order, in which a later read of a line waits for every earlier write of it. The DCT enable is a
@@ -216,6 +282,23 @@ specification must carry them.
    is held for the oldest replaying entry that lacks it, and every entry that lacks it is woken.
    An entry that lacks an unlocked way replays when a lock of its set drops. A victim takes a
    data-buffer line of its own.
+#. DMT: the memory read of a direct transfer carries the tracker entry as its TxnID, so memory's
+   CompData carries the entry as DBID and the requester's CompAck reaches the entry. The entry
+   retires after both ReadReceipt and CompAck, which may arrive in either order.
+#. A read that grants UC or UD (a ReadShared served from memory with no other holder, an owner's
+   dirty data passed with UD_PD, or a forwarded UC or UD_PD) is a grant of unique ownership for
+   the exclusive monitor. It empties every other slot that holds the line, because its requester
+   may then write the line without a further request.
+#. A failed exclusive CleanUnique leaves the filter as it was. An entry that its request pass
+   allocated for the line is released again.
+#. WriteUniquePtlStash: every listed cache but the requester gets SnpCleanInvalid, the owner with
+   RetToSrc. The partial data is merged into the owner's dirty data when it returns some, and
+   otherwise into memory's. The merged line then follows WriteUniqueFullStash (SnpUniqueStash,
+   CompData_UD_PD on a pull, memory on a refusal).
+#. StashOnceUnique: Comp goes to the requester at the request pass. Every holder but the target
+   gets SnpUnique, the owner with RetToSrc, and dirty data is written to memory. The target then
+   gets SnpStashUnique. A data pull gets CompData_UC, and the target keeps an owner mark that it
+   already held.
 
 Counterexamples
 ---------------
@@ -258,6 +341,17 @@ Each counterexample below was found by the models and is fixed by the rule named
      - A is SD with B in SC. C's ReadUnique sends SnpUniqueFwd to A, which forwards UD_PD to C
        before B has answered its SnpUnique.
      - Decision 5
+   * - Unique grant by a read leaves a monitor slot set
+     - A's exclusive ReadShared X gets UC and sets A's slot. A writes X (UD). B's ReadShared X
+       snoops A, which passes its dirty data, and B gets UD_PD and writes X. A reads X again with a
+       plain ReadShared (SC) and sends an exclusive CleanUnique X, which passes, although B wrote
+       X after A's exclusive load.
+     - Decision 17
+
+The first exclusive run also stopped on its own check, because a write by the slot's own
+requester cleared its ghost bit. A requester's own write does not break its exclusive sequence,
+so the ghost bit now ignores it. The first stash run stopped on a fault of the model: dirty snoop
+data held for the WriteUniquePtlStash merge was not counted as a dirty copy of the line.
 
 Two traces showed checks that were too strict rather than faults in the protocol. A ReadOnce
 served by SnpOnce returned data that the owner had since written again, and a WriteCleanFull wrote
@@ -312,6 +406,13 @@ line, in ``dv/tests/cases/murphi_cases.txt``.
      - A answers SnpRespData_SD, or forwards CompData_SC and keeps SD. C ends SC and the filter
        lists A as owner with B and C. An SnpRespData_I_PD answer from an SD owner is logged as a
        protocol error.
+   * - unique_grant_clears_monitor
+     - A sends an exclusive ReadShared X (UC, EXOK) and writes X. B sends ReadShared X, and A's
+       answer to SnpShared passes its dirty data (I_PD). B writes X. A sends ReadShared X and then
+       an exclusive CleanUnique X.
+     - The CleanUnique fails: no snoop is sent, A gets Comp SC with RespErr OK and keeps SC, and the
+       filter is unchanged. The harness cannot run this case yet, because its requester models
+       send no exclusive requests.
    * - dct_readunique_sole_holder
      - DCT is enabled. A holds X alone in UD and C sends ReadUnique X. The test is repeated with A
        in SD and B in SC.

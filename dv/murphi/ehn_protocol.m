@@ -14,6 +14,8 @@ const
   EXCL_ON: true;
   STASH_WRITE_ON: true;
   STASH_ONCE_ON: true;
+  -- ReadOnce and WriteCleanFull, which the runs other than flows leave out to stay within the limit
+  ALL_COMMON: true;
 
 type
   Node: scalarset(NODE_COUNT);
@@ -1535,7 +1537,7 @@ end;
 ruleset n: Node; l: Line; op: Opcode; x: boolean do
   rule "issue request"
     !IsStash(op) & LineTakes(l, op) & requester[n].phase = RIdle & !cache[n][l].pulled &
-    Legal(op, cache[n][l].state) & MayIssue() &
+    Legal(op, cache[n][l].state) & MayIssue() & (ALL_COMMON | !(op = ReadOnce | op = WriteCleanFull)) &
     (x -> (EXCL_ON & l = 0 & (op = ReadShared | op = CleanUnique)))
   ==>
   begin

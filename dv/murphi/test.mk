@@ -5,12 +5,12 @@ MURPHI_BUILD := build/murphi
 MURPHI_LIMIT := 300
 
 # The protocol model runs once per set of flows, each switched by a constant at its top:
-# DCT_ON DMT_ON EXCL_ON STASH_WRITE_ON STASH_ONCE_ON
+# DCT_ON DMT_ON EXCL_ON STASH_WRITE_ON STASH_ONCE_ON ALL_COMMON
 MURPHI_PROTOCOL_RUNS := flows exclusive stash-write stash-once
-MURPHI_FLOWS_flows := true true false false false
-MURPHI_FLOWS_exclusive := false false true false false
-MURPHI_FLOWS_stash-write := false false false true false
-MURPHI_FLOWS_stash-once := false false false false true
+MURPHI_FLOWS_flows := true true false false false true
+MURPHI_FLOWS_exclusive := false false true false false false
+MURPHI_FLOWS_stash-write := false false false true false false
+MURPHI_FLOWS_stash-once := false false false false true false
 MURPHI_TARGETS := $(MURPHI_PROTOCOL_RUNS:%=model-ehn_protocol-%) model-ehn_pipe
 
 .PHONY: model $(MURPHI_TARGETS)
@@ -45,7 +45,7 @@ $(MURPHI_PROTOCOL_RUNS:%=model-ehn_protocol-%): model-ehn_protocol-%: $(MURPHI_D
 	@set -- $(MURPHI_FLOWS_$*); \
 	sed -e "s/^  DCT_ON: .*/  DCT_ON: $$1;/" -e "s/^  DMT_ON: .*/  DMT_ON: $$2;/" \
 	  -e "s/^  EXCL_ON: .*/  EXCL_ON: $$3;/" -e "s/^  STASH_WRITE_ON: .*/  STASH_WRITE_ON: $$4;/" \
-	  -e "s/^  STASH_ONCE_ON: .*/  STASH_ONCE_ON: $$5;/" \
+	  -e "s/^  STASH_ONCE_ON: .*/  STASH_ONCE_ON: $$5;/" -e "s/^  ALL_COMMON: .*/  ALL_COMMON: $$6;/" \
 	  $< > $(MURPHI_BUILD)/ehn_protocol_$*.m
 	$(call murphi_check,ehn_protocol_$*)
 
