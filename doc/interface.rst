@@ -270,6 +270,10 @@ one line are decided one after the other.
 - Every other store that reaches the slice (WriteUnique, WriteNoSnp and the atomics) and every grant of unique
   ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for an atomic)
   empties every slot holding the line. Copy-backs and evictions change no slot.
+- A read that grants UC or UD (from memory or the SLC with no other holder, an owner's dirty data passed
+  with UD_PD, or a forwarded UC or UD_PD) is a grant of unique ownership too, because its requester may then
+  write the line without a further request. It empties every other slot holding the line. The protocol
+  model found this rule, and this build does not apply it yet.
 
 The monitor's outcome shows in the completion:
 
@@ -764,8 +768,10 @@ The slice sends ReadNoSnp and WriteNoSnpFull or WriteNoSnpPtl to the memory node
 for the address. Memory never retries and is flow-controlled by link credits only.
 
 - A read (size 6, ``allow_retry = 1``, ``exp_comp_ack = 0``) carries the TxnID of its tracker entry. Memory
-  answers with two CompData beats. Their RespErr and poison are passed to the requester unchanged (a beat with
-  a poisoned granule is never sent with RespErr OK; it is raised to DERR).
+  answers with two CompData beats. Their poison is passed to the requester unchanged. Both beats are checked
+  before the first is sent, so both carry the worse RespErr of the two, and a beat with a poisoned granule is
+  never sent with RespErr OK (it is raised to DERR). A DMT read bypasses the slice, so there memory's beats
+  reach the requester exactly as sent.
 - A write is posted. It carries a write-slot TxnID (0x80 to 0x8f). Memory answers with CompDBIDResp (or
   DBIDResp and then Comp). The slice then sends NonCopyBackWrData with TxnID = that DBID, byte enables all set
   for WriteNoSnpFull and the bytes held for WriteNoSnpPtl. Poison travels with the data.
