@@ -202,6 +202,7 @@ module ehn_tracker_entry
 
   logic effective;
   logic satisfied;
+  logic atomic_op;
   logic ack_ok;
   logic run_then;
   logic live;
@@ -239,12 +240,14 @@ module ehn_tracker_entry
       (!exp_wdata_r || ev_wdata_r) && (!exp_mon_r || ev_mon_r) && (!exp_alu_r || ev_alu_r);
   assign alu_wait = exp_alu_r && !ev_alu_r;
 
-  // CompData and a result pass wait for every SLC access of the entry, because the
-  // result pass may compute on the line that an SLC read fills. The last done may
+  // CompData waits for every SLC access of the entry, and so does an atomic's result
+  // pass, which computes on the line that an SLC read fills. The last done may
   // arrive in the cycle the send is decided, which saves a cycle on a read hit.
   assign slc_clear = (slc_pend_r == '0) || (slc_pend_r == SLC_PEND_W'(1) && i_slc_en);
+  assign atomic_op = opcode_r inside {[REQ_ATOMIC_STORE : REQ_ATOMIC_COMPARE]};
   assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
-      (!(then_r inside {THEN_COMPDATA, THEN_RESULT}) || slc_clear) && !expired;
+      (!(then_r == THEN_COMPDATA || (then_r == THEN_RESULT && atomic_op)) || slc_clear) &&
+      !expired;
   assign cdata_now = run_then && (then_r == THEN_COMPDATA);
   assign comp_now = run_then && (then_r == THEN_COMP);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
