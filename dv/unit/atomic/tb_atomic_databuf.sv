@@ -272,6 +272,8 @@ module tb_atomic_databuf;
     end
     @(negedge clk);
     slc_rd_valid = 1'b0;
+    // The read data follows two cycles after the grant
+    @(negedge clk);
     #1;
   endtask
 
