@@ -2221,7 +2221,7 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42};
+    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42, owner: '0};
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -2317,7 +2317,7 @@ module tb_tagpipe;
     vb_line_addr[3] = victim_line;
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 3, addr: victim_line, got_data: 1'b1, data_pd: 1'b1, line: 6'd21};
+    vpass = '{vb: 3, addr: victim_line, got_data: 1'b1, data_pd: 1'b1, line: 6'd21, owner: '0};
 
     // Reads keep S2 to S4 busy, then a write that already waited for a slot comes back
     for (int i = 0; i < 3; i++) begin
@@ -2386,7 +2386,8 @@ module tb_tagpipe;
         addr: line_at(422 - SF_SETS / 2, 1),
         got_data: 1'b1,
         data_pd: 1'b1,
-        line: 3
+        line: 3,
+        owner: '0
     };
     vb_live[2] = 1'b1;
     vb_line_addr[2] = vpass.addr;
@@ -3207,7 +3208,7 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33};
+    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33, owner: '0};
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -3675,7 +3676,8 @@ module tb_tagpipe;
                 addr: vb_line_addr[v],
                 got_data: 1'b1,
                 data_pd: 1'b1,
-                line: vb_line[v]
+                line: vb_line[v],
+                owner: '0
             };
           end
         end
