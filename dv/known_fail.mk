@@ -14,10 +14,6 @@ KNOWN_FAIL += test-top-recovery
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request
 
-# Direct transfers. After the watchdog absorbs a DMT read whose ReadReceipt was lost, the memory interface
-# keeps the read, so the drain never completes and the absorb clear lets its TxnID be used twice.
-KNOWN_FAIL += test-top-watchdog-direct
-
 # In error mode only a data-buffer error found on the send path zeroes the line. An SLC data error, poisoned
 # snoop data, snoop data returned with DERR and a miss in a fenced set leave with their data, not zeroed.
 KNOWN_FAIL += test-top-poison-paths-error

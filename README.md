@@ -38,22 +38,27 @@ path, and protects every array with SECDED.
 - Snoop filter of 4,096 sets by 16 ways with an exact 32-bit presence vector and owner, SECDED per way,
   an 8-entry victim buffer for back-invalidation with its own watchdog and absorbing records, and degraded
   sets (after a double-bit error) in which every request snoops all caching requesters.
-- Snoop engine with multicast issue at one flit per cycle, response gather, and a check of every response
-  against the legal responses of its snoop.
+- Snoop engine with multicast issue at one flit per cycle, forwarding snoops for DCT, response gather, and a
+  check of every response against the legal responses of its snoop.
+- Direct transfers, each with its enable: DCT (the owner forwards the line to the requester), DMT (memory sends
+  the data to the requester and ReadReceipt to the slice) and DWT (the requester writes memory directly). None
+  is used in a fenced SLC set, a degraded set or under whole-filter broadcast.
 - 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage, a line port for the
   SLC, and both beats checked before the first is sent.
-- Memory interface with 32 reads and 16 writes in flight, ordered per line, with memory errors and poison
-  passed through.
+- Memory interface with 32 reads and 16 writes in flight, ordered per line, DMT reads and DWT writes under the
+  tracker entry's ID, and memory errors and poison passed through.
 - APB4 registers with the drain handshake, error records, corrected-error counters, fence and absorbing
   clears, and the error interrupt. The register map for software is in `sw/ehn_regs.h`.
 - `ehn_slice`, the layout wrapper: `ehn_top` with every RAM placed through a wrapper per RAM kind, which maps
   arrays over 4,096 bits to the ASAP7 fakeram and fakeregfile macros.
-- `ehn_atomic`, the exclusive monitor for 64 logical processors and the pipelined near-data ALU, built and
-  tested as a unit. It is not yet connected (see the known issues).
+- Exclusive monitor at the point of coherence for 64 logical processors, and atomics (AtomicStore, AtomicLoad,
+  AtomicSwap, AtomicCompare) computed by a pipelined near-data ALU on a data-buffer line once the slice holds
+  the line uniquely.
 
 The flows served are ReadNoSnp, ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,
 CleanUnique, MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull,
-WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid and MakeInvalid.
+WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid, the
+exclusive loads and stores, and the four atomics. The stash requests are not served yet.
 
 ## Documents
 
