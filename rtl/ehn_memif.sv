@@ -152,30 +152,17 @@ module ehn_memif
 
   // Release one slot a cycle whose tracker entry has become absorbing: a read, or
   // a direct write. Its response may never come, and the drain must not wait for
-  // it. A late response then finds no slot and is dropped.
+  // it. A late response then finds no slot and is dropped. The choice takes three
+  // registered steps, which keep the entry lookup and the pick off the slot
+  // update; a slot that completes or is taken again in between is left out.
   logic [TRK_ENTRIES-1:0] absorbing_r;
-  slot_vec_t drop_want;
-  slot_vec_t drop_pick;
+  slot_vec_t drop_want_r;
+  slot_vec_t drop_pick_r;
   logic [RD_SLOTS-1:0] rd_drop;
   logic [WR_SLOTS-1:0] wr_drop;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      absorbing_r <= '0;
-    end else begin
-      absorbing_r <= i_trk_absorbing;
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && absorbing_r[trk_r[s]];
-    end
-    drop_pick = drop_want & ~(drop_want - SLOTS'(1));
-  end
-
-  assign rd_drop = drop_pick[RD_SLOTS-1:0];
-  assign wr_drop = drop_pick[SLOTS-1:RD_SLOTS];
+  assign rd_drop = drop_pick_r[RD_SLOTS-1:0] & busy_r[RD_SLOTS-1:0];
+  assign wr_drop = drop_pick_r[SLOTS-1:RD_SLOTS] & busy_r[SLOTS-1:RD_SLOTS];
 
   // Complete a read on the second CompData beat for its entry, or a direct
   // read on its ReadReceipt
@@ -264,6 +251,34 @@ module ehn_memif
   assign wr_alloc = i_cmd_valid && i_cmd.write;
   assign new_slot = i_cmd.write ? SLOT_W'(RD_SLOTS + 32'(wr_next_r)) : SLOT_W'(rd_next_r);
   assign done_now = {wr_done, rd_done};
+
+  // Choose the slot to release
+  slot_vec_t drop_want;
+  slot_vec_t drop_live;
+  slot_vec_t alloc_now;
+
+  always_comb begin
+    alloc_now = '0;
+    if (i_cmd_valid) begin
+      alloc_now[new_slot] = 1'b1;
+    end
+    for (int s = 0; s < SLOTS; s++) begin
+      drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && absorbing_r[trk_r[s]];
+    end
+    drop_live = drop_want_r & busy_r & ~done_now & ~alloc_now;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      absorbing_r <= '0;
+      drop_want_r <= '0;
+      drop_pick_r <= '0;
+    end else begin
+      absorbing_r <= i_trk_absorbing;
+      drop_want_r <= drop_want & ~done_now & ~drop_pick_r;
+      drop_pick_r <= drop_live & ~(drop_live - SLOTS'(1)) & ~drop_pick_r;
+    end
+  end
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
