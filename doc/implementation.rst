@@ -93,63 +93,65 @@ the rest.
 Results
 -------
 
-These figures were measured by ``make synth`` on the present RTL, with the system-level cache built. The top
-level's own cells are buffers between output ports that carry the same net (the four snoop-filter banks share
-their write data).
+These figures were measured by ``make synth`` on the present RTL, with the system-level cache, the direct
+transfers, the exclusive monitor and the atomic ALU built. The top level's own cells are buffers between output
+ports that carry the same net (the four snoop-filter banks share their write data).
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      8,902     1,338.7
-ehn_ingress   35,816    4,713.5
-ehn_tracker   116,408   15,319.7
-ehn_tagpipe   34,247    5,014.1
-ehn_sf        42,202    5,831.7
-ehn_slc       41,865    6,296.0
-ehn_snoop     46,110    6,233.2
-ehn_databuf   45,152    6,448.1
-ehn_memif     26,678    3,748.9
-ehn_ras_csr   9,488     1,272.6
-ehn_err_merge 1,198     181.1
-top level     8,318     628.2
-**Total**     416,802   57,093.5
+ehn_link      9,396     1,419.4
+ehn_ingress   31,770    4,425.0
+ehn_tracker   132,365   17,277.3
+ehn_tagpipe   38,086    5,466.1
+ehn_sf        42,242    5,847.8
+ehn_slc       43,123    6,431.2
+ehn_snoop     47,433    6,499.1
+ehn_databuf   65,078    8,982.2
+ehn_atomic    23,415    3,345.6
+ehn_memif     33,278    4,586.1
+ehn_ras_csr   9,438     1,248.8
+ehn_err_merge 1,707     248.9
+top level     8,323     629.9
+**Total**     485,654   66,407.2
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       77,747
-worst setup slack                               −284.7 ps
-total negative setup slack                      −29,996.1 ps
-failing endpoints                               415
-worst setup slack from ``i_rst_n``              −20.8 ps
-worst setup slack, layout estimate              +1 ps
+registers                                       90,742
+worst setup slack                               −62.9 ps
+total negative setup slack                      −388.8 ps
+failing endpoints                               11
+worst setup slack from ``i_rst_n``              +132.5 ps
+worst setup slack, layout estimate              +36 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
 Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
-slack of another by up to about 100 ps between runs. Two runs on nearly the same RTL gave 36 and 415 failing
-endpoints.
+slack of another by up to about 150 ps between runs. Runs on nearly the same RTL in the course of this work
+gave between 11 and 152 failing endpoints.
 
 The failing endpoints fall into these groups. Each row gives the worst path of its group:
 
 ======== ======= ============================================= =========================================
 Slack    Levels  Start                                         End
 ======== ======= ============================================= =========================================
-−284.7   33      ``u_slc`` tag ``syndrome_s3_r`` (S3)          ``u_tagpipe`` ``s4_look_r`` (S4)
-−213.9   27      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
-−115.9   22      ``i_db_rdata``                                ``u_databuf`` SLC port ``check_syndrome_r``
-−59.6    23      ``u_snoop`` gather ``done_r``                 ``u_sf`` victim buffer ``absorb_addr_r``
-−58.6            ``u_snoop`` gather ``complete_r``             ``u_snoop`` gather ``done_valid_r``
-−11.1            ``u_tracker`` entry ``dbid_pend_r``           ``u_ingress`` ``owed_r``
+−62.9    18      ``u_snoop`` gather ``rsp_src_bit_r``          ``u_snoop`` gather ``sd_owner_r``
+−29.7    25      ``u_tagpipe`` dispatch ``s6_out_r`` (S6)      ``u_tracker`` entry ``state_r``
+−5.0     16      ``u_atomic`` monitor ``update_same_r``        ``u_atomic`` monitor ``slot_valid_r``
 ======== ======= ============================================= =========================================
 
-Levels count the cells between the start register or port and the end register, where the report gives
-the full path. The first three groups are the SLC's new paths: the tag decode and hit compare from S3 into S4, the decision
-from S4 into S5, and the check of a data-buffer line read for the SLC. These paths are to be shortened in the RTL. The clock period
-and the port budgets stay as given.
+Levels count the cells between the start register or port and the end register. The SLC's paths of the
+earlier runs (the tag check from S3 into S4, the check of a data-buffer line read for the SLC) now meet the
+clock: the tag row is corrected in S2 and registered, and the data-buffer rows are registered with their
+syndromes before they are corrected. Paths that other runs showed failing, and that this run meets, are the
+tag pipe's decision from S4 into S5 (down to −145.3 ps), the memory interface's write-response registers
+(down to −261.9 ps in one run), the data buffer's send check from ``i_db_rdata`` (down to −99.4 ps) and one
+ingress path into ``owed_r`` (down to −39.3 ps). These are to be shortened in the RTL. The clock period and
+the port budgets stay as given.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
 libraries. It has not been run on the present RTL.

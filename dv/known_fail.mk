@@ -7,9 +7,6 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 
 # System-level cache
 KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
-# Seed 97: 26 single-bit pLRU errors with no pLRU write after them go uncounted, one double-bit pLRU error
-# goes unlogged, and one single-bit error in a data-buffer check bit goes uncounted.
-KNOWN_FAIL += test-top-recovery
 
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request

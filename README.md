@@ -108,9 +108,9 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | read with one DCT snoop, REQ accepted to SNP flit, idle | 9 cycles | ≤ 10 | `make test-top-latency-dct` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
-| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 318 flips injected, 269 corrections counted, 21 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` (fails, see below) |
-| cells, full build | 416,802 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −284.7 ps | ≥ 0 | `make synth` |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
+| cells, full build | 485,654 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −62.9 ps (11 endpoints) | ≥ 0 | `make synth` |
 
 The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
@@ -144,7 +144,11 @@ Each line gives the issue and its reason.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-TIMING_LINE
+- Setup timing misses 1,739 ps at the slow corner by 62.9 ps on 11 endpoints (`make synth`): the snoop
+  gather's SD-owner register (−62.9 ps), the tag pipe's S6 outcome into the tracker entries' state (−29.7 ps)
+  and the exclusive monitor's slot update (−5.0 ps). Other runs on nearly the same RTL also failed the tag
+  pipe's S4-to-S5 decision (down to −145.3 ps), the memory interface's response registers, the data buffer's
+  send check and one ingress path. `doc/implementation.rst` lists the groups.
 - The register block's branch coverage is 90.5 % only when the `make coverage` run is merged with a run of
   the newer register, reset and poison tests. The `make coverage` run alone gave 85.7 %. Coverage does not
   run in CI.
