@@ -118,7 +118,7 @@ qos                         QoS value. The slice's QoS class is qos[3:2].
 tgt_id, src_id              target and source node IDs
 txn_id                      transaction ID chosen by the sender of the request or snoop
 return_nid, return_txn_id   REQ to memory: where memory returns data for a direct transfer
-stash_nid, stash_nid_valid  REQ: stash target (later builds)
+stash_nid, stash_nid_valid  REQ: stash target
 opcode                      see the opcode tables
 size                        log2 of the access size in bytes; 6 for whole-line requests
 addr                        REQ: 48-bit physical address; SNP: address bits 47:3
@@ -130,6 +130,7 @@ atomic_op                   REQ: operation of AtomicStore and AtomicLoad
 resp_err                    OK 0, EXOK 1, DERR 2, NDERR 3
 resp                        bit 2 is PassDirty, bits 1:0 the state: I 0, SC 1, UC or UD 2, SD 3
 fwd_state                   RSP: state forwarded by a DCT snoop
+data_pull                   RSP: the stash target asks for the line
 dbid                        RSP, DAT: the data-buffer ID of the completer
 fwd_nid, fwd_txn_id         SNP: where a forwarding snoop sends data
 ret_to_src                  SNP: the snooped cache must return data to the slice if it holds the line
@@ -167,7 +168,7 @@ ReadReceipt 0x7, SnpResp 0x8, SnpRespFwded 0x9, StashDone 0xa.
 
 Snoop opcodes (5 bits): SnpOnce 0x01, SnpClean 0x02, SnpShared 0x03, SnpNotSharedDirty 0x04, SnpUnique 0x05,
 SnpCleanShared 0x06, SnpCleanInvalid 0x07, SnpMakeInvalid 0x08, and the forwarding and stash snoops 0x09 to
-0x11 of ``snp_op_e`` (later builds).
+0x11 of ``snp_op_e``.
 
 Data opcodes (4 bits): CompData 0x1, SnpRespData 0x2, SnpRespDataPtl 0x3, SnpRespDataFwded 0x4,
 CopyBackWrData 0x5, NonCopyBackWrData 0x6.
@@ -224,9 +225,9 @@ Requests                                                 exp_comp_ack
 ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,   must be 1
 CleanUnique, MakeUnique
 ReadNoSnp, ReadOnce, WriteUnique*, WriteNoSnp*,          0 or 1
-the atomic requests
+the atomic requests, WriteUnique*Stash
 WriteBack*, WriteClean*, WriteEvict*, Evict,             must be 0
-CleanShared, CleanInvalid, MakeInvalid
+CleanShared, CleanInvalid, MakeInvalid, StashOnce*
 ======================================================== ===================================
 
 A request that breaks this table is illegal.
@@ -364,6 +365,9 @@ SnpCleanInvalid   Every holder ends I. A dirty holder returns SnpRespData I_PD, 
 SnpCleanShared    The owner keeps a clean copy: SnpRespData UC_PD or SC_PD when dirty (sent with resp
                   UC or SC and PassDirty), SnpResp UC, SC or I when clean.
 SnpMakeInvalid    Every holder ends I and discards dirty data. SnpResp I only.
+SnpUniqueStash,   Sent only to a stash target. SnpResp with the target's own state, unchanged, and
+SnpStashUnique,   ``data_pull`` (see `Stash requests`_).
+SnpStashShared
 ================= ============================================================================================
 
 A response that is not in this table, or one from a node that was not snooped, is a protocol error. It is
@@ -489,7 +493,63 @@ The Murphi model of the protocol (``doc/models.rst``) needed the rules below. Th
 - The owner mark means that the owner may hold the line dirty. An SD owner whose sharers have all gone keeps
   the mark, because the snoop filter cannot tell SD from UD.
 
-The model's rules for DCT and stash are recorded in ``doc/models.rst`` and apply when those flows are built.
+The model's rules for DCT and stash are recorded in ``doc/models.rst``. The stash flows below follow them.
+
+Stash requests
+~~~~~~~~~~~~~~
+
+A stash request names a target cache in ``stash_nid``. The target is valid when ``stash_nid_valid = 1``,
+``stash_nid`` is the node ID of an RN-F other than the requester, and that RN-F's bit of ``STASH_EN`` is set.
+With a valid target the slice offers the line to the target with a stash snoop after it has done what the
+request asks of every other cache. The snoop's TxnID is the tracker entry, its ``ret_to_src`` is 0, and no
+data is sent with it. The target answers SnpResp with its own state, unchanged, and sets ``data_pull`` to
+ask for the line. A target that holds the line, or has a request of its own to the line outstanding, must
+answer with ``data_pull = 0``. Any other target may choose.
+
+On a data pull the slice sends two CompData beats to the target with TxnID and DBID = the tracker entry,
+``home_nid`` = the slice and the state below, and the target answers with CompAck (TxnID = the tracker
+entry). The entry retires after that CompAck and, where the requester asked for one, the requester's CompAck.
+A refusal, and a request whose target is not valid, fall back to the SLC: the line that the slice holds is
+allocated like copy-back data of the requester's group (dirty data as dirty, clean data as clean), so it is
+skipped when that group's policy is none. A hit updates the SLC line. Dirty data that is not allocated is
+written to memory, and clean data that is not allocated is dropped.
+
+The snoop filter lists the target from the request pass, so a data pull never leaves the target unlisted.
+A refusal then lists the target by the state of its answer (removed when it answered I). No request uses DCT,
+DMT or DWT.
+
+============================ ======================================================================
+Request                      Flow with a valid target
+============================ ======================================================================
+WriteUniqueFullStash         As WriteUniqueFull: SnpMakeInvalid to every listed cache, CompDBIDResp,
+                             NonCopyBackWrData. Then SnpUniqueStash to the target. A data pull gets
+                             CompData UD_PD, the target becomes the only holder and owner, memory is
+                             not written and the SLC copy, if any, is invalidated.
+WriteUniquePtlStash          As WriteUniquePtl: SnpCleanInvalid to every listed cache, the owner with
+                             ``ret_to_src = 1``, CompDBIDResp, NonCopyBackWrData. When the owner returns
+                             no dirty data, the rest of the line is read from the SLC or memory and
+                             merged under the requester's bytes. Then as WriteUniqueFullStash.
+StashOnceShared              Comp I to the requester at once. An owner other than the target gets
+                             SnpShared with ``ret_to_src = 1``. Without snoop data the line is read from
+                             the SLC or memory. Dirty data passed by the owner is handled as for
+                             ReadShared. Then SnpStashShared to the target. A data pull gets CompData
+                             SC, or UC when no other cache is listed, and the target is added.
+StashOnceUnique              Comp I to the requester at once. Every listed cache but the target gets
+                             SnpUnique, the owner with ``ret_to_src = 1``. Without snoop data the line
+                             is read from the SLC or memory. Dirty data is written to memory (or the
+                             SLC). Then SnpStashUnique to the target. A data pull gets CompData UC and
+                             the target becomes the only holder.
+============================ ======================================================================
+
+With a target that is not valid the stash part is dropped. WriteUniqueFullStash is served as
+WriteUniqueFull and WriteUniquePtlStash as WriteUniquePtl, except that neither uses DWT and the full line of
+WriteUniqueFullStash is allocated as above. StashOnceShared and StashOnceUnique get Comp I at once and snoop
+no cache. When the SLC misses and no owner is listed, the slice reads the line from memory and allocates it
+as clean data of the requester's group.
+
+A stash request may come from an RN-F or an I/O requester. StashOnceShared and StashOnceUnique must have
+``exp_comp_ack = 0``. A stash snoop answer other than SnpResp, or one with ``data_pull = 1`` and a state other
+than I, is a protocol error.
 
 Direct transfers
 ~~~~~~~~~~~~~~~~
@@ -595,6 +655,10 @@ used, ``free`` the entries neither held nor reserved, and ``need`` the sum over 
 With every class at or above its floor, as when the tracker is held full, a pair waits for at most the other
 pairs queued ahead of it. When each of 48 requesters is owed credits in one class, every retried request gets
 its credit within 48 grants.
+
+While ``DRAIN_REQ`` is set no PCrdGrant is sent. The slice recounts ``need`` in the cycle after the drain request
+clears, so the first PCrdGrant after a drain leaves on RSP no earlier than the fourth cycle after the APB access
+phase of the write that clears ``DRAIN_REQ``.
 
 Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
 before any PCrdGrant that answers it.

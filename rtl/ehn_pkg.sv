@@ -244,6 +244,7 @@ package ehn_pkg;
     resp_err_e resp_err;
     resp_t resp;
     resp_t fwd_state;
+    logic data_pull;
     txn_id_t dbid;
     logic [1:0] pcrd_type;
   } rsp_flit_t;
@@ -426,6 +427,7 @@ package ehn_pkg;
     logic fwded;  // SnpRespFwded: the owner sent the data to the requester
     resp_t fwd_state;
     logic data_ptl;  // SnpRespDataPtl: the data holds only the bytes it enables
+    logic data_pull;  // the stash target asked for the line
   } snp_result_t;
 
   // Result of an inbound write-data message
@@ -489,6 +491,8 @@ package ehn_pkg;
     atomic_op_e atomic_op;
     logic has_operand;
     db_line_t operand_line;
+    node_id_t stash_nid;
+    logic stash_nid_valid;
   } pass_req_t;
 
   // Resources a pass may lack
@@ -530,6 +534,8 @@ package ehn_pkg;
     logic exp_alu;  // wait for the atomic's data-buffer compute
     logic has_operand;
     db_line_t operand_line;  // atomic operand line, written by NonCopyBackWrData
+    logic comp_now;  // Comp to the requester at once, the flow goes on
+    logic to_stash;  // the CompData goes to the stash target, whose CompAck is awaited
   } pass_out_t;
 
   // Snoop command (tag pipe or victim buffer to snoop engine)

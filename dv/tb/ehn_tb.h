@@ -49,7 +49,7 @@ constexpr int DB_META_W = 4 + 32;
 constexpr int DB_ROW_W = 4 * 72 + DB_META_W + secded_check_w(DB_META_W);
 
 constexpr int REQ_FLIT_W = 119;
-constexpr int RSP_FLIT_W = 48;
+constexpr int RSP_FLIT_W = 49;
 constexpr int SNP_FLIT_W = 93;
 constexpr int DAT_FLIT_W = 343;
 
@@ -337,7 +337,7 @@ struct ReqFlit {
 
 struct RspFlit {
   uint32_t qos = 0, tgt_id = 0, src_id = 0, txn_id = 0, opcode = 0, resp_err = 0, resp = 0, fwd_state = 0;
-  uint32_t dbid = 0, pcrd_type = 0;
+  uint32_t data_pull = 0, dbid = 0, pcrd_type = 0;
 
   Bits pack() const {
     Bits b(RSP_FLIT_W);
@@ -350,6 +350,7 @@ struct RspFlit {
     p.put(2, resp_err);
     p.put(3, resp);
     p.put(3, fwd_state);
+    p.put(1, data_pull);
     p.put(8, dbid);
     p.put(2, pcrd_type);
     return b;
@@ -366,6 +367,7 @@ struct RspFlit {
     f.resp_err = u.take(2);
     f.resp = u.take(3);
     f.fwd_state = u.take(3);
+    f.data_pull = u.take(1);
     f.dbid = u.take(8);
     f.pcrd_type = u.take(2);
     return f;
