@@ -109,7 +109,7 @@ Flits
 
 The field layouts are the packed structures ``req_flit_t``, ``rsp_flit_t``, ``snp_flit_t`` and ``dat_flit_t``
 of ``ehn_pkg``. The first field listed is the most significant. The wire types add the parity bits above the
-payload. The widths are 121 bits (REQ), 49 (RSP), 95 (SNP) and 349 (DAT).
+payload. The wire widths are 121 bits (REQ), 50 (RSP), 95 (SNP) and 349 (DAT).
 
 =========================== ==================================================================================
 Field                       Meaning

@@ -895,13 +895,21 @@ package ehn_pkg;
                       REQ_WRITE_UNIQUE_FULL_STASH};
   endfunction
 
+  function automatic logic is_atomic(input req_op_e op);
+    return op inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+  endfunction
+
+  function automatic logic is_stash(input req_op_e op);
+    return op inside {REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH, REQ_STASH_ONCE_UNIQUE,
+                      REQ_STASH_ONCE_SHARED};
+  endfunction
+
   function automatic logic has_wdata(input req_op_e op);
-    return is_copy_back(op) || is_write_unique(op) ||
-        op inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    return is_copy_back(op) || is_write_unique(op) || is_atomic(op);
   endfunction
 
   function automatic logic has_rdata(input req_op_e op);
-    return is_read(op) || op inside {REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    return is_read(op) || (is_atomic(op) && (op != REQ_ATOMIC_STORE));
   endfunction
 
   /* verilator lint_off UNUSEDSIGNAL */
