@@ -12,6 +12,7 @@ rtl/ehn_tracker_arb.sv
 rtl/ehn_tracker_issue.sv
 rtl/ehn_tracker_tx.sv
 rtl/ehn_tracker_resp.sv
+rtl/ehn_tracker_wdog.sv
 rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 rtl/ehn_tagpipe_plru.sv

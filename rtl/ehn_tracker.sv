@@ -245,6 +245,8 @@ module ehn_tracker
     fresh_nxt.size = i_alloc.size;
     fresh_nxt.offset = i_alloc.addr[LINE_OFF_W-1:0];
     fresh_nxt.atomic_op = i_alloc.atomic_op;
+    fresh_nxt.stash_nid = i_alloc.stash_nid;
+    fresh_nxt.stash_nid_valid = i_alloc.stash_nid_valid;
   end
 
   always_ff @(posedge i_clk) begin

@@ -141,6 +141,8 @@ module ehn_tracker_entry
   logic lpid_r;
   logic [2:0] size_r;
   atomic_op_e atomic_op_r;
+  node_id_t stash_nid_r;
+  logic stash_valid_r;
   snp_result_t snp_res_r;
   wdata_result_t wdata_res_r;
   flow_ctx_t ctx_r;
@@ -180,15 +182,13 @@ module ehn_tracker_entry
   logic alu_done_r;
   logic direct_r;
   logic dwt_r;
-  logic ack_got_r;
   then_e then_r;
   logic has_line_r;
   logic has_operand_r;
   logic sf_lock_r;
   logic slc_lock_r;
-  logic [11:0] wdog_count_r;
-  logic wdog_fired_r;
-  logic wdog_pend_r;
+  logic wdog_fired;
+  logic wdog_pend;
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic absorb_r;
   logic released_r;
@@ -203,7 +203,7 @@ module ehn_tracker_entry
   logic effective;
   logic satisfied;
   logic atomic_op;
-  logic ack_ok;
+  logic ack_wait;
   logic run_then;
   logic live;
   logic slc_clear;
@@ -258,7 +258,7 @@ module ehn_tracker_entry
   // reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode_r);
   assign wdata_op = has_wdata(opcode_r);
-  assign expired = wdog_fired_r;
+  assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
   assign absorb_go = expired && !absorb_r && out_of_pipe;
@@ -278,9 +278,6 @@ module ehn_tracker_entry
   assign quiet = !dbid_pend && !comp_pend && !cdata_pend && !cdata_busy && !rsp_busy &&
       (slc_pend_r == '0) && !alu_wait;
 
-  // Take CompAck only from the requester of an entry that asked for one
-  assign ack_ok = i_ack_en && live && exp_ack_r && (i_ack_src == src_id_r);
-
   // Store the request
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
@@ -297,6 +294,8 @@ module ehn_tracker_entry
       lpid_r <= i_alloc_req.lpid[0];
       size_r <= i_alloc_req.size;
       atomic_op_r <= i_alloc_req.atomic_op;
+      stash_nid_r <= i_alloc_req.stash_nid;
+      stash_valid_r <= i_alloc_req.stash_nid_valid;
     end
   end
 
@@ -437,7 +436,6 @@ module ehn_tracker_entry
       alu_done_r <= 1'b0;
       direct_r <= 1'b0;
       dwt_r <= 1'b0;
-      ack_got_r <= 1'b0;
       then_r <= THEN_NONE;
       has_line_r <= 1'b0;
       has_operand_r <= 1'b0;
@@ -480,7 +478,6 @@ module ehn_tracker_entry
         alu_done_r <= 1'b0;
         direct_r <= 1'b0;
         dwt_r <= 1'b0;
-        ack_got_r <= 1'b0;
         if (i_alloc_req.err == REQ_ERR_NONE) begin
           then_r <= THEN_NONE;
         end else if (has_rdata(i_alloc_req.opcode)) begin
@@ -632,9 +629,6 @@ module ehn_tracker_entry
             then_r <= THEN_NONE;
           end
         end
-        if (ack_ok) begin
-          ack_got_r <= 1'b1;
-        end
 
         // Keep the monitor and ALU answers for every later pass, and note a direct
         // transfer from each outcome
@@ -704,29 +698,17 @@ module ehn_tracker_entry
   end
 
   // Count watchdog ticks while live
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wdog_count_r <= '0;
-      wdog_fired_r <= 1'b0;
-      wdog_pend_r  <= 1'b0;
-    end else if (i_alloc) begin
-      wdog_count_r <= '0;
-      wdog_fired_r <= 1'b0;
-      wdog_pend_r  <= 1'b0;
-    end else if (live) begin
-      if (i_tick && wdog_count_r != '1) begin
-        wdog_count_r <= wdog_count_r + 1'b1;
-      end
-      if (!wdog_fired_r && i_wdog_limit != '0 && wdog_count_r >= i_wdog_limit) begin
-        wdog_fired_r <= 1'b1;
-        wdog_pend_r  <= 1'b1;
-      end else if (i_wdog_taken) begin
-        wdog_pend_r <= 1'b0;
-      end
-    end else begin
-      wdog_pend_r <= 1'b0;
-    end
-  end
+  ehn_tracker_wdog u_wdog (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_alloc(i_alloc),
+      .i_live (live),
+      .i_tick (i_tick),
+      .i_limit(i_wdog_limit),
+      .i_taken(i_wdog_taken),
+      .o_fired(wdog_fired),
+      .o_pend (wdog_pend)
+  );
 
   // Responses and the data send. An atomic's CompData leaves from its operand line.
   assign send_line = has_operand_r ? operand_r : line_r;
@@ -740,6 +722,11 @@ module ehn_tracker_entry
       .i_alloc_req   (i_alloc_req),
       .i_src_id      (src_id_r),
       .i_txn_id      (txn_id_r),
+      .i_stash_nid   (stash_nid_r),
+      .i_exp_ack     (exp_ack_r),
+      .i_live        (live),
+      .i_ack_en      (i_ack_en),
+      .i_ack_src     (i_ack_src),
       .i_qos         (qos_r),
       .i_line        (send_line),
       .i_rdata_op    (rdata_op),
@@ -764,6 +751,8 @@ module ehn_tracker_entry
       .o_cdata_busy  (cdata_busy),
       .o_rsp_busy    (rsp_busy),
       .o_owe         (owe),
+      .o_ack_wait    (ack_wait),
+      .o_ack_stray   (o_ack_stray),
       .o_rsp_want    (o_rsp_want),
       .o_rsp         (o_rsp),
       .o_send_want   (o_send_want),
@@ -833,6 +822,8 @@ module ehn_tracker_entry
     o_pass.size = size_r;
     o_pass.offset = addr_r[LINE_OFF_W-1:0];
     o_pass.atomic_op = atomic_op_r;
+    o_pass.stash_nid = stash_nid_r;
+    o_pass.stash_nid_valid = stash_valid_r;
   end
 
   // Arm a read hit to load its CompData straight from the SLC done, past the arbiter
@@ -848,7 +839,7 @@ module ehn_tracker_entry
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb_r ?
       (cleared_r && quiet && !chained_r && !releasing_r && !snp_open_r && !snp_queued_r &&
        !has_operand_r) :
-      (satisfied && (then_r == THEN_NONE) && quiet && (!exp_ack_r || ack_got_r) && !releasing_r &&
+      (satisfied && (then_r == THEN_NONE) && quiet && !ack_wait && !releasing_r &&
        !has_operand_r)));
 
   // Close the gather of an absorbing entry, and free its line once its completion
@@ -866,15 +857,11 @@ module ehn_tracker_entry
 
   // Busy for the drain: every live entry but an absorbing one that holds no line,
   // no gather and nothing left to send
-  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend_r && !has_line_r &&
+  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend && !has_line_r &&
                             !has_operand_r && !snp_open_r && !snp_queued_r);
 
-  // Flag a CompAck that the entry does not expect: a second one, one from another
-  // node, or one for a free entry or a request that asked for none
-  assign o_ack_stray = i_ack_en && !(ack_ok && !ack_got_r);
-
   // Watchdog report
-  assign o_wdog_fire = wdog_pend_r;
+  assign o_wdog_fire = wdog_pend;
   always_comb begin
     o_wdog_err = '0;
     o_wdog_err.sev = ERR_SEV_UNCORR;
@@ -886,7 +873,7 @@ module ehn_tracker_entry
     o_wdog_err.info[16] = exp_snp_r && !ev_snp_r;
     o_wdog_err.info[17] = exp_mem_r && !ev_mem_r;
     o_wdog_err.info[18] = exp_wdata_r && !ev_wdata_r;
-    o_wdog_err.info[19] = exp_ack_r && !ack_got_r;
+    o_wdog_err.info[19] = ack_wait;
     o_wdog_err.info[20] = cdata_pend || cdata_busy;
     o_wdog_err.info[21] = dbid_pend || comp_pend || rsp_busy;
     o_wdog_err.info[22] = (slc_pend_r != '0);

@@ -13,6 +13,9 @@ module ehn_tracker_resp
     input trk_alloc_t i_alloc_req,
     input node_id_t i_src_id,
     input txn_id_t i_txn_id,
+    input node_id_t i_stash_nid,
+    input logic i_exp_ack,
+    input logic i_live,
     input logic [QOS_W-1:0] i_qos,
     input db_line_t i_line,
     input logic i_rdata_op,
@@ -26,6 +29,10 @@ module ehn_tracker_resp
     input logic i_absorb_cdata,
     input logic i_absorb_dbid,
     input logic i_absorb_comp,
+
+    // CompAcks routed to the entry
+    input logic i_ack_en,
+    input node_id_t i_ack_src,
 
     // Sends
     input logic i_rsp_load,
@@ -41,6 +48,8 @@ module ehn_tracker_resp
     output logic o_cdata_busy,
     output logic o_rsp_busy,
     output logic o_owe,
+    output logic o_ack_wait,
+    output logic o_ack_stray,
     output logic o_rsp_want,
     output rsp_flit_t o_rsp,
     output logic o_send_want,
@@ -60,6 +69,15 @@ module ehn_tracker_resp
   logic rsp_busy_r;
   logic comp_done_r;
   logic dbid_done_r;
+  logic early_pend_r;
+  resp_t early_resp_r;
+  resp_err_e early_err_r;
+  logic to_stash_r;
+  logic ack_got_r;
+  logic stash_ack_exp_r;
+  logic stash_ack_got_r;
+  logic ack_ok;
+  logic stash_ack_ok;
 
   // Store the completion fields
   always_ff @(posedge i_clk) begin
@@ -89,6 +107,15 @@ module ehn_tracker_resp
     end
   end
 
+  // Keep the early Comp apart, because later outcomes of the flow overwrite the
+  // completion fields before a stalled RSP channel takes it
+  always_ff @(posedge i_clk) begin
+    if (i_effective && i_out.comp_now) begin
+      early_resp_r <= i_out.resp;
+      early_err_r  <= i_out.resp_err;
+    end
+  end
+
   // Queue the responses and the data send
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -99,6 +126,8 @@ module ehn_tracker_resp
       rsp_busy_r   <= 1'b0;
       comp_done_r  <= 1'b0;
       dbid_done_r  <= 1'b0;
+      early_pend_r <= 1'b0;
+      to_stash_r   <= 1'b0;
     end else if (i_alloc) begin
       dbid_pend_r  <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
       comp_pend_r  <= 1'b0;
@@ -107,15 +136,22 @@ module ehn_tracker_resp
       rsp_busy_r   <= 1'b0;
       comp_done_r  <= 1'b0;
       dbid_done_r  <= 1'b0;
+      early_pend_r <= 1'b0;
+      to_stash_r   <= 1'b0;
     end else begin
       if ((i_effective && i_out.send_dbid) || i_absorb_dbid || (i_err_start && i_wdata_op)) begin
         dbid_pend_r <= 1'b1;
       end else if (i_rsp_load && dbid_pend_r) begin
         dbid_pend_r <= 1'b0;
       end
+      if (i_effective && i_out.comp_now) begin
+        early_pend_r <= 1'b1;
+      end else if (i_rsp_load && !dbid_pend_r) begin
+        early_pend_r <= 1'b0;
+      end
       if (i_comp_now || i_absorb_comp) begin
         comp_pend_r <= 1'b1;
-      end else if (i_rsp_load && !dbid_pend_r) begin
+      end else if (i_rsp_load && !dbid_pend_r && !early_pend_r) begin
         comp_pend_r <= 1'b0;
       end
       if (i_send_load || (i_rsp_load && (!dbid_pend_r || dbid_op_r == RSP_COMP_DBID_RESP))) begin
@@ -131,23 +167,61 @@ module ehn_tracker_resp
         cdata_pend_r <= 1'b0;
       end
       cdata_busy_r <= (cdata_busy_r && !i_send_done) || i_send_load;
+
+      // Address the CompData of the outcome to the stash target where it says so
+      if (i_err_start || i_absorb_cdata) begin
+        to_stash_r <= 1'b0;
+      end else if (i_effective) begin
+        to_stash_r <= i_out.to_stash;
+      end
     end
   end
 
+  // Take each CompAck once: the requester's where its request asked for one, and
+  // the stash target's once CompData has been addressed to it
+  assign ack_ok = i_ack_en && i_live && i_exp_ack && (i_ack_src == i_src_id) && !ack_got_r;
+  assign stash_ack_ok = i_ack_en && i_live && stash_ack_exp_r && (i_ack_src == i_stash_nid) &&
+      !stash_ack_got_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ack_got_r <= 1'b0;
+      stash_ack_exp_r <= 1'b0;
+      stash_ack_got_r <= 1'b0;
+    end else if (i_alloc) begin
+      ack_got_r <= 1'b0;
+      stash_ack_exp_r <= 1'b0;
+      stash_ack_got_r <= 1'b0;
+    end else begin
+      if (ack_ok) begin
+        ack_got_r <= 1'b1;
+      end
+      if (i_effective && i_out.to_stash) begin
+        stash_ack_exp_r <= 1'b1;
+      end
+      if (stash_ack_ok && !ack_ok) begin
+        stash_ack_got_r <= 1'b1;
+      end
+    end
+  end
+
+  assign o_ack_wait = (i_exp_ack && !ack_got_r) || (stash_ack_exp_r && !stash_ack_got_r);
+  assign o_ack_stray = i_ack_en && !ack_ok && !stash_ack_ok;
+
   // Nothing completes the requester yet
-  assign o_owe = !comp_done_r && !cdata_pend_r && !cdata_busy_r && !comp_pend_r &&
+  assign o_owe = !comp_done_r && !cdata_pend_r && !cdata_busy_r && !comp_pend_r && !early_pend_r &&
       !(dbid_pend_r && dbid_op_r == RSP_COMP_DBID_RESP);
 
   assign o_dbid_pend = dbid_pend_r;
   assign o_dbid_done = dbid_done_r;
-  assign o_comp_pend = comp_pend_r;
+  assign o_comp_pend = comp_pend_r || early_pend_r;
   assign o_cdata_pend = cdata_pend_r;
   assign o_cdata_busy = cdata_busy_r;
   assign o_rsp_busy = rsp_busy_r;
 
   // Response to the requester; DBIDResp goes ahead of Comp. A pending response or
   // send keeps the entry live, so the wants come straight from their registers.
-  assign o_rsp_want = dbid_pend_r || comp_pend_r;
+  assign o_rsp_want = dbid_pend_r || comp_pend_r || early_pend_r;
   always_comb begin
     o_rsp = '0;
     o_rsp.qos = i_qos;
@@ -158,6 +232,10 @@ module ehn_tracker_resp
       o_rsp.opcode = dbid_op_r;
       o_rsp.resp_err = dbid_err_r;
       o_rsp.resp = RESP_I;
+    end else if (early_pend_r) begin
+      o_rsp.opcode = RSP_COMP;
+      o_rsp.resp_err = early_err_r;
+      o_rsp.resp = early_resp_r;
     end else begin
       o_rsp.opcode = RSP_COMP;
       o_rsp.resp_err = resp_err_r;
@@ -173,8 +251,8 @@ module ehn_tracker_resp
     o_send.line = i_line;
     o_send.zero = i_err_flow;
     o_send.release_line = !i_err_flow;
-    o_send.tgt_id = i_src_id;
-    o_send.txn_id = i_txn_id;
+    o_send.tgt_id = to_stash_r ? i_stash_nid : i_src_id;
+    o_send.txn_id = to_stash_r ? (TXN_TRK_BASE | txn_id_t'(SELF)) : i_txn_id;
     o_send.opcode = DAT_COMP_DATA;
     o_send.resp = resp_r;
     o_send.resp_err = resp_err_r;
@@ -194,6 +272,16 @@ module ehn_tracker_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_send_done |-> cdata_busy_r);
 
   a_rsp_load_wanted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_rsp_load |-> dbid_pend_r || comp_pend_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rsp_load |-> dbid_pend_r || comp_pend_r || early_pend_r);
+
+  a_early_comp_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_effective && i_out.comp_now |-> !early_pend_r && !comp_done_r)
+  else $error("second early Comp for one request");
+
+  a_stash_send_addressed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_send_load && to_stash_r |-> !i_err_flow && stash_ack_exp_r);
 
 endmodule

@@ -13,7 +13,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions ehn_pkg.sv ehn_tracker_arb.sv ehn_tracker_resp.sv ehn_tracker_entry.sv ehn_tracker_issue.sv ehn_tracker_tx.sv ehn_tracker.sv ehn_tracker_m29_fv.sv --top ehn_tracker_m29_probe
+read_slang --ignore-assertions ehn_pkg.sv ehn_tracker_arb.sv ehn_tracker_resp.sv ehn_tracker_wdog.sv ehn_tracker_entry.sv ehn_tracker_issue.sv ehn_tracker_tx.sv ehn_tracker.sv ehn_tracker_m29_fv.sv --top ehn_tracker_m29_probe
 read_slang -DFORMAL ehn_pkg.sv ehn_tracker_m29_fv.sv --top ehn_tracker_m29_fv
 hierarchy -top ehn_tracker_m29_fv
 flatten
@@ -27,6 +27,7 @@ prove: chformal -cover -remove
 ../../rtl/ehn_pkg.sv
 ../../rtl/ehn_tracker_arb.sv
 ../../rtl/ehn_tracker_resp.sv
+../../rtl/ehn_tracker_wdog.sv
 ../../rtl/ehn_tracker_entry.sv
 ../../rtl/ehn_tracker_issue.sv
 ../../rtl/ehn_tracker_tx.sv

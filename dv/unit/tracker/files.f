@@ -3,6 +3,7 @@ rtl/ehn_tracker_arb.sv
 rtl/ehn_tracker_issue.sv
 rtl/ehn_tracker_tx.sv
 rtl/ehn_tracker_resp.sv
+rtl/ehn_tracker_wdog.sv
 rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 dv/unit/tracker/tb_tracker.sv
