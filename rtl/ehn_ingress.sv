@@ -227,13 +227,15 @@ module ehn_ingress
   assign src_rni = rni_offset < NODE_ID_W'(NUM_RNI);
 
   // Check opcode legality
-  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_MAKE_INVALID],
-                                         [REQ_ATOMIC_STORE : REQ_ATOMIC_COMPARE]};
+  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_ATOMIC_COMPARE]};
   assign op_io_ok = i_req.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
                                          REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
                                          REQ_WRITE_NO_SNP_PTL, REQ_CLEAN_SHARED,
-                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID, REQ_ATOMIC_STORE,
-                                         REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
+                                         REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH,
+                                         REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED,
+                                         REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                                         REQ_ATOMIC_COMPARE};
   assign excl_ok = src_rnf && (i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
                                                     REQ_READ_NOT_SHARED_DIRTY, REQ_READ_NO_SNP,
                                                     REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL,
@@ -243,7 +245,8 @@ module ehn_ingress
                                          REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
   assign ack_never = i_req.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
                                           REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT,
-                                          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+                                          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
+                                          REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
 
   assign illegal = !op_known || !(src_rnf || src_rni) || (!src_rnf && !op_io_ok) ||
       (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) ||
