@@ -9,6 +9,7 @@ module tb_tracker;
   localparam int LINES = 12;
   localparam int HANG_LIMIT = 6000;
   localparam int LOCK_SLACK = 80;
+  localparam node_id_t STASH_BASE = 7'h60;
 
   // Flow plans of the tag-pipe model
   localparam int PLAN_MEM = 0;
@@ -24,6 +25,8 @@ module tb_tracker;
   localparam int PLAN_DWT = 10;
   localparam int PLAN_EXCL = 11;
   localparam int PLAN_ATOMIC = 12;
+  localparam int PLAN_STASH_ONCE = 13;
+  localparam int PLAN_STASH_WRITE = 14;
 
   // Flow phases kept in the low bits of ctx
   localparam int PH_FIRST = 0;
@@ -42,6 +45,11 @@ module tb_tracker;
   localparam int PH_EXCL = 13;
   localparam int PH_ATOMIC_ALU = 14;
   localparam int PH_ATOMIC_DONE = 15;
+
+  // Stash phases carry their fifth bit in ctx[8]
+  localparam int PH_STASH_OFFER = 16;
+  localparam int PH_STASH_ANSWER = 17;
+  localparam int PH_STASH_DONE = 18;
 
   // Final action of an outcome
   localparam int THEN_NONE = 0;
@@ -140,6 +148,16 @@ module tb_tracker;
     bit has_operand;
     int operand;
     int cdata_line;
+    bit early_exp;
+    bit early_seen;
+    resp_t early_resp;
+    resp_err_e early_err;
+    bit to_stash;
+    bit stash_ack_need;
+    int stash_ack_from;
+    bit stash_ack_sent;
+    bit stash_ack_manual;
+    bit stall_stash_snp;
   } req_t;
 
   typedef struct {
@@ -405,6 +423,11 @@ module tb_tracker;
   int n_direct;
   int n_excl;
   int n_atomic;
+  int n_early;
+  int n_early_held;
+  int n_stash_pull;
+  int n_stash_refuse;
+  int n_stash_ack;
   rsp_flit_t stray_expect[$];
 
   initial clk = 1'b0;
@@ -435,7 +458,7 @@ module tb_tracker;
       return KIND_READ;
       REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL,
       REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-      REQ_ATOMIC_STORE:
+      REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH, REQ_ATOMIC_STORE:
       return KIND_WRITE;
       REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: return KIND_READ;
       default: return KIND_DATALESS;
@@ -486,7 +509,8 @@ module tb_tracker;
       REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE:
       return 1'b1;
       REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
-      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL:
+      REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_UNIQUE_PTL_STASH,
+      REQ_WRITE_UNIQUE_FULL_STASH:
       return coin(50);
       default: return 1'b0;
     endcase
@@ -514,6 +538,13 @@ module tb_tracker;
     a.size = 3'd6;
     a.exp_comp_ack = ack_rule(op);
     a.err = req_err;
+    if (op inside {REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH, REQ_STASH_ONCE_UNIQUE,
+                   REQ_STASH_ONCE_SHARED}) begin
+      a.stash_nid = STASH_BASE + node_id_t'($urandom_range(15));
+      a.stash_nid_valid = 1'b1;
+    end else if (coin(10)) begin
+      a.stash_nid = node_id_t'($urandom_range(127));
+    end
     return a;
   endfunction
 
@@ -614,7 +645,7 @@ module tb_tracker;
     reqs[id].mem_exp = 1'b0;
     reqs[id].wd_exp = 1'b0;
     absorbed_by_class[r.a.qos_class]++;
-    if (r.done || r.direct) begin
+    if (r.done || r.direct || r.early_exp) begin
       reqs[id].then_act = THEN_NONE;
     end else if (r.kind == KIND_READ) begin
       if (!r.cdata_sent) begin
@@ -679,6 +710,7 @@ module tb_tracker;
     // An absorbed direct read may never see its data, and then sends no CompAck
     if (events_in && final_ok && (!r.dbid_exp || r.dbid_seen) &&
         (!r.need_ack || r.ack_sent || (r.absorbed && r.direct)) &&
+        (!r.early_exp || r.early_seen) && (!r.stash_ack_need || r.stash_ack_sent) &&
         r.slc_out == 0) begin
       reqs[id].done = 1'b1;
       reqs[id].done_cyc = cyc;
@@ -721,6 +753,17 @@ module tb_tracker;
     f = '0;
     f.opcode = RSP_COMP_ACK;
     f.src_id = reqs[id].a.src_id;
+    f.tgt_id = HOME_ID;
+    f.txn_id = txn_id_t'(reqs[id].trk);
+    rsp_q.push_back('{due: due, flit: f});
+  endfunction
+
+  // The stash target acknowledges the CompData that it pulled
+  function automatic void send_stash_ack(input int id, input int due);
+    rsp_flit_t f;
+    f = '0;
+    f.opcode = RSP_COMP_ACK;
+    f.src_id = reqs[id].a.stash_nid;
     f.tgt_id = HOME_ID;
     f.txn_id = txn_id_t'(reqs[id].trk);
     rsp_q.push_back('{due: due, flit: f});
@@ -796,6 +839,13 @@ module tb_tracker;
     return -1;
   endfunction
 
+  function automatic flow_ctx_t stash_ctx(input int phase);
+    flow_ctx_t c;
+    c = flow_ctx_t'(phase % 16);
+    c[8] = 1'b1;
+    return c;
+  endfunction
+
   // Decide the outcome of one pass, as the tag pipe would
   function automatic pass_out_t decide(input int id, input pass_req_t p);
     pass_out_t o;
@@ -807,7 +857,7 @@ module tb_tracker;
     o = '0;
     o.kind = p.kind;
     o.trk = p.trk;
-    phase = int'(p.ctx[3:0]);
+    phase = int'(p.ctx[3:0]) + (p.ctx[8] ? 16 : 0);
     is_request = (p.kind == PASS_REQUEST);
 
     // Cancel a pass that meets a live victim entry
@@ -828,6 +878,7 @@ module tb_tracker;
     case (phase)
       PH_FIRST: begin
         if (reqs[id].kind != KIND_DATALESS) need[LACK_DB] = 1'b1;
+        if (reqs[id].plan == PLAN_STASH_ONCE) need[LACK_DB] = 1'b1;
         if (reqs[id].plan == PLAN_MEM) need[LACK_MEMRD] = 1'b1;
         if (reqs[id].plan inside {PLAN_DMT, PLAN_DWT}) begin
           need[LACK_DB] = 1'b0;
@@ -955,6 +1006,22 @@ module tb_tracker;
             o.then_result = 1'b1;
             o.ctx = flow_ctx_t'(PH_ATOMIC_ALU);
           end
+          PLAN_STASH_ONCE: begin
+            o.comp_now = 1'b1;
+            o.resp = RESP_I;
+            o.exp_snoop = coin(50);
+            o.exp_mem = coin(50);
+            o.then_result = 1'b1;
+            o.ctx = stash_ctx(PH_STASH_OFFER);
+          end
+          PLAN_STASH_WRITE: begin
+            o.send_dbid = 1'b1;
+            o.dbid_op = RSP_COMP_DBID_RESP;
+            o.exp_wdata = 1'b1;
+            o.exp_snoop = coin(30);
+            o.then_result = 1'b1;
+            o.ctx = stash_ctx(PH_STASH_OFFER);
+          end
           default: begin
             o.exp_snoop = 1'b1;
             o.then_result = 1'b1;
@@ -1029,6 +1096,23 @@ module tb_tracker;
           o.then_compdata = 1'b1;
         end
         n_atomic++;
+      end
+      PH_STASH_OFFER: begin
+        o.exp_snoop = 1'b1;
+        o.then_result = 1'b1;
+        o.ctx = stash_ctx(PH_STASH_ANSWER);
+      end
+      PH_STASH_ANSWER: begin
+        o.ctx = stash_ctx(PH_STASH_DONE);
+        if (p.snp.data_pull) begin
+          o.then_compdata = 1'b1;
+          o.to_stash = 1'b1;
+          o.resp = coin(50) ? RESP_UC : RESP_SC;
+          n_stash_pull++;
+        end else begin
+          o.resp = coin(50) ? RESP_UC : RESP_I;
+          n_stash_refuse++;
+        end
       end
       default: begin
         expect_true(1'b0, $sformatf("request %0d passed in phase %0d", id, phase));
@@ -1110,6 +1194,9 @@ module tb_tracker;
         "request %0d pass kind %s, expected %s", id, p.kind.name(), reqs[id].next_kind.name()));
     expect_true(p.ctx == reqs[id].ctx, $sformatf(
                 "request %0d pass ctx %h, expected %h", id, p.ctx, reqs[id].ctx));
+    expect_true(
+        p.stash_nid == reqs[id].a.stash_nid && p.stash_nid_valid == reqs[id].a.stash_nid_valid,
+        $sformatf("request %0d pass stash target", id));
     expect_true(p.has_line == reqs[id].has_line && (!p.has_line || int'(p.line) == reqs[id].line),
                 $sformatf("request %0d pass line", id));
     expect_true(p.snp_valid == reqs[id].snp_since && (!p.snp_valid || p.snp == reqs[id].snp_res),
@@ -1199,6 +1286,19 @@ module tb_tracker;
     reqs[id].direct = o.direct;
     reqs[id].resp = o.resp;
     reqs[id].resp_err = o.resp_err;
+    if (reqs[id].early_exp && !reqs[id].early_seen) n_early_held++;
+    if (o.comp_now) begin
+      expect_true(!reqs[id].early_exp, $sformatf("request %0d given a second early Comp", id));
+      reqs[id].early_exp  = 1'b1;
+      reqs[id].early_resp = o.resp;
+      reqs[id].early_err  = o.resp_err;
+      n_early++;
+    end
+    reqs[id].to_stash = o.to_stash;
+    if (o.to_stash) begin
+      reqs[id].stash_ack_need = 1'b1;
+      reqs[id].stash_ack_from = cyc + 1;
+    end
     if (o.has_operand) begin
       reqs[id].has_operand = 1'b1;
       reqs[id].operand = int'(o.operand_line);
@@ -1301,12 +1401,33 @@ module tb_tracker;
     if (o.exp_snoop) begin
       snp_done_t d;
       int delay;
-      d.owner = owner_t'(o.trk);
+      d.owner  = owner_t'(o.trk);
       d.result = snp_result_t'({$urandom(), $urandom()});
+      if (reqs[id].stash_ack_manual) d.result.data_pull = 1'b1;
       delay = (reqs[id].snp_push_delay > 0) ?
           reqs[id].snp_push_delay : (coin(70) ? 0 : rand_range(1, 8));
       snp_cmd_q.push_back('{due: s5 + delay,
-                          done_delay: reqs[id].stall_snp ? -1 : rand_range(3, 40), done: d});
+                          done_delay:
+                          (
+                          reqs[id].stall_snp
+                          || (
+                          reqs[id].stall_stash_snp
+                          &&
+                          o.ctx[8]
+                          &&
+                          o.ctx[3:0]
+                          == 4'(
+                          PH_STASH_ANSWER % 16
+                          )
+                          )
+                          ) ?
+                          -1
+                          :
+                          rand_range
+                          (
+                              3, 40
+                          ),
+                          done: d});
     end
   endfunction
 
@@ -1492,6 +1613,20 @@ module tb_tracker;
             reqs[id].dbid_seen = 1'b1;
             send_wdata(id, int'(txrsp.dbid));
             if (txrsp.opcode == RSP_COMP_DBID_RESP) completion_seen(id);
+          end else if (reqs[id].early_exp && !reqs[id].early_seen) begin
+            expect_true(
+                txrsp.opcode == RSP_COMP && txrsp.resp == reqs[id].early_resp &&
+                            txrsp.resp_err == reqs[id].early_err,
+                $sformatf(
+                "request %0d early Comp %s resp %0d %s",
+                id,
+                txrsp.opcode.name(),
+                txrsp.resp,
+                txrsp.resp_err.name()
+                ));
+            reqs[id].early_seen = 1'b1;
+            reqs[id].comp_cyc   = cyc;
+            completion_seen(id);
           end else begin
             expect_true(
                 txrsp.opcode == RSP_COMP && reqs[id].then_act == THEN_COMP &&
@@ -1513,7 +1648,22 @@ module tb_tracker;
 
     // CompData sends
     if (send_valid && send_ready) begin
-      id = lookup_txn(send.tgt_id, send.txn_id);
+      if (send.tgt_id >= STASH_BASE && send.tgt_id < STASH_BASE + 16) begin
+        id = (int'(send.dbid) < N) ? trk_owner[send.dbid] : -1;
+        expect_true(
+            id >= 0 && reqs[id].to_stash && send.tgt_id == reqs[id].a.stash_nid &&
+                send.txn_id == send.dbid,
+            $sformatf(
+            "CompData to stash target %h with TxnID %h and DBID %h",
+            send.tgt_id,
+            send.txn_id,
+            send.dbid
+            ));
+      end else begin
+        id = lookup_txn(send.tgt_id, send.txn_id);
+        expect_true(id < 0 || !reqs[id].to_stash, $sformatf(
+                    "request %0d CompData to the requester, not to the stash target", id));
+      end
       expect_true(id >= 0 && !reqs[id].done, "CompData to no request");
       if (id >= 0) begin
         bind_trk(id, int'(send.dbid));
@@ -1657,7 +1807,11 @@ module tb_tracker;
       id = trk_owner[send_done_tag];
       reqs[id].cdata_done = 1'b1;
       if (!reqs[id].err_flow) free_line_later(reqs[id].cdata_line, rand_range(1, 4));
-      completion_seen(id);
+      if (reqs[id].to_stash) begin
+        if (!reqs[id].stash_ack_manual) send_stash_ack(id, cyc + rand_range(1, 12));
+      end else begin
+        completion_seen(id);
+      end
       update_done(id);
     end
     if (rsp_valid && rsp.opcode == RSP_COMP_ACK) begin
@@ -1666,6 +1820,12 @@ module tb_tracker;
           rsp.src_id == reqs[id].a.src_id) begin
         n_ack++;
         reqs[id].ack_sent = 1'b1;
+        update_done(id);
+      end else if (id >= 0 && !reqs[id].done && reqs[id].stash_ack_need &&
+                   !reqs[id].stash_ack_sent && cyc >= reqs[id].stash_ack_from &&
+                   rsp.src_id == reqs[id].a.stash_nid) begin
+        n_stash_ack++;
+        reqs[id].stash_ack_sent = 1'b1;
         update_done(id);
       end else begin
         stray_expect.push_back(rsp);
@@ -1740,6 +1900,7 @@ module tb_tracker;
         snp_cmd_valid <= 1'b1;
         snp_cmd_owner <= snp_cmd_q[k].done.owner;
         reqs[id].snp_pushed = 1'b1;
+        reqs[id].snp_done_sent = 1'b0;
         if (snp_cmd_q[k].done_delay >= 0) begin
           snp_q.push_back('{due: cyc + snp_cmd_q[k].done_delay, done: snp_cmd_q[k].done});
         end
@@ -2652,6 +2813,74 @@ module tb_tracker;
     slc_delay_max = 30;
   endtask
 
+  // Stash flows: the early Comp of StashOnce, CompData to the stash target and the
+  // target's CompAck, with the watchdog in the stash phases
+  task automatic test_stash();
+    req_op_e once_ops[2];
+    req_op_e write_ops[2];
+    int a;
+    int b;
+    int c;
+    phase_name = "stash";
+    $display("tb_tracker: %s", phase_name);
+    once_ops  = '{REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+    write_ops = '{REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
+    set_ready(80, 80);
+    p_noise = 10;
+    for (int i = 0; i < 40; i++) begin
+      void'(add(
+          $urandom_range(LINES - 1), once_ops[i%2], PLAN_STASH_ONCE, cyc + rand_range(0, 80)
+      ));
+      void'(add(
+          $urandom_range(LINES - 1), write_ops[i%2], PLAN_STASH_WRITE, cyc + rand_range(0, 80)
+      ));
+    end
+    drain("stash requests with pulls and refusals");
+
+    // Hold the RSP port so that the early Comp waits while the flow moves on
+    set_ready(100, 5);
+    for (int i = 0; i < 16; i++) begin
+      void'(add(i % LINES, once_ops[i%2], PLAN_STASH_ONCE, cyc + rand_range(0, 10)));
+    end
+    drain("early Comps behind a held RSP port");
+    set_ready(100, 100);
+    p_noise = 0;
+
+    // The stash snoop answer and the target's CompAck never come. Neither entry
+    // owes its requester anything, so both only report and absorb.
+    phase_name = "expiry in the stash phases";
+    $display("tb_tracker: %s", phase_name);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    a = add(5, REQ_STASH_ONCE_SHARED, PLAN_STASH_ONCE, cyc);
+    reqs[a].stall_stash_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(6, REQ_WRITE_UNIQUE_FULL_STASH, PLAN_STASH_WRITE, cyc);
+    reqs[b].stash_ack_manual = 1'b1;
+    reqs[b].may_expire = 1'b1;
+    c = add(7, REQ_READ_SHARED, PLAN_MEM, cyc + 5);
+    while (!reqs[b].cdata_done && !reqs[b].absorbed) step();
+    expect_true(reqs[b].to_stash && reqs[b].cdata_done, "CompData sent to the stash target");
+    while (!(reqs[a].absorbed && reqs[b].absorbed)) step();
+    expect_true(reqs[a].early_seen && reqs[a].then_act == THEN_NONE,
+                "expired StashOnce already had its Comp");
+    expect_true(reqs[b].dbid_seen && reqs[b].dbid_op == RSP_COMP_DBID_RESP,
+                "expired stash write already had its CompDBIDResp");
+    send_stash_ack(b, cyc + 3);
+    drain("stash entries absorbed");
+    expect_true(reqs[c].done && !reqs[c].err_flow, "another line served beside the stash entries");
+    clear_absorbed();
+    drain("absorbed stash entries cleared");
+    cfg.wdog_limit <= 12'hfff;
+    $display(
+        "tb_tracker: %0d early Comps (%0d still queued at a later outcome), %0d stash pulls, %0d refusals, %0d target CompAcks",
+        n_early, n_early_held, n_stash_pull, n_stash_refuse, n_stash_ack);
+    expect_true(
+        n_early >= 56 && n_early_held > 0 && n_stash_pull > 0 && n_stash_refuse > 0 &&
+                    n_stash_ack > 0,
+        "stash flows run");
+  endtask
+
   // Random traffic over few lines with every model knob moving
   task automatic test_random(input int count);
     int id;
@@ -2736,6 +2965,11 @@ module tb_tracker;
     n_direct = 0;
     n_excl = 0;
     n_atomic = 0;
+    n_early = 0;
+    n_early_held = 0;
+    n_stash_pull = 0;
+    n_stash_refuse = 0;
+    n_stash_ack = 0;
     foreach (trk_owner[i]) trk_owner[i] = -1;
     for (int v = 0; v < VB_ENTRIES; v++) begin
       vb_live[v] = 1'b0;
@@ -2826,6 +3060,7 @@ module tb_tracker;
     test_stray_ack();
     test_slc();
     test_direct();
+    test_stash();
     test_random(1500);
 
     $display(
