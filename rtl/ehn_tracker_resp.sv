@@ -70,6 +70,7 @@ module ehn_tracker_resp
   logic comp_done_r;
   logic dbid_done_r;
   logic early_pend_r;
+  logic early_given_r;
   resp_t early_resp_r;
   resp_err_e early_err_r;
   logic to_stash_r;
@@ -119,25 +120,27 @@ module ehn_tracker_resp
   // Queue the responses and the data send
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dbid_pend_r  <= 1'b0;
-      comp_pend_r  <= 1'b0;
+      dbid_pend_r <= 1'b0;
+      comp_pend_r <= 1'b0;
       cdata_pend_r <= 1'b0;
       cdata_busy_r <= 1'b0;
-      rsp_busy_r   <= 1'b0;
-      comp_done_r  <= 1'b0;
-      dbid_done_r  <= 1'b0;
+      rsp_busy_r <= 1'b0;
+      comp_done_r <= 1'b0;
+      dbid_done_r <= 1'b0;
       early_pend_r <= 1'b0;
-      to_stash_r   <= 1'b0;
+      early_given_r <= 1'b0;
+      to_stash_r <= 1'b0;
     end else if (i_alloc) begin
-      dbid_pend_r  <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
-      comp_pend_r  <= 1'b0;
+      dbid_pend_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
+      comp_pend_r <= 1'b0;
       cdata_pend_r <= 1'b0;
       cdata_busy_r <= 1'b0;
-      rsp_busy_r   <= 1'b0;
-      comp_done_r  <= 1'b0;
-      dbid_done_r  <= 1'b0;
+      rsp_busy_r <= 1'b0;
+      comp_done_r <= 1'b0;
+      dbid_done_r <= 1'b0;
       early_pend_r <= 1'b0;
-      to_stash_r   <= 1'b0;
+      early_given_r <= 1'b0;
+      to_stash_r <= 1'b0;
     end else begin
       if ((i_effective && i_out.send_dbid) || i_absorb_dbid || (i_err_start && i_wdata_op)) begin
         dbid_pend_r <= 1'b1;
@@ -145,7 +148,8 @@ module ehn_tracker_resp
         dbid_pend_r <= 1'b0;
       end
       if (i_effective && i_out.comp_now) begin
-        early_pend_r <= 1'b1;
+        early_pend_r  <= 1'b1;
+        early_given_r <= 1'b1;
       end else if (i_rsp_load && !dbid_pend_r) begin
         early_pend_r <= 1'b0;
       end
@@ -279,6 +283,10 @@ module ehn_tracker_resp
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_effective && i_out.comp_now |-> !early_pend_r && !comp_done_r)
   else $error("second early Comp for one request");
+
+  a_no_comp_after_early :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_comp_now |-> !early_given_r)
+  else $error("Comp of a flow whose requester already has its early Comp");
 
   a_stash_send_addressed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
