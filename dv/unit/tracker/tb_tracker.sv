@@ -2109,12 +2109,16 @@ module tb_tracker;
   task automatic drain(input string what);
     int start;
     int saved_irsp;
+    int saved_noise;
     start = cyc;
     while (alloc_q.size() > 0 || !all_done()) step();
 
-    // Let ingress responses stop so that the tracker can go idle
+    // Let ingress responses and stray messages stop so that the tracker can go idle.
+    // A stray CompAck is logged a cycle later, which the idle check would see.
     saved_irsp = p_irsp;
+    saved_noise = p_noise;
     p_irsp = 0;
+    p_noise = 0;
     while (irsp_q.size() > 0 || irsp_valid) step();
     while (!idle || held_at_done.size() > 0) step();
     run(40);
@@ -2138,7 +2142,8 @@ module tb_tracker;
         db_pool_size,
         absorbed_lines()
         ));
-    p_irsp = saved_irsp;
+    p_irsp  = saved_irsp;
+    p_noise = saved_noise;
     $display("tb_tracker: %s done at cycle %0d (%0d cycles), %0d checks, %0d errors", what, cyc,
              cyc - start, checks, errors);
   endtask
@@ -2207,6 +2212,20 @@ module tb_tracker;
       KIND_WRITE: return coin(75) ? PLAN_WR_COMP_DBID : PLAN_WR_DBID;
       default: return coin(50) ? PLAN_COMP : PLAN_SNOOP_COMP;
     endcase
+  endfunction
+
+  // Queue a StashOnce or a WriteUnique*Stash
+  function automatic int add_stash(input int line_idx, input int due);
+    req_op_e ops[4];
+    int pick;
+    ops = '{
+        REQ_STASH_ONCE_UNIQUE,
+        REQ_STASH_ONCE_SHARED,
+        REQ_WRITE_UNIQUE_FULL_STASH,
+        REQ_WRITE_UNIQUE_PTL_STASH
+    };
+    pick = $urandom_range(3);
+    return add(line_idx, ops[pick], (pick < 2) ? PLAN_STASH_ONCE : PLAN_STASH_WRITE, due);
   endfunction
 
   function automatic int add_random(input int line_idx, input int due);
@@ -2911,6 +2930,9 @@ module tb_tracker;
         );
         reqs[id].plan = PLAN_ERROR;
         n_error++;
+      end else if (coin(6)) begin
+        id = add_stash($urandom_range(LINES - 1), cyc);
+        reqs[id].want_victim = coin(p_victim);
       end else begin
         id = add_random($urandom_range(LINES - 1), cyc);
         reqs[id].want_victim = coin(p_victim);
