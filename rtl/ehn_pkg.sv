@@ -446,6 +446,10 @@ package ehn_pkg;
   } ctx_phase_e;
 
   typedef struct packed {
+    logic       stash;       // the stash snoop went out, and the pass carries its answer
+    logic       stash_read;  // a data pull must read the line again from the SLC or memory
+    logic       stash_fill;  // memory data read for a stash fallback, allocated as clean
+    resp_t      stash_resp;  // state granted to the stash target on a data pull
     logic       fill;        // the pass writes the memory data into the SLC, then sends CompData
     logic [1:0] fill_state;  // granted state of the CompData after a fill
     logic       untrusted;   // SF entry not trusted when the flow started

@@ -679,6 +679,8 @@ module ehn_tagpipe
       .i_dct_en         (i_cfg.dct_en),
       .i_dmt_en         (i_cfg.dmt_en),
       .i_dwt_en         (i_cfg.dwt_en),
+      .i_rnf_base       (i_cfg.rnf_base),
+      .i_stash_en       (i_cfg.stash_en),
       .i_alu_room       (alu_room),
       .i_valid          (s4_valid_r),
       .i_stage          (s4_r),

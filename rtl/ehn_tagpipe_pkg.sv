@@ -85,6 +85,44 @@ package ehn_tagpipe_pkg;
     slc_tag_entry_t alloc_entry;
   } slc_dec_t;
 
+  // Flow decision of a tracker pass, before the SLC decision
+  typedef struct packed {
+    logic need_line;
+    logic need_operand;
+    logic snp_valid;
+    snp_op_e snp_op;
+    rnf_vec_t snp_targets;
+    logic snp_ret_valid;
+    logic snp_ret_all;
+    rnf_idx_t snp_ret_rn;
+    logic mem_rd;
+    logic mem_wr;
+    logic mem_full;
+    logic entry_wr;
+    sf_entry_t entry;
+    logic exp_snoop;
+    logic exp_mem;
+    logic exp_wdata;
+    logic send_dbid;
+    rsp_op_e dbid_op;
+    logic then_result;
+    logic then_compdata;
+    logic then_comp;
+    resp_t resp;
+    resp_err_e resp_err;
+    flow_ctx_t ctx;
+    logic direct;
+    logic dmt;
+    logic dwt;
+    logic exp_monitor;
+    logic exp_alu;
+    logic monitor_valid;
+    monitor_op_e monitor_op;
+    logic alu_valid;
+    logic comp_now;
+    logic to_stash;
+  } flow_dec_t;
+
   // Decision taken in S4, acted on in S5 and S6
   typedef struct packed {
     logic go;
@@ -200,6 +238,22 @@ package ehn_tagpipe_pkg;
       end
     end
     return entry;
+  endfunction
+
+  // Add a holder to an entry without changing its owner
+  function automatic sf_entry_t add_holder(input sf_entry_t entry, input rnf_vec_t holder,
+                                           input logic [SF_TAG_W-1:0] tag);
+    sf_entry_t added;
+    added = entry;
+    added.tag = tag;
+    added.presence = entry.presence | holder;
+    if (entry.state == SF_INVALID) begin
+      added.state = SF_SHARED;
+      added.owner = '0;
+    end else if (entry.state == SF_UNIQUE && (entry.presence & holder) == '0) begin
+      added.state = SF_OWNED;
+    end
+    return added;
   endfunction
 
   // Lowest set bit, as an index, by a tree of (found, index) pairs so the depth is log2

@@ -15,6 +15,8 @@ module ehn_tagpipe_s4
     input logic i_dct_en,
     input logic i_dmt_en,
     input logic i_dwt_en,
+    input node_id_t i_rnf_base,
+    input rnf_vec_t i_stash_en,
     input logic i_alu_room,
     input logic i_valid,
     input stage_t i_stage,
@@ -38,38 +40,14 @@ module ehn_tagpipe_s4
   logic untrusted;
   logic [SF_TAG_W-1:0] tag;
   logic dec_valid;
-  logic dec_need_line;
-  logic dec_snp_valid;
-  snp_op_e dec_snp_op;
-  rnf_vec_t dec_snp_targets;
-  logic dec_snp_ret_valid;
-  logic dec_snp_ret_all;
-  rnf_idx_t dec_snp_ret_rn;
-  logic dec_mem_rd;
-  logic dec_mem_wr;
-  logic dec_mem_full;
-  logic dec_entry_wr;
-  sf_entry_t dec_entry;
-  logic dec_exp_snoop;
-  logic dec_exp_mem;
-  logic dec_exp_wdata;
-  logic dec_send_dbid;
-  rsp_op_e dec_dbid_op;
-  logic dec_then_result;
-  logic dec_then_compdata;
-  logic dec_then_comp;
-  resp_t dec_resp;
-  resp_err_e dec_resp_err;
-  flow_ctx_t dec_ctx;
-  logic dec_need_operand;
-  logic dec_direct;
-  logic dec_dmt;
-  logic dec_dwt;
-  logic dec_exp_monitor;
-  logic dec_exp_alu;
-  logic dec_monitor_valid;
-  monitor_op_e dec_monitor_op;
-  logic dec_alu_valid;
+  flow_dec_t table_dec;
+  flow_dec_t dec;
+  logic stash;
+  pass_req_t table_pass;
+  rnf_vec_t table_req_bit;
+  logic table_others_any;
+  logic table_owner_other;
+  pass_req_t slc_pass;
   logic direct_ok;
   logic slc_takes_read;
   logic excl_load;
@@ -114,7 +92,7 @@ module ehn_tagpipe_s4
   // Fields that S1 and S5 use
   logic unused_fields;
   assign unused_fields = ^{i_stage.arrays, i_stage.may_write, i_stage.vb, i_look.slc_hit,
-                           i_look.slc_fix, i_look.slc_row, dec_exp_mem};
+                           i_look.slc_fix, i_look.slc_row, dec.exp_mem};
   assign victim_pass = i_valid && !i_stage.trk && !i_stage.maint;
   assign tag = SF_TAG_W'(i_stage.pass.addr[LINE_ADDR_W-1:SF_SET_W]);
 
@@ -126,58 +104,82 @@ module ehn_tagpipe_s4
   assign direct_ok = !i_look.fenced;
   assign slc_takes_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
 
+  // Stash requests show the table the plain request they extend, and never go direct
+  ehn_stash u_stash (
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_valid            (trk),
+      .i_rnf_base         (i_rnf_base),
+      .i_stash_en         (i_stash_en),
+      .i_pass             (i_stage.pass),
+      .i_look             (i_look),
+      .i_untrusted        (untrusted),
+      .i_tag              (tag),
+      .o_stash            (stash),
+      .o_table_pass       (table_pass),
+      .o_table_req_bit    (table_req_bit),
+      .o_table_others_any (table_others_any),
+      .o_table_owner_other(table_owner_other),
+      .i_table            (table_dec),
+      .o_dec              (dec),
+      .o_slc_pass         (slc_pass)
+  );
+
   ehn_tagpipe_decide u_decide (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_valid        (dec_valid),
-      .i_pass         (i_stage.pass),
+      .i_pass         (table_pass),
       .i_hit          (i_look.hit_any),
       .i_entry        (i_look.entry),
       .i_untrusted    (untrusted),
       .i_tag          (tag),
-      .i_req_bit      (i_look.req_bit),
-      .i_others_any   (i_look.others_any),
-      .i_owner_other  (i_look.owner_other),
+      .i_req_bit      (table_req_bit),
+      .i_others_any   (table_others_any),
+      .i_owner_other  (table_owner_other),
       .i_owner_vec    (i_look.owner_vec),
       .i_sd_vec       (i_look.sd_vec),
-      .i_dct_ok       (i_dct_en && direct_ok),
-      .i_dmt_ok       (i_dmt_en && direct_ok),
-      .i_dwt_ok       (i_dwt_en && direct_ok),
+      .i_dct_ok       (i_dct_en && direct_ok && !stash),
+      .i_dmt_ok       (i_dmt_en && direct_ok && !stash),
+      .i_dwt_ok       (i_dwt_en && direct_ok && !stash),
       .i_slc_hit      (i_look.slc_hit_any),
       .i_slc_alloc    (slc_takes_read),
-      .o_need_line    (dec_need_line),
-      .o_need_operand (dec_need_operand),
-      .o_snp_valid    (dec_snp_valid),
-      .o_snp_op       (dec_snp_op),
-      .o_snp_targets  (dec_snp_targets),
-      .o_snp_ret_valid(dec_snp_ret_valid),
-      .o_snp_ret_all  (dec_snp_ret_all),
-      .o_snp_ret_rn   (dec_snp_ret_rn),
-      .o_mem_rd       (dec_mem_rd),
-      .o_mem_wr       (dec_mem_wr),
-      .o_mem_full     (dec_mem_full),
-      .o_entry_wr     (dec_entry_wr),
-      .o_entry        (dec_entry),
-      .o_exp_snoop    (dec_exp_snoop),
-      .o_exp_mem      (dec_exp_mem),
-      .o_exp_wdata    (dec_exp_wdata),
-      .o_send_dbid    (dec_send_dbid),
-      .o_dbid_op      (dec_dbid_op),
-      .o_then_result  (dec_then_result),
-      .o_then_compdata(dec_then_compdata),
-      .o_then_comp    (dec_then_comp),
-      .o_resp         (dec_resp),
-      .o_resp_err     (dec_resp_err),
-      .o_ctx          (dec_ctx),
-      .o_direct       (dec_direct),
-      .o_dmt          (dec_dmt),
-      .o_dwt          (dec_dwt),
-      .o_exp_monitor  (dec_exp_monitor),
-      .o_exp_alu      (dec_exp_alu),
-      .o_monitor_valid(dec_monitor_valid),
-      .o_monitor_op   (dec_monitor_op),
-      .o_alu_valid    (dec_alu_valid)
+      .o_need_line    (table_dec.need_line),
+      .o_need_operand (table_dec.need_operand),
+      .o_snp_valid    (table_dec.snp_valid),
+      .o_snp_op       (table_dec.snp_op),
+      .o_snp_targets  (table_dec.snp_targets),
+      .o_snp_ret_valid(table_dec.snp_ret_valid),
+      .o_snp_ret_all  (table_dec.snp_ret_all),
+      .o_snp_ret_rn   (table_dec.snp_ret_rn),
+      .o_mem_rd       (table_dec.mem_rd),
+      .o_mem_wr       (table_dec.mem_wr),
+      .o_mem_full     (table_dec.mem_full),
+      .o_entry_wr     (table_dec.entry_wr),
+      .o_entry        (table_dec.entry),
+      .o_exp_snoop    (table_dec.exp_snoop),
+      .o_exp_mem      (table_dec.exp_mem),
+      .o_exp_wdata    (table_dec.exp_wdata),
+      .o_send_dbid    (table_dec.send_dbid),
+      .o_dbid_op      (table_dec.dbid_op),
+      .o_then_result  (table_dec.then_result),
+      .o_then_compdata(table_dec.then_compdata),
+      .o_then_comp    (table_dec.then_comp),
+      .o_resp         (table_dec.resp),
+      .o_resp_err     (table_dec.resp_err),
+      .o_ctx          (table_dec.ctx),
+      .o_direct       (table_dec.direct),
+      .o_dmt          (table_dec.dmt),
+      .o_dwt          (table_dec.dwt),
+      .o_exp_monitor  (table_dec.exp_monitor),
+      .o_exp_alu      (table_dec.exp_alu),
+      .o_monitor_valid(table_dec.monitor_valid),
+      .o_monitor_op   (table_dec.monitor_op),
+      .o_alu_valid    (table_dec.alu_valid)
   );
+
+  assign table_dec.comp_now = 1'b0;
+  assign table_dec.to_stash = 1'b0;
 
   ehn_tagpipe_slcdec #(
       .SLC_SETS(SLC_SETS)
@@ -188,16 +190,16 @@ module ehn_tagpipe_s4
       .i_victim       (victim_pass),
       .i_maint        (i_valid && i_stage.maint),
       .i_m            (i_stage.m),
-      .i_pass         (i_stage.pass),
+      .i_pass         (slc_pass),
       .i_look         (i_look),
-      .i_mem_rd       (dec_mem_rd),
-      .i_mem_wr       (dec_mem_wr),
-      .i_mem_full     (dec_mem_full),
-      .i_then_result  (dec_then_result),
-      .i_then_compdata(dec_then_compdata),
-      .i_then_comp    (dec_then_comp),
-      .i_resp         (dec_resp),
-      .i_ctx          (dec_ctx),
+      .i_mem_rd       (dec.mem_rd),
+      .i_mem_wr       (dec.mem_wr),
+      .i_mem_full     (dec.mem_full),
+      .i_then_result  (dec.then_result),
+      .i_then_compdata(dec.then_compdata),
+      .i_then_comp    (dec.then_comp),
+      .i_resp         (dec.resp),
+      .i_ctx          (dec.ctx),
       .o_dec          (slc)
   );
 
@@ -211,7 +213,7 @@ module ehn_tagpipe_s4
     alloc_way = i_look.free_valid ? i_look.free_way : i_look.victim_way;
     alloc_ok = i_look.free_valid || i_look.victim_valid;
     victim_held = !i_look.free_valid && i_look.victim_valid && i_look.held[i_look.victim_way];
-    alloc = !i_look.hit_any && (dec_entry.state != SF_INVALID);
+    alloc = !i_look.hit_any && (dec.entry.state != SF_INVALID);
     victim_move = alloc && victim_held;
     is_request = (i_stage.pass.kind == PASS_REQUEST);
 
@@ -228,7 +230,7 @@ module ehn_tagpipe_s4
     db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
     vb_left = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
     for (int move = 0; move < 2; move++) begin
-      lines = 3'(dec_need_line && !i_stage.pass.has_line) + 3'(dec_need_operand) + 3'(move) +
+      lines = 3'(dec.need_line && !i_stage.pass.has_line) + 3'(dec.need_operand) + 3'(move) +
           3'(slc_lines);
       need = '0;
       need[LACK_VB] = (move != 0);
@@ -251,7 +253,7 @@ module ehn_tagpipe_s4
     // Allocate in place of the memory write: the line's own WRITE, and for a dirty
     // victim a VICTIM command, a data-buffer line and a memory write slot
     alloc_cmds = 2'd1 + 2'(i_look.alloc_dirty);
-    alloc_lines = 2'(dec_need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
+    alloc_lines = 2'(dec.need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
     lack_slc_alloc = '0;
     lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && (db_left < (DB_LINE_W + 1)'(alloc_lines));
     lack_slc_alloc[LACK_MEMRD] = mem_rd && (i_memrd_free <= 6'(i_s5_mem_rd));
@@ -268,7 +270,7 @@ module ehn_tagpipe_s4
     slc_way = slc_alloc ? i_look.alloc_way : slc.cmd_way;
 
     // An atomic compute that finds the data buffer's port taken replays at once
-    alu_short = dec_alu_valid && !i_alu_room;
+    alu_short = dec.alu_valid && !i_alu_room;
 
     vb_wait = trk && (i_look.vb_match != '0);
     if (slc_alloc) begin
@@ -289,34 +291,34 @@ module ehn_tagpipe_s4
     o_act.go = go;
 
     // Commands for S5, which sends those of a tracker pass only if the pass goes
-    o_act.snp_valid = dec_snp_valid;
+    o_act.snp_valid = dec.snp_valid;
     o_act.snp.owner = owner_t'(i_stage.pass.trk);
     o_act.snp.addr = i_stage.pass.addr;
-    o_act.snp.opcode = dec_snp_op;
-    o_act.snp.targets = dec_snp_targets;
-    o_act.snp.ret_valid = dec_snp_ret_valid;
-    o_act.snp.ret_all = dec_snp_ret_all;
-    o_act.snp.ret_rn = dec_snp_ret_rn;
+    o_act.snp.opcode = dec.snp_op;
+    o_act.snp.targets = dec.snp_targets;
+    o_act.snp.ret_valid = dec.snp_ret_valid;
+    o_act.snp.ret_all = dec.snp_ret_all;
+    o_act.snp.ret_rn = dec.snp_ret_rn;
     o_act.snp.fwd_nid = i_stage.pass.src_id;
     o_act.snp.fwd_txn_id = i_stage.pass.txn_id;
     o_act.mem_rd = mem_rd;
     o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
-    o_act.mem_full = i_stage.trk ? dec_mem_full : 1'b1;
-    o_act.mem_fenced = i_stage.trk && !dec_mem_full && i_look.fenced;
+    o_act.mem_full = i_stage.trk ? dec.mem_full : 1'b1;
+    o_act.mem_fenced = i_stage.trk && !dec.mem_full && i_look.fenced;
     // A direct read takes no line, though the resource check above still asks for one
-    o_act.take_entry = dec_need_line && !i_stage.pass.has_line && !dec_dmt;
-    o_act.take_operand = dec_need_operand;
-    o_act.mem_direct = dec_direct || dec_dmt || dec_dwt;
+    o_act.take_entry = dec.need_line && !i_stage.pass.has_line && !dec.dmt;
+    o_act.take_operand = dec.need_operand;
+    o_act.mem_direct = dec.direct || dec.dmt || dec.dwt;
 
     // Monitor operation; an exclusive load sets its slot in the pass that sends the data
-    o_act.monitor_valid = dec_monitor_valid || excl_load_done;
-    o_act.monitor.op = dec_monitor_valid ? dec_monitor_op : MONITOR_EXCL_READ;
+    o_act.monitor_valid = dec.monitor_valid || excl_load_done;
+    o_act.monitor.op = dec.monitor_valid ? dec.monitor_op : MONITOR_EXCL_READ;
     o_act.monitor.slot = {i_stage.pass.rn[RNF_IDX_W-1:0], i_stage.pass.lpid};
     o_act.monitor.addr = i_stage.pass.addr;
     o_act.monitor.trk = i_stage.pass.trk;
 
     // Atomic compute on the entry's line and operand line
-    o_act.alu_valid = dec_alu_valid;
+    o_act.alu_valid = dec.alu_valid;
     o_act.alu.trk = i_stage.pass.trk;
     o_act.alu.opcode = i_stage.pass.opcode;
     o_act.alu.op = i_stage.pass.atomic_op;
@@ -378,21 +380,23 @@ module ehn_tagpipe_s4
     o_act.out.vb_idx = first_vb(i_look.vb_match);
     o_act.out.replay = replay;
     o_act.out.lack = replay ? lack : '0;
-    o_act.taken.exp_snoop = dec_exp_snoop;
-    o_act.taken.exp_mem = mem_rd || (dec_dwt && dec_mem_wr);
-    o_act.taken.exp_wdata = dec_exp_wdata;
-    o_act.taken.send_dbid = dec_send_dbid;
-    o_act.taken.dbid_op = dec_dbid_op;
+    o_act.taken.exp_snoop = dec.exp_snoop;
+    o_act.taken.exp_mem = mem_rd || (dec.dwt && dec.mem_wr);
+    o_act.taken.exp_wdata = dec.exp_wdata;
+    o_act.taken.send_dbid = dec.send_dbid;
+    o_act.taken.dbid_op = dec.dbid_op;
     o_act.taken.then_result = slc.then_result;
-    o_act.taken.then_compdata = slc.then_compdata && !dec_dmt;
-    o_act.taken.then_comp = dec_then_comp;
-    o_act.taken.resp = dec_resp;
+    o_act.taken.then_compdata = slc.then_compdata && !dec.dmt;
+    o_act.taken.then_comp = dec.then_comp;
+    o_act.taken.resp = dec.resp;
     o_act.taken.resp_err = slc.poisoned ? RESP_ERR_DERR :
-        (excl_load_done && dec_resp_err == RESP_ERR_OK) ? RESP_ERR_EXOK : dec_resp_err;
-    o_act.taken.direct = dec_direct || dec_dmt;
-    o_act.taken.dwt = dec_dwt;
-    o_act.taken.exp_monitor = dec_exp_monitor;
-    o_act.taken.exp_alu = dec_exp_alu;
+        (excl_load_done && dec.resp_err == RESP_ERR_OK) ? RESP_ERR_EXOK : dec.resp_err;
+    o_act.taken.direct = dec.direct || dec.dmt;
+    o_act.taken.dwt = dec.dwt;
+    o_act.taken.comp_now = dec.comp_now;
+    o_act.taken.to_stash = dec.to_stash && o_act.taken.then_compdata;
+    o_act.taken.exp_monitor = dec.exp_monitor;
+    o_act.taken.exp_alu = dec.exp_alu;
     o_act.taken.has_operand = i_stage.pass.has_operand;
     o_act.taken.operand_line = i_stage.pass.operand_line;
     o_act.taken.ctx = slc.ctx;
@@ -410,7 +414,7 @@ module ehn_tagpipe_s4
     for (int w = 0; w < WAYS; w++) begin
       o_upd.sf_ways[w] = touch_any && (touch_way == way_t'(w));
     end
-    o_upd.sf_entry = dec_entry;
+    o_upd.sf_entry = dec.entry;
     o_upd.sf_row = i_look.row;
     o_upd.degrade = i_valid && i_look.sf_double;
     o_upd.sfp_tree = i_look.sfp_tree;
@@ -439,7 +443,7 @@ module ehn_tagpipe_s4
 `ifndef SYNTHESIS
   a_one_monitor_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   trk |-> !(dec_monitor_valid && excl_load_done))
+                   trk |-> !(dec.monitor_valid && excl_load_done))
   else $error("two monitor operations from one pass");
 
   a_operand_alone :
@@ -490,7 +494,7 @@ module ehn_tagpipe_s4
   // S5 finds a row change by comparing the new entry with the way it replaces
   a_change_in_way :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   go |-> dec_entry_wr == (touch_any && dec_entry != i_look.row[touch_way]))
+                   go |-> dec.entry_wr == (touch_any && dec.entry != i_look.row[touch_way]))
   else $error("entry change differs from the compare with the replaced way");
 
   a_double_degrades :
