@@ -1944,6 +1944,298 @@ module tb_tagpipe;
     expect_true(mon_q.size() == 0, "WriteBack leaves the monitor alone");
   endtask
 
+  // Stash requests, expected from the specification's stash flows
+
+  localparam int TGT = 20;
+  localparam int RNF_BASE = 32;
+
+  function automatic pass_req_t stash_req(input int trk, input req_op_e op, input line_addr_t addr,
+                                          input int target);
+    pass_req_t p;
+    p = req_of(trk, op, addr, REQ, 1);
+    p.exp_comp_ack = 1'b0;
+    p.stash_nid = node_id_t'(RNF_BASE + target);
+    p.stash_nid_valid = 1'b1;
+    return p;
+  endfunction
+
+  function automatic snp_result_t stash_answer(input bit pull, input bit keeps);
+    snp_result_t r;
+    r = '0;
+    r.data_pull = pull;
+    r.kept = keeps ? bit_of(TGT) : '0;
+    return r;
+  endfunction
+
+  function automatic void expect_stash_snoop(input snp_op_e op, input pass_out_t o,
+                                             input string what);
+    expect_true(snp_q.size() == 1, {what, ": one snoop"});
+    if (snp_q.size() == 1) begin
+      expect_true(snp_q[0].opcode == op && snp_q[0].targets == bit_of(TGT) && !snp_q[0].ret_valid,
+                  $sformatf(
+                  "%s: snoop %s to %h, expected %s to the target",
+                  what,
+                  snp_q[0].opcode.name(),
+                  snp_q[0].targets,
+                  op.name()
+                  ));
+    end
+    expect_true(o.then_result && o.exp_snoop && !o.to_stash, {what, ": waits for the answer"});
+  endfunction
+
+  function automatic void expect_pull(input pass_out_t o, input resp_t resp, input bit read,
+                                      input string what);
+    expect_true(o.then_compdata && o.to_stash && o.resp == resp, $sformatf(
+                "%s: CompData %0d to the target, expected %0d", what, o.resp, resp));
+    expect_true(mem_q.size() == int'(read) && (!read || !mem_q[0].write), {
+                what, read ? ": line read again" : ": no memory command"});
+    expect_true(snp_q.size() == 0 && !o.comp_now, {what, ": nothing else sent"});
+  endfunction
+
+  function automatic void expect_unchanged(input int set, input line_addr_t addr,
+                                           input string what);
+    bit written;
+    sf_entry_t got;
+    got = row_entry_of(set, addr, written);
+    expect_true(!written, {what, ": SF row unchanged"});
+  endfunction
+
+  task automatic test_stash();
+    line_addr_t a;
+    pass_req_t p;
+    pass_out_t o;
+    pass_out_t req_o;
+    pass_out_t data_o;
+    int set;
+    $display("tb_tagpipe: stash requests");
+    refill_resources();
+    cfg.rnf_base = node_id_t'(RNF_BASE);
+    cfg.stash_en = '1;
+    slc_group(ALLOC_ALL, '0);
+
+    // WriteUniqueFullStash, SF miss: the target is listed at the request pass
+    set = 470;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(3, REQ_WRITE_UNIQUE_FULL_STASH, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        req_o.send_dbid && req_o.exp_wdata && req_o.then_result && !req_o.comp_now &&
+                snp_q.size() == 0 && mem_q.size() == 0 && !req_o.dwt,
+        "WriteUniqueFullStash: CompDBIDResp, no snoop");
+    expect_entry("WriteUniqueFullStash request", set, a, SF_SHARED, bit_of(TGT), 0);
+    run_result(p, req_o, 1'b0, '0, 1'b1, RESP_I, data_o);
+    expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniqueFullStash data");
+    expect_true(mem_q.size() == 0 && data_o.has_line, "WriteUniqueFullStash data: line kept");
+
+    // Pull: UD_PD to the target, which becomes the only holder and owner
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UD_PD, 1'b0, "WriteUniqueFullStash pull");
+    expect_entry("WriteUniqueFullStash pull", set, a, SF_UNIQUE, bit_of(TGT), TGT);
+
+    // Refusal: the dirty line goes to memory, the target leaves the SF
+    run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && o.line_handed &&
+                !o.then_result && !o.then_compdata && !o.then_comp && !o.to_stash,
+        "WriteUniqueFullStash refusal: full write to memory, then retire");
+    expect_entry("WriteUniqueFullStash refusal", set, a, SF_INVALID, '0, 0);
+
+    // Refusal under victim-only: allocated like copy-back data, memory not written
+    slc_group(ALLOC_VICTIM, '1);
+    run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
+    expect_true(mem_q.size() == 0 && dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE,
+                "WriteUniqueFullStash refusal, victim-only: SLC WRITE");
+    slc_group(ALLOC_ALL, '0);
+
+    // WriteUniqueFullStash with an owner: SnpMakeInvalid first, the target listed beside it
+    set = 471;
+    a   = line_at(set, 7);
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(4, REQ_WRITE_UNIQUE_FULL_STASH, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        snp_q.size() == 1 && snp_q[0].opcode == SNP_MAKE_INVALID && snp_q[0].targets == bit_of(OWN),
+        "WriteUniqueFullStash with owner: SnpMakeInvalid to the owner");
+    expect_entry("WriteUniqueFullStash with owner", set, a, SF_OWNED, bit_of(OWN) | bit_of(TGT),
+                 OWN);
+    run_result(p, req_o, 1'b1, '0, 1'b1, RESP_I, data_o);
+    expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniqueFullStash with owner, data");
+    expect_entry("WriteUniqueFullStash with owner, data", set, a, SF_SHARED, bit_of(TGT), 0);
+
+    // Target not valid: served as WriteUniqueFull, and allocated like copy-back data
+    cfg.stash_en = '1;
+    cfg.stash_en[TGT] = 1'b0;
+    slc_group(ALLOC_VICTIM, '1);
+    set = 472;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(5, REQ_WRITE_UNIQUE_FULL_STASH, a, TGT);
+    run(2, p, req_o);
+    expect_unchanged(set, a, "WriteUniqueFullStash, target off");
+    run_result(p, req_o, 1'b0, '0, 1'b1, RESP_I, o);
+    expect_true(
+        snp_q.size() == 0 && mem_q.size() == 0 && dcmd_q.size() == 1 &&
+                    dcmd_q[0].op == SLC_DCMD_WRITE && !o.then_result,
+        "WriteUniqueFullStash, target off: SLC WRITE under victim-only, no stash snoop");
+    cfg.stash_en = '1;
+    slc_group(ALLOC_ALL, '0);
+
+    // WriteUniquePtlStash with no dirty snoop data: the rest of the line comes from memory
+    set = 473;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(6, REQ_WRITE_UNIQUE_PTL_STASH, a, TGT);
+    run(2, p, req_o);
+    expect_true(req_o.send_dbid && !req_o.dwt, "WriteUniquePtlStash: CompDBIDResp");
+    run_result(p, req_o, 1'b0, '0, 1'b1, RESP_I, data_o);
+    expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniquePtlStash data");
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && data_o.exp_mem && data_o.has_line,
+                "WriteUniquePtlStash data: memory read into the write line");
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UD_PD, 1'b0, "WriteUniquePtlStash pull");
+
+    // WriteUniquePtlStash with dirty snoop data merged: no memory read
+    set = 474;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(7, REQ_WRITE_UNIQUE_PTL_STASH, a, TGT);
+    run(2, p, req_o);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_INVALID,
+                "WriteUniquePtlStash with owner: SnpCleanInvalid");
+    run_result(p, req_o, 1'b1, snp_res('0, 1'b1, 1'b1, RESP_I_PD, OWN), 1'b1, RESP_I, data_o);
+    expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniquePtlStash dirty data");
+    expect_true(mem_q.size() == 0, "WriteUniquePtlStash dirty data: no memory command");
+
+    // StashOnceShared, no holder: Comp at once, the offer, then a pull reads the line
+    set = 475;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(8, REQ_STASH_ONCE_SHARED, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        req_o.comp_now && req_o.resp == RESP_I && req_o.resp_err == RESP_ERR_OK &&
+                    !req_o.send_dbid && mem_q.size() == 0,
+        "StashOnceShared: Comp I at once");
+    expect_stash_snoop(SNP_STASH_SHARED, req_o, "StashOnceShared");
+    expect_entry("StashOnceShared request", set, a, SF_SHARED, bit_of(TGT), 0);
+    run_result(p, req_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UC, 1'b1, "StashOnceShared pull");
+    expect_entry("StashOnceShared pull", set, a, SF_UNIQUE, bit_of(TGT), TGT);
+
+    // Refusal with nothing to keep: the target leaves the SF and the entry retires
+    run_result(p, req_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
+    expect_true(mem_q.size() == 0 && !o.then_result && !o.then_compdata && !o.then_comp,
+                "StashOnceShared refusal: retire");
+    expect_entry("StashOnceShared refusal", set, a, SF_INVALID, '0, 0);
+
+    // Refusal where the group keeps clean data: the line is read and allocated
+    slc_group(ALLOC_VICTIM, '1);
+    run_result(p, req_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && o.exp_mem,
+                "StashOnceShared refusal, victim-only: memory read for the SLC");
+    run_result(p, o, 1'b0, '0, 1'b0, RESP_I, o);
+    expect_true(
+        dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE && !o.then_result &&
+                    !o.then_compdata && !o.then_comp && mem_q.size() == 0,
+        "StashOnceShared refusal, victim-only: clean line allocated");
+    slc_group(ALLOC_ALL, '0);
+
+    // StashOnceShared with an owner that passes dirty data: memory takes it before the offer
+    set = 476;
+    a   = line_at(set, 7);
+    place(set, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(9, REQ_STASH_ONCE_SHARED, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        req_o.comp_now && snp_q.size() == 1 && snp_q[0].opcode == SNP_SHARED &&
+                snp_q[0].targets == bit_of(
+        OWN) && snp_q[0].ret_valid && snp_q[0].ret_rn == rnf_idx_t'(OWN),
+        "StashOnceShared with owner: Comp at once, SnpShared to the owner");
+    expect_entry("StashOnceShared with owner", set, a, SF_OWNED, bit_of(OWN) | bit_of(TGT), OWN);
+    run_result(p, req_o, 1'b1, snp_res('0, 1'b1, 1'b1, RESP_I_PD, OWN), 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_SHARED, data_o, "StashOnceShared dirty data");
+    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && data_o.line_handed,
+                "StashOnceShared dirty data: written to memory");
+    expect_entry("StashOnceShared dirty data", set, a, SF_UNIQUE, bit_of(TGT), TGT);
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UC, 1'b1, "StashOnceShared dirty data, pull");
+
+    // StashOnceUnique: every holder but the target gets SnpUnique
+    set = 477;
+    a   = line_at(set, 7);
+    place(set, 3, entry_of(SF_SHARED, bit_of(SH1) | bit_of(TGT), 0, a));
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(10, REQ_STASH_ONCE_UNIQUE, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        req_o.comp_now && snp_q.size() == 1 && snp_q[0].opcode == SNP_UNIQUE &&
+                snp_q[0].targets == bit_of(
+        SH1) && mem_q.size() == 0,
+        "StashOnceUnique: SnpUnique to the other sharer, no memory read yet");
+    expect_unchanged(set, a, "StashOnceUnique request");
+    run_result(p, req_o, 1'b1, '0, 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_UNIQUE, data_o, "StashOnceUnique");
+    expect_true(mem_q.size() == 0, "StashOnceUnique: the line is read only on a pull");
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UC, 1'b1, "StashOnceUnique pull");
+
+    // A target that holds the line refuses and keeps its listing
+    run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b1), 1'b0, RESP_I, o);
+    expect_true(!o.then_result && !o.then_compdata && !o.then_comp && mem_q.size() == 0,
+                "StashOnceUnique refusal by a holder: retire");
+    expect_unchanged(set, a, "StashOnceUnique refusal by a holder");
+
+    // StashOnceShared naming its own requester: Comp, no snoop
+    set = 478;
+    a   = line_at(set, 7);
+    place(set, 0, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = stash_req(11, REQ_STASH_ONCE_SHARED, a, REQ);
+    run(2, p, o);
+    expect_true(
+        o.then_comp && !o.comp_now && o.resp == RESP_I && snp_q.size() == 0 && mem_q.size() == 0,
+        "StashOnceShared to its requester: Comp I only");
+    expect_unchanged(set, a, "StashOnceShared to its requester");
+
+    // StashOnceUnique from the owner: the stash part is dropped
+    p = stash_req(12, REQ_STASH_ONCE_UNIQUE, a, TGT);
+    p.rn = rn_idx_t'(OWN);
+    p.src_id = node_id_t'(RNF_BASE + OWN);
+    run(2, p, o);
+    expect_true(o.then_comp && snp_q.size() == 0 && mem_q.size() == 0,
+                "StashOnceUnique from the owner: Comp I only");
+
+    // StashOnceShared without a valid target on an SLC miss: memory data kept as clean
+    slc_group(ALLOC_VICTIM, '1);
+    set = 479;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    p = stash_req(13, REQ_STASH_ONCE_SHARED, a, TGT);
+    p.stash_nid_valid = 1'b0;
+    run(2, p, req_o);
+    expect_true(
+        req_o.comp_now && req_o.then_result && mem_q.size() == 1 && !mem_q[0].write &&
+                    snp_q.size() == 0,
+        "StashOnceShared, no target: Comp at once and a memory read");
+    expect_unchanged(set, a, "StashOnceShared, no target");
+    run_result(p, req_o, 1'b0, '0, 1'b0, RESP_I, o);
+    expect_true(
+        dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE && !o.then_result &&
+                    !o.then_comp && !o.comp_now,
+        "StashOnceShared, no target: clean line allocated");
+    slc_group(ALLOC_ALL, '0);
+    cfg.stash_en = '0;
+    cfg.rnf_base = '0;
+  endtask
+
   task automatic test_atomic();
     line_addr_t a;
     pass_req_t p;
@@ -2317,7 +2609,14 @@ module tb_tagpipe;
     vb_line_addr[3] = victim_line;
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 3, addr: victim_line, got_data: 1'b1, data_pd: 1'b1, line: 6'd21, owner: '0};
+    vpass = '{
+        vb: 3,
+        addr: victim_line,
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: 6'd21,
+        owner: '0
+    };
 
     // Reads keep S2 to S4 busy, then a write that already waited for a slot comes back
     for (int i = 0; i < 3; i++) begin
@@ -3958,6 +4257,7 @@ module tb_tagpipe;
     test_dmt_dwt();
     test_exclusive();
     test_atomic();
+    test_stash();
     test_random();
 
     repeat (10) @(negedge clk);
