@@ -475,11 +475,9 @@ module ehn_tagpipe_decide
         end
 
         // Writes from requesters that hold no copy
-        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-      REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH: begin
+        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
           o_need_line = 1'b1;
-          o_mem_full = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL,
-                                           REQ_WRITE_UNIQUE_FULL_STASH};
+          o_mem_full  = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
           if (first && dwt) begin
             // Memory takes the data from the requester, so no line is needed
             o_need_line = 1'b0;
@@ -607,7 +605,8 @@ module ehn_tagpipe_decide
           end
         end
 
-        // Stash and anything else are not served by this build
+        // Stash requests reach the table as the plain requests they extend, so anything
+        // else is an opcode the slice does not serve
         default: begin
           o_then_comp = 1'b1;
           o_resp_err  = RESP_ERR_NDERR;
