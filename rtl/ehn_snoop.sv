@@ -166,11 +166,13 @@ module ehn_snoop
   end
 
   // Form the flit. A forwarding snoop never asks for data back, because its
-  // owner sends the line to the requester.
+  // owner sends the line to the requester, and a stash snoop only offers it.
   logic cur_fwd;
+  logic cur_stash;
 
   assign cur_fwd = cur.opcode inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                                       SNP_UNIQUE_FWD};
+  assign cur_stash = cur.opcode inside {SNP_UNIQUE_STASH, SNP_STASH_SHARED, SNP_STASH_UNIQUE};
 
   always_comb begin
     o_txsnp = '0;
@@ -182,7 +184,7 @@ module ehn_snoop
     o_txsnp.fwd_txn_id = cur.fwd_txn_id;
     o_txsnp.opcode = cur.opcode;
     o_txsnp.addr = {cur.addr, 3'b000};
-    o_txsnp.ret_to_src = cur.ret_valid && !cur_fwd && (cur.ret_all || cur.ret_rn == target);
+    o_txsnp.ret_to_src = cur.ret_valid && !cur_fwd && !cur_stash && (cur.ret_all || cur.ret_rn == target);
     o_txsnp.do_not_go_to_sd = cur.do_not_go_to_sd;
   end
 
@@ -346,6 +348,15 @@ module ehn_snoop
       i_pipe.targets
   ))
   else $error("forwarding snoop with other than one target");
+
+  a_pipe_stash_one_target :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_pipe_valid && (i_pipe.opcode inside {SNP_UNIQUE_STASH, SNP_STASH_SHARED,
+                                                          SNP_STASH_UNIQUE}) |->
+                   $onehot(
+      i_pipe.targets
+  ) && !i_pipe.ret_valid)
+  else $error("stash snoop with other than one target, or asking for data");
 
   a_vb_owner :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

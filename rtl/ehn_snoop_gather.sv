@@ -50,17 +50,18 @@ module ehn_snoop_gather
   localparam rank_t RANK_DIRTY = 2'd3;
 
   // Snoop kinds of the table of legal responses
-  localparam int KIND_W = 8;
+  localparam int KIND_W = 16;
 
-  typedef enum logic [2:0] {
-    KIND_NONE          = 3'd0,
-    KIND_ONCE          = 3'd1,
-    KIND_CLEAN         = 3'd2,
-    KIND_SHARED        = 3'd3,
-    KIND_UNIQUE        = 3'd4,
-    KIND_CLEAN_INVALID = 3'd5,
-    KIND_CLEAN_SHARED  = 3'd6,
-    KIND_MAKE_INVALID  = 3'd7
+  typedef enum logic [3:0] {
+    KIND_NONE          = 4'd0,
+    KIND_ONCE          = 4'd1,
+    KIND_CLEAN         = 4'd2,
+    KIND_SHARED        = 4'd3,
+    KIND_UNIQUE        = 4'd4,
+    KIND_CLEAN_INVALID = 4'd5,
+    KIND_CLEAN_SHARED  = 4'd6,
+    KIND_MAKE_INVALID  = 4'd7,
+    KIND_STASH         = 4'd8
   } snp_kind_e;
 
   // A forwarding snoop has the kind of its plain snoop and the forward flag
@@ -74,6 +75,7 @@ module ehn_snoop_gather
       SNP_CLEAN_INVALID: return KIND_CLEAN_INVALID;
       SNP_CLEAN_SHARED: return KIND_CLEAN_SHARED;
       SNP_MAKE_INVALID: return KIND_MAKE_INVALID;
+      SNP_UNIQUE_STASH, SNP_STASH_SHARED, SNP_STASH_UNIQUE: return KIND_STASH;
       default: return KIND_NONE;
     endcase
   endfunction
@@ -83,12 +85,17 @@ module ehn_snoop_gather
                           SNP_UNIQUE_FWD};
   endfunction
 
-  // Legal SnpResp states. Only SnpCleanShared lets a holder keep a copy without data.
-  function automatic logic rsp_legal(input snp_kind_e kind, input resp_t resp);
+  // Legal SnpResp states. Only SnpCleanShared and the stash snoops let a holder
+  // keep a copy without data. A stash target reports its own state, and may ask
+  // for the line only when it does not hold it. No other answer may ask.
+  function automatic logic rsp_legal(input snp_kind_e kind, input resp_t resp, input logic pull);
     case (kind)
-      KIND_NONE: return 1'b0;
-      KIND_CLEAN_SHARED: return resp inside {RESP_I, RESP_SC, RESP_UC};
-      default: return resp == RESP_I;
+      KIND_ONCE, KIND_CLEAN, KIND_SHARED, KIND_UNIQUE, KIND_CLEAN_INVALID, KIND_MAKE_INVALID:
+      return !pull && (resp == RESP_I);
+      KIND_CLEAN_SHARED: return !pull && (resp inside {RESP_I, RESP_SC, RESP_UC});
+      KIND_STASH:
+      return pull ? (resp == RESP_I) : (resp inside {RESP_I, RESP_SC, RESP_UC, RESP_SD});
+      default: return 1'b0;
     endcase
   endfunction
 
@@ -185,6 +192,8 @@ module ehn_snoop_gather
   owner_mask_t data_ptl_nxt;
   resp_t [OWNERS-1:0] fwd_state_r;
   resp_t [OWNERS-1:0] fwd_state_nxt;
+  owner_mask_t data_pull_r;
+  owner_mask_t data_pull_nxt;
 
   // Snoop kind and data target per owner, written when the gather opens
   snp_kind_e [OWNERS-1:0] kind_r;
@@ -234,6 +243,7 @@ module ehn_snoop_gather
   logic pick_fwded;
   resp_t pick_fwd_state;
   logic pick_data_ptl;
+  logic pick_data_pull;
   rnf_vec_t pick_kept;
   logic pick_sd_kept;
   rnf_idx_t pick_sd_owner;
@@ -253,10 +263,11 @@ module ehn_snoop_gather
   // SnpRespFwded by its table, or SnpResp I when the owner did not forward.
   always_comb begin
     for (int k = 0; k < KIND_W; k++) begin
-      rsp_legal_kind[0][k] = !rsp_fwded && rsp_legal(snp_kind_e'(k), i_rsp.resp);
-      rsp_legal_kind[1][k] = rsp_fwded ?
-          fwded_legal(snp_kind_e'(k), i_rsp.resp, i_rsp.fwd_state) : (i_rsp.resp == RESP_I) &&
-          (snp_kind_e'(k) inside {KIND_ONCE, KIND_CLEAN, KIND_SHARED, KIND_UNIQUE});
+      rsp_legal_kind[0][k] = !rsp_fwded && rsp_legal(snp_kind_e'(k), i_rsp.resp, i_rsp.data_pull);
+      rsp_legal_kind[1][k] = !i_rsp.data_pull &&
+          (rsp_fwded ?
+           fwded_legal(snp_kind_e'(k), i_rsp.resp, i_rsp.fwd_state) : (i_rsp.resp == RESP_I) &&
+           (snp_kind_e'(k) inside {KIND_ONCE, KIND_CLEAN, KIND_SHARED, KIND_UNIQUE}));
     end
   end
   assign rsp_offset = i_rsp.src_id - i_rnf_base;
@@ -407,10 +418,12 @@ module ehn_snoop_gather
     pick_fwded = 1'b0;
     pick_fwd_state = '0;
     pick_data_ptl = 1'b0;
+    pick_data_pull = 1'b0;
     for (int o = 0; o < OWNERS; o++) begin
       if (pick_onehot[o]) begin
         pick_fwded = pick_fwded | fwded_r[o];
         pick_data_ptl = pick_data_ptl | data_ptl_r[o];
+        pick_data_pull = pick_data_pull | data_pull_r[o];
         pick_fwd_state = pick_fwd_state | fwd_state_r[o];
         pick_kept = pick_kept | kept_r[o];
         pick_sd_kept = pick_sd_kept | sd_kept_r[o];
@@ -442,6 +455,7 @@ module ehn_snoop_gather
     fwded_nxt = fwded_r;
     fwd_state_nxt = fwd_state_r;
     data_ptl_nxt = data_ptl_r;
+    data_pull_nxt = data_pull_r;
 
     for (int o = 0; o < OWNERS; o++) begin
       // Snoop response without data. SnpRespFwded also gives the state that
@@ -451,6 +465,9 @@ module ehn_snoop_gather
         if (rsp_r.opcode == RSP_SNP_RESP_FWDED) begin
           fwded_nxt[o] = 1'b1;
           fwd_state_nxt[o] = rsp_r.fwd_state;
+        end
+        if (rsp_r.data_pull) begin
+          data_pull_nxt[o] = 1'b1;
         end
         if (rsp_state != RESP_I[1:0]) begin
           kept_nxt[o] = kept_r[o] | rsp_src_bit_r;
@@ -520,6 +537,7 @@ module ehn_snoop_gather
           fwded_nxt[o] = 1'b0;
           fwd_state_nxt[o] = RESP_I;
           data_ptl_nxt[o] = 1'b0;
+          data_pull_nxt[o] = 1'b0;
         end
       end
 
@@ -573,6 +591,7 @@ module ehn_snoop_gather
     fwded_r <= fwded_nxt;
     fwd_state_r <= fwd_state_nxt;
     data_ptl_r <= data_ptl_nxt;
+    data_pull_r <= data_pull_nxt;
   end
 
   // Merge the picked gather into its result
@@ -598,6 +617,7 @@ module ehn_snoop_gather
       done_r.result.fwded <= pick_fwded;
       done_r.result.fwd_state <= pick_fwd_state;
       done_r.result.data_ptl <= pick_data_ptl;
+      done_r.result.data_pull <= pick_data_pull;
     end
   end
 

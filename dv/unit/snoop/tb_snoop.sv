@@ -100,6 +100,7 @@ module tb_snoop #(
     bit fwd_pick;
     resp_t fwd_state;
     bit ptl_pick;
+    bit pull;
     snp_result_t exp;
     int take_cycle;
     int first_flit;
@@ -156,6 +157,9 @@ module tb_snoop #(
   int fwd_done;
   int fwd_none_done;
   int ptl_done;
+  int stash_pct;
+  int stash_done;
+  int pull_done;
 
   function automatic resp_err_e worst(input resp_err_e a, input resp_err_e b);
     return (b > a) ? b : a;
@@ -180,9 +184,13 @@ module tb_snoop #(
     if (port == PIPE && $urandom_range(0, 99) < fwd_pct) begin
       cmd.opcode = snp_op_e'($urandom_range(int'(SNP_ONCE_FWD), int'(SNP_UNIQUE_FWD)));
     end
+    if (port == PIPE && $urandom_range(0, 99) < stash_pct) begin
+      cmd.opcode = snp_op_e'($urandom_range(0, 2) == 0 ? int'(SNP_UNIQUE_STASH) :
+                             $urandom_range(int'(SNP_STASH_UNIQUE), int'(SNP_STASH_SHARED)));
+    end
     if (port == PIPE && force_op != SNP_NOP) cmd.opcode = force_op;
     cmd.targets = targets;
-    if (is_fwd(cmd.opcode)) begin
+    if (is_fwd(cmd.opcode) || is_stash(cmd.opcode)) begin
       cmd.targets = targets & ~(targets - 1);
       ret_rn = $clog2(cmd.targets);
     end
@@ -197,6 +205,10 @@ module tb_snoop #(
   function automatic bit is_fwd(input snp_op_e op);
     return op inside {SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD,
                       SNP_UNIQUE_FWD};
+  endfunction
+
+  function automatic bit is_stash(input snp_op_e op);
+    return op inside {SNP_UNIQUE_STASH, SNP_STASH_SHARED, SNP_STASH_UNIQUE};
   endfunction
 
   // Legal SnpRespFwded answers of the specification: {final state, forwarded state}
@@ -267,6 +279,8 @@ module tb_snoop #(
       SNP_MAKE_INVALID: rsp_ok = '{RESP_I};
       SNP_ONCE_FWD, SNP_CLEAN_FWD, SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD:
       rsp_ok = '{RESP_I};
+      SNP_UNIQUE_STASH, SNP_STASH_SHARED, SNP_STASH_UNIQUE:
+      rsp_ok = '{RESP_I, RESP_SC, RESP_UC, RESP_SD};
       default: ;
     endcase
   endfunction
@@ -359,6 +373,7 @@ module tb_snoop #(
 
     om[owner].exp = '0;
     om[owner].exp.resp_err = RESP_ERR_OK;
+    om[owner].pull = 1'b0;
     om[owner].fwd_pick = 1'b0;
     om[owner].fwd_state = RESP_I;
     multi = 1'b0;
@@ -409,6 +424,10 @@ module tb_snoop #(
         om[owner].exp.fwd_state = fwd_ok[c];
       end else begin
         r = rsp_ok[$urandom_range(0, rsp_ok.size()-1)];
+        if (is_stash(cmd.opcode) && r == RESP_I && $urandom_range(0, 1) == 0) begin
+          om[owner].pull = 1'b1;
+          om[owner].exp.data_pull = 1'b1;
+        end
       end
       om[owner].resp_of[k] = r;
       om[owner].err_of[k] = e;
@@ -438,6 +457,7 @@ module tb_snoop #(
     om[o].fwd_pick = 1'b0;
     om[o].fwd_state = RESP_I;
     om[o].ptl_pick = 1'b0;
+    om[o].pull = 1'b0;
     om[o].exp = '0;
     om[o].take_cycle = 0;
     om[o].first_flit = -1;
@@ -494,6 +514,10 @@ module tb_snoop #(
     om[pick].cmd = make_cmd(port, owner_t'(pick), targets, ret_valid, ret_rn);
     om[pick].cmd.ret_all = ret_valid &&
         (force_ret_all || (force_ret_rn < 0 && $urandom_range(0, 3) == 0));
+    if (is_stash(om[pick].cmd.opcode)) begin
+      om[pick].cmd.ret_valid = 1'b0;
+      om[pick].cmd.ret_all   = 1'b0;
+    end
     om[pick].first_flit = -1;
     plan_answers(owner_t'(pick));
     send_q[port].push_back(om[pick].cmd);
@@ -516,7 +540,7 @@ module tb_snoop #(
         e.flit.fwd_txn_id = cmd.fwd_txn_id;
         e.flit.opcode = cmd.opcode;
         e.flit.addr = {cmd.addr, 3'b000};
-        e.flit.ret_to_src = cmd.ret_valid && !is_fwd(cmd.opcode) &&
+        e.flit.ret_to_src = cmd.ret_valid && !is_fwd(cmd.opcode) && !is_stash(cmd.opcode) &&
             (cmd.ret_all || cmd.ret_rn == rnf_idx_t'(k));
         e.flit.do_not_go_to_sd = cmd.do_not_go_to_sd;
         e.take_cycle = cycle;
@@ -556,6 +580,7 @@ module tb_snoop #(
       r.flit.resp = om[owner].resp_of[k];
       r.flit.fwd_state = om[owner].fwd_pick ? om[owner].fwd_state : RESP_I;
       r.flit.resp_err = om[owner].err_of[k];
+      r.flit.data_pull = om[owner].pull;
       rsp_list.push_back(r);
     end
   endfunction
@@ -616,12 +641,13 @@ module tb_snoop #(
     end
     if (got.kept !== want.kept || got.sd_kept !== want.sd_kept || got.got_data !== want.got_data ||
         got.resp_err !== want.resp_err || got.fwded !== want.fwded ||
+        got.data_pull !== want.data_pull ||
         (want.fwded && got.fwd_state !== want.fwd_state) ||
         (want.sd_kept && got.sd_owner !== want.sd_owner) ||
         (want.got_data && (got.data_pd !== want.data_pd || got.data_resp !== want.data_resp ||
                            got.data_src !== want.data_src || got.data_ptl !== want.data_ptl))) begin
       fail($sformatf(
-           "owner %0d result: got kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d; want kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d",
+           "owner %0d result: got kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d pull %0d; want kept %h sd %0d/%0d data %0d pd %0d resp %0d src %0d err %0d pull %0d",
            o,
            got.kept,
            got.sd_kept,
@@ -631,6 +657,7 @@ module tb_snoop #(
            got.data_resp,
            got.data_src,
            got.resp_err,
+           got.data_pull,
            want.kept,
            want.sd_kept,
            want.sd_owner,
@@ -638,13 +665,18 @@ module tb_snoop #(
            want.data_pd,
            want.data_resp,
            want.data_src,
-           want.resp_err
+           want.resp_err,
+           want.data_pull
            ));
     end
     om[o].busy = 1'b0;
     om[o].release_at = cycle + $urandom_range(0, 8);
     commands_done++;
     if (want.data_ptl) ptl_done++;
+    if (is_stash(om[o].cmd.opcode)) begin
+      stash_done++;
+      if (want.data_pull) pull_done++;
+    end
     if (is_fwd(om[o].cmd.opcode)) begin
       if (want.fwded) fwd_done++;
       else fwd_none_done++;
@@ -928,6 +960,29 @@ module tb_snoop #(
       '{SNP_UNIQUE, 1, 0, RESP_I, RESP_UC, "SnpRespFwded to SnpUnique"}
   };
 
+  // Illegal answers to a stash snoop at node 12, and a data pull outside a stash
+  typedef struct {
+    snp_op_e op;
+    rsp_op_e opcode;
+    bit data;
+    resp_t resp;
+    bit pull;
+    string what;
+  } stash_bad_case_t;
+
+  stash_bad_case_t stash_bad_cases[] = '{
+      '{SNP_STASH_SHARED, RSP_SNP_RESP, 0, RESP_SC, 1, "data pull from a holder in SC"},
+      '{SNP_STASH_UNIQUE, RSP_SNP_RESP, 0, RESP_UC, 1, "data pull from a holder in UC"},
+      '{SNP_UNIQUE_STASH, RSP_SNP_RESP, 0, RESP_SD, 1, "data pull from a holder in SD"},
+      '{SNP_STASH_SHARED, RSP_SNP_RESP, 0, RESP_I_PD, 0, "SnpResp with PassDirty to a stash snoop"},
+      '{SNP_STASH_UNIQUE, RSP_SNP_RESP, 0, RESP_UD_PD, 0, "SnpResp UD_PD to a stash snoop"},
+      '{SNP_UNIQUE_STASH, RSP_SNP_RESP_FWDED, 0, RESP_I, 0, "SnpRespFwded to a stash snoop"},
+      '{SNP_STASH_SHARED, RSP_SNP_RESP, 1, RESP_I_PD, 0, "SnpRespData to a stash snoop"},
+      '{SNP_STASH_UNIQUE, RSP_SNP_RESP, 1, RESP_SC, 0, "SnpRespData SC to a stash snoop"},
+      '{SNP_UNIQUE, RSP_SNP_RESP, 0, RESP_I, 1, "data pull in a SnpResp to SnpUnique"},
+      '{SNP_CLEAN_SHARED, RSP_SNP_RESP, 0, RESP_I, 1, "data pull in a SnpResp to SnpCleanShared"}
+  };
+
   // Partial data answers to nodes 12 (asked for data) and 13 (not asked).
   // Without UDP every one is illegal, with UDP only those outside its table.
   typedef struct {
@@ -974,6 +1029,9 @@ module tb_snoop #(
     fwd_done = 0;
     fwd_none_done = 0;
     ptl_done = 0;
+    stash_pct = 0;
+    stash_done = 0;
+    pull_done = 0;
     abort_valid = 1'b0;
     abort_owner = '0;
     offering[PIPE] = 1'b0;
@@ -1027,6 +1085,7 @@ module tb_snoop #(
     noise_pct = 20;
     multi_pct = 30;
     fwd_pct   = 25;
+    stash_pct = 10;
     for (int phase = 0; phase < 8; phase++) begin
       case (phase % 4)
         0: ready_pct = 100;
@@ -1043,6 +1102,12 @@ module tb_snoop #(
     drain(5000);
     noise_pct = 0;
     fwd_pct   = 0;
+    stash_pct = 0;
+    checks++;
+    if (stash_done == 0 || pull_done == 0 || pull_done == stash_done) begin
+      fail("stash snoops not answered both ways");
+    end
+    $display("tb_snoop: %0d stash snoops, %0d answered with a data pull", stash_done, pull_done);
     checks++;
     if (multi_done == 0) fail("no gather had several data senders");
     $display("tb_snoop: %0d gathers had several data senders", multi_done);
@@ -1190,6 +1255,39 @@ module tb_snoop #(
       drain(500);
       checks++;
       if (om[o].busy) fail($sformatf("gather did not finish after %s", fwd_bad_cases[c].what));
+    end
+
+    // Illegal answers to stash snoops, and data pulls outside them
+    foreach (stash_bad_cases[c]) begin
+      int o;
+      force_op = stash_bad_cases[c].op;
+      force_ret_rn = 12;
+      o = new_command(PIPE, 32'h0000_1000, is_stash(stash_bad_cases[c].op) ? 0 : 1);
+      force_op = SNP_NOP;
+      force_ret_rn = -1;
+      while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
+      if (stash_bad_cases[c].data) begin
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+                           owner: owner_t'(o), src: 12, resp: stash_bad_cases[c].resp,
+                           err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
+      end else begin
+        rsp_flit_t r;
+        r = '0;
+        r.tgt_id = NODE_ID;
+        r.src_id = RNF_BASE + node_id_t'(12);
+        r.txn_id = txn_id_t'(o);
+        r.opcode = stash_bad_cases[c].opcode;
+        r.resp = stash_bad_cases[c].resp;
+        r.data_pull = stash_bad_cases[c].pull;
+        rsp_list.push_back('{ready_at: cycle, stray: 1'b1, flit: r});
+      end
+      expect_n_errors(stash_bad_cases[c].data ? 2 : 1, stash_bad_cases[c].what);
+      checks++;
+      if (!om[o].busy || om[o].left != 1)
+        fail($sformatf("gather changed by %s", stash_bad_cases[c].what));
+      drain(500);
+      checks++;
+      if (om[o].busy) fail($sformatf("gather did not finish after %s", stash_bad_cases[c].what));
     end
 
     // Partial data outside the table of the build
