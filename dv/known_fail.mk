@@ -10,7 +10,3 @@ KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory a
 
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request
-
-# In error mode only a data-buffer error found on the send path zeroes the line. An SLC data error, poisoned
-# snoop data, snoop data returned with DERR and a miss in a fenced set leave with their data, not zeroed.
-KNOWN_FAIL += test-top-poison-paths-error

@@ -133,6 +133,7 @@ module ehn_databuf
   logic [DB_LINES-1:0][1:0] beat_any;
   logic [DB_LINES-1:0][1:0] line_err;
   logic [DB_LINES-1:0][1:0] beat_derr;
+  logic [DB_LINES-1:0] line_own;
   logic merge_rd_valid;
   logic merge_rd_beat;
   db_line_t merge_rd_line;
@@ -180,6 +181,7 @@ module ehn_databuf
       .o_beat_any         (beat_any),
       .o_line_err         (line_err),
       .o_beat_derr        (beat_derr),
+      .o_line_own         (line_own),
       .o_rd_valid         (merge_rd_valid),
       .o_rd_beat          (merge_rd_beat),
       .o_rd_line          (merge_rd_line),
@@ -244,6 +246,7 @@ module ehn_databuf
       .i_beat_derr       (beat_derr),
       .i_line_err        (line_err),
       .i_line_fence      (line_fence_r),
+      .i_line_own        (line_own),
       .o_rel_valid       (rel_valid),
       .o_rel_line        (rel_line),
       .o_txdat_valid     (o_txdat_valid),

@@ -31,6 +31,7 @@ module ehn_databuf_tx
     input logic [DB_LINES-1:0][1:0] i_beat_derr,
     input logic [DB_LINES-1:0][1:0] i_line_err,
     input logic [DB_LINES-1:0] i_line_fence,
+    input logic [DB_LINES-1:0] i_line_own,
 
     // Line released after its read
     output logic o_rel_valid,
@@ -74,6 +75,7 @@ module ehn_databuf_tx
     dat_op_e opcode;
     resp_t resp;
     logic [1:0] base_err;
+    logic own;
     logic [1:0] present;
     logic [1:0] meta_double;
     logic [1:0][GRANS_PER_BEAT-1:0] uncorrectable;
@@ -89,6 +91,7 @@ module ehn_databuf_tx
   logic [1:0] rd_derr_r;
   logic [1:0] rd_line_err_r;
   logic rd_line_fence_r;
+  logic rd_line_own_r;
 
   // Output slots
   slot_t [SLOTS-1:0] slot_r;
@@ -140,6 +143,7 @@ module ehn_databuf_tx
       rd_derr_r <= i_beat_derr[send.line];
       rd_line_err_r <= i_line_err[send.line];
       rd_line_fence_r <= i_line_fence[send.line];
+      rd_line_own_r <= i_line_own[send.line];
     end
   end
 
@@ -252,6 +256,11 @@ module ehn_databuf_tx
       base_err = rd_line_err_r;
     end
     fill.base_err = base_err;
+
+    // Apply the poison policy to a requester's line that holds SLC or snoop
+    // data, or that the slice marks DERR. Memory data passes as it came.
+    fill.own = (rd_port_r == PORT_TRK) && !rd_send_r.zero &&
+        (rd_line_own_r || (rd_send_r.resp_err == RESP_ERR_DERR));
     fill.present = present;
     fill.meta_double = dec_meta_double;
     fill.uncorrectable = dec_double;
@@ -412,8 +421,8 @@ module ehn_databuf_tx
   end
 
   always_comb begin
-    error_mode = i_poison_mode_err && (head_bad != '0);
     any_poison = (head.beat[0].poison != '0) || (head.beat[1].poison != '0);
+    error_mode = i_poison_mode_err && ((head_bad != '0) || (head.own && any_poison));
     out_err = head.base_err;
     if ((any_poison || error_mode) && !out_err[1]) begin
       out_err = RESP_ERR_DERR;

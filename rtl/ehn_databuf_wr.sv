@@ -35,6 +35,7 @@ module ehn_databuf_wr
     output logic [DB_LINES-1:0][1:0] o_beat_any,
     output logic [DB_LINES-1:0][1:0] o_line_err,
     output logic [DB_LINES-1:0][1:0] o_beat_derr,
+    output logic [DB_LINES-1:0] o_line_own,
 
     // RAM read for merges, which outranks sends
     output logic o_rd_valid,
@@ -172,6 +173,9 @@ module ehn_databuf_wr
   // DERR on a clean beat of the same line, so such a beat is taken as clean.
   logic [DB_LINES-1:0][1:0] derr_bare_r;
   logic [DB_LINES-1:0] derr_marked_r;
+  // Lines holding SLC data or snoop data that came poisoned or with DERR. The
+  // poison policy governs their errors, where memory data passes as it came.
+  logic [DB_LINES-1:0] own_r;
   // Beat parity per owner and message class, so that memory data, snoop data
   // and write data to one owner may interleave
   localparam int CLASS_SNOOP = 0;
@@ -291,6 +295,7 @@ module ehn_databuf_wr
       err_r <= '0;
       derr_bare_r <= '0;
       derr_marked_r <= '0;
+      own_r <= '0;
       beat_odd_r <= '0;
     end else begin
       if (a_valid_r && b_keep) begin
@@ -306,6 +311,10 @@ module ehn_databuf_wr
         if (!b_noop && (b_mask == '1)) begin
           all_r[a_r.line][a_r.beat] <= 1'b1;
         end
+        if (!b_noop && (b_class == 2'(CLASS_SNOOP)) &&
+            ((a_r.resp_err == RESP_ERR_DERR) || (a_r.poison != '0))) begin
+          own_r[a_r.line] <= 1'b1;
+        end
         if (a_r.resp_err[1] && (a_r.resp_err > err_r[a_r.line])) begin
           err_r[a_r.line] <= a_r.resp_err;
         end
@@ -320,6 +329,7 @@ module ehn_databuf_wr
           any_r[i_slc_wr_line][b] <= 1'b1;
           all_r[i_slc_wr_line][b] <= 1'b1;
           derr_bare_r[i_slc_wr_line][b] <= 1'b0;
+          own_r[i_slc_wr_line] <= 1'b1;
         end
       end
       if (i_alu_wr_valid) begin
@@ -333,6 +343,7 @@ module ehn_databuf_wr
           err_r[i_take_line[k]] <= '0;
           derr_bare_r[i_take_line[k]] <= '0;
           derr_marked_r[i_take_line[k]] <= 1'b0;
+          own_r[i_take_line[k]] <= 1'b0;
           for (int o = 0; o < OWNERS; o++) begin
             if (i_take_owner[k] == OWNER_W'(o)) begin
               beat_odd_r[o] <= '0;
@@ -345,6 +356,7 @@ module ehn_databuf_wr
 
   assign o_beat_any = any_r;
   assign o_line_err = err_r;
+  assign o_line_own = own_r;
   always_comb begin
     for (int l = 0; l < DB_LINES; l++) begin
       o_beat_derr[l] = derr_marked_r[l] ? 2'b00 : derr_bare_r[l];
