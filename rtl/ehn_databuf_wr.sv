@@ -53,6 +53,10 @@ module ehn_databuf_wr
     output logic o_evt_valid,
     output db_evt_t o_evt,
 
+    // Snoop data judged by the snoop engine before it is written
+    output db_evt_t o_chk,
+    input logic i_chk_legal,
+
     // Errors
     output logic o_route_err_valid,
     output err_rpt_t o_route_err,
@@ -232,6 +236,7 @@ module ehn_databuf_wr
   // Choose a direct write, a merge or no write (stage B)
   logic b_is_wr;
   logic b_is_ptl;
+  logic b_snoop_data;
   be_t b_mask;
   logic b_old_any;
   logic b_old_all;
@@ -242,10 +247,11 @@ module ehn_databuf_wr
   always_comb begin
     b_is_wr = a_r.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA};
     b_is_ptl = (a_r.opcode == DAT_SNP_RESP_DATA_PTL);
+    b_snoop_data = b_is_ptl || (a_r.opcode == DAT_SNP_RESP_DATA);
     b_mask = (b_is_wr || b_is_ptl) ? a_r.be : '1;
     b_old_any = any_r[a_r.line][a_r.beat];
     b_old_all = all_r[a_r.line][a_r.beat];
-    b_keep = a_r.route && a_r.has;
+    b_keep = a_r.route && a_r.has && (!b_snoop_data || i_chk_legal);
     b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
     b_class = b_is_wr ? 2'(CLASS_WRITE) :
         (a_r.opcode == DAT_COMP_DATA) ? 2'(CLASS_MEMORY) : 2'(CLASS_SNOOP);
@@ -265,6 +271,16 @@ module ehn_databuf_wr
     b_nxt.poison = a_r.poison;
     b_nxt.mask = b_mask;
     b_nxt.data = a_r.data;
+  end
+
+  always_comb begin
+    o_chk = '0;
+    o_chk.owner = a_r.owner;
+    o_chk.opcode = a_r.opcode;
+    o_chk.resp = a_r.resp;
+    o_chk.resp_err = a_r.resp_err;
+    o_chk.data_id = a_r.beat;
+    o_chk.src_id = a_r.src_id;
   end
 
   // Skip the RAM read when stage D will take the old row from a write register.

@@ -20,6 +20,8 @@ module ehn_snoop_gather
     input rsp_flit_t i_rsp,
     input logic i_dat_evt_valid,
     input db_evt_t i_dat_evt,
+    input db_evt_t i_dat_chk,
+    output logic o_dat_chk_legal,
     input logic i_abort_valid,
     input owner_t i_abort_owner,
     input logic i_close_valid,
@@ -310,7 +312,7 @@ module ehn_snoop_gather
   assign dat_src = RNF_IDX_W'(dat_offset);
   assign dat_src_bit = dat_from_rnf ? (rnf_vec_t'(1) << dat_src) : '0;
   assign dat_rank = i_dat_evt.resp[2] ? RANK_DIRTY : dat_state[1] ? RANK_KEPT : RANK_CLEAN;
-  assign unused_fields = ^{i_rsp, i_dat_evt};
+  assign unused_fields = ^{i_rsp, i_dat_evt, i_dat_chk};
 
   // Match responses to open gathers. Every target answers once. A SnpResp must
   // come from a pending target. A data message is counted whatever RN-F sent
@@ -334,6 +336,44 @@ module ehn_snoop_gather
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
     end
   end
+
+  // Judge snoop data before the data buffer writes it, so that data which the
+  // gather will drop never reaches the owner's line. The verdict needs the
+  // gather open when the data arrives, as the count does.
+  node_id_t chk_offset;
+  rnf_idx_t chk_src;
+  logic chk_from_rnf;
+  logic chk_ptl;
+  logic chk_live;
+  logic chk_fwd;
+  snp_kind_e chk_kind;
+  logic chk_asked;
+
+  assign chk_offset = i_dat_chk.src_id - i_rnf_base;
+  assign chk_from_rnf = (chk_offset < NODE_ID_W'(NUM_RNF));
+  assign chk_src = RNF_IDX_W'(chk_offset);
+  assign chk_ptl = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
+
+  always_comb begin
+    chk_live  = 1'b0;
+    chk_fwd   = 1'b0;
+    chk_kind  = KIND_NONE;
+    chk_asked = 1'b0;
+    for (int o = 0; o < OWNERS; o++) begin
+      if (i_dat_chk.owner == OWNER_W'(o)) begin
+        chk_live  = live[o];
+        chk_fwd   = fwd_r[o];
+        chk_kind  = kind_r[o];
+        chk_asked = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == chk_src);
+      end
+    end
+  end
+
+  assign o_dat_chk_legal = chk_from_rnf && chk_live && !chk_fwd && (chk_ptl ? (UDP && ptl_legal(
+      chk_kind, chk_asked, i_dat_chk.resp
+  )) : data_legal(
+      chk_kind, chk_asked, i_dat_chk.resp
+  ));
 
   assign o_rsp_err = rsp_snoop_r && !(|rsp_hit);
   assign o_rsp_err_flit = rsp_r;

@@ -38,6 +38,8 @@ module tb_snoop #(
   rsp_flit_t rsp;
   logic dat_evt_valid;
   db_evt_t dat_evt;
+  bit dat_evt_stray;
+  logic dat_chk_legal;
   logic abort_valid;
   owner_t abort_owner;
   logic done_valid;
@@ -66,6 +68,8 @@ module tb_snoop #(
       .i_rsp          (rsp),
       .i_dat_evt_valid(dat_evt_valid),
       .i_dat_evt      (dat_evt),
+      .i_dat_chk      (dat_evt),
+      .o_dat_chk_legal(dat_chk_legal),
       .i_abort_valid  (abort_valid),
       .i_abort_owner  (abort_owner),
       .i_close_valid  (1'b0),
@@ -697,6 +701,7 @@ module tb_snoop #(
     rsp <= '0;
     dat_evt_valid <= 1'b0;
     dat_evt <= '0;
+    dat_evt_stray <= 1'b0;
     foreach (rsp_list[i]) if (rsp_list[i].ready_at <= cycle) ready_rsp.push_back(i);
     foreach (dat_list[i]) if (dat_list[i].ready_at <= cycle) ready_dat.push_back(i);
 
@@ -737,6 +742,7 @@ module tb_snoop #(
       e.src_id = RNF_BASE + node_id_t'(dat_list[i].src);
       dat_evt_valid <= 1'b1;
       dat_evt <= e;
+      dat_evt_stray <= dat_list[i].stray;
       if (dat_list[i].beats == 1) begin
         if (!dat_list[i].stray) begin
           om[e.owner].left--;
@@ -787,6 +793,20 @@ module tb_snoop #(
       for (int p = 0; p < 2; p++) begin
         if (exp_q[p].size() > 0 && exp_q[p][0].take_cycle < cycle && !txsnp_valid) begin
           fail($sformatf("port %0d has a queued flit but no flit is offered", p));
+        end
+      end
+
+      // Verdict on snoop data before the data buffer writes it
+      if (dat_evt_valid && (dat_evt.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL})) begin
+        checks++;
+        if (dat_chk_legal !== !dat_evt_stray) begin
+          fail($sformatf(
+               "snoop data of owner %0d from node %0d resp %0d judged %s",
+               dat_evt.owner,
+               dat_evt.src_id,
+               dat_evt.resp,
+               dat_chk_legal ? "legal" : "illegal"
+               ));
         end
       end
 
@@ -1045,6 +1065,7 @@ module tb_snoop #(
     rsp = '0;
     dat_evt_valid = 1'b0;
     dat_evt = '0;
+    dat_evt_stray = 1'b0;
     foreach (om[o]) begin
       clear_owner(o);
       om[o].release_at = 0;

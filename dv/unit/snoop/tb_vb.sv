@@ -119,6 +119,8 @@ module tb_vb;
       .i_rsp          (rsp),
       .i_dat_evt_valid(dat_evt_valid),
       .i_dat_evt      (dat_evt),
+      .i_dat_chk      (dat_evt),
+      .o_dat_chk_legal(),
       .i_abort_valid  (abort_valid),
       .i_abort_owner  (abort_owner),
       .i_close_valid  (1'b0),
