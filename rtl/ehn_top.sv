@@ -265,6 +265,8 @@ module ehn_top
   db_line_t vb_free_line;
   logic dat_evt_valid;
   db_evt_t dat_evt;
+  db_evt_t dat_chk;
+  logic dat_chk_legal;
   logic tsend_valid;
   db_send_t tsend;
   logic tsend_ready;
@@ -699,6 +701,8 @@ module ehn_top
       .i_rsp          (rx_rsp),
       .i_dat_evt_valid(dat_evt_valid),
       .i_dat_evt      (dat_evt),
+      .i_dat_chk      (dat_chk),
+      .o_dat_chk_legal(dat_chk_legal),
       .i_abort_valid  (snp_abort_valid),
       .i_abort_owner  (snp_abort_owner),
       .i_close_valid  (trk_close_valid),
@@ -734,6 +738,8 @@ module ehn_top
       .i_dat             (rx_dat),
       .o_evt_valid       (dat_evt_valid),
       .o_evt             (dat_evt),
+      .o_chk             (dat_chk),
+      .i_chk_legal       (dat_chk_legal),
       .o_free_count      (db_free_count),
       .o_take_line       (db_take_line),
       .i_take_valid      (db_take_valid),
