@@ -93,6 +93,8 @@ module tb_atomic_databuf;
       .i_dat             (dat),
       .o_evt_valid       (evt_valid),
       .o_evt             (evt),
+      .o_chk             (),
+      .i_chk_legal       (1'b1),
       .o_free_count      (free_count),
       .o_take_line       (take_line),
       .i_take_valid      (take_valid),
