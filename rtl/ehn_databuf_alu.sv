@@ -152,28 +152,19 @@ module ehn_databuf_alu
 
   assign got_row = i_ram_rdata[beat];
 
-  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
-    ehn_secded_dec #(
-        .DATA_W(GRAN_W)
-    ) u_dec (
-        .i_data    (got_row[g*GRAN_ECC_W+:GRAN_W]),
-        .i_check   (got_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
-        .o_data    (dec_data[g*GRAN_W+:GRAN_W]),
-        .o_single  (dec_single[g]),
-        .o_double  (dec_double[g]),
-        .o_syndrome(dec_syndrome[g])
-    );
-  end
-
-  ehn_secded_dec #(
-      .DATA_W(DB_META_W)
-  ) u_dec_meta (
-      .i_data    (got_row[META_LSB+:DB_META_W]),
-      .i_check   (got_row[META_CHK_LSB+:DB_META_CHK_W]),
-      .o_data    (dec_meta),
-      .o_single  (dec_meta_single),
-      .o_double  (dec_meta_double),
-      .o_syndrome(dec_meta_syndrome)
+  ehn_databuf_row_dec u_dec (
+      .i_row          (got_row),
+      .o_syndrome     (dec_syndrome),
+      .o_meta_syndrome(dec_meta_syndrome),
+      .i_fix_row      (got_row),
+      .i_syndrome     (dec_syndrome),
+      .i_meta_syndrome(dec_meta_syndrome),
+      .o_data         (dec_data),
+      .o_single       (dec_single),
+      .o_double       (dec_double),
+      .o_meta         (dec_meta),
+      .o_meta_single  (dec_meta_single),
+      .o_meta_double  (dec_meta_double)
   );
 
   // Poison the bad granules. A bad meta word leaves the bytes present unknown,

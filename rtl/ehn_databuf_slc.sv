@@ -82,38 +82,6 @@ module ehn_databuf_slc
     end
   end
 
-  // Compute the syndromes of both beats as the rows arrive
-  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] ram_syndrome;
-  logic [1:0][DB_META_CHK_W-1:0] ram_meta_syndrome;
-
-  for (genvar b = 0; b < 2; b++) begin : g_syndrome
-    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_gran
-      logic [GRAN_CHK_W-1:0] check;
-
-      ehn_secded_enc #(
-          .DATA_W(GRAN_W)
-      ) u_enc (
-          .i_data (i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W]),
-          .o_check(check)
-      );
-
-      assign ram_syndrome[b][g] = check ^ i_ram_rdata[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W];
-    end
-
-    logic [DB_META_CHK_W-1:0] meta_check;
-
-    ehn_secded_enc #(
-        .DATA_W(DB_META_W)
-    ) u_enc_meta (
-        .i_data (i_ram_rdata[b][META_LSB+:DB_META_W]),
-        .o_check(meta_check)
-    );
-
-    assign ram_meta_syndrome[b] = meta_check ^ i_ram_rdata[b][META_CHK_LSB+:DB_META_CHK_W];
-  end
-
-  // Register the rows with their syndromes. The RAM read data arrives late in
-  // its cycle, so the correction runs in the next one.
   logic rd_valid_r;
   db_line_t rd_line_r;
   logic [1:0] rd_any_r;
@@ -123,6 +91,50 @@ module ehn_databuf_slc
   db_meta_t [1:0] rd_meta_r;
   logic [1:0][DB_META_CHK_W-1:0] rd_meta_syndrome_r;
 
+  // Compute the syndromes of both beats as the rows arrive. The RAM read data
+  // arrives late in its cycle, so the correction runs in the next one, from
+  // the registered rows and syndromes.
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] ram_syndrome;
+  logic [1:0][DB_META_CHK_W-1:0] ram_meta_syndrome;
+  logic [1:0][DB_ROW_W-1:0] fix_row;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_W-1:0] dec_data;
+  logic [1:0][GRANS_PER_BEAT-1:0] dec_single;
+  logic [1:0][GRANS_PER_BEAT-1:0] dec_double;
+  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] dec_syndrome;
+  db_meta_t [1:0] dec_meta;
+  logic [1:0] dec_meta_single;
+  logic [1:0] dec_meta_double;
+  logic [1:0][DB_META_CHK_W-1:0] dec_meta_syndrome;
+
+  for (genvar b = 0; b < 2; b++) begin : g_beat
+    ehn_databuf_row_dec u_dec (
+        .i_row          (i_ram_rdata[b]),
+        .o_syndrome     (ram_syndrome[b]),
+        .o_meta_syndrome(ram_meta_syndrome[b]),
+        .i_fix_row      (fix_row[b]),
+        .i_syndrome     (rd_syndrome_r[b]),
+        .i_meta_syndrome(rd_meta_syndrome_r[b]),
+        .o_data         (dec_data[b]),
+        .o_single       (dec_single[b]),
+        .o_double       (dec_double[b]),
+        .o_meta         (dec_meta[b]),
+        .o_meta_single  (dec_meta_single[b]),
+        .o_meta_double  (dec_meta_double[b])
+    );
+
+    always_comb begin
+      fix_row[b] = '0;
+      fix_row[b][META_LSB+:DB_META_W] = rd_meta_r[b];
+      for (int g = 0; g < GRANS_PER_BEAT; g++) begin
+        fix_row[b][g*GRAN_ECC_W+:GRAN_W] = rd_data_r[b][g];
+      end
+    end
+
+    assign dec_syndrome[b] = rd_syndrome_r[b];
+    assign dec_meta_syndrome[b] = rd_meta_syndrome_r[b];
+  end
+
+  // Register the rows with their syndromes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= 1'b0;
@@ -149,47 +161,6 @@ module ehn_databuf_slc
         end
       end
     end
-  end
-
-  // Correct both beats
-  localparam ehn_secded_pkg::columns_t GRAN_COLUMNS = ehn_secded_pkg::columns(GRAN_W, GRAN_CHK_W);
-  localparam ehn_secded_pkg::columns_t META_COLUMNS = ehn_secded_pkg::columns(
-      DB_META_W, DB_META_CHK_W
-  );
-
-  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_W-1:0] dec_data;
-  logic [1:0][GRANS_PER_BEAT-1:0] dec_single;
-  logic [1:0][GRANS_PER_BEAT-1:0] dec_double;
-  logic [1:0][GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] dec_syndrome;
-  db_meta_t [1:0] dec_meta;
-  logic [1:0] dec_meta_single;
-  logic [1:0] dec_meta_double;
-  logic [1:0][DB_META_CHK_W-1:0] dec_meta_syndrome;
-
-  for (genvar b = 0; b < 2; b++) begin : g_beat
-    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
-      logic [GRAN_W-1:0] flip;
-
-      for (genvar column = 0; column < GRAN_W; column++) begin : g_locate
-        assign flip[column] = (rd_syndrome_r[b][g] == GRAN_COLUMNS[column][GRAN_CHK_W-1:0]);
-      end
-
-      assign dec_data[b][g] = rd_data_r[b][g] ^ flip;
-      assign dec_single[b][g] = $onehot(rd_syndrome_r[b][g]) || (flip != '0);
-      assign dec_double[b][g] = (rd_syndrome_r[b][g] != '0) && !dec_single[b][g];
-      assign dec_syndrome[b][g] = rd_syndrome_r[b][g];
-    end
-
-    logic [DB_META_W-1:0] meta_flip;
-
-    for (genvar column = 0; column < DB_META_W; column++) begin : g_locate_meta
-      assign meta_flip[column] = (rd_meta_syndrome_r[b] == META_COLUMNS[column][DB_META_CHK_W-1:0]);
-    end
-
-    assign dec_meta[b] = rd_meta_r[b] ^ meta_flip;
-    assign dec_meta_single[b] = $onehot(rd_meta_syndrome_r[b]) || (meta_flip != '0);
-    assign dec_meta_double[b] = (rd_meta_syndrome_r[b] != '0) && !dec_meta_single[b];
-    assign dec_meta_syndrome[b] = rd_meta_syndrome_r[b];
   end
 
   // Poison bad granules, and every granule of a beat that arrived with DERR and

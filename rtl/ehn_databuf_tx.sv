@@ -50,8 +50,6 @@ module ehn_databuf_tx
     output logic o_idle
 );
 
-  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
-  localparam int META_CHK_LSB = META_LSB + DB_META_W;
   localparam int SLOTS = 3;
   localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(SLOTS - 1);
@@ -162,28 +160,19 @@ module ehn_databuf_tx
   logic [1:0][DB_META_CHK_W-1:0] dec_meta_syndrome;
 
   for (genvar b = 0; b < 2; b++) begin : g_beat
-    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
-      ehn_secded_dec #(
-          .DATA_W(GRAN_W)
-      ) u_dec (
-          .i_data    (i_ram_rdata[b][g*GRAN_ECC_W+:GRAN_W]),
-          .i_check   (i_ram_rdata[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
-          .o_data    (dec_data[b][g*GRAN_W+:GRAN_W]),
-          .o_single  (dec_single[b][g]),
-          .o_double  (dec_double[b][g]),
-          .o_syndrome(dec_syndrome[b][g])
-      );
-    end
-
-    ehn_secded_dec #(
-        .DATA_W(DB_META_W)
-    ) u_dec_meta (
-        .i_data    (i_ram_rdata[b][META_LSB+:DB_META_W]),
-        .i_check   (i_ram_rdata[b][META_CHK_LSB+:DB_META_CHK_W]),
-        .o_data    (dec_meta[b]),
-        .o_single  (dec_meta_single[b]),
-        .o_double  (dec_meta_double[b]),
-        .o_syndrome(dec_meta_syndrome[b])
+    ehn_databuf_row_dec u_dec (
+        .i_row          (i_ram_rdata[b]),
+        .o_syndrome     (dec_syndrome[b]),
+        .o_meta_syndrome(dec_meta_syndrome[b]),
+        .i_fix_row      (i_ram_rdata[b]),
+        .i_syndrome     (dec_syndrome[b]),
+        .i_meta_syndrome(dec_meta_syndrome[b]),
+        .o_data         (dec_data[b]),
+        .o_single       (dec_single[b]),
+        .o_double       (dec_double[b]),
+        .o_meta         (dec_meta[b]),
+        .o_meta_single  (dec_meta_single[b]),
+        .o_meta_double  (dec_meta_double[b])
     );
   end
 

@@ -392,28 +392,19 @@ module ehn_databuf_wr
 
   assign rd_row = i_ram_rdata[b_r.beat];
 
-  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_dec
-    ehn_secded_dec #(
-        .DATA_W(GRAN_W)
-    ) u_dec (
-        .i_data    (rd_row[g*GRAN_ECC_W+:GRAN_W]),
-        .i_check   (rd_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W]),
-        .o_data    (dec_data[g*GRAN_W+:GRAN_W]),
-        .o_single  (dec_single[g]),
-        .o_double  (dec_double[g]),
-        .o_syndrome(dec_syndrome[g])
-    );
-  end
-
-  ehn_secded_dec #(
-      .DATA_W(DB_META_W)
-  ) u_dec_meta (
-      .i_data    (rd_row[META_LSB+:DB_META_W]),
-      .i_check   (rd_row[META_CHK_LSB+:DB_META_CHK_W]),
-      .o_data    (dec_meta),
-      .o_single  (dec_meta_single),
-      .o_double  (dec_meta_double),
-      .o_syndrome(dec_meta_syndrome)
+  ehn_databuf_row_dec u_dec (
+      .i_row          (rd_row),
+      .o_syndrome     (dec_syndrome),
+      .o_meta_syndrome(dec_meta_syndrome),
+      .i_fix_row      (rd_row),
+      .i_syndrome     (dec_syndrome),
+      .i_meta_syndrome(dec_meta_syndrome),
+      .o_data         (dec_data),
+      .o_single       (dec_single),
+      .o_double       (dec_double),
+      .o_meta         (dec_meta),
+      .o_meta_single  (dec_meta_single),
+      .o_meta_double  (dec_meta_double)
   );
 
   // Find where stage D will take the old row from. The RAM misses the two

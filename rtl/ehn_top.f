@@ -31,6 +31,7 @@ rtl/ehn_slc.sv
 rtl/ehn_snoop_gather.sv
 rtl/ehn_snoop.sv
 rtl/ehn_databuf_pool.sv
+rtl/ehn_databuf_row_dec.sv
 rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
