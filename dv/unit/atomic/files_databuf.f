@@ -5,6 +5,7 @@ rtl/ehn_err_merge.sv
 rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
 rtl/ehn_databuf_pool.sv
+rtl/ehn_databuf_row_dec.sv
 rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
