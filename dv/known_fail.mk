@@ -5,8 +5,5 @@
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
 
-# System-level cache
-KNOWN_FAIL += test-top-slc-pull  # back-invalidation dirty data goes to memory and drops the SLC copy
-
 # The stash requests are not built and complete with NDERR.
 KNOWN_FAIL += test-top-stash-declined-with-own-request

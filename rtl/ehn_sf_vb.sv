@@ -84,6 +84,7 @@ module ehn_sf_vb
   db_line_t [VB_ENTRIES-1:0] line_r;
   vb_mask_t data_pd_r;
   vb_mask_t data_pd_nxt;
+  rnf_idx_t [VB_ENTRIES-1:0] data_src_r;
 
   // TxnID choice per entry, and the IDs held by absorbing records
   vb_mask_t alt_r;
@@ -184,7 +185,7 @@ module ehn_sf_vb
     o_vpass.got_data = 1'b1;
     o_vpass.data_pd = data_pd_r[pass_idx];
     o_vpass.line = line_r[pass_idx];
-    o_vpass.owner = owner_r[pass_idx];
+    o_vpass.owner = data_src_r[pass_idx];
   end
 
   always_ff @(posedge i_clk) begin
@@ -377,6 +378,9 @@ module ehn_sf_vb
       owner_r[o_alloc_idx] <= i_alloc.owner;
       state_r[o_alloc_idx] <= i_alloc.state;
       line_r[o_alloc_idx] <= i_alloc.line;
+    end
+    if (done_hit) begin
+      data_src_r[done_idx] <= i_snp_done.result.data_src;
     end
     if (|free_want) begin
       free_line_r <= line_r[free_idx];

@@ -33,6 +33,7 @@ module ehn_tagpipe
     output logic o_vpass_ready,
     output logic o_vb_done_valid,
     output vb_id_t o_vb_done_idx,
+    output logic o_vb_done_slc,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_vb_avail,
@@ -158,6 +159,13 @@ module ehn_tagpipe
   logic s6_arrays_r;
   line_addr_t s6_addr_r;
   vb_id_t s6_vb_r;
+
+  // SLC ways written by victim passes, locked until their victim entry is freed
+  logic [VB_ENTRIES-1:0] vb_lock_valid_r;
+  logic [VB_ENTRIES-1:0][SLC_SET_W-1:0] vb_lock_set_r;
+  way_t [VB_ENTRIES-1:0] vb_lock_way_r;
+  way_mask_t s2_vb_lock;
+  way_t vb_done_way;
 
   // S1
   localparam int STAGES = 5;
@@ -406,6 +414,7 @@ module ehn_tagpipe
       s1.pass.addr = i_vpass.addr;
       s1.pass.has_line = 1'b1;
       s1.pass.line = i_vpass.line;
+      s1.pass.rn = rn_idx_t'(i_vpass.owner);
       s1.vb = i_vpass.vb;
     end else if (maint_go) begin
       s1.arrays = 1'b1;
@@ -492,9 +501,19 @@ module ehn_tagpipe
       .o_syndrome(unused_slcp_syndrome)
   );
 
+  // Add the ways that victim passes are still writing in the pass's SLC set
+  always_comb begin
+    s2_vb_lock = '0;
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      if (vb_lock_valid_r[v] && vb_lock_set_r[v] == s2_r.pass.addr[SLC_SET_W-1:0]) begin
+        s2_vb_lock[vb_lock_way_r[v]] = 1'b1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     s3_lock_sf_r <= i_lock_sf_mask;
-    s3_lock_slc_r <= i_lock_slc_mask;
+    s3_lock_slc_r <= i_lock_slc_mask | s2_vb_lock;
     s3_sfp_tree_r <= s2_sfp_tree;
     s3_sfp_single_r <= s2_sfp_single;
     s3_sfp_double_r <= s2_sfp_double;
@@ -736,6 +755,8 @@ module ehn_tagpipe
       .o_out             (o_out),
       .o_vb_done_valid   (o_vb_done_valid),
       .o_vb_done_idx     (o_vb_done_idx),
+      .o_vb_done_slc     (o_vb_done_slc),
+      .o_vb_done_way     (vb_done_way),
       .o_snp_valid       (o_snp_valid),
       .o_snp             (o_snp),
       .i_snp_ready       (i_snp_ready),
@@ -781,6 +802,31 @@ module ehn_tagpipe
 
   assign o_idle = o_init_done && !s2_valid_r && !s3_valid_r && !s4_valid_r && !s5_valid_r &&
                   !s6_valid_r && !snpq_valid && (dq_count == '0) && alu_room;
+
+  // Victim-pass SLC locks
+
+  // Lock the way from the victim pass's S6 until the victim entry leaves, which it does
+  // once the SLC has written the line
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      vb_lock_valid_r <= '0;
+    end else begin
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        if (o_vb_done_valid && o_vb_done_slc && o_vb_done_idx == vb_id_t'(v)) begin
+          vb_lock_valid_r[v] <= 1'b1;
+        end else if (!i_vb_valid[v]) begin
+          vb_lock_valid_r[v] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (o_vb_done_valid && o_vb_done_slc) begin
+      vb_lock_set_r[o_vb_done_idx] <= s6_addr_r[SLC_SET_W-1:0];
+      vb_lock_way_r[o_vb_done_idx] <= vb_done_way;
+    end
+  end
 
   // Fence table
 

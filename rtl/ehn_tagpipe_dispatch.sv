@@ -49,6 +49,8 @@ module ehn_tagpipe_dispatch
     output pass_out_t o_out,
     output logic o_vb_done_valid,
     output vb_id_t o_vb_done_idx,
+    output logic o_vb_done_slc,
+    output way_t o_vb_done_way,
 
     // Commands
     output logic o_snp_valid,
@@ -109,6 +111,8 @@ module ehn_tagpipe_dispatch
   logic s5_touch;
   sf_entry_t s5_replaced;
   pass_out_t s6_out_r;
+  logic s6_vb_slc_r;
+  way_t s6_vb_way_r;
   wr_t s6_upd_r;
   logic s5_takes_entry;
   logic s5_takes_victim;
@@ -155,7 +159,7 @@ module ehn_tagpipe_dispatch
 
   // Fields that the earlier stages use
   logic unused_fields;
-  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb, i_s5.m, i_s5.maint};
+  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb, i_s5.m};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -173,13 +177,13 @@ module ehn_tagpipe_dispatch
   assign s5_acts = i_s5_valid && (s5_act_r.go || !i_s5.trk);
   assign s5_takes_entry = i_s5_valid && s5_act_r.go && s5_act_r.take_entry;
   assign s5_takes_victim = i_s5_valid && s5_act_r.go && s5_act_r.take_victim;
-  assign s5_takes_slc = i_s5_valid && s5_act_r.go && s5_act_r.take_slc_line;
+  assign s5_takes_slc = s5_acts && s5_act_r.take_slc_line;
   assign s5_takes_operand = i_s5_valid && s5_act_r.go && s5_act_r.take_operand;
   assign o_s5_take_count = 2'(s5_takes_entry) + 2'(s5_takes_victim) + 2'(s5_takes_slc) +
       2'(s5_takes_operand);
   assign o_s5_vb_alloc = s5_takes_victim;
   assign s5_own_wr = s5_acts && s5_act_r.mem_wr;
-  assign s5_slc_wr = i_s5_valid && s5_act_r.go && s5_act_r.slc_wr_mem;
+  assign s5_slc_wr = s5_acts && s5_act_r.slc_wr_mem;
   assign o_s5_mem_rd = i_s5_valid && s5_act_r.go && s5_act_r.mem_rd;
   assign o_s5_mem_wr = s5_own_wr || s5_slc_wr;
 
@@ -376,7 +380,7 @@ module ehn_tagpipe_dispatch
   end
 
   assign s5_slc_way_valid = s5_acts && s5_upd_r.slc_way_valid;
-  assign s5_slc_touch = i_s5_valid && s5_act_r.go && s5_upd_r.slcp_touch;
+  assign s5_slc_touch = s5_acts && s5_upd_r.slcp_touch;
 
   // Turn the SLC pLRU tree away from the way a hit or an allocation used
   ehn_tagpipe_plru u_slc_touch (
@@ -425,6 +429,19 @@ module ehn_tagpipe_dispatch
     end
   end
 
+  // Note a victim pass whose data the SLC takes, so its entry waits for the WRITE
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      s6_vb_slc_r <= 1'b0;
+    end else begin
+      s6_vb_slc_r <= s5_acts && !i_s5.trk && !i_s5.maint && (s5_act_r.cmd_count != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s6_vb_way_r <= s5_upd_r.slc_way;
+  end
+
   // S6 write
 
   // A vb_wait whose victim entry left meanwhile would never be woken, so it is replayed at once
@@ -442,6 +459,8 @@ module ehn_tagpipe_dispatch
 
   assign o_vb_done_valid = i_s6_valid && !i_s6_trk && !i_s6_maint;
   assign o_vb_done_idx = i_s6_vb;
+  assign o_vb_done_slc = s6_vb_slc_r;
+  assign o_vb_done_way = s6_vb_way_r;
 
   assign o_sf_wr_valid = i_s6_valid && s6_upd_r.sf_wr;
   assign o_sf_wr_set = i_s6_addr[SF_SET_W-1:0];

@@ -195,6 +195,7 @@ module ehn_tagpipe_s4
       .i_mem_rd       (dec.mem_rd),
       .i_mem_wr       (dec.mem_wr),
       .i_mem_full     (dec.mem_full),
+      .i_cmd_room     (i_cmd_room),
       .i_then_result  (dec.then_result),
       .i_then_compdata(dec.then_compdata),
       .i_then_comp    (dec.then_comp),
@@ -213,12 +214,12 @@ module ehn_tagpipe_s4
     alloc_way = i_look.free_valid ? i_look.free_way : i_look.victim_way;
     alloc_ok = i_look.free_valid || i_look.victim_valid;
     victim_held = !i_look.free_valid && i_look.victim_valid && i_look.held[i_look.victim_way];
-    alloc = !i_look.hit_any && (dec.entry.state != SF_INVALID);
+    alloc = trk && !i_look.hit_any && (dec.entry.state != SF_INVALID);
     victim_move = alloc && victim_held;
     is_request = (i_stage.pass.kind == PASS_REQUEST);
 
     // Requests and replays leave a write slot to a victim pass that waits or is under way
-    claimed = (i_stage.pass.kind != PASS_RESULT) && i_victim_wr_claim;
+    claimed = !(i_stage.pass.kind inside {PASS_RESULT, PASS_VICTIM}) && i_victim_wr_claim;
 
     // Resources the pass needs, against what is left after the pass in S5. The SLC
     // allocation is tried on its own and dropped when it does not fit.
@@ -259,7 +260,7 @@ module ehn_tagpipe_s4
     lack_slc_alloc[LACK_MEMRD] = mem_rd && (i_memrd_free <= 6'(i_s5_mem_rd));
     lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty &&
         ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
-    if (is_request) begin
+    if (is_request || victim_pass) begin
       lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
       lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
           (i_look.alloc_dirty && i_resv[LACK_MEMWR]);
@@ -302,7 +303,7 @@ module ehn_tagpipe_s4
     o_act.snp.fwd_nid = i_stage.pass.src_id;
     o_act.snp.fwd_txn_id = i_stage.pass.txn_id;
     o_act.mem_rd = mem_rd;
-    o_act.mem_wr = (slc.mem_wr && !slc_alloc) || victim_pass;
+    o_act.mem_wr = slc.mem_wr && !slc_alloc;
     o_act.mem_full = i_stage.trk ? dec.mem_full : 1'b1;
     o_act.mem_fenced = i_stage.trk && !dec.mem_full && i_look.fenced;
     // A direct read takes no line, though the resource check above still asks for one
@@ -347,11 +348,11 @@ module ehn_tagpipe_s4
     if (slc_alloc) begin
       o_act.cmd_count = alloc_cmds;
       o_act.cmd[0].op = i_look.alloc_dirty ? SLC_DCMD_VICTIM : SLC_DCMD_WRITE;
-      o_act.cmd[0].trk_valid = !i_look.alloc_dirty;
+      o_act.cmd[0].trk_valid = i_stage.trk && !i_look.alloc_dirty;
       o_act.cmd[0].addr = i_look.alloc_dirty ? i_look.alloc_addr : i_stage.pass.addr;
       o_act.cmd[0].poison = i_look.alloc_dirty ? i_look.slc_row[i_look.alloc_way].poison : '0;
       o_act.cmd[1].op = SLC_DCMD_WRITE;
-      o_act.cmd[1].trk_valid = 1'b1;
+      o_act.cmd[1].trk_valid = i_stage.trk;
     end else begin
       // A scrub step with no room in the command queue is skipped, as for a locked way
       o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
@@ -429,7 +430,7 @@ module ehn_tagpipe_s4
     o_upd.slcp_double = i_valid && i_look.slcp_double;
     o_upd.slcp_wr = i_valid && (i_look.slcp_single || i_look.slcp_double);
     o_upd.plru_ce = i_valid ? (2'(i_look.sfp_single) + 2'(i_look.slcp_single)) : 2'd0;
-    o_upd.slcp_touch = trk && (slc.touch || slc_alloc);
+    o_upd.slcp_touch = (trk || victim_pass) && (slc.touch || slc_alloc);
     o_upd.slcp_way = slc_way;
     o_upd.slc_fix = i_valid && i_look.slc_fix;
     o_upd.slc_way_valid = slc.row_valid || slc_alloc;

@@ -18,6 +18,7 @@ module ehn_tagpipe_slcdec
     input logic i_mem_rd,
     input logic i_mem_wr,
     input logic i_mem_full,
+    input logic [1:0] i_cmd_room,
     input logic i_then_result,
     input logic i_then_compdata,
     input logic i_then_comp,
@@ -104,10 +105,30 @@ module ehn_tagpipe_slcdec
       end
 
     end else if (i_victim) begin
-      // Write back-invalidation data to memory and drop the older SLC copy
+      o_dec.mem_rd = 1'b0;
+      o_dec.mem_wr = 1'b1;
+      o_dec.then_result = 1'b0;
+      o_dec.then_compdata = 1'b0;
+
+      // Update a hit with back-invalidation data. With no room for the WRITE the data
+      // goes to memory instead, and the older SLC copy is dropped.
       if (hit) begin
         o_dec.row_valid = 1'b1;
-        o_dec.row_entry = '0;
+        if (i_cmd_room != '0) begin
+          o_dec.mem_wr = 1'b0;
+          o_dec.cmd_valid = 1'b1;
+          o_dec.cmd_op = SLC_DCMD_WRITE;
+          o_dec.touch = 1'b1;
+          o_dec.row_entry.dirty = 1'b1;
+          o_dec.row_entry.poison = '0;
+        end else begin
+          o_dec.row_entry = '0;
+        end
+
+        // Allocate a miss under the group of the cache that returned the data
+      end else begin
+        o_dec.alloc_want = may_alloc_dirty;
+        o_dec.alloc_entry.dirty = 1'b1;
       end
 
     end else if (i_valid) begin
@@ -185,7 +206,8 @@ module ehn_tagpipe_slcdec
 
 `ifndef SYNTHESIS
   a_alloc_on_miss :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_dec.alloc_want |-> !hit && i_valid)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dec.alloc_want |-> !hit && (i_valid || i_victim))
   else $error("allocation asked for a line the SLC holds");
 
   a_read_from_one_source :

@@ -486,6 +486,7 @@ module ehn_top
       .o_vpass_ready     (vpass_ready),
       .o_vb_done_valid   (vb_done_valid),
       .o_vb_done_idx     (vb_done_idx),
+      .o_vb_done_slc     (vb_done_slc),
       .i_vb_valid        (vb_valid),
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
@@ -810,9 +811,6 @@ module ehn_top
       .o_alu_valid    (alu_rsp_valid),
       .o_alu          (alu_rsp)
   );
-
-  // Back-invalidation data is not yet written into the SLC
-  assign vb_done_slc = 1'b0;
 
   // Memory interface
   ehn_memif u_memif (

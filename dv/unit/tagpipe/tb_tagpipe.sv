@@ -3496,7 +3496,7 @@ module tb_tagpipe;
       slc_lock_tab[set] = '0;
     end
 
-    // Back-invalidation data goes to memory and drops the older SLC copy
+    // Back-invalidation data updates the SLC line it hits, and memory is not written
     a = line_at(365, 56);
     set = slc_set_of(a);
     slc_mem[set] = '0;
@@ -3512,9 +3512,10 @@ module tb_tagpipe;
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
     repeat (8) @(negedge clk);
-    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].addr == a && dcmd_q.size() == 0,
-                "back-invalidation data to memory");
-    expect_slc_row(set, prior, 14, '0, 1'b1, "back-invalidation");
+    expect_true(mem_q.size() == 0 && vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(6),
+                "back-invalidation data kept from memory");
+    expect_cmd(0, SLC_DCMD_WRITE, 14, a, 1'b0, 6'd33, "back-invalidation hit");
+    expect_slc_row(set, prior, 14, slc_line(a, 1'b1, '0), 1'b1, "back-invalidation");
     vb_live[6] = 1'b0;
   endtask
 
@@ -3885,6 +3886,11 @@ module tb_tagpipe;
       if (slc_dcmd_valid && slc_dcmd.op == SLC_DCMD_READ) slc_reads++;
       if (maint_valid && maint_ready) slc_maint_passes++;
       slc_wb_last = mem_valid && mem.data_pending;
+
+      // Free a victim line whose data the SLC takes once its WRITE leaves
+      if (slc_dcmd_valid && slc_dcmd.op == SLC_DCMD_WRITE && !slc_dcmd.trk_valid) begin
+        line_free_q.push_back(int'(slc_dcmd.line));
+      end
       if (slc_wb_last) begin
         slc_victim_writes++;
         line_free_q.push_back(int'(mem.line));
