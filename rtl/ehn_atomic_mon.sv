@@ -34,6 +34,7 @@ module ehn_atomic_mon
   // Compare stage
   logic compare_valid_r;
   monitor_op_e compare_op_r;
+  logic compare_grant_r;
   line_addr_t compare_addr_r;
   trk_id_t compare_trk_r;
   slot_mask_t compare_onehot_r;
@@ -43,6 +44,7 @@ module ehn_atomic_mon
   // Update stage
   logic update_valid_r;
   monitor_op_e update_op_r;
+  logic update_grant_r;
   line_addr_t update_addr_r;
   trk_id_t update_trk_r;
   slot_mask_t update_onehot_r;
@@ -53,6 +55,7 @@ module ehn_atomic_mon
   logic pass;
   logic set_own;
   logic clear_line;
+  logic keep_own;
 
   // Effect of the previous update, which the compare of the current one missed
   logic last_set_r;
@@ -76,6 +79,7 @@ module ehn_atomic_mon
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       compare_op_r <= i_req.op;
+      compare_grant_r <= i_req.grant;
       compare_addr_r <= i_req.addr;
       compare_trk_r <= i_req.trk;
       compare_onehot_r <= slot_mask_t'(1) << i_req.slot;
@@ -102,6 +106,7 @@ module ehn_atomic_mon
   always_ff @(posedge i_clk) begin
     if (compare_valid_r) begin
       update_op_r <= compare_op_r;
+      update_grant_r <= compare_grant_r;
       update_addr_r <= compare_addr_r;
       update_trk_r <= compare_trk_r;
       update_onehot_r <= compare_onehot_r;
@@ -111,7 +116,7 @@ module ehn_atomic_mon
   end
 
   // Forward the previous update into this one's hits. A set slot now holds
-  // the previous line, and a clear leaves that line in the passing slot alone.
+  // the previous line, and a clear leaves that line at most in the slot it kept.
   always_comb begin
     update_hit = update_hit_r;
     if (last_set_r) begin
@@ -127,13 +132,16 @@ module ehn_atomic_mon
   assign pass = update_valid_r && update_op_r == MONITOR_EXCL_STORE && own_hit;
   assign set_own = update_valid_r && (update_op_r == MONITOR_EXCL_READ ||
                                       (update_op_r == MONITOR_EXCL_STORE && !own_hit));
-  assign clear_line = update_valid_r && (update_op_r == MONITOR_CLEAR || pass);
+  assign clear_line = update_valid_r && (update_op_r inside {MONITOR_CLEAR, MONITOR_UNIQUE_GRANT} ||
+                                          pass || (update_op_r == MONITOR_EXCL_READ && update_grant_r));
+  assign keep_own = set_own || (clear_line && update_op_r != MONITOR_CLEAR && own_hit);
 
   // Update the slots
   always_comb begin
     slot_valid_nxt = slot_valid_r;
     if (clear_line) begin
-      slot_valid_nxt = slot_valid_r & ~(update_hit & ~(pass ? update_onehot_r : '0));
+      slot_valid_nxt = slot_valid_r & ~(update_hit &
+                                         ~((update_op_r == MONITOR_CLEAR) ? '0 : update_onehot_r));
     end
     slot_write = set_own ? update_onehot_r : '0;
     slot_valid_nxt = slot_valid_nxt | slot_write;
@@ -164,7 +172,7 @@ module ehn_atomic_mon
     end else begin
       last_set_r   <= set_own;
       last_clear_r <= clear_line;
-      last_pass_r  <= pass;
+      last_pass_r  <= keep_own;
     end
   end
 
@@ -201,10 +209,6 @@ module ehn_atomic_mon
   a_request_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> !$isunknown(i_req));
 
-  a_request_op :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> i_req.op != monitor_op_e'(3));
-
   a_hit_forwarded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) update_valid_r |-> update_hit == holders(
       slot_valid_r, slot_addr_r, update_addr_r
@@ -216,6 +220,16 @@ module ehn_atomic_mon
   ) == $past(
       update_onehot_r
   ));
+
+  a_grant_keeps_own :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   clear_line && update_op_r != MONITOR_CLEAR |=> holders(
+      slot_valid_r, slot_addr_r, $past(update_addr_r)
+  ) == ($past(
+      keep_own
+  ) ? $past(
+      update_onehot_r
+  ) : '0));
 
   a_clear_none :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -602,10 +602,12 @@ package ehn_pkg;
 
   typedef logic [MONITOR_SLOT_W-1:0] monitor_slot_t;
 
+  // UNIQUE_GRANT empties every slot holding the line except the requester's own
   typedef enum logic [1:0] {
-    MONITOR_EXCL_READ  = 2'd0,
-    MONITOR_EXCL_STORE = 2'd1,
-    MONITOR_CLEAR      = 2'd2
+    MONITOR_EXCL_READ    = 2'd0,
+    MONITOR_EXCL_STORE   = 2'd1,
+    MONITOR_CLEAR        = 2'd2,
+    MONITOR_UNIQUE_GRANT = 2'd3
   } monitor_op_e;
 
   typedef struct packed {
@@ -613,6 +615,7 @@ package ehn_pkg;
     monitor_slot_t slot;
     line_addr_t addr;
     trk_id_t trk;
+    logic grant;  // with EXCL_READ: the read grants UC or UD, so every other slot is emptied
   } monitor_req_t;
 
   typedef struct packed {

@@ -52,6 +52,8 @@ module ehn_tagpipe_s4
   logic slc_takes_read;
   logic excl_load;
   logic excl_load_done;
+  logic fwd_done;
+  logic read_grant;
   logic alu_short;
   logic touch_any;
   way_t touch_way;
@@ -208,6 +210,15 @@ module ehn_tagpipe_s4
   assign excl_load = i_stage.pass.excl && is_read(i_stage.pass.opcode);
   assign excl_load_done = excl_load && slc.then_compdata;
 
+  // A read that grants UC or UD empties the line's other monitor slots, in the pass that
+  // sends its CompData or sees the owner's SnpRespFwded
+  assign fwd_done = !(i_stage.pass.ctx.phase == CTX_FIRST && !i_stage.pass.ctx.fill) &&
+      i_stage.pass.ctx.fwd && i_stage.pass.snp_valid && i_stage.pass.snp.fwded;
+  assign read_grant = trk && i_stage.pass.is_rnf &&
+      (i_stage.pass.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY}) &&
+      (slc.then_compdata ? (dec.resp[1:0] == RESP_UC[1:0]) :
+                           (fwd_done && i_stage.pass.snp.fwd_state[1:0] == RESP_UC[1:0]));
+
   // Check resources and way locks. The lack is worked out both with and without a
   // victim move, and the late allocation decision only picks one of them.
   always_comb begin
@@ -312,8 +323,10 @@ module ehn_tagpipe_s4
     o_act.mem_direct = dec.direct || dec.dmt || dec.dwt;
 
     // Monitor operation; an exclusive load sets its slot in the pass that sends the data
-    o_act.monitor_valid = dec.monitor_valid || excl_load_done;
-    o_act.monitor.op = dec.monitor_valid ? dec.monitor_op : MONITOR_EXCL_READ;
+    o_act.monitor_valid = dec.monitor_valid || excl_load_done || read_grant;
+    o_act.monitor.op = dec.monitor_valid ? dec.monitor_op :
+        excl_load_done ? MONITOR_EXCL_READ : MONITOR_UNIQUE_GRANT;
+    o_act.monitor.grant = read_grant;
     o_act.monitor.slot = {i_stage.pass.rn[RNF_IDX_W-1:0], i_stage.pass.lpid};
     o_act.monitor.addr = i_stage.pass.addr;
     o_act.monitor.trk = i_stage.pass.trk;
@@ -444,7 +457,7 @@ module ehn_tagpipe_s4
 `ifndef SYNTHESIS
   a_one_monitor_op :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   trk |-> !(dec.monitor_valid && excl_load_done))
+                   trk |-> !(dec.monitor_valid && (excl_load_done || read_grant)))
   else $error("two monitor operations from one pass");
 
   a_operand_alone :

@@ -55,15 +55,21 @@ module ehn_atomic_mon_fv
     if (!i_rst_n) begin
       model_held_r <= '0;
     end else if (i_valid) begin
+      // Empty the line's other slots, and the requester's own only for CLEAR
+      if (i_req.op != MONITOR_EXCL_STORE || model_exok) begin
+        if (i_req.op != MONITOR_EXCL_READ || i_req.grant) begin
+          for (int s = 0; s < SLOTS; s++) begin
+            if (model_holds[s] && (i_req.op == MONITOR_CLEAR || s != int'(i_req.slot))) begin
+              model_held_r[s] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // Set the requester's slot
       if (i_req.op == MONITOR_EXCL_READ || (i_req.op == MONITOR_EXCL_STORE && !model_exok)) begin
         model_held_r[i_req.slot] <= 1'b1;
         model_line_r[i_req.slot] <= i_req.addr;
-      end else begin
-        for (int s = 0; s < SLOTS; s++) begin
-          if (model_holds[s] && !(model_exok && s == int'(i_req.slot))) begin
-            model_held_r[s] <= 1'b0;
-          end
-        end
       end
     end
   end
@@ -96,7 +102,6 @@ module ehn_atomic_mon_fv
   // Legal requests on two lines that differ in the lowest bit
   always_comb begin
     if (i_valid) begin
-      assume (i_req.op != monitor_op_e'(3));
       assume (int'(i_req.slot) < SLOTS);
       assume (i_req.addr[LINE_ADDR_W-1:1] == '0);
     end

@@ -19,6 +19,7 @@ module tb_atomic_mon;
   int   passes;
   int   failures;
   int   paired_stores;
+  int   grants;
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -81,7 +82,8 @@ module tb_atomic_mon;
   endtask
 
   function automatic string describe(input monitor_req_t r);
-    return $sformatf("%s slot %0d line %h", r.op.name(), r.slot, r.addr);
+    return $sformatf("%s%s slot %0d line %h", r.op.name(), r.grant ? " with grant" : "", r.slot,
+                     r.addr);
   endfunction
 
   always @(posedge clk) cycle++;
@@ -117,7 +119,8 @@ module tb_atomic_mon;
   end
 
   // Drive one request, after idle cycles drawn from the issue rate
-  task automatic issue(input monitor_op_e op, input int slot, input line_addr_t addr);
+  task automatic issue(input monitor_op_e op, input int slot, input line_addr_t addr,
+                       input bit grant = 1'b0);
     monitor_req_t r;
     monitor_rsp_t e;
     while ($urandom_range(
@@ -126,13 +129,15 @@ module tb_atomic_mon;
       monitor_valid = 1'b0;
       @(negedge clk);
     end
-    r.op   = op;
+    r.op = op;
     r.slot = monitor_slot_t'(slot);
     r.addr = addr;
-    r.trk  = trk_id_t'($urandom());
-    e.op   = op;
-    e.trk  = r.trk;
-    e.exok = model.apply(op, slot, addr);
+    r.trk = trk_id_t'($urandom());
+    r.grant = grant;
+    e.op = op;
+    e.trk = r.trk;
+    e.exok = model.apply(op, slot, addr, grant);
+    if (op == MONITOR_UNIQUE_GRANT || grant) grants++;
     if (op == MONITOR_EXCL_STORE) begin
       if (e.exok) passes++;
       else failures++;
@@ -188,6 +193,7 @@ module tb_atomic_mon;
     passes = 0;
     failures = 0;
     paired_stores = 0;
+    grants = 0;
     last_cycle = -10;
     last_req = '0;
     monitor_valid = 1'b0;
@@ -246,6 +252,28 @@ module tb_atomic_mon;
     store_expect(22, lines[0], 1'b1, "moved slot after the old line was stored");
     drain();
 
+    // A read that grants unique ownership empties every other slot holding the line
+    $display("tb_atomic_mon: unique grants by reads");
+    issue(MONITOR_EXCL_READ, 5, lines[0]);
+    issue(MONITOR_EXCL_READ, 6, lines[0]);
+    issue(MONITOR_EXCL_READ, 7, lines[1]);
+    issue(MONITOR_UNIQUE_GRANT, 6, lines[0]);
+    issue(MONITOR_UNIQUE_GRANT, 8, lines[1]);
+    store_expect(5, lines[0], 1'b0, "other slot after a grant");
+    store_expect(7, lines[1], 1'b0, "slot emptied by a grant to a slot without the line");
+    store_expect(6, lines[0], 1'b1, "granted slot keeps its line");
+    store_expect(8, lines[1], 1'b0, "grant does not set the requester's slot");
+    issue(MONITOR_EXCL_READ, 10, lines[2]);
+    issue(MONITOR_EXCL_READ, 11, lines[2], 1'b1);
+    store_expect(10, lines[2], 1'b0, "other slot after an exclusive read with a grant");
+    store_expect(11, lines[2], 1'b1, "exclusive read with a grant sets its slot");
+    issue(MONITOR_EXCL_READ, 12, lines[3]);
+    issue(MONITOR_EXCL_READ, 13, lines[0]);
+    issue(MONITOR_UNIQUE_GRANT, 12, lines[0]);
+    store_expect(12, lines[3], 1'b1, "grant leaves the requester's slot on its own line");
+    store_expect(13, lines[0], 1'b0, "slot emptied by a grant to a slot on another line");
+    drain();
+
     // Random traffic over few lines and slots, back to back and with gaps
     $display("tb_atomic_mon: %0d random requests", RANDOM_OPS);
     for (int i = 0; i < RANDOM_OPS; i++) begin
@@ -261,9 +289,11 @@ module tb_atomic_mon;
       end
       weight = $urandom_range(99);
       if (weight < 35) op = MONITOR_EXCL_READ;
-      else if (weight < 85) op = MONITOR_EXCL_STORE;
-      else op = MONITOR_CLEAR;
-      issue(op, slots[$urandom_range(slots.size()-1)], lines[$urandom_range(LINES-1)]);
+      else if (weight < 80) op = MONITOR_EXCL_STORE;
+      else if (weight < 90) op = MONITOR_CLEAR;
+      else op = MONITOR_UNIQUE_GRANT;
+      issue(op, slots[$urandom_range(slots.size()-1)], lines[$urandom_range(LINES-1)],
+            op == MONITOR_EXCL_READ && $urandom_range(3) == 0);
     end
     drain();
 
@@ -277,16 +307,18 @@ module tb_atomic_mon;
     drain();
 
     checks++;
-    if (passes == 0 || failures == 0 || paired_stores == 0) begin
+    if (passes == 0 || failures == 0 || paired_stores == 0 || grants == 0) begin
       fail($sformatf(
-           "outcomes missed: %0d passes, %0d failures, %0d paired stores",
+           "outcomes missed: %0d passes, %0d failures, %0d paired stores, %0d grants",
            passes,
            failures,
-           paired_stores
+           paired_stores,
+           grants
            ));
     end
     $display("tb_atomic_mon: %0d exclusive stores passed, %0d failed, %0d in consecutive pairs",
              passes, failures, paired_stores);
+    $display("tb_atomic_mon: %0d unique grants", grants);
     $display("tb_atomic_mon: %0d requests, %0d checks, %0d errors", issued, checks, errors);
     if (errors != 0) $fatal(1, "tb_atomic_mon: failed");
     $display("tb_atomic_mon: passed");

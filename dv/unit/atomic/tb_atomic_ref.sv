@@ -179,11 +179,16 @@ package tb_atomic_ref;
     endfunction
 
     // Apply one request and return EXOK
-    function bit apply(input monitor_op_e op, input int slot, input line_addr_t addr);
+    function bit apply(input monitor_op_e op, input int slot, input line_addr_t addr,
+                       input bit grant);
       bit exok;
       exok = 1'b0;
       case (op)
-        MONITOR_EXCL_READ: take(slot, addr);
+        MONITOR_EXCL_READ: begin
+          take(slot, addr);
+          if (grant) drop_line(addr, slot);
+        end
+        MONITOR_UNIQUE_GRANT: drop_line(addr, slot);
         MONITOR_EXCL_STORE: begin
           if (holds(slot, addr)) begin
             exok = 1'b1;

@@ -1938,7 +1938,12 @@ module tb_tagpipe;
     place(set, 0, '0);
     p = req_of(26, REQ_READ_SHARED, a, REQ, 1);
     run(2, p, o);
-    expect_true(mon_q.size() == 0, "ReadShared leaves the monitor alone");
+    if (o.then_compdata && o.resp == RESP_UC) begin
+      expect_true(mon_q.size() == 1 && mon_q[0].op == MONITOR_UNIQUE_GRANT && mon_q[0].addr == a,
+                  "ReadShared granted UC empties the other slots");
+    end else begin
+      expect_true(mon_q.size() == 0, "ReadShared leaves the monitor alone");
+    end
     p = req_of(27, REQ_WRITE_BACK_FULL, a, REQ, 1);
     run(2, p, o);
     expect_true(mon_q.size() == 0, "WriteBack leaves the monitor alone");
