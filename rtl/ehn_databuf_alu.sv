@@ -169,8 +169,9 @@ module ehn_databuf_alu
 
   // Poison the bad granules. A bad meta word leaves the bytes present unknown,
   // so it poisons the whole beat and marks every byte present. A beat that
-  // arrived with DERR and no poison bits is poisoned whole. A beat never
-  // written reads as zero with no bytes.
+  // arrived with DERR and no poison bits is poisoned whole, and so is the old
+  // beat of a line read from memory in a fenced SLC set. A beat never written
+  // reads as zero with no bytes.
   row_t got;
   gran_mask_t got_single;
   gran_mask_t got_double;
@@ -186,7 +187,7 @@ module ehn_databuf_alu
     got.data = got_present_r ? dec_data : '0;
     got.poison = got_present_r ? (dec_meta.poison | dec_double) : '0;
     got.be = got_present_r ? dec_meta.be : '0;
-    if (got_present_r && got_derr_r) begin
+    if (got_present_r && (got_derr_r || (cmd_r.old_poisoned && !got_operand_r))) begin
       got.poison = '1;
     end
     if (got_meta_double) begin

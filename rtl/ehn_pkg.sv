@@ -661,6 +661,7 @@ package ehn_pkg;
     logic [5:0] offset;
     db_line_t line;
     db_line_t operand_line;
+    logic old_poisoned;  // memory data read in a fenced SLC set, taken as poisoned whole
   } alu_cmd_t;
 
   typedef struct packed {

@@ -75,6 +75,7 @@ package ehn_tagpipe_pkg;
     logic exp_slc;
     logic write_back;  // a dirty copy goes to memory through a VICTIM command
     logic poisoned;  // memory data in a fenced set, sent with DERR
+    logic alu_poisoned;  // an atomic computes on memory data read in a fenced set
     logic row_valid;
     way_t row_way;
     slc_tag_entry_t row_entry;

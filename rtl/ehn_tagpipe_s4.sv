@@ -340,6 +340,7 @@ module ehn_tagpipe_s4
     o_act.alu.offset = i_stage.pass.offset;
     o_act.alu.line = i_stage.pass.line;
     o_act.alu.operand_line = i_stage.pass.operand_line;
+    o_act.alu.old_poisoned = slc.alu_poisoned;
     o_act.take_victim = victim_move;
     o_act.victim.addr = line_addr_t'({
       i_look.row[i_look.victim_way].tag, i_stage.pass.addr[SF_SET_W-1:0]

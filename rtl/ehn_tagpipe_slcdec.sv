@@ -199,6 +199,8 @@ module ehn_tagpipe_slcdec
 
       // Memory may hold a stale copy of a line lost with a tag, so its data is not trusted
       o_dec.poisoned = i_look.fenced && o_dec.then_compdata && (o_dec.mem_rd || fill_now);
+      o_dec.alu_poisoned = atomic && i_look.fenced && !hit &&
+          !(i_pass.snp_valid && i_pass.snp.got_data);
     end
   end
 

@@ -323,6 +323,7 @@ module tb_atomic_databuf;
     beat_data_t old_beats[2];
     gran_mask_t old_poison[2];
     bit old_derr;
+    bit fenced;
   } case_t;
 
   function automatic case_t random_case(input bit allow_malformed);
@@ -359,6 +360,7 @@ module tb_atomic_databuf;
     else c.operand_poison = '0;
     if ($urandom_range(3) == 0) c.old_poison[c.offset/32] = gran_mask_t'($urandom());
     c.old_derr = ($urandom_range(15) == 0);
+    c.fenced   = ($urandom_range(15) == 0);
 
     if (allow_malformed && $urandom_range(9) == 0) begin
       case ($urandom_range(
@@ -386,6 +388,9 @@ module tb_atomic_databuf;
     r.old_data = c.old_beats[beat];
     r.old_poison = (c.old_derr && c.old_poison[0] == '0 && c.old_poison[1] == '0) ? '1 :
         c.old_poison[beat];
+
+    // Memory data read in a fenced SLC set is taken as poisoned whole
+    if (c.fenced) r.old_poison = '1;
     r.data = masked(c.operand, c.be);
     r.be = c.be;
     r.poison = c.operand_poison & touched(c.be);
@@ -470,6 +475,7 @@ module tb_atomic_databuf;
     alu_cmd.offset = 6'(c.offset);
     alu_cmd.line = line;
     alu_cmd.operand_line = operand;
+    alu_cmd.old_poisoned = c.fenced;
     alu_cmd_valid = 1'b1;
     #1;
     while (!alu_cmd_ready) begin
@@ -651,8 +657,9 @@ module tb_atomic_databuf;
     for (int n = 0; n < 200; n++) begin
       run_case(random_case(1'b0), trk_id_t'(n % TRK_ENTRIES), 0);
     end
-    $display("tb_atomic_databuf: %0d random cases, a tenth malformed, some with bit flips",
-             RANDOM_OPS);
+    $display(
+        "tb_atomic_databuf: %0d random cases, a tenth malformed, some with bit flips or fenced",
+        RANDOM_OPS);
     for (int n = 0; n < RANDOM_OPS; n++) begin
       int flip;
       flip = ($urandom_range(19) == 0) ? 1 : (($urandom_range(29) == 0) ? 2 : 0);
