@@ -10,5 +10,8 @@ rtl/ehn_tagpipe_decide.sv
 rtl/ehn_tagpipe_slcdec.sv
 rtl/ehn_tagpipe_s4.sv
 rtl/ehn_tagpipe_dispatch.sv
+rtl/ehn_tagpipe_issue.sv
+rtl/ehn_tagpipe_check.sv
+rtl/ehn_tagpipe_fence.sv
 rtl/ehn_tagpipe.sv
 dv/unit/tagpipe/tb_tagpipe.sv

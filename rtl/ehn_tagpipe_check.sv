@@ -1,0 +1,291 @@
+// Tag-pipe read and check stages
+
+module ehn_tagpipe_check
+  import ehn_pkg::*;
+  import ehn_tagpipe_pkg::*;
+#(
+    parameter  int SLC_SETS  = SLC_SETS_FULL,
+    parameter  int SF_SETS   = SF_SETS_FULL,
+    localparam int SLC_SET_W = $clog2(SLC_SETS),
+    localparam int SF_SET_W  = $clog2(SF_SETS)
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+    input cfg_t i_cfg,
+
+    // S2: pLRU entries and way locks
+    input logic [PLRU_ROW_W-1:0] i_sfp_rdata,
+    input logic [PLRU_ROW_W-1:0] i_slcp_rdata,
+    input way_mask_t i_lock_sf_mask,
+    input way_mask_t i_lock_slc_mask,
+
+    // S3: the pass, its rows and the victim buffer
+    input logic i_s3_valid,
+    input stage_t i_s3,
+    input sf_entry_t [WAYS-1:0] i_sf_row,
+    input way_mask_t i_sf_single,
+    input way_mask_t i_sf_double,
+    input logic i_sf_degraded,
+    input slc_tag_entry_t [WAYS-1:0] i_slc_row,
+    input way_mask_t i_slc_single,
+    input way_mask_t i_slc_double,
+    input logic [VB_ENTRIES-1:0] i_vb_valid,
+    input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
+    input logic i_fenced,
+    output look_t o_look
+);
+
+  // S2
+  logic [PLRU_W-1:0] s2_sfp_tree;
+  logic s2_sfp_single;
+  logic s2_sfp_double;
+  logic [PLRU_W-1:0] s2_slcp_tree;
+  logic s2_slcp_single;
+  logic s2_slcp_double;
+  logic [PLRU_CHK_W-1:0] unused_sfp_syndrome;
+  logic [PLRU_CHK_W-1:0] unused_slcp_syndrome;
+
+  // S3
+  way_mask_t s3_lock_sf_r;
+  way_mask_t s3_lock_slc_r;
+  logic [PLRU_W-1:0] s3_sfp_tree_r;
+  logic s3_sfp_single_r;
+  logic s3_sfp_double_r;
+  logic [PLRU_W-1:0] s3_slcp_tree_r;
+  logic s3_slcp_single_r;
+  logic s3_slcp_double_r;
+  logic [PLRU_W-1:0] s3_sfp_base;
+  way_mask_t s3_sf_hit;
+  way_mask_t s3_sf_live;
+  way_mask_t s3_sf_valid;
+  way_mask_t s3_sf_held;
+  way_mask_t s3_sf_others;
+  way_mask_t s3_sf_owner_other;
+  way_mask_t s3_slc_hit;
+  logic [VB_ENTRIES-1:0] s3_vb_match;
+  sf_entry_t [WAYS-1:0] s3_sf_row;
+  sf_entry_t s3_entry;
+  logic s3_free_valid;
+  logic s3_victim_valid;
+  way_t s3_victim_way;
+  logic [PLRU_W-1:0] unused_s3_tree;
+  rnf_vec_t s3_req_bit;
+  rnf_vec_t s3_owner_vec;
+  slc_tag_entry_t [WAYS-1:0] s3_slc_row;
+  logic s3_slc_bad;
+  way_mask_t s3_slc_keep;
+  way_mask_t s3_slc_valid;
+  way_mask_t s3_allow;
+  way_mask_t s3_slc_free;
+  logic [1:0] s3_group;
+  slc_tag_entry_t s3_slc_entry;
+  logic s3_slc_victim_valid;
+  way_t s3_slc_victim_way;
+  way_t s3_alloc_way;
+  logic [PLRU_W-1:0] s3_slcp_base;
+  logic [PLRU_W-1:0] unused_s3_slc_tree;
+
+  // S2 read
+
+  // Correct both pLRU entries as they arrive
+  ehn_secded_dec #(
+      .DATA_W(PLRU_W)
+  ) u_sfp_dec (
+      .i_data    (i_sfp_rdata[PLRU_W-1:0]),
+      .i_check   (i_sfp_rdata[PLRU_ROW_W-1:PLRU_W]),
+      .o_data    (s2_sfp_tree),
+      .o_single  (s2_sfp_single),
+      .o_double  (s2_sfp_double),
+      .o_syndrome(unused_sfp_syndrome)
+  );
+
+  ehn_secded_dec #(
+      .DATA_W(PLRU_W)
+  ) u_slcp_dec (
+      .i_data    (i_slcp_rdata[PLRU_W-1:0]),
+      .i_check   (i_slcp_rdata[PLRU_ROW_W-1:PLRU_W]),
+      .o_data    (s2_slcp_tree),
+      .o_single  (s2_slcp_single),
+      .o_double  (s2_slcp_double),
+      .o_syndrome(unused_slcp_syndrome)
+  );
+
+  always_ff @(posedge i_clk) begin
+    s3_lock_sf_r <= i_lock_sf_mask;
+    s3_lock_slc_r <= i_lock_slc_mask;
+    s3_sfp_tree_r <= s2_sfp_tree;
+    s3_sfp_single_r <= s2_sfp_single;
+    s3_sfp_double_r <= s2_sfp_double;
+    s3_slcp_tree_r <= s2_slcp_tree;
+    s3_slcp_single_r <= s2_slcp_single;
+    s3_slcp_double_r <= s2_slcp_double;
+  end
+
+  // S3 check
+
+  // Keep the good ways of the SLC row. After a double-bit error in a tag only the dirty
+  // lines with good tags stay, because memory still holds the clean ones.
+  assign s3_slc_bad = (i_slc_double != '0);
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s3_slc_keep[w] = i_slc_row[w].valid && !i_slc_double[w] &&
+          (!s3_slc_bad || i_slc_row[w].dirty);
+    end
+  end
+
+  // Compare tags; a way with a double-bit error counts as invalid
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s3_sf_row[w] = i_sf_double[w] ? '0 : i_sf_row[w];
+      s3_sf_live[w] = (i_sf_row[w].state != SF_INVALID) && !i_sf_double[w];
+      s3_sf_valid[w] = (i_sf_row[w].state != SF_INVALID);
+      s3_sf_held[w] = (i_sf_row[w].presence != '0);
+      s3_sf_others[w] = (i_sf_row[w].presence & ~s3_req_bit) != '0;
+      s3_sf_owner_other[w] = (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED) &&
+          !s3_req_bit[i_sf_row[w].owner];
+      s3_sf_hit[w] = s3_sf_live[w] &&
+                     (i_sf_row[w].tag == SF_TAG_W'(i_s3.pass.addr[LINE_ADDR_W-1:SF_SET_W]));
+      s3_slc_hit[w] = s3_slc_keep[w] &&
+                      (i_slc_row[w].tag == SLC_TAG_W'(i_s3.pass.addr[LINE_ADDR_W-1:SLC_SET_W]));
+    end
+  end
+
+  // Select the hit entry here, where the stage has room for the mux, and decode its
+  // owner beside the compare
+  always_comb begin
+    s3_entry = '0;
+    s3_owner_vec = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      if (s3_sf_hit[w]) s3_entry = s3_entry | i_sf_row[w];
+      if (s3_sf_hit[w] && (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED)) begin
+        s3_owner_vec = s3_owner_vec | (rnf_vec_t'(1) << i_sf_row[w].owner);
+      end
+    end
+  end
+
+  // Compare the line with the victim buffer, skipping a victim pass's own entry
+  always_comb begin
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      s3_vb_match[v] = i_vb_valid[v] && (i_vb_addr[v] == i_s3.pass.addr) &&
+                       !(!i_s3.trk && i_s3.vb == vb_id_t'(v));
+    end
+  end
+
+  // Pick the ways a miss could take, so that S4 only has to choose. A pLRU entry
+  // lost to a double-bit error starts again from the zero tree. The victim is
+  // picked without the SF error flags, which are late, because a way with a
+  // double-bit error is free and the victim is then not used.
+  assign s3_sfp_base   = s3_sfp_double_r ? '0 : s3_sfp_tree_r;
+  assign s3_free_valid = (s3_sf_live != '1);
+
+  ehn_tagpipe_plru u_sf_victim (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_s3_valid && i_s3.trk),
+      .i_tree        (s3_sfp_base),
+      .i_cand        (s3_sf_valid & ~s3_lock_sf_r),
+      .o_victim_valid(s3_victim_valid),
+      .o_victim      (s3_victim_way),
+      .i_touch_valid (1'b0),
+      .i_touch_way   ('0),
+      .o_tree        (unused_s3_tree)
+  );
+
+  // Select the hit entry and the row that a write would keep
+  always_comb begin
+    s3_slc_entry = '0;
+    for (int w = 0; w < WAYS; w++) begin
+      s3_slc_row[w]   = s3_slc_keep[w] ? i_slc_row[w] : '0;
+      s3_slc_valid[w] = s3_slc_row[w].valid;
+      if (s3_slc_hit[w]) s3_slc_entry = s3_slc_entry | i_slc_row[w];
+    end
+  end
+
+  // Pick the way an allocation would take: the lowest allowed invalid way, else the
+  // pLRU choice among the allowed ways with no live transaction
+  assign s3_group = (32'(i_s3.pass.rn) < NUM_RN) ? i_cfg.group_of[i_s3.pass.rn] : 2'd0;
+  assign s3_allow = i_cfg.way_mask[s3_group];
+  assign s3_slc_free = s3_allow & ~s3_slc_valid;
+  assign s3_slcp_base = s3_slcp_double_r ? '0 : s3_slcp_tree_r;
+
+  ehn_tagpipe_plru u_slc_victim (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_valid       (i_s3_valid && i_s3.trk),
+      .i_tree        (s3_slcp_base),
+      .i_cand        (s3_allow & s3_slc_valid & ~s3_lock_slc_r),
+      .o_victim_valid(s3_slc_victim_valid),
+      .o_victim      (s3_slc_victim_way),
+      .i_touch_valid (1'b0),
+      .i_touch_way   ('0),
+      .o_tree        (unused_s3_slc_tree)
+  );
+
+  assign s3_alloc_way = (s3_slc_free != '0) ? first_way(s3_slc_free) : s3_slc_victim_way;
+
+  assign s3_req_bit   = i_s3.pass.is_rnf ? (rnf_vec_t'(1) << i_s3.pass.rn[RNF_IDX_W-1:0]) : '0;
+
+  always_comb begin
+    o_look = '0;
+    o_look.row = s3_sf_row;
+    o_look.hit_any = |s3_sf_hit;
+    o_look.hit_way = first_way(s3_sf_hit);
+    o_look.entry = s3_entry;
+    o_look.live = s3_sf_live;
+    o_look.lock = s3_lock_sf_r;
+    o_look.held = s3_sf_held;
+    o_look.free_valid = s3_free_valid;
+    o_look.free_way = first_way(~s3_sf_live);
+    o_look.victim_valid = s3_victim_valid;
+    o_look.victim_way = s3_victim_way;
+    o_look.sf_single = |i_sf_single;
+    o_look.sf_double = |i_sf_double;
+    o_look.degraded = i_sf_degraded;
+    o_look.slc_hit = s3_slc_hit;
+    o_look.slc_row = s3_slc_row;
+    o_look.slc_fix = (i_slc_single != '0) || (i_slc_double != '0);
+    o_look.slc_lock = s3_lock_slc_r;
+    o_look.slc_bad = s3_slc_bad;
+    // The pass that finds the error treats its set as fenced already
+    o_look.fenced = i_fenced || s3_slc_bad;
+    o_look.slc_hit_any = |s3_slc_hit;
+    o_look.slc_hit_way = first_way(s3_slc_hit);
+    o_look.slc_hit_entry = s3_slc_entry;
+    o_look.policy = i_cfg.policy[s3_group];
+    o_look.allow_any = (s3_allow != '0);
+    o_look.alloc_valid = (s3_slc_free != '0) || s3_slc_victim_valid;
+    o_look.alloc_way = s3_alloc_way;
+    o_look.alloc_dirty = (s3_slc_free == '0) && s3_slc_row[s3_slc_victim_way].dirty;
+    o_look.alloc_addr = line_addr_t'({
+      s3_slc_row[s3_slc_victim_way].tag, i_s3.pass.addr[SLC_SET_W-1:0]
+    });
+    o_look.sfp_tree = s3_sfp_base;
+    o_look.sfp_single = s3_sfp_single_r;
+    o_look.sfp_double = s3_sfp_double_r;
+    o_look.slcp_tree = s3_slcp_base;
+    o_look.slcp_single = s3_slcp_single_r;
+    o_look.slcp_double = s3_slcp_double_r;
+    o_look.vb_match = s3_vb_match;
+    o_look.req_bit = s3_req_bit;
+
+    // Give S4 the facts about the other holders, worked out for every way beside the compare
+    o_look.others_any = (s3_sf_hit & s3_sf_others) != '0;
+    o_look.owner_other = (s3_sf_hit & s3_sf_owner_other) != '0;
+    o_look.owner_vec = s3_owner_vec;
+    o_look.sd_vec = rnf_vec_t'(1) << i_s3.pass.snp.sd_owner;
+  end
+
+
+  // Fields that other stages use
+  logic unused_fields;
+  assign unused_fields = ^{i_cfg, i_s3};
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  a_sf_hit_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_s3_valid |-> $onehot0(s3_sf_hit))
+  else $error("line found in more than one SF way");
+`endif
+
+endmodule

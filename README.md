@@ -157,5 +157,4 @@ Each line gives the issue and its reason.
   are proved equivalent (`make formal`), M33 only in the full build.
 - The three protocol-model runs of exclusives and stash take 308 to 428 s on this machine, past the
   five-minute limit, so `make model` fails on them. The flows run takes 163 s.
-- `ehn_tagpipe.sv` holds more than 600 lines of logic, past the house limit.
 - Place and route (`make pnr`) is not yet part of the flow.
