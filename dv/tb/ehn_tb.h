@@ -76,6 +76,10 @@ enum ReqOp : uint8_t {
   REQ_CLEAN_SHARED = 0x12,
   REQ_CLEAN_INVALID = 0x13,
   REQ_MAKE_INVALID = 0x14,
+  REQ_WRITE_UNIQUE_PTL_STASH = 0x15,
+  REQ_WRITE_UNIQUE_FULL_STASH = 0x16,
+  REQ_STASH_ONCE_UNIQUE = 0x17,
+  REQ_STASH_ONCE_SHARED = 0x18,
   REQ_ATOMIC_STORE = 0x19,
   REQ_ATOMIC_LOAD = 0x1a,
   REQ_ATOMIC_SWAP = 0x1b,
@@ -122,6 +126,10 @@ enum SnpOp : uint8_t {
   SNP_SHARED_FWD = 0x0b,
   SNP_NOT_SHARED_DIRTY_FWD = 0x0c,
   SNP_UNIQUE_FWD = 0x0d,
+  SNP_UNIQUE_STASH = 0x0e,
+  SNP_MAKE_INVALID_STASH = 0x0f,
+  SNP_STASH_UNIQUE = 0x10,
+  SNP_STASH_SHARED = 0x11,
 };
 
 enum DatOp : uint8_t {
@@ -167,12 +175,18 @@ inline bool is_copy_back(int op) {
   return op == REQ_WRITE_BACK_FULL || op == REQ_WRITE_BACK_PTL || op == REQ_WRITE_CLEAN_FULL ||
          op == REQ_WRITE_EVICT_FULL;
 }
+inline bool is_stash_write(int op) { return op == REQ_WRITE_UNIQUE_PTL_STASH || op == REQ_WRITE_UNIQUE_FULL_STASH; }
+inline bool is_stash_once(int op) { return op == REQ_STASH_ONCE_UNIQUE || op == REQ_STASH_ONCE_SHARED; }
+inline bool is_stash(int op) { return is_stash_write(op) || is_stash_once(op); }
+inline bool is_stash_snoop(int op) { return op >= SNP_UNIQUE_STASH && op <= SNP_STASH_SHARED; }
+// The stash writes are served as WriteUnique up to the stash snoop
 inline bool is_write_unique(int op) {
   return op == REQ_WRITE_UNIQUE_FULL || op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_FULL ||
-         op == REQ_WRITE_NO_SNP_PTL;
+         op == REQ_WRITE_NO_SNP_PTL || is_stash_write(op);
 }
 inline bool is_partial_write(int op) {
-  return op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_BACK_PTL;
+  return op == REQ_WRITE_UNIQUE_PTL || op == REQ_WRITE_NO_SNP_PTL || op == REQ_WRITE_BACK_PTL ||
+         op == REQ_WRITE_UNIQUE_PTL_STASH;
 }
 inline bool is_read_op(int op) { return op >= REQ_READ_NO_SNP && op <= REQ_READ_UNIQUE; }
 inline bool is_atomic(int op) { return op >= REQ_ATOMIC_STORE && op <= REQ_ATOMIC_COMPARE; }

@@ -384,7 +384,7 @@ void Env::reset_models() {
 
 bool Env::quiesced() const {
   for (auto& r : rnf)
-    if (r->outstanding()) return false;
+    if (r->outstanding() || r->stash_busy()) return false;
   for (auto& r : rni)
     if (r->outstanding()) return false;
   for (int ch = 0; ch < CH_COUNT; ch++)
@@ -830,6 +830,12 @@ void Env::progress_line() {
          (unsigned long long)mem->dmt_reads, (unsigned long long)mem->dwt_writes,
          (unsigned long long)counters["fwd_snoops"], (unsigned long long)counters["fwd_data"],
          (unsigned long long)refm->monitor_ops, (unsigned long long)refm->atomics);
+  if (refm->stash_requests)
+    note("stash: %llu requests, %llu with a valid target, %llu stash snoops, %llu pulls, %llu refusals, %llu "
+         "pulled lines checked",
+         (unsigned long long)refm->stash_requests, (unsigned long long)refm->stash_valid_requests,
+         (unsigned long long)refm->stash_snoops, (unsigned long long)counters["stash_pulls"],
+         (unsigned long long)counters["stash_refusals"], (unsigned long long)refm->stash_fills);
 }
 
 int Env::run(Test& test) {
@@ -882,13 +888,15 @@ int Env::run(Test& test) {
 
     // Watchdog
     bool busy = false;
-    for (auto& r : rnf) busy |= r->outstanding() > 0;
+    for (auto& r : rnf) busy |= r->outstanding() > 0 || r->stash_busy();
     for (auto& r : rni) busy |= r->outstanding() > 0;
     if (!busy || reset_left_ > 0) last_progress_ = now;
     if (now - last_progress_ > cfg.watchdog_cycles) {
       std::string s;
-      for (auto& r : rnf)
+      for (auto& r : rnf) {
         if (r->outstanding()) s += " RN-F" + std::to_string(r->index) + ":" + std::to_string(r->outstanding());
+        if (r->stash_busy()) s += " RN-F" + std::to_string(r->index) + ":pull";
+      }
       for (auto& r : rni)
         if (r->outstanding()) s += " RN-I" + std::to_string(r->index) + ":" + std::to_string(r->outstanding());
       fail("no progress for %llu cycles; outstanding:%s", (unsigned long long)cfg.watchdog_cycles, s.c_str());

@@ -63,6 +63,12 @@ struct Config {
   double fwd_drop_prob = 0.15;  // a clean owner drops the line before a forwarding snoop
   uint64_t direct_sf_grace = 2000;  // cycles a direct fill may go unlisted before the result pass
 
+  // Stash: the STASH_EN value the test has written, how often a free target pulls, and how often a random
+  // stash request names a target that is not valid
+  uint32_t stash_en = 0;
+  double stash_accept_prob = 0.5;
+  double stash_invalid_prob = 0.25;
+
   // Memory
   int mem_lat_min = 40;
   int mem_lat_max = 200;
@@ -194,6 +200,9 @@ struct Txn {
   uint64_t dbid_at = 0;
   uint64_t comp_at = 0;
   uint64_t done_at = 0;
+  // Stash target as sent
+  uint32_t stash_nid = 0;
+  bool stash_valid = false;
 };
 
 // Options of the next request a requester issues
@@ -262,7 +271,7 @@ class Requester {
   // A write that the slice will drop: its data is sent but not given to the reference model
   void mark_dropped(int txn_id);
   const Txn* txn(int txn_id) const;
-  bool busy(uint64_t line) const { return busy_lines_.count(line) != 0; }
+  bool busy(uint64_t line) const { return busy_lines_.count(line) != 0 || pull_lines_.count(line) != 0; }
   int pending_op(uint64_t line) const;
   int outstanding() const { return (int)txns_.size(); }
   LineState state_of(uint64_t line) const;
@@ -294,6 +303,15 @@ class Requester {
   // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
   std::function<bool(const RspFlit&)> rsp_take;
   int stash_nid = -1;  // stash target of the next request, -1 for none
+  bool stash_nid_valid = true;  // stash_nid_valid of the next request when stash_nid is set
+  // Stash target: 1 pulls, 0 refuses, -1 leaves the choice to the model. A target that must refuse refuses.
+  std::function<int(const SnpFlit&)> stash_choice;
+  // Called when a pulled line has been installed
+  std::function<void(uint64_t line, int resp, const LineData& data)> on_pull;
+  bool stash_busy() const { return !pulls_.empty(); }
+  uint64_t stash_snoops = 0, stash_pulls = 0, stash_refusals = 0;
+  // Issue a stash request; target < 0 picks a random target, valid or not
+  int issue_stash(int op, uint64_t line, int target, bool exp_comp_ack, bool target_valid = true);
   uint64_t early_grants = 0;
   ReqExtras next;  // exclusive and atomic fields of the next request, cleared by issue
   // Called for every transaction as it completes
@@ -320,6 +338,9 @@ class Requester {
   void send_wdata(Txn& t);
   void answer_snoop(const SnpFlit& f);
   void answer_fwd(const SnpFlit& f);
+  void answer_stash(const SnpFlit& f);
+  bool take_pull(const DatFlit& f);
+  int random_stash_target(bool* valid_flag);
   void random_exclusive(uint64_t line);
   void random_atomic(uint64_t line);
   void exclusive_store(int lpid);
@@ -349,6 +370,19 @@ class Requester {
   std::deque<Delayed> delayed_;
   std::deque<std::pair<uint64_t, RspFlit>> held_rsp_;
   void take_rsp(const RspFlit& f);
+  // Data pulls by tracker entry, and their lines
+  struct Pull {
+    uint64_t line = 0;
+    int snp_op = 0;
+    uint64_t at = 0;
+    bool beat_seen[2] = {false, false};
+    int resp = -1;
+    int err = 0;
+    uint8_t poison = 0;
+    LineData data;
+  };
+  std::map<int, Pull> pulls_;
+  std::set<uint64_t> pull_lines_;
 };
 
 // Memory node (SN-F)
@@ -455,12 +489,36 @@ class RefModel {
   // A cache filled by a direct transfer, which the SF lists only after the result pass
   void direct_fill(uint64_t line, int rn);
 
+  // Stash requests with a valid target, each waiting for its one stash snoop
+  struct StashReq {
+    uint32_t src;
+    int txn;
+    int op;
+    uint64_t line;
+    uint32_t target;
+    uint64_t issued;
+  };
+  bool stash_target_valid(uint32_t src, uint32_t stash_nid, bool stash_valid) const;
+  void stash_request(uint32_t src, int txn, int op, uint64_t line, uint32_t stash_nid, bool stash_valid);
+  // A stash snoop reached RN-F rn; returns the request it serves, or nullptr after a failure
+  const StashReq* stash_snoop(int rn, const SnpFlit& f);
+  // A pulled line arrived at its target
+  void check_stash_fill(int rn, uint64_t line, int snp_op, int resp, const LineData& data, uint8_t poison);
+  void stash_final_check();
+  std::vector<StashReq> stash_waiting;
+  StashReq stash_last{};
+  uint64_t stash_requests = 0, stash_valid_requests = 0, stash_snoops = 0, stash_fills = 0;
+
   // Per-cycle invariants
   void check_invariants();
   void final_check();
 
   LineRef& ref(uint64_t line);
   LineData current(uint64_t line);
+  bool lists_line(uint64_t line, int rn) {
+    int st = 0, owner = 0;
+    return sf_lists(line, rn, &st, &owner);
+  }
   std::vector<uint64_t> lines() const;
   uint64_t sf_checks = 0, grants = 0;
 

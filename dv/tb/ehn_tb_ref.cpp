@@ -11,6 +11,7 @@ RefModel::RefModel(Env& env) : env_(env) {
 void RefModel::reset_from_memory() {
   lines_.clear();
   direct_fills_.clear();
+  stash_waiting.clear();
   for (auto& s : slots_) s = -1;
 }
 
@@ -169,6 +170,108 @@ bool atomic_apply(int op, int atomic_op, int size, int offset, const LineData& o
 }
 
 void RefModel::direct_fill(uint64_t line, int rn) { direct_fills_[{line, rn}] = env_.now; }
+
+bool RefModel::stash_target_valid(uint32_t src, uint32_t stash_nid, bool stash_valid) const {
+  const Config& c = env_.cfg;
+  if (!stash_valid || stash_nid == src) return false;
+  if (stash_nid < c.rnf_base || stash_nid >= c.rnf_base + NUM_RNF) return false;
+  return c.stash_en >> (stash_nid - c.rnf_base) & 1;
+}
+
+void RefModel::stash_request(uint32_t src, int txn, int op, uint64_t line, uint32_t stash_nid, bool stash_valid) {
+  stash_requests++;
+  if (!stash_target_valid(src, stash_nid, stash_valid)) return;
+  stash_valid_requests++;
+  stash_waiting.push_back({src, txn, op, line, stash_nid, env_.now});
+}
+
+static int stash_snoop_of(int op) {
+  if (is_stash_write(op)) return SNP_UNIQUE_STASH;
+  return op == REQ_STASH_ONCE_UNIQUE ? SNP_STASH_UNIQUE : SNP_STASH_SHARED;
+}
+
+const RefModel::StashReq* RefModel::stash_snoop(int rn, const SnpFlit& f) {
+  stash_snoops++;
+  uint64_t line = f.addr >> 3;
+  uint32_t nid = env_.rnf[rn]->node_id;
+  auto it = stash_waiting.begin();
+  while (it != stash_waiting.end() && !(it->line == line && it->target == nid && stash_snoop_of(it->op) == (int)f.opcode))
+    ++it;
+  if (it == stash_waiting.end()) {
+    fail("RN-F %d got %s txn %02x for line %llx, but no stash request with a valid target asks for it", rn,
+         snp_op_name(f.opcode), f.txn_id, (unsigned long long)line);
+    return nullptr;
+  }
+  stash_last = *it;
+  stash_waiting.erase(it);
+
+  // A stash write offers the line only once its data has reached the slice
+  Requester* src = env_.requester_by_node(stash_last.src);
+  const Txn* t = src ? src->txn(stash_last.txn) : nullptr;
+  if (t && t->op == stash_last.op && t->line == line && is_stash_write(t->op) && !t->data_sent)
+    fail("RN-F %d got %s for line %llx before the write data of node %u txn %02x was sent", rn,
+         snp_op_name(f.opcode), (unsigned long long)line, stash_last.src, stash_last.txn);
+
+  // The other caches have been snooped first: none keeps a unique copy, and for the unique stashes none
+  // keeps any copy
+  for (auto& other : env_.rnf) {
+    if (other->index == rn) continue;
+    LineState s = other->state_of(line);
+    bool bad = f.opcode == SNP_STASH_SHARED ? is_unique(s) : s != LS_I;
+    if (bad)
+      fail("RN-F %d got %s for line %llx while RN-F %d still holds it in %s", rn, snp_op_name(f.opcode),
+           (unsigned long long)line, other->index, state_name(s));
+  }
+  if (f.opcode == SNP_UNIQUE_STASH && env_.rnf[rn]->state_of(line) != LS_I)
+    fail("RN-F %d got SnpUniqueStash for line %llx while it still holds the line in %s", rn,
+         (unsigned long long)line, state_name(env_.rnf[rn]->state_of(line)));
+  return &stash_last;
+}
+
+void RefModel::check_stash_fill(int rn, uint64_t line, int snp_op, int resp, const LineData& data, uint8_t poison) {
+  LineRef& r = ref(line);
+  stash_fills++;
+  bool legal = snp_op == SNP_UNIQUE_STASH   ? resp == RESP_UD_PD
+               : snp_op == SNP_STASH_UNIQUE ? resp == RESP_UC
+                                            : resp == RESP_SC || resp == RESP_UC;
+  if (!legal)
+    fail("RN-F %d: data pull after %s for line %llx granted %s", rn, snp_op_name(snp_op), (unsigned long long)line,
+         resp_name(resp));
+  if (resp == RESP_UC || resp == RESP_UD_PD) {
+    for (auto& other : env_.rnf) {
+      if (other->index == rn) continue;
+      LineState s = other->state_of(line);
+      if (s != LS_I)
+        fail("RN-F %d: data pull of line %llx granted %s while RN-F %d holds it in %s", rn, (unsigned long long)line,
+             resp_name(resp), other->index, state_name(s));
+    }
+  }
+
+  // The pulled line is the latest value
+  close_overlays(line);
+  uint64_t poisoned = granule_bytes(poison);
+  int diff = -1;
+  if (!equal_known(r.base, data, r.unknown | poisoned, &diff)) {
+    fail("RN-F %d: data pull of line %llx (%s) is stale: byte %d is %02x, latest %02x\n  got    %s\n  latest %s", rn,
+         (unsigned long long)line, resp_name(resp), diff, data.b[diff], r.base.b[diff], hex_line(data).c_str(),
+         hex_line(r.base).c_str());
+  }
+  if (r.unknown & ~poisoned) {
+    for (int i = 0; i < LINE_BYTES; i++)
+      if ((r.unknown & ~poisoned) >> i & 1) r.base.b[i] = data.b[i];
+    r.unknown &= poisoned;
+    snapshot(line);
+  }
+  grants++;
+}
+
+void RefModel::stash_final_check() {
+  for (auto& s : stash_waiting) {
+    fail("%s from node %u txn %02x for line %llx names a valid target (node %u) but no stash snoop reached it",
+         req_op_name(s.op), s.src, s.txn, (unsigned long long)s.line, s.target);
+    return;
+  }
+}
 
 void RefModel::monitor_excl_read(int rn, int lpid, uint64_t line) {
   monitor_ops++;
@@ -468,6 +571,7 @@ void RefModel::check_invariants() {
 }
 
 void RefModel::final_check() {
+  stash_final_check();
   int bad = 0;
   for (auto& kv : lines_) {
     uint64_t line = kv.first;

@@ -159,6 +159,10 @@ void Requester::reset() {
   delayed_.clear();
   held_rsp_.clear();
   acks_in_flight.clear();
+  pulls_.clear();
+  pull_lines_.clear();
+  stash_nid = -1;
+  stash_nid_valid = true;
   lp[0] = Monitor();
   lp[1] = Monitor();
   next = ReqExtras();
@@ -219,6 +223,13 @@ int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool
   t.atomic_op = next.atomic_op;
   if (is_atomic(op) && !addr_override) t.addr = env_.line_addr(line) + (uint64_t)next.offset;
   next = ReqExtras();
+  if (stash_nid >= 0) {
+    t.stash_nid = (uint32_t)stash_nid;
+    t.stash_valid = stash_nid_valid;
+  }
+  stash_nid = -1;
+  stash_nid_valid = true;
+  if (is_stash(op) && !expect_error) env_.refm->stash_request(node_id, id, op, line, t.stash_nid, t.stash_valid);
   busy_lines_.insert(line);
   op_count[op]++;
 
@@ -280,6 +291,40 @@ int Requester::issue_atomic(int op, uint64_t line, int offset, int size, int ato
   for (int i = lo; i < lo + n && i < LINE_BYTES; i++) t.wmask |= 1ull << i;
   t.wdata = operand;
   return id;
+}
+
+int Requester::issue_stash(int op, uint64_t line, int target, bool exp_comp_ack, bool target_valid) {
+  if (busy(line)) return -1;
+  bool valid_flag = target_valid;
+  stash_nid = target >= 0 ? target : random_stash_target(&valid_flag);
+  stash_nid_valid = valid_flag;
+  return issue(op, line, exp_comp_ack, qos_class);
+}
+
+// A valid target most of the time, else the requester itself, an I/O node, a disabled RN-F or no target
+int Requester::random_stash_target(bool* valid_flag) {
+  const Config& c = env_.cfg;
+  *valid_flag = true;
+  std::vector<int> enabled, disabled;
+  for (auto& r : env_.rnf) {
+    if (r.get() == this) continue;
+    (c.stash_en >> r->index & 1 ? enabled : disabled).push_back((int)r->node_id);
+  }
+  if (!enabled.empty() && !rng_.chance(c.stash_invalid_prob)) return enabled[rng_.below((uint32_t)enabled.size())];
+  switch (rng_.below(4)) {
+    case 0:
+      if (caching) return (int)node_id;
+      break;
+    case 1:
+      if (!disabled.empty()) return disabled[rng_.below((uint32_t)disabled.size())];
+      break;
+    case 2:
+      *valid_flag = false;
+      return enabled.empty() ? (int)c.rnf_base : enabled[rng_.below((uint32_t)enabled.size())];
+    default:
+      break;
+  }
+  return (int)(c.rni_base + rng_.below(NUM_RNI));
 }
 
 void Requester::excl_outcome(Txn& t, bool pass) {
@@ -371,11 +416,8 @@ void Requester::send_req(Txn& t) {
   f.excl = t.excl;
   f.lpid = (uint32_t)t.lpid;
   f.atomic_op = (uint32_t)t.atomic_op;
-  if (stash_nid >= 0) {
-    f.stash_nid = (uint32_t)stash_nid;
-    f.stash_nid_valid = 1;
-    stash_nid = -1;
-  }
+  f.stash_nid = t.stash_nid;
+  f.stash_nid_valid = t.stash_valid;
   t.issue = env_.now;
   int hold = req_delay ? req_delay(t) : 0;
   if (hold > 0) {
@@ -532,11 +574,16 @@ void Requester::random_request() {
     std::vector<int> ops = {REQ_READ_ONCE,        REQ_READ_NO_SNP,       REQ_WRITE_UNIQUE_FULL,
                             REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
                             REQ_CLEAN_SHARED,     REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,
-                            OP_ATOMIC};
+                            OP_ATOMIC,            REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH,
+                            REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
     int op = pick_weighted(ops);
     if (op < 0) return;
     if (op == OP_ATOMIC) {
       random_atomic(line);
+      return;
+    }
+    if (is_stash(op)) {
+      issue_stash(op, line, -1, is_stash_write(op) && rng_.chance(0.5));
       return;
     }
     bool ack = ack_optional(op) ? rng_.chance(0.5) : false;
@@ -551,7 +598,8 @@ void Requester::random_request() {
       ops = {REQ_READ_SHARED,       REQ_READ_CLEAN,       REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
              REQ_MAKE_UNIQUE,       REQ_READ_ONCE,        REQ_READ_NO_SNP,           REQ_WRITE_UNIQUE_FULL,
              REQ_WRITE_UNIQUE_PTL,  REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,     REQ_CLEAN_SHARED,
-             REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,      OP_EXCL_LOAD,              OP_ATOMIC};
+             REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,      OP_EXCL_LOAD,              OP_ATOMIC,
+             REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH, REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
       break;
     case LS_SC:
       ops = {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT, OP_DROP, REQ_CLEAN_SHARED};
@@ -614,6 +662,10 @@ void Requester::random_request() {
   if (op == OP_DROP) {
     cache_.erase(line);
     op_count[OP_DROP]++;
+    return;
+  }
+  if (is_stash(op)) {
+    issue_stash(op, line, -1, is_stash_write(op) && rng_.chance(0.5));
     return;
   }
   bool ack = ack_required(op) ? true : ack_optional(op) ? rng_.chance(0.5) : false;
@@ -836,7 +888,7 @@ void Requester::take_rsp(const RspFlit& f) {
 
   // DWT: memory's DBIDResp, after which the data goes to memory and the slice sends Comp
   if (f.opcode == RSP_DBID_RESP && from_mem) {
-    if (!is_write_unique(t.op) || t.dbid_seen || t.expect_error) {
+    if (!is_write_unique(t.op) || is_stash_write(t.op) || t.dbid_seen || t.expect_error) {
       fail("RN %u: DBIDResp from memory for %s txn %02x", node_id, req_op_name(t.op), t.id);
       return;
     }
@@ -1021,6 +1073,7 @@ void Requester::take_rsp(const RspFlit& f) {
 }
 
 void Requester::on_dat(const DatFlit& f) {
+  if (take_pull(f)) return;
   auto it = txns_.find(f.txn_id);
   bool takes_data = it != txns_.end() && (is_read_op(it->second.op) ||
                                           (is_atomic(it->second.op) && it->second.op != REQ_ATOMIC_STORE) ||
@@ -1170,6 +1223,13 @@ void Requester::on_snp(const SnpFlit& f) {
   }
   if (f.src_id != env_.cfg.slice_nid) fail("RN %u: snoop from node %u", node_id, f.src_id);
   if (snoop_override && snoop_override(f)) return;
+  if (f.opcode == SNP_UNIQUE_STASH || f.opcode == SNP_STASH_UNIQUE || f.opcode == SNP_STASH_SHARED) {
+    if (acks_in_flight.count(f.addr >> 3))
+      fail("RN %u: %s txn %02x for line %llx arrived before this requester's CompAck for the line reached the slice",
+           node_id, snp_op_name(f.opcode), f.txn_id, (unsigned long long)(f.addr >> 3));
+    answer_stash(f);
+    return;
+  }
   if (f.opcode < SNP_ONCE || f.opcode > SNP_UNIQUE_FWD) {
     fail("RN %u: snoop opcode %s is not used in this build", node_id, snp_op_name(f.opcode));
     return;
@@ -1337,6 +1397,113 @@ void Requester::answer_snoop(const SnpFlit& f) {
     r.resp = a.resp;
     delayed_.push_back({at, CH_RSP, r.pack(), line, false});
   }
+}
+
+// Stash snoop: a target that holds the line or has a request of its own to it refuses, any other may pull
+void Requester::answer_stash(const SnpFlit& f) {
+  uint64_t line = f.addr >> 3;
+  stash_snoops++;
+  env_.counters["stash_snoops"]++;
+  if (f.txn_id >= TRK_ENTRIES)
+    fail("RN %u: %s TxnID %02x is not a tracker entry", node_id, snp_op_name(f.opcode), f.txn_id);
+  if (f.ret_to_src) fail("RN %u: %s txn %02x with RetToSrc set", node_id, snp_op_name(f.opcode), f.txn_id);
+  if (f.tgt_id != node_id) fail("RN %u: %s txn %02x for node %u", node_id, snp_op_name(f.opcode), f.txn_id, f.tgt_id);
+  if (pulls_.count((int)f.txn_id))
+    fail("RN %u: %s txn %02x while a data pull under that TxnID waits for its CompData", node_id,
+         snp_op_name(f.opcode), f.txn_id);
+  env_.refm->stash_snoop(index, f);
+
+  LineState st = state_of(line);
+  bool must_refuse = st != LS_I || busy(line);
+  int choice = stash_choice ? stash_choice(f) : -1;
+  bool pull = !must_refuse && (choice >= 0 ? choice == 1 : rng_.chance(env_.cfg.stash_accept_prob));
+  uint8_t resp = st == LS_I ? RESP_I : st == LS_SC ? RESP_SC : st == LS_SD ? RESP_SD : RESP_UC;
+  if (pull) {
+    Pull p;
+    p.line = line;
+    p.snp_op = (int)f.opcode;
+    p.at = env_.now;
+    pulls_[(int)f.txn_id] = p;
+    pull_lines_.insert(line);
+    stash_pulls++;
+    env_.counters["stash_pulls"]++;
+  } else {
+    stash_refusals++;
+    env_.counters["stash_refusals"]++;
+  }
+  debug("RNF%d %s txn %02x line %llx %s -> SnpResp %s pull %d", index, snp_op_name(f.opcode), f.txn_id,
+        (unsigned long long)line, state_name(st), resp_name(resp), pull);
+
+  uint64_t at = env_.now + rng_.below(env_.cfg.snoop_delay_max + 1);
+  if (snoop_delay && snoop_delay(f) >= 0) at = env_.now + snoop_delay(f);
+  if (snoop_answered) snoop_answered(f, SnpAnswer{false, resp, st}, at);
+  RspFlit r;
+  r.tgt_id = f.src_id;
+  r.src_id = node_id;
+  r.txn_id = f.txn_id;
+  r.opcode = RSP_SNP_RESP;
+  r.resp = resp;
+  r.data_pull = pull ? 1 : 0;
+  delayed_.push_back({at, CH_RSP, r.pack(), line, false});
+}
+
+// CompData of a data pull carries the stash snoop's TxnID as TxnID and DBID. The requester's own CompData
+// carries the DBID of its own tracker entry, which differs while the pull's entry is live.
+bool Requester::take_pull(const DatFlit& f) {
+  auto it = pulls_.find((int)f.txn_id);
+  if (it == pulls_.end()) return false;
+  if (txns_.count((int)f.txn_id) && f.dbid != f.txn_id) return false;
+  Pull& p = it->second;
+  uint32_t slice = env_.cfg.slice_nid;
+  if (f.opcode != DAT_COMP_DATA || f.src_id != slice || f.home_nid != slice || f.dbid != f.txn_id) {
+    fail("RN %u: data pull of line %llx (%s txn %02x) got %s from node %u home %u DBID %02x", node_id,
+         (unsigned long long)p.line, snp_op_name(p.snp_op), f.txn_id, dat_op_name(f.opcode), f.src_id, f.home_nid,
+         f.dbid);
+    return true;
+  }
+  if (p.beat_seen[f.data_id]) {
+    fail("RN %u: data pull txn %02x got beat %u twice", node_id, f.txn_id, f.data_id);
+    return true;
+  }
+  if (p.resp >= 0 && (int)f.resp != p.resp)
+    fail("RN %u: data pull txn %02x beats differ in resp (%s, %s)", node_id, f.txn_id, resp_name(p.resp),
+         resp_name(f.resp));
+  if (f.be != 0xffffffffu) fail("RN %u: data pull beat %u with byte enables %08x", node_id, f.data_id, f.be);
+  if (f.poison && (f.resp_err == ERR_OK || f.resp_err == ERR_EXOK))
+    fail("RN %u: data pull beat with poison %x and RespErr %u", node_id, f.poison, f.resp_err);
+  if (f.resp_err != ERR_OK && !(env_.cfg.accept_data_errors && f.resp_err == ERR_DERR))
+    fail("RN %u: data pull of line %llx txn %02x has RespErr %u", node_id, (unsigned long long)p.line, f.txn_id,
+         f.resp_err);
+  p.beat_seen[f.data_id] = true;
+  p.resp = (int)f.resp;
+  p.poison |= (uint8_t)(f.poison << (4 * f.data_id));
+  std::memcpy(p.data.b + 32 * f.data_id, f.data, BEAT_BYTES);
+  if (!(p.beat_seen[0] && p.beat_seen[1])) return true;
+
+  // Install the line in the granted state, then acknowledge to the tracker entry
+  uint64_t line = p.line;
+  env_.refm->check_stash_fill(index, line, p.snp_op, p.resp, p.data, p.poison);
+  CacheLine& cl = cache_[line];
+  cl.data = p.data;
+  cl.poison = p.poison;
+  cl.dirty_mask = 0;
+  cl.acquired = env_.now;
+  cl.dirtied = env_.now;
+  cl.state = p.resp == RESP_UD_PD ? LS_UD : p.resp == RESP_UC ? LS_UC : LS_SC;
+  debug("RNF%d pulled line %llx txn %02x as %s", index, (unsigned long long)line, f.txn_id, resp_name(p.resp));
+  if (on_pull) on_pull(line, p.resp, p.data);
+  RspFlit r;
+  r.tgt_id = slice;
+  r.src_id = node_id;
+  r.txn_id = f.dbid;
+  r.opcode = RSP_COMP_ACK;
+  uint64_t at = env_.now + rng_.below(env_.cfg.comp_ack_delay_max + 1);
+  delayed_.push_back({at, CH_RSP, r.pack(), line, true});
+  acks_in_flight[line]++;
+  pull_lines_.erase(line);
+  pulls_.erase(it);
+  env_.note_progress();
+  return true;
 }
 
 }  // namespace ehn
