@@ -6,12 +6,7 @@ namespace ehn {
 
 namespace {
 
-// Request and snoop opcodes of the stash and forwarding flows
-constexpr int REQ_WRITE_UNIQUE_FULL_STASH = 0x16;
-constexpr int SNP_UNIQUE_STASH = 0x0e;
-
 bool forwarding(int op) { return op >= 0x09 && op <= 0x0d; }
-bool stash_snoop(int op) { return op >= 0x0e && op <= 0x11; }
 
 // One directed case on a few lines, with no random traffic
 struct CaseTest : StepTest {
@@ -277,47 +272,6 @@ struct ReadonceSnapshotTest : CaseTest {
   }
 };
 
-// A stash target with its own request outstanding declines the data pull
-struct StashDeclinedTest : CaseTest {
-  int stash_snoops = 0;
-  LineData stashed;
-
-  bool answer(Env& env, Requester& r, const SnpFlit& f) override {
-    if (!stash_snoop(f.opcode)) return false;
-    if (r.index != 2 || f.opcode != SNP_UNIQUE_STASH) fail("stash snoop %u to RN-F %d", f.opcode, r.index);
-    stash_snoops++;
-    RspFlit s;
-    s.tgt_id = f.src_id;
-    s.src_id = r.node_id;
-    s.txn_id = f.txn_id;
-    s.opcode = RSP_SNP_RESP;
-    s.resp = RESP_I;
-    env.send(CH_RSP, s.pack());
-    return true;
-  }
-
-  void build(Env& env) override {
-    watch_snoops(env);
-    prologue(0);
-    act("C's ReadUnique held in the mesh, A's WriteUniqueFullStash to C", [](Env& e) {
-      Requester& c = *e.rnf[2];
-      c.req_delay = [](const Txn& t) { return t.op == REQ_READ_UNIQUE ? 400 : 0; };
-      c.issue(REQ_READ_UNIQUE, spare_line(e.cfg, 1), true, 0);
-      Requester& a = *e.rnf[0];
-      a.stash_nid = (int)c.node_id;
-      a.issue(REQ_WRITE_UNIQUE_FULL_STASH, spare_line(e.cfg, 1), false, 0);
-    });
-    wait_quiet();
-    act("", [this](Env& e) {
-      e.rnf[2]->req_delay = nullptr;
-      if (stash_snoops != 1) fail("C got %d SnpUniqueStash, expected 1", stash_snoops);
-      auto it = reads.find({2, x});
-      if (it == reads.end() || it->second.data != e.mem->line(x)) fail("C's ReadUnique does not return A's data");
-    });
-    finish();
-  }
-};
-
 // ReadUnique data leaves only after every sharer has answered
 struct ReadUniqueSharersTest : CaseTest {
   uint64_t answer_at = 0;
@@ -530,7 +484,6 @@ TestRegistration reg_copyback("copyback-listed-until-data", maker<CopybackListed
 TestRegistration reg_grant("pcrdgrant-before-retryack", maker<GrantBeforeRetryTest>());
 TestRegistration reg_writeclean("writeclean-keeps-owner", maker<WritecleanOwnerTest>());
 TestRegistration reg_readonce("readonce-snapshot", maker<ReadonceSnapshotTest>());
-TestRegistration reg_stash("stash-declined-with-own-request", maker<StashDeclinedTest>());
 TestRegistration reg_sharers("readunique-waits-for-sharers", maker<ReadUniqueSharersTest>());
 TestRegistration reg_sd("sd-owner-keeps-sd", maker<SdOwnerTest>());
 TestRegistration reg_dct("dct-readunique-sole-holder", maker<DctReadUniqueTest>());

@@ -117,6 +117,20 @@ TOP_SEED_poison-paths-error := 115
 TOP_TESTS += reset-busy
 TOP_SEED_reset-busy := 116
 
+# Stash requests
+TOP_TESTS += stash-write-full stash-write-ptl stash-once-unique stash-once-shared stash-declined-dirty-third \
+  stash-invalid-target stash-target-holds stash-target-own-request stash-reset-busy random-stash
+TOP_SEED_stash-write-full := 131
+TOP_SEED_stash-write-ptl := 132
+TOP_SEED_stash-once-unique := 133
+TOP_SEED_stash-once-shared := 134
+TOP_SEED_stash-declined-dirty-third := 135
+TOP_SEED_stash-invalid-target := 136
+TOP_SEED_stash-target-holds := 137
+TOP_SEED_stash-target-own-request := 138
+TOP_SEED_stash-reset-busy := 139
+TOP_SEED_random-stash := 140
+
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
 TOP_SEED_recovery := 97
