@@ -505,6 +505,7 @@ class RefModel {
   // A pulled line arrived at its target
   void check_stash_fill(int rn, uint64_t line, int snp_op, int resp, const LineData& data, uint8_t poison);
   void stash_final_check();
+  bool stash_pending(uint64_t line) const;
   std::vector<StashReq> stash_waiting;
   StashReq stash_last{};
   uint64_t stash_requests = 0, stash_valid_requests = 0, stash_snoops = 0, stash_fills = 0;

@@ -265,6 +265,12 @@ void RefModel::check_stash_fill(int rn, uint64_t line, int snp_op, int resp, con
   grants++;
 }
 
+bool RefModel::stash_pending(uint64_t line) const {
+  for (auto& s : stash_waiting)
+    if (s.line == line) return true;
+  return false;
+}
+
 void RefModel::stash_final_check() {
   for (auto& s : stash_waiting) {
     fail("%s from node %u txn %02x for line %llx names a valid target (node %u) but no stash snoop reached it",
@@ -559,7 +565,10 @@ void RefModel::check_invariants() {
       if (!in_row) continue;
       bool needs_owner = is_unique(h.st) || h.st == LS_SD;
       if (needs_owner) {
-        bool ok = owner == h.rn && (st == SF_UNIQUE || (h.st == LS_SD && st == SF_OWNED));
+        // A stash target is listed from the stash's request pass, so until the owner has been snooped the
+        // entry names the owner with a second holder
+        bool early_target = st == SF_OWNED && stash_pending(line);
+        bool ok = owner == h.rn && (st == SF_UNIQUE || (h.st == LS_SD && st == SF_OWNED) || early_target);
         if (!ok) {
           fail("RN-F %d holds line %llx in %s, but the SF entry is state %d owner %d", h.rn, (unsigned long long)line,
                state_name(h.st), st, owner);
