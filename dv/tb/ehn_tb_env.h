@@ -479,6 +479,8 @@ class RefModel {
   void monitor_excl_read(int rn, int lpid, uint64_t line);
   bool monitor_excl_store(int rn, int lpid, uint64_t line);
   void monitor_clear(uint64_t line);
+  // A read granted UC or UD empties every slot holding the line but the requester's own
+  void monitor_unique_grant(int rn, int lpid, uint64_t line);
   int64_t monitor_slot(int rn, int lpid) const { return slots_[(rn & 31) << 1 | (lpid & 1)]; }
   uint64_t monitor_ops = 0;
 

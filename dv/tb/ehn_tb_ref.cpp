@@ -297,6 +297,13 @@ bool RefModel::monitor_excl_store(int rn, int lpid, uint64_t line) {
   return pass;
 }
 
+void RefModel::monitor_unique_grant(int rn, int lpid, uint64_t line) {
+  monitor_ops++;
+  int me = (rn & 31) << 1 | (lpid & 1);
+  for (int k = 0; k < 64; k++)
+    if (k != me && slots_[k] == (int64_t)line) slots_[k] = -1;
+}
+
 void RefModel::monitor_clear(uint64_t line) {
   monitor_ops++;
   for (int k = 0; k < 64; k++)

@@ -1190,6 +1190,9 @@ void Requester::on_dat(const DatFlit& f) {
       m.due = env_.now + rng_.range(1, 40);
     }
     if (t.op == REQ_READ_UNIQUE) env_.refm->monitor_clear(t.line);
+    bool shared_read = t.op == REQ_READ_CLEAN || t.op == REQ_READ_SHARED || t.op == REQ_READ_NOT_SHARED_DIRTY;
+    if (caching && shared_read && (t.rresp == RESP_UC || t.rresp == RESP_UD_PD))
+      env_.refm->monitor_unique_grant(index, t.lpid, t.line);
     if (caching && t.op != REQ_READ_ONCE && t.op != REQ_READ_NO_SNP) {
       CacheLine& cl = cache_[t.line];
       cl.data = t.rdata;
