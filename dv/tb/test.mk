@@ -130,6 +130,11 @@ TOP_SEED_stash-target-holds := 137
 TOP_SEED_stash-target-own-request := 138
 TOP_SEED_stash-reset-busy := 139
 TOP_SEED_random-stash := 140
+# Monitor grants, credits after a drain, fenced atomics and registers
+TOP_TESTS += unique-grant-clears-monitor pcrdgrant-after-drain atomic-fenced-miss
+TOP_SEED_unique-grant-clears-monitor := 131
+TOP_SEED_pcrdgrant-after-drain := 132
+TOP_SEED_atomic-fenced-miss := 133
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery

@@ -1,0 +1,371 @@
+// Monitor grants, credits after a drain, fenced atomics and registers
+
+#include <algorithm>
+
+#include "ehn_tb_direct.h"
+
+namespace ehn {
+
+namespace {
+
+int keep_shared(const SnpFlit&, const std::vector<SnpAnswer>& answers) {
+  for (size_t k = 0; k < answers.size(); k++)
+    if (answers[k].next == LS_SC || answers[k].next == LS_SD) return (int)k;
+  return -1;
+}
+
+int pass_dirty(const SnpFlit&, const std::vector<SnpAnswer>& answers) {
+  for (size_t k = 0; k < answers.size(); k++)
+    if (answers[k].data && answers[k].resp == RESP_I_PD) return (int)k;
+  return -1;
+}
+
+// Forwarding answer that gives the requester a unique state and leaves the owner invalid
+int forward_unique(const SnpFlit&, const std::vector<SnpAnswer>& answers) {
+  for (size_t k = 0; k < answers.size(); k++)
+    if (answers[k].fwd && answers[k].next == LS_I &&
+        (answers[k].fwd_state == RESP_UC || answers[k].fwd_state == RESP_UD_PD))
+      return (int)k;
+  return -1;
+}
+
+// A unique grant by a read empties the other monitor slots that hold the line
+struct UniqueGrantTest : DirectTest {
+  void configure(Config& cfg) override {
+    DirectTest::configure(cfg);
+    cfg.footprint.push_back(spare_line(cfg, 3));
+    cfg.footprint.push_back(spare_line(cfg, 4));
+  }
+
+  void excl(int rn, int op, uint64_t line) {
+    act("", [rn, op, line](Env& e) {
+      if (e.rnf[rn]->issue_excl(op, line, 0, true) < 0) fail("RN-F %d: exclusive %s not issued", rn, req_op_name(op));
+    });
+    wait_quiet();
+  }
+
+  void expect_grant(int rn, uint64_t line, int resp, bool direct, const char* what) {
+    act("", [this, rn, line, resp, direct, what](Env& e) {
+      const Txn* t = last(*e.rnf[rn], line);
+      if (!t || !is_read_op(t->op)) {
+        fail("%s: RN-F %d has no completed read of line %llx", what, rn, (unsigned long long)line);
+        return;
+      }
+      bool forwarded = t->data_src != e.cfg.slice_nid;
+      if (t->rresp != resp || forwarded != direct)
+        fail("%s: RN-F %d got %s from node %u, expected %s %s", what, rn, resp_name(t->rresp), t->data_src,
+             resp_name(resp), direct ? "forwarded by the owner" : "from the slice");
+      else
+        note("%s: RN-F %d granted %s", what, rn, resp_name(t->rresp));
+    });
+  }
+
+  // A's slot holds the line, B is granted it unique and writes it, then A's exclusive store must fail
+  void store_fails(uint64_t line, const char* kind) {
+    act("", [line](Env& e) {
+      if (is_unique(e.rnf[1]->state_of(line)) && e.rnf[1]->state_of(line) != LS_UCE) {
+        e.rnf[1]->store(line, true);
+      } else {
+        fail("RN-F 1 cannot write line %llx, it holds it in %s", (unsigned long long)line,
+             state_name(e.rnf[1]->state_of(line)));
+      }
+      e.rnf[1]->snoop_pick = keep_shared;
+    });
+    act("", [this, line](Env& e) {
+      snoops.clear();
+      e.rnf[0]->issue(REQ_READ_SHARED, line, true, 0);
+    });
+    wait_quiet();
+    expect_state(0, line, LS_SC);
+    act("", [this](Env&) { snoops.clear(); });
+    excl(0, REQ_CLEAN_UNIQUE, line);
+    act("", [this, line, kind](Env& e) {
+      const Txn* t = last(*e.rnf[0], line);
+      if (!t || t->op != REQ_CLEAN_UNIQUE || !t->excl) {
+        fail("%s: the exclusive CleanUnique did not complete", kind);
+        return;
+      }
+      note("%s: exclusive CleanUnique %s", kind, t->excl_result == 1 ? "passed" : "failed");
+      if (t->excl_result != 0) fail("%s: A's exclusive CleanUnique passed after B's unique grant and write", kind);
+      for (auto& s : snoops)
+        if (s.line == line) fail("%s: the failed CleanUnique sent %s to RN-F %d", kind, snp_op_name(s.op), s.rn);
+      e.rnf[1]->snoop_pick = nullptr;
+    });
+    expect_state(0, line, LS_SC);
+    expect_state(1, line, LS_SD);
+    flush_line(line);
+  }
+
+  void build(Env& env) override {
+    watch(env);
+    prologue(0);
+    uint64_t v = spare_line(env.cfg, 3), w = spare_line(env.cfg, 4);
+
+    act("memory grants UC to B with no other holder", [](Env&) {});
+    excl(0, REQ_READ_SHARED, x);
+    expect_state(0, x, LS_UC);
+    request(0, REQ_EVICT, x);
+    request(1, REQ_READ_SHARED, x);
+    expect_grant(1, x, RESP_UC, false, "ReadShared after A's eviction");
+    store_fails(x, "memory UC");
+
+    act("the owner passes dirty data, B is granted UD_PD", [](Env& e) { e.rnf[0]->snoop_pick = pass_dirty; });
+    excl(0, REQ_READ_SHARED, y);
+    act("", [this](Env& e) {
+      if (e.rnf[0]->state_of(y) == LS_UC) e.rnf[0]->store(y, true);
+    });
+    request(1, REQ_READ_SHARED, y);
+    expect_grant(1, y, RESP_UD_PD, false, "ReadShared of A's dirty line");
+    act("", [](Env& e) { e.rnf[0]->snoop_pick = nullptr; });
+    store_fails(y, "owner's UD_PD");
+
+    set_modes(EHN_DIRECT_CTRL_DCT_EN, policy_all(EHN_POLICY_ALL));
+    act("A forwards UC with DCT", [](Env& e) { e.rnf[0]->snoop_pick = forward_unique; });
+    excl(0, REQ_READ_SHARED, v);
+    request(1, REQ_READ_SHARED, v);
+    expect_grant(1, v, RESP_UC, true, "ReadShared of A's clean line");
+    store_fails(v, "forwarded UC");
+
+    act("A forwards UD_PD with DCT", [](Env&) {});
+    excl(0, REQ_READ_SHARED, w);
+    act("", [w](Env& e) {
+      if (e.rnf[0]->state_of(w) == LS_UC) e.rnf[0]->store(w, true);
+    });
+    request(1, REQ_READ_SHARED, w);
+    expect_grant(1, w, RESP_UD_PD, true, "ReadShared of A's dirty line");
+    act("", [](Env& e) { e.rnf[0]->snoop_pick = nullptr; });
+    store_fails(w, "forwarded UD_PD");
+    set_modes(0, policy_all(EHN_POLICY_ALL));
+    finish();
+  }
+};
+
+// Credits owed across a drain: no PCrdGrant while DRAIN_REQ is set, the first one no earlier than the fourth
+// cycle after the access phase of the write that clears it, and every owed credit granted afterwards
+struct GrantAfterDrainTest : StepTest {
+  static constexpr int REQUESTS = 80;
+  bool gate_open = false, armed = false;
+  uint64_t retries_before = 0, grants_before = 0;
+  uint64_t release_cycle = 0, first_grant = 0;
+  uint64_t completed_before = 0;
+
+  void configure(Config& cfg) override {
+    idle_link(cfg);
+    cfg.num_rnf = 8;
+    cfg.num_rni = 1;
+    for (int i = 0; i < REQUESTS; i++) cfg.footprint.push_back(spare_line(cfg, 10 + i));
+    cfg.allow_irq = true;
+  }
+
+  void build(Env& env) override {
+    env.mem->read_gate = [this](uint64_t, uint32_t) { return gate_open; };
+    for (auto& r : env.rnf) {
+      r->rsp_hold = [this, &env](const RspFlit& f) {
+        if (f.opcode == RSP_PCRD_GRANT && armed && !first_grant) first_grant = env.now;
+        return 0;
+      };
+    }
+    prologue(0);
+
+    act("the tracker fills with held reads, the rest are retried", [this](Env& e) {
+      retries_before = e.retry_acks;
+      completed_before = completed(e);
+      for (int i = 0; i < REQUESTS; i++) e.rnf[i % 8]->issue(REQ_READ_ONCE, spare_line(e.cfg, 10 + i), false, 0);
+    });
+    wait_cycles(400);
+    act("", [this](Env& e) {
+      uint64_t retried = e.retry_acks - retries_before;
+      note("%llu of %d requests retried, %llu PCrdGrants so far", (unsigned long long)retried, REQUESTS,
+           (unsigned long long)e.grants_total);
+      if (retried != (uint64_t)(REQUESTS - TRK_ENTRIES))
+        fail("%llu requests retried, expected %d with the tracker full", (unsigned long long)retried,
+             REQUESTS - TRK_ENTRIES);
+      if (e.grants_total) fail("%llu PCrdGrants while the tracker was full", (unsigned long long)e.grants_total);
+      grants_before = e.grants_total;
+      armed = true;
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ);
+    });
+    wait_apb();
+    act("drain requested, memory released", [this](Env& e) {
+      gate_open = true;
+      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
+    });
+    wait_apb();
+    wait_cycles(200);
+    act("drained; DRAIN_REQ cleared", [this](Env& e) {
+      if (first_grant) fail("PCrdGrant at cycle %llu while DRAIN_REQ was set", (unsigned long long)first_grant);
+      uint64_t done = completed(e) - completed_before;
+      if (done != (uint64_t)TRK_ENTRIES)
+        fail("%llu reads completed during the drain, expected the %d in the tracker", (unsigned long long)done,
+             TRK_ENTRIES);
+      e.apb.push_write(EHN_CTRL, 0);
+    });
+
+    // The write completes in the cycle whose step first sees the APB idle
+    then("", [this](Env& e) {
+      if (!e.apb.idle()) return false;
+      release_cycle = e.now;
+      return true;
+    });
+    wait_for("every owed credit", [this](Env& e) {
+      return e.grants_total - grants_before == (uint64_t)(REQUESTS - TRK_ENTRIES);
+    }, 20000);
+    wait_quiet();
+    act("", [this](Env& e) {
+      uint64_t grants = e.grants_total - grants_before;
+      note("APB access phase at cycle %llu, first PCrdGrant at cycle %llu: %lld cycles after, at least 4 required",
+           (unsigned long long)release_cycle, (unsigned long long)first_grant,
+           (long long)first_grant - (long long)release_cycle);
+      note("%llu PCrdGrants after the drain for %d retried requests", (unsigned long long)grants,
+           REQUESTS - TRK_ENTRIES);
+      if (!first_grant) fail("no PCrdGrant after the drain");
+      if (first_grant && first_grant < release_cycle + 4)
+        fail("first PCrdGrant %llu cycles after the write that cleared DRAIN_REQ, expected at least 4",
+             (unsigned long long)(first_grant - release_cycle));
+      uint64_t done = completed(e) - completed_before;
+      if (done != (uint64_t)REQUESTS)
+        fail("%llu of %d reads completed", (unsigned long long)done, REQUESTS);
+    });
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    epilogue();
+  }
+};
+
+// An atomic that misses in a fenced SLC set works on a poisoned line and completes with DERR
+struct AtomicFencedTest : DirectTest {
+  static constexpr int TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
+  static constexpr int TAG_BITS = SLC_TAG_ENTRY_W - 10;
+  uint64_t s0 = 0;
+  struct Case {
+    int op;
+    int size;
+    int offset;
+    int atomic_op;
+    int k;  // line in the set
+  };
+  std::vector<Case> cases = {{REQ_ATOMIC_LOAD, 3, 8, ATOMIC_ADD, 2},
+                             {REQ_ATOMIC_STORE, 2, 36, ATOMIC_EOR, 3},
+                             {REQ_ATOMIC_SWAP, 0, 63, 0, 4},
+                             {REQ_ATOMIC_COMPARE, 4, 16, 0, 5}};
+
+  void configure(Config& cfg) override {
+    DirectTest::configure(cfg);
+    cfg.accept_data_errors = true;
+    cfg.mem_accept_poison = true;
+    s0 = region_line(cfg, 2700);
+    for (int k = 0; k < 6; k++) cfg.footprint.push_back(s0 + (uint64_t)k * cfg.slc_sets);
+  }
+
+  uint64_t in_set(const Env& e, int k) const { return s0 + (uint64_t)k * e.cfg.slc_sets; }
+
+  static int slc_way(const Env& e, uint64_t line) {
+    int set = (int)(line & (uint64_t)(e.cfg.slc_sets - 1));
+    uint64_t tag = line >> __builtin_ctz(e.cfg.slc_sets);
+    const Bits& row = e.slct[set & 3]->peek(set >> 2);
+    for (int w = 0; w < WAYS; w++) {
+      int lo = w * TAG_WAY_W;
+      if (row.bit(lo + TAG_BITS + 9) && row.get(lo, TAG_BITS) == tag) return w;
+    }
+    return -1;
+  }
+
+  void build(Env& env) override {
+    watch(env);
+    prologue(0);
+
+    act("RN-I writes a line into the SLC",
+        [this](Env& e) { e.rni[0]->issue(REQ_WRITE_UNIQUE_FULL, in_set(e, 0), false, 0); });
+    wait_quiet();
+    act("two bits flipped in its tag", [this](Env& e) {
+      uint64_t z = in_set(e, 0);
+      int w = slc_way(e, z);
+      if (w < 0) {
+        fail("line %llx is not in the SLC after a full write", (unsigned long long)z);
+        return;
+      }
+      int set = (int)(z & (uint64_t)(e.cfg.slc_sets - 1));
+      e.slct[set & 3]->upset(set >> 2, w * TAG_WAY_W + SLC_TAG_ENTRY_W);
+      e.slct[set & 3]->upset(set >> 2, w * TAG_WAY_W + SLC_TAG_ENTRY_W + 2);
+      e.refm->make_invalid_done(z);
+    });
+    act("a read in the set finds the error and fences the set", [this](Env& e) {
+      e.rni[0]->issue(REQ_READ_ONCE, in_set(e, 1), false, 0);
+    });
+    wait_quiet();
+    act("", [](Env& e) {
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, EHN_STATUS_FENCE_ACTIVE);
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_SLC_TAG), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+
+    act("atomics to lines of the fenced set that miss the SLC", [this](Env& e) {
+      for (size_t i = 0; i < cases.size(); i++) {
+        const Case& c = cases[i];
+        uint64_t line = in_set(e, c.k);
+        LineData operand;
+        for (int b = 0; b < LINE_BYTES; b++) operand.b[b] = (uint8_t)(0x3c + 7 * b);
+        Requester& r = i % 2 ? *e.rni[0] : *e.rnf[i % 4];
+        int id = r.issue_atomic(c.op, line, c.offset, c.size, c.atomic_op, operand);
+        if (id < 0) {
+          fail("%s not issued", req_op_name(c.op));
+          return;
+        }
+        r.set_want_derr(id);
+      }
+    });
+    wait_quiet();
+    act("", [this](Env& e) {
+      for (size_t i = 0; i < cases.size(); i++) {
+        const Case& c = cases[i];
+        uint64_t line = in_set(e, c.k);
+        Requester& r = i % 2 ? *e.rni[0] : *e.rnf[i % 4];
+        const Txn* t = last(r, line);
+        if (!t || t->op != c.op) {
+          fail("%s to the fenced set did not complete", req_op_name(c.op));
+          continue;
+        }
+        AtomicShape s = atomic_shape(c.op, c.size, c.offset);
+        uint32_t want = granules_touched(((1ull << s.bytes) - 1) << s.target);
+        if (s.bytes >= 64) want = 0xff;
+        if (c.op == REQ_ATOMIC_STORE) {
+          note("%s in the fenced set completed with Comp", req_op_name(c.op));
+        } else {
+          note("%s in the fenced set: RespErr %d, poison %02x", req_op_name(c.op), t->rerr, t->rpoison);
+          if (t->rerr != ERR_DERR)
+            fail("%s in the fenced set returned RespErr %d, expected DERR", req_op_name(c.op), t->rerr);
+          if ((t->rpoison & want) != want)
+            fail("%s in the fenced set returned poison %02x, the old value's granules %02x must be poisoned",
+                 req_op_name(c.op), t->rpoison, want);
+        }
+      }
+    });
+    then("", clean_step({in_set(env, 2), in_set(env, 3), in_set(env, 4), in_set(env, 5)}));
+    act("", [this](Env& e) {
+      for (const Case& c : cases) {
+        uint64_t line = in_set(e, c.k);
+        AtomicShape s = atomic_shape(c.op, c.size, c.offset);
+        uint32_t want = granules_touched(((1ull << s.bytes) - 1) << s.target);
+        if ((e.mem->poison(line) & want) != want)
+          fail("memory line %llx holds poison %02x after %s in the fenced set, granules %02x must be poisoned",
+               (unsigned long long)line, e.mem->poison(line), req_op_name(c.op), want);
+      }
+    });
+    act("fence cleared", [](Env& e) {
+      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
+      for (uint32_t s : {EHN_ERR_SRC_SLC_DATA, EHN_ERR_SRC_MEM, EHN_ERR_SRC_DB})
+        e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+    finish();
+  }
+};
+
+TestRegistration reg_unique_grant("unique-grant-clears-monitor", maker<UniqueGrantTest>());
+TestRegistration reg_grant_after_drain("pcrdgrant-after-drain", maker<GrantAfterDrainTest>());
+TestRegistration reg_atomic_fenced("atomic-fenced-miss", maker<AtomicFencedTest>());
+
+}  // namespace
+
+}  // namespace ehn
