@@ -35,6 +35,7 @@ struct UniqueGrantTest : DirectTest {
     DirectTest::configure(cfg);
     cfg.footprint.push_back(spare_line(cfg, 3));
     cfg.footprint.push_back(spare_line(cfg, 4));
+    cfg.fwd_drop_prob = 0;
   }
 
   void excl(int rn, int op, uint64_t line) {
@@ -362,9 +363,209 @@ struct AtomicFencedTest : DirectTest {
   }
 };
 
+// Register map: unused addresses, read-only and pulse registers, byte strobes on every mode register, mode
+// refusals with PSLVERR, and the interrupt gated by its enable
+struct RegisterMapTest : StepTest {
+  struct Reg {
+    uint32_t addr;
+    uint32_t mask;
+  };
+  std::vector<Reg> modes;
+  std::map<uint32_t, uint32_t> value;  // what each mode register holds
+  uint64_t unmapped = 0;
+
+  void configure(Config& cfg) override {
+    cfg.num_rnf = 4;
+    cfg.num_rni = 2;
+    cfg.footprint = {spare_line(cfg, 1)};
+    cfg.allow_irq = true;
+    unmapped = (cfg.region_base + (1ull << cfg.region_log2)) >> 6;
+  }
+
+  static uint32_t region_ctrl(uint32_t v) {
+    uint32_t size = v & EHN_REGION_CTRL_SIZE_MASK;
+    size = std::min(std::max(size, EHN_REGION_CTRL_SIZE_MIN), EHN_REGION_CTRL_SIZE_MAX);
+    return (v & (EHN_REGION_CTRL_VALID | EHN_REGION_CTRL_NID_MASK << EHN_REGION_CTRL_NID_SHIFT)) | size;
+  }
+
+  // Value a register keeps after a write under byte strobes
+  static uint32_t strobed(const Reg& r, uint32_t old, uint32_t data, uint32_t strb) {
+    uint32_t lanes = 0;
+    for (int b = 0; b < 4; b++)
+      if (strb >> b & 1) lanes |= 0xffu << (8 * b);
+    uint32_t v = ((old & ~lanes) | (data & lanes)) & r.mask;
+    for (uint32_t n = 0; n < EHN_REGIONS; n++)
+      if (r.addr == EHN_REGION_CTRL(n)) return region_ctrl(v);
+    return v;
+  }
+
+  void check_irq(bool want, const char* what) {
+    wait_apb();
+    wait_cycles(4);
+    act("", [want, what](Env& e) {
+      if (e.irq() != want) fail("%s: o_err_irq %d, expected %d", what, e.irq(), want);
+    });
+  }
+
+  void build(Env& env) override {
+    const Config& c = env.cfg;
+    modes = {{EHN_RNF_BASE, EHN_NODE_ID_MASK},          {EHN_RNI_BASE, EHN_NODE_ID_MASK},
+             {EHN_HASH_CTRL, EHN_HASH_CTRL_CHECK_EN},   {EHN_DIRECT_CTRL, 0x7},
+             {EHN_STASH_EN, 0xffffffffu},               {EHN_WDOG_LIMIT, EHN_WDOG_LIMIT_MASK},
+             {EHN_SCRUB_INTERVAL, EHN_SCRUB_INTERVAL_MASK}, {EHN_CLASS_FLOOR, 0x7f7f7f7fu},
+             {EHN_GROUP_POLICY, 0xff}};
+    for (uint32_t g = 0; g < 4; g++) modes.push_back({EHN_WAY_MASK(g), EHN_WAY_MASK_MASK});
+    for (uint32_t w = 0; w < 3; w++) modes.push_back({EHN_GROUP_MAP(16 * w), 0xffffffffu});
+    for (uint32_t n = 0; n < EHN_REGIONS; n++) {
+      modes.push_back({EHN_REGION_BASE_LO(n), EHN_REGION_BASE_LO_MASK});
+      modes.push_back({EHN_REGION_BASE_HI(n), EHN_REGION_BASE_HI_MASK});
+      modes.push_back({EHN_REGION_CTRL(n), 0x80007f3fu});
+    }
+    for (const Reg& r : modes) value[r.addr] = 0;
+    value[EHN_RNI_BASE] = 32;
+    for (uint32_t g = 0; g < 4; g++) value[EHN_WAY_MASK(g)] = 0xffff;
+    for (uint32_t n = 0; n < EHN_REGIONS; n++) value[EHN_REGION_CTRL(n)] = EHN_REGION_CTRL_SIZE_MIN;
+    value[EHN_RNF_BASE] = c.rnf_base;
+    value[EHN_RNI_BASE] = c.rni_base;
+    value[EHN_WDOG_LIMIT] = c.wdog_limit & EHN_WDOG_LIMIT_MASK;
+    value[EHN_REGION_BASE_LO(0)] = (uint32_t)c.region_base & EHN_REGION_BASE_LO_MASK;
+    value[EHN_REGION_BASE_HI(0)] = (uint32_t)(c.region_base >> 32) & EHN_REGION_BASE_HI_MASK;
+    value[EHN_REGION_CTRL(0)] = (uint32_t)c.region_log2 | c.mem_nid << EHN_REGION_CTRL_NID_SHIFT | EHN_REGION_CTRL_VALID;
+    prologue(0);
+
+    // Read unused addresses as zero, and ignore writes to them without an error
+    act("unused addresses", [](Env& e) {
+      for (uint32_t a : {0x05Cu, 0x060u, 0x07Cu, 0x180u, 0x1FCu, 0x2B0u, 0x2FCu, 0x314u, 0x37Cu, 0x388u, 0x400u,
+                         0x800u, 0xFFCu}) {
+        e.apb.push_write(a, 0xffffffffu);
+        e.apb.push_check(a, ~0u, 0);
+      }
+    });
+    wait_apb();
+
+    // Ignore writes to read-only registers, and read the pulse registers as zero
+    act("read-only and pulse registers", [](Env& e) {
+      e.apb.push_write(EHN_ID, 0);
+      e.apb.push_check(EHN_ID, ~0u, EHN_ID_VALUE);
+      e.apb.push_write(EHN_VB_ABSORBED, EHN_VB_ABSORBED_MASK);
+      e.apb.push_check(EHN_VB_ABSORBED, ~0u, 0);
+      for (uint32_t i : {0u, 7u, 15u}) {
+        e.apb.push_write(EHN_VB_ABSORB_ADDR_LO(i), 0xffffffffu);
+        e.apb.push_write(EHN_VB_ABSORB_ADDR_HI(i), 0xffffffffu);
+        e.apb.push_read(EHN_VB_ABSORB_ADDR_LO(i), nullptr);
+        e.apb.push_read(EHN_VB_ABSORB_ADDR_HI(i), nullptr);
+      }
+      for (uint32_t s = 0; s < EHN_ERR_SOURCES; s++) {
+        e.apb.push_write(EHN_ERR_ADDR_LO(s), 0xffffffffu);
+        e.apb.push_write(EHN_ERR_ADDR_HI(s), 0xffffffffu);
+        e.apb.push_write(EHN_ERR_INFO(s), 0xffffffffu);
+        e.apb.push_write(EHN_ERR_STATUS(s), 0xffffffffu);
+        e.apb.push_check(EHN_ERR_STATUS(s), ~0u, 0);
+        e.apb.push_check(EHN_ERR_ADDR_LO(s), ~0u, 0);
+        e.apb.push_check(EHN_ERR_ADDR_HI(s), ~0u, 0);
+        e.apb.push_check(EHN_ERR_INFO(s), ~0u, 0);
+      }
+      e.apb.push_write(EHN_IRQ_STATUS, EHN_IRQ_MASK);
+      e.apb.push_check(EHN_IRQ_STATUS, ~0u, 0);
+      for (uint32_t a : {EHN_DEGRADE_CLEAR, EHN_FENCE_CLEAR, EHN_ABSORB_CLEAR}) {
+        e.apb.push_write(a, 0xffffffffu);
+        e.apb.push_check(a, ~0u, 0);
+      }
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE | EHN_STATUS_FENCE_ALL, 0);
+    });
+    wait_apb();
+
+    // Refuse a mode write outside the drained state under every byte strobe
+    act("mode writes refused under byte strobes", [this](Env& e) {
+      for (const Reg& r : modes) {
+        for (uint32_t strb : {0x1u, 0x2u, 0x4u, 0x8u, 0xfu})
+          e.apb.push_write_strb(r.addr, r.addr == EHN_GROUP_POLICY ? 0x55u : 0xa5a5a5a5u, strb, true);
+        e.apb.push_check(r.addr, ~0u, value[r.addr]);
+      }
+      for (uint32_t bit : {EHN_CTRL_BCAST_ALL, EHN_CTRL_POISON_MODE_ERR, EHN_CTRL_SCRUB_EN})
+        e.apb.push_write_strb(EHN_CTRL, bit, 0x1, true);
+      e.apb.push_write_strb(EHN_CTRL, 0xffffff00u, 0xe);
+      e.apb.push_check(EHN_CTRL, ~0u, 0);
+    });
+    wait_apb();
+
+    // Write every byte lane of every mode register while drained, then restore it
+    act("mode writes under byte strobes while drained", [this](Env& e) {
+      program_drain(e, true);
+      for (const Reg& r : modes) {
+        uint32_t v = value[r.addr];
+        for (uint32_t strb : {0x1u, 0x2u, 0x4u, 0x8u, 0x5u, 0x0u}) {
+          uint32_t data = r.addr == EHN_GROUP_POLICY ? 0x66u : 0x5ac3e10fu * (strb + 1);
+          e.apb.push_write_strb(r.addr, data, strb);
+          v = strobed(r, v, data, strb);
+          e.apb.push_check(r.addr, ~0u, v);
+        }
+        e.apb.push_write(r.addr, value[r.addr]);
+        e.apb.push_check(r.addr, ~0u, value[r.addr]);
+      }
+      uint32_t modes_on = EHN_CTRL_BCAST_ALL | EHN_CTRL_POISON_MODE_ERR | EHN_CTRL_SCRUB_EN;
+      e.apb.push_write_strb(EHN_CTRL, EHN_CTRL_DRAIN_REQ | modes_on, 0x1);
+      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ | modes_on);
+      e.apb.push_write_strb(EHN_CTRL, 0, 0x2);
+      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ | modes_on);
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ);
+      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ);
+      program_drain(e, false);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_DRAINED, 0);
+    });
+    wait_apb();
+
+    // The interrupt follows a pending record and its enable bit, and a corrected error raises nothing
+    act("interrupt enable and status", [](Env& e) { e.apb.push_write(EHN_IRQ_ENABLE, 0); });
+    check_irq(false, "no record");
+    act("", [this](Env& e) { e.rni[0]->issue(REQ_READ_ONCE, unmapped, false, 0, true); });
+    wait_quiet();
+    act("", [](Env& e) {
+      e.apb.push_check(EHN_IRQ_STATUS, ~0u, EHN_IRQ_SRC(EHN_ERR_SRC_REQ));
+      e.apb.push_write(EHN_IRQ_ENABLE, EHN_IRQ_MASK & ~EHN_IRQ_SRC(EHN_ERR_SRC_REQ));
+    });
+    check_irq(false, "request record pending, its enable clear");
+    act("", [](Env& e) { e.apb.push_write_strb(EHN_IRQ_ENABLE, EHN_IRQ_SRC(EHN_ERR_SRC_REQ), 0x1); });
+    check_irq(true, "request record pending, its enable set");
+    act("", [](Env& e) {
+      e.apb.push_check(EHN_IRQ_ENABLE, ~0u, EHN_IRQ_SRC(EHN_ERR_SRC_REQ) | (EHN_IRQ_MASK & 0x700u));
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_REQ), EHN_ERR_STATUS_VALID);
+      e.apb.push_check(EHN_IRQ_STATUS, ~0u, 0);
+    });
+    check_irq(false, "request record cleared");
+
+    // Corrected errors in the SF, SLC tag and pLRU arrays are counted and raise no interrupt
+    act("corrected errors", [](Env& e) {
+      e.apb.push_write(EHN_IRQ_ENABLE, EHN_IRQ_MASK);
+      uint64_t line = spare_line(e.cfg, 80);
+      uint64_t set = line & (uint64_t)(e.cfg.sf_sets - 1);
+      uint64_t slc_set = line & (uint64_t)(e.cfg.slc_sets - 1);
+      e.sf[set & 3]->upset((int)(set >> 2), 3);
+      e.slct[slc_set & 3]->upset((int)(slc_set >> 2), 3);
+      e.sfp->upset((int)set, 2);
+      e.rnf[2]->issue(REQ_READ_SHARED, line, true, 0);
+    });
+    wait_quiet();
+    act("", [](Env& e) {
+      for (uint32_t ce : {EHN_CE_SF, EHN_CE_SLC_TAG, EHN_CE_PLRU}) e.apb.push_check(EHN_CE_COUNT(ce), ~0u, 1);
+      e.apb.push_check(EHN_IRQ_STATUS, ~0u, 0);
+    });
+    check_irq(false, "corrected records only");
+    act("", [](Env& e) {
+      for (uint32_t ce = 0; ce < EHN_CE_SOURCES; ce++) {
+        e.apb.push_write_strb(EHN_CE_COUNT(ce), 0x1234, 0x2);
+        e.apb.push_check(EHN_CE_COUNT(ce), ~0u, 0);
+      }
+    });
+    wait_apb();
+    epilogue();
+  }
+};
+
 TestRegistration reg_unique_grant("unique-grant-clears-monitor", maker<UniqueGrantTest>());
 TestRegistration reg_grant_after_drain("pcrdgrant-after-drain", maker<GrantAfterDrainTest>());
 TestRegistration reg_atomic_fenced("atomic-fenced-miss", maker<AtomicFencedTest>());
+TestRegistration reg_register_map("register-map", maker<RegisterMapTest>());
 
 }  // namespace
 

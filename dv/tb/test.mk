@@ -135,6 +135,8 @@ TOP_TESTS += unique-grant-clears-monitor pcrdgrant-after-drain atomic-fenced-mis
 TOP_SEED_unique-grant-clears-monitor := 131
 TOP_SEED_pcrdgrant-after-drain := 132
 TOP_SEED_atomic-fenced-miss := 133
+TOP_TESTS += register-map
+TOP_SEED_register-map := 134
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
