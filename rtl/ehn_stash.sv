@@ -15,6 +15,8 @@ module ehn_stash
     input logic [SF_TAG_W-1:0] i_tag,
     output logic o_stash,
     output pass_req_t o_table_pass,
+    output sf_entry_t o_table_entry,
+    output rnf_vec_t o_table_owner_vec,
     output rnf_vec_t o_table_req_bit,
     output logic o_table_others_any,
     output logic o_table_owner_other,
@@ -35,8 +37,8 @@ module ehn_stash
   sf_entry_t current;
   logic has_owner;
   rnf_vec_t owner_bit;
-  logic req_listed;
-  logic req_owner;
+  sf_entry_t view;
+  logic view_owner;
   logic once_live;
   logic blind;
   logic may_keep;
@@ -50,7 +52,7 @@ module ehn_stash
   snp_op_e stash_op;
   logic unused_fields;
 
-  assign unused_fields = ^{i_look.row, i_look.slc_row, i_pass.lacked, i_pass.operand_line};
+  assign unused_fields = ^{i_look, i_pass};
 
   // Check the target: an RN-F other than the requester, with stash acceptance on
   always_comb begin
@@ -75,16 +77,14 @@ module ehn_stash
     has_owner = (current.state == SF_UNIQUE) || (current.state == SF_OWNED);
     owner_bit = i_look.owner_vec;
 
-    // A requester that may hold the line dirty cannot have it stashed elsewhere without a snoop
-    // of its own, which the slice never sends, so the stash part is dropped
-    req_listed = (current.presence & i_look.req_bit) != '0;
-    req_owner = (owner_bit & i_look.req_bit) != '0;
-    if (first) begin
-      once_live = target_ok && (blind || !((i_pass.opcode == REQ_STASH_ONCE_UNIQUE) ?
-          req_listed : req_owner));
-    end else begin
-      once_live = !ctx.stash_fill;
+    // A StashOnce requester sends from I, as a reader does, so a listing of it is stale and
+    // is dropped at the request pass. The slice never snoops the requester.
+    view = current;
+    if (once && first && !blind) begin
+      view = shape(current.presence & ~i_look.req_bit, has_owner, current.owner, owner_bit, i_tag);
     end
+    view_owner = (view.state == SF_UNIQUE) || (view.state == SF_OWNED);
+    once_live = first ? target_ok : !ctx.stash_fill;
 
     // Allocate clean memory data only where the group takes copy-back data and no cache
     // can hold the line dirty
@@ -121,6 +121,8 @@ module ehn_stash
   always_comb begin
     o_table_pass = i_pass;
     o_table_pass.excl = i_pass.excl && !o_stash;
+    o_table_entry = view;
+    o_table_owner_vec = view_owner ? owner_bit : '0;
     o_table_req_bit = i_look.req_bit;
     o_table_others_any = i_look.others_any;
     o_table_owner_other = i_look.owner_other;
@@ -133,8 +135,8 @@ module ehn_stash
         o_table_pass.rn = rn_idx_t'(target);
         o_table_pass.is_rnf = 1'b1;
         o_table_req_bit = target_bit;
-        o_table_others_any = (current.presence & ~target_bit) != '0;
-        o_table_owner_other = (owner_bit & ~target_bit) != '0;
+        o_table_others_any = (view.presence & ~target_bit) != '0;
+        o_table_owner_other = view_owner && (owner_bit & ~target_bit) != '0;
       end
       default: ;
     endcase
@@ -217,8 +219,8 @@ module ehn_stash
         o_dec.ctx = ctx;
         o_dec.resp = RESP_I;
         o_dec.resp_err = RESP_ERR_OK;
-        o_dec.entry = current;
-        if (may_keep && !has_owner) begin
+        o_dec.entry = view;
+        if (may_keep && !view_owner) begin
           o_dec.comp_now = 1'b1;
           o_dec.need_line = 1'b1;
           o_dec.mem_rd = 1'b1;
@@ -243,7 +245,7 @@ module ehn_stash
 
         // The target may hold the line already, so the request pass only adds it
         if (first) begin
-          o_dec.entry = add_holder(current, target_bit, i_tag);
+          o_dec.entry = add_holder(view, target_bit, i_tag);
         end
         if (i_table.then_compdata) begin
           o_dec.then_compdata = 1'b0;

@@ -44,6 +44,8 @@ module ehn_tagpipe_s4
   flow_dec_t dec;
   logic stash;
   pass_req_t table_pass;
+  sf_entry_t table_entry;
+  rnf_vec_t table_owner_vec;
   rnf_vec_t table_req_bit;
   logic table_others_any;
   logic table_owner_other;
@@ -119,6 +121,8 @@ module ehn_tagpipe_s4
       .i_tag              (tag),
       .o_stash            (stash),
       .o_table_pass       (table_pass),
+      .o_table_entry      (table_entry),
+      .o_table_owner_vec  (table_owner_vec),
       .o_table_req_bit    (table_req_bit),
       .o_table_others_any (table_others_any),
       .o_table_owner_other(table_owner_other),
@@ -133,13 +137,13 @@ module ehn_tagpipe_s4
       .i_valid        (dec_valid),
       .i_pass         (table_pass),
       .i_hit          (i_look.hit_any),
-      .i_entry        (i_look.entry),
+      .i_entry        (table_entry),
       .i_untrusted    (untrusted),
       .i_tag          (tag),
       .i_req_bit      (table_req_bit),
       .i_others_any   (table_others_any),
       .i_owner_other  (table_owner_other),
-      .i_owner_vec    (i_look.owner_vec),
+      .i_owner_vec    (table_owner_vec),
       .i_sd_vec       (i_look.sd_vec),
       .i_dct_ok       (i_dct_en && direct_ok && !stash),
       .i_dmt_ok       (i_dmt_en && direct_ok && !stash),

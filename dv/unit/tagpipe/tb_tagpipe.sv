@@ -2209,13 +2209,14 @@ module tb_tagpipe;
         "StashOnceShared to its requester: Comp I only");
     expect_unchanged(set, a, "StashOnceShared to its requester");
 
-    // StashOnceUnique from the owner: the stash part is dropped
+    // StashOnceUnique from a requester listed as owner: the stale listing goes, the target stays
     p = stash_req(12, REQ_STASH_ONCE_UNIQUE, a, TGT);
     p.rn = rn_idx_t'(OWN);
     p.src_id = node_id_t'(RNF_BASE + OWN);
     run(2, p, o);
-    expect_true(o.then_comp && snp_q.size() == 0 && mem_q.size() == 0,
-                "StashOnceUnique from the owner: Comp I only");
+    expect_true(o.comp_now && mem_q.size() == 0, "StashOnceUnique from the owner: Comp at once");
+    expect_stash_snoop(SNP_STASH_UNIQUE, o, "StashOnceUnique from the owner");
+    expect_entry("StashOnceUnique from the owner", set, a, SF_SHARED, bit_of(TGT), 0);
 
     // StashOnceShared without a valid target on an SLC miss: memory data kept as clean
     slc_group(ALLOC_VICTIM, '1);
