@@ -446,20 +446,21 @@ package ehn_pkg;
   } ctx_phase_e;
 
   typedef struct packed {
-    logic       stash;       // the stash snoop went out, and the pass carries its answer
-    logic       stash_read;  // a data pull must read the line again from the SLC or memory
-    logic       stash_fill;  // memory data read for a stash fallback, allocated as clean
-    resp_t      stash_resp;  // state granted to the stash target on a data pull
-    logic       fill;        // the pass writes the memory data into the SLC, then sends CompData
-    logic [1:0] fill_state;  // granted state of the CompData after a fill
-    logic       untrusted;   // SF entry not trusted when the flow started
-    logic       mem_rd;      // memory read sent together with the snoop
-    logic       snp_all;     // the snoop went to every possible holder
-    logic       listed;      // copy-back data may be written to memory
-    logic       dwt;         // the memory write went to memory directly, data from the requester
-    logic       exok;        // exclusive store passed, EXOK on the completion
-    logic       drop;        // failed exclusive store, write data dropped
-    logic       fwd;         // a forwarding snoop was sent
+    logic       stash;        // the stash snoop went out, and the pass carries its answer
+    logic       stash_read;   // a data pull must read the line again from the SLC or memory
+    logic       stash_fill;   // memory data read for a stash fallback, allocated as clean
+    logic       stash_offer;  // the line is read for a StashOnce, and the next pass offers it
+    resp_t      stash_resp;   // state granted to the stash target on a data pull
+    logic       fill;         // the pass writes the memory data into the SLC, then sends CompData
+    logic [1:0] fill_state;   // granted state of the CompData after a fill
+    logic       untrusted;    // SF entry not trusted when the flow started
+    logic       mem_rd;       // memory read sent together with the snoop
+    logic       snp_all;      // the snoop went to every possible holder
+    logic       listed;       // copy-back data may be written to memory
+    logic       dwt;          // the memory write went to memory directly, data from the requester
+    logic       exok;         // exclusive store passed, EXOK on the completion
+    logic       drop;         // failed exclusive store, write data dropped
+    logic       fwd;          // a forwarding snoop was sent
     ctx_phase_e phase;
   } flow_ctx_t;
 

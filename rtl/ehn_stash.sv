@@ -43,7 +43,6 @@ module ehn_stash
   logic blind;
   logic may_keep;
   logic got_data;
-  logic got_dirty;
   logic pull;
   logic reread;
   rnf_vec_t left;
@@ -92,7 +91,6 @@ module ehn_stash
         !i_look.fenced && !blind;
 
     got_data = !first && i_pass.snp_valid && i_pass.snp.got_data;
-    got_dirty = got_data && i_pass.snp.data_pd;
     pull = i_pass.snp_valid && i_pass.snp.data_pull;
     reread = ctx.stash_read || !i_pass.has_line;
 
@@ -233,6 +231,24 @@ module ehn_stash
           o_dec.then_comp = 1'b1;
         end
 
+        // StashOnce: the line read for it is in, so offer it now
+      end else if (ctx.stash_offer) begin
+        o_dec = '0;
+        o_dec.mem_full = 1'b1;
+        o_dec.dbid_op = RSP_COMP_DBID_RESP;
+        o_dec.ctx = ctx;
+        o_dec.resp_err = RESP_ERR_OK;
+        o_dec.entry = current;
+        o_dec.need_line = 1'b1;
+        o_dec.snp_valid = 1'b1;
+        o_dec.snp_op = stash_op;
+        o_dec.snp_targets = target_bit;
+        o_dec.exp_snoop = 1'b1;
+        o_dec.then_result = 1'b1;
+        o_dec.ctx.stash_offer = 1'b0;
+        o_dec.ctx.stash = 1'b1;
+        o_dec.ctx.stash_read = i_look.slc_hit_any || !i_pass.has_line;
+
         // StashOnce: gather the line as the read would, but offer it to the target first
       end else if (once) begin
         o_dec.comp_now = first;
@@ -247,7 +263,18 @@ module ehn_stash
         if (first) begin
           o_dec.entry = add_holder(view, target_bit, i_tag);
         end
-        if (i_table.then_compdata) begin
+        // Read the line before the offer. The SLC serves a hit on a pull instead, and a read
+        // in a fenced set is left to the pull too, whose CompData then carries the poison.
+        if (i_table.then_compdata && !got_data && !i_look.fenced) begin
+          o_dec.then_compdata = 1'b0;
+          o_dec.then_result = 1'b1;
+          o_dec.need_line = 1'b1;
+          o_dec.mem_rd = i_table.mem_rd;
+          o_dec.exp_mem = i_table.mem_rd;
+          o_dec.ctx.phase = CTX_SNOOP;
+          o_dec.ctx.stash_offer = 1'b1;
+          o_dec.ctx.stash_resp = {1'b0, i_table.resp[1:0]};
+        end else if (i_table.then_compdata) begin
           o_dec.then_compdata = 1'b0;
           o_dec.then_result = 1'b1;
           o_dec.need_line = 1'b1;
@@ -271,11 +298,18 @@ module ehn_stash
           end
         end
 
-        // Write stash: the plain write with the target listed from the request pass
+        // Write stash: the plain write with the target listed from the request pass. The
+        // owner returns its copy, which completes a partial line.
       end else if (target_ok && first) begin
         o_dec.entry = add_holder(i_table.entry, target_bit, i_tag);
+        if (i_pass.opcode == REQ_WRITE_UNIQUE_PTL_STASH && i_table.snp_valid &&
+            (blind || i_look.owner_other)) begin
+          o_dec.snp_ret_valid = 1'b1;
+          o_dec.snp_ret_all = blind;
+          o_dec.snp_ret_rn = current.owner;
+        end
 
-        // Once the data is in, offer the full line. A partial line with no dirty snoop data
+        // Once the data is in, offer the full line. A partial line with no snoop data
         // is completed from memory, or goes home first when the SLC holds the line or its set
         // is fenced, and a pull then reads it back.
       end else if (target_ok) begin
@@ -292,7 +326,7 @@ module ehn_stash
         o_dec.ctx.phase = CTX_SNOOP;
         o_dec.ctx.stash = 1'b1;
         o_dec.ctx.stash_resp = RESP_UD_PD;
-        if (i_pass.opcode == REQ_WRITE_UNIQUE_PTL_STASH && !got_dirty) begin
+        if (i_pass.opcode == REQ_WRITE_UNIQUE_PTL_STASH && !got_data) begin
           if (i_look.slc_hit_any || i_look.fenced) begin
             o_dec.mem_wr = 1'b1;
             o_dec.ctx.stash_read = 1'b1;

@@ -2117,7 +2117,7 @@ module tb_tagpipe;
     expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniquePtlStash dirty data");
     expect_true(mem_q.size() == 0, "WriteUniquePtlStash dirty data: no memory command");
 
-    // StashOnceShared, no holder: Comp at once, the offer, then a pull reads the line
+    // StashOnceShared, no holder: Comp at once and a memory read, then the offer
     set = 475;
     a   = line_at(set, 7);
     place(set, 0, '0);
@@ -2126,31 +2126,50 @@ module tb_tagpipe;
     run(2, p, req_o);
     expect_true(
         req_o.comp_now && req_o.resp == RESP_I && req_o.resp_err == RESP_ERR_OK &&
-                    !req_o.send_dbid && mem_q.size() == 0,
-        "StashOnceShared: Comp I at once");
-    expect_stash_snoop(SNP_STASH_SHARED, req_o, "StashOnceShared");
+            !req_o.send_dbid && snp_q.size() == 0 && mem_q.size() == 1 && !mem_q[0].write &&
+            req_o.then_result && req_o.exp_mem && req_o.has_line,
+        "StashOnceShared: Comp I at once, memory read");
     expect_entry("StashOnceShared request", set, a, SF_SHARED, bit_of(TGT), 0);
-    run_result(p, req_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
-    expect_pull(o, RESP_UC, 1'b1, "StashOnceShared pull");
+    run_result(p, req_o, 1'b0, '0, 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_SHARED, data_o, "StashOnceShared offer");
+    expect_true(mem_q.size() == 0 && !data_o.comp_now, "StashOnceShared offer: nothing else");
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UC, 1'b0, "StashOnceShared pull");
     expect_entry("StashOnceShared pull", set, a, SF_UNIQUE, bit_of(TGT), TGT);
 
-    // Refusal with nothing to keep: the target leaves the SF and the entry retires
-    run_result(p, req_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
-    expect_true(mem_q.size() == 0 && !o.then_result && !o.then_compdata && !o.then_comp,
-                "StashOnceShared refusal: retire");
+    // Refusal under policy none: the target leaves the SF and the entry retires
+    run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
+    expect_true(
+        mem_q.size() == 0 && dcmd_q.size() == 0 && !o.then_result && !o.then_compdata &&
+            !o.then_comp,
+        "StashOnceShared refusal: retire");
     expect_entry("StashOnceShared refusal", set, a, SF_INVALID, '0, 0);
 
-    // Refusal where the group keeps clean data: the line is read and allocated
+    // Refusal where the group keeps clean copy-back data: the line read is allocated
     slc_group(ALLOC_VICTIM, '1);
-    run_result(p, req_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
-    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && o.exp_mem,
-                "StashOnceShared refusal, victim-only: memory read for the SLC");
-    run_result(p, o, 1'b0, '0, 1'b0, RESP_I, o);
+    run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b0), 1'b0, RESP_I, o);
     expect_true(
         dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE && !o.then_result &&
-                    !o.then_compdata && !o.then_comp && mem_q.size() == 0,
+            !o.then_compdata && !o.then_comp && mem_q.size() == 0,
         "StashOnceShared refusal, victim-only: clean line allocated");
     slc_group(ALLOC_ALL, '0);
+
+    // An SLC hit is read on a pull, not before the offer
+    set = 480;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    slc_mem[slc_set_of(a)][4] = slc_line(a, 1'b1, '0);
+    p = stash_req(14, REQ_STASH_ONCE_SHARED, a, TGT);
+    run(2, p, req_o);
+    expect_true(req_o.comp_now && mem_q.size() == 0 && dcmd_q.size() == 0 && snp_q.size() == 0,
+                "StashOnceShared SLC hit: Comp at once, nothing read");
+    run_result(p, req_o, 1'b0, '0, 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_SHARED, data_o, "StashOnceShared SLC hit, offer");
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UC, 1'b0, "StashOnceShared SLC hit, pull");
+    expect_true(dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_READ && o.exp_slc,
+                "StashOnceShared SLC hit, pull: SLC READ");
 
     // StashOnceShared with an owner that passes dirty data: memory takes it before the offer
     set = 476;
@@ -2186,17 +2205,21 @@ module tb_tagpipe;
         SH1) && mem_q.size() == 0,
         "StashOnceUnique: SnpUnique to the other sharer, no memory read yet");
     expect_unchanged(set, a, "StashOnceUnique request");
-    run_result(p, req_o, 1'b1, '0, 1'b0, RESP_I, data_o);
-    expect_stash_snoop(SNP_STASH_UNIQUE, data_o, "StashOnceUnique");
-    expect_true(mem_q.size() == 0, "StashOnceUnique: the line is read only on a pull");
+    run_result(p, req_o, 1'b1, '0, 1'b0, RESP_I, o);
+    expect_true(snp_q.size() == 0 && mem_q.size() == 1 && !mem_q[0].write && o.then_result,
+                "StashOnceUnique: memory read once the sharer has answered");
+    expect_entry("StashOnceUnique result", set, a, SF_UNIQUE, bit_of(TGT), TGT);
+    run_result(p, o, 1'b0, '0, 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_UNIQUE, data_o, "StashOnceUnique offer");
     run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
-    expect_pull(o, RESP_UC, 1'b1, "StashOnceUnique pull");
+    expect_pull(o, RESP_UC, 1'b0, "StashOnceUnique pull");
 
     // A target that holds the line refuses and keeps its listing
     run_result(p, data_o, 1'b1, stash_answer(1'b0, 1'b1), 1'b0, RESP_I, o);
     expect_true(!o.then_result && !o.then_compdata && !o.then_comp && mem_q.size() == 0,
                 "StashOnceUnique refusal by a holder: retire");
     expect_unchanged(set, a, "StashOnceUnique refusal by a holder");
+    expect_true(dcmd_q.size() == 0, "StashOnceUnique refusal by a holder: nothing allocated");
 
     // StashOnceShared naming its own requester: Comp, no snoop
     set = 478;
@@ -2214,8 +2237,8 @@ module tb_tagpipe;
     p.rn = rn_idx_t'(OWN);
     p.src_id = node_id_t'(RNF_BASE + OWN);
     run(2, p, o);
-    expect_true(o.comp_now && mem_q.size() == 0, "StashOnceUnique from the owner: Comp at once");
-    expect_stash_snoop(SNP_STASH_UNIQUE, o, "StashOnceUnique from the owner");
+    expect_true(o.comp_now && snp_q.size() == 0 && mem_q.size() == 1 && o.then_result,
+                "StashOnceUnique from the owner: Comp at once, memory read, no snoop");
     expect_entry("StashOnceUnique from the owner", set, a, SF_SHARED, bit_of(TGT), 0);
 
     // StashOnceShared without a valid target on an SLC miss: memory data kept as clean
