@@ -2241,6 +2241,45 @@ module tb_tagpipe;
                 "StashOnceUnique from the owner: Comp at once, memory read, no snoop");
     expect_entry("StashOnceUnique from the owner", set, a, SF_SHARED, bit_of(TGT), 0);
 
+    // Degraded set: every other RN-F but the target and the requester is snooped first
+    set = 481;
+    a   = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    degraded_set[set] = 1'b1;
+    p = stash_req(15, REQ_STASH_ONCE_SHARED, a, TGT);
+    run(2, p, req_o);
+    expect_true(
+        req_o.comp_now && snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN &&
+            snp_q[0].targets == ~(bit_of(
+        TGT) | bit_of(REQ)) && snp_q[0].ret_all && mem_q.size() == 0,
+        "StashOnceShared in a degraded set: SnpClean to every other RN-F, no memory read");
+    run_result(p, req_o, 1'b1, '0, 1'b0, RESP_I, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && snp_q.size() == 0 && o.then_result,
+                "StashOnceShared in a degraded set: memory read after the gather");
+    p.ctx = o.ctx;
+    run_result(p, o, 1'b0, '0, 1'b0, RESP_I, data_o);
+    expect_stash_snoop(SNP_STASH_SHARED, data_o, "StashOnceShared in a degraded set, offer");
+    degraded_set[set] = 1'b0;
+
+    // WriteUniquePtlStash hitting the SLC: the partial write merges there, and a pull reads it back
+    set = 482;
+    a = line_at(set, 7);
+    place(set, 0, '0);
+    slc_mem[slc_set_of(a)] = '0;
+    slc_mem[slc_set_of(a)][6] = slc_line(a, 1'b0, '0);
+    p = stash_req(16, REQ_WRITE_UNIQUE_PTL_STASH, a, TGT);
+    run(2, p, req_o);
+    run_result(p, req_o, 1'b0, '0, 1'b1, RESP_I, data_o);
+    expect_stash_snoop(SNP_UNIQUE_STASH, data_o, "WriteUniquePtlStash SLC hit");
+    expect_true(
+        mem_q.size() == 0 && dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE && data_o.exp_slc,
+        "WriteUniquePtlStash SLC hit: partial write into the SLC line");
+    run_result(p, data_o, 1'b1, stash_answer(1'b1, 1'b0), 1'b0, RESP_I, o);
+    expect_pull(o, RESP_UD_PD, 1'b0, "WriteUniquePtlStash SLC hit, pull");
+    expect_true(dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_READ,
+                "WriteUniquePtlStash SLC hit, pull: merged line read from the SLC");
+
     // StashOnceShared without a valid target on an SLC miss: memory data kept as clean
     slc_group(ALLOC_VICTIM, '1);
     set = 479;
