@@ -39,6 +39,7 @@ struct StashCase : StepTest {
   std::map<std::pair<int, uint64_t>, ReadSeen> reads;
   std::map<std::pair<int, uint64_t>, uint64_t> done_at;  // last completion by (requester key, line)
   std::map<uint64_t, int> mem_reads_of, mem_writes_of;
+  std::map<std::pair<int, uint64_t>, uint64_t> stash_answer_at;  // last stash answer by (RN-F index, line)
   std::vector<uint64_t> lines;
 
   void configure(Config& cfg) override {
@@ -70,6 +71,12 @@ struct StashCase : StepTest {
         uint64_t line = f.addr >> 3;
         snoops.push_back({env.now, rn->index, (int)f.opcode, f.txn_id, f.ret_to_src != 0, line, rn->busy(line)});
         return false;
+      };
+
+      // Hold every stash answer for a while, so that an early Comp is told apart from one that waits for it
+      rn->snoop_delay = [](const SnpFlit& f) { return is_stash_snoop(f.opcode) ? 40 : -1; };
+      rn->snoop_answered = [this, rn](const SnpFlit& f, const SnpAnswer&, uint64_t at) {
+        if (is_stash_snoop(f.opcode)) stash_answer_at[{rn->index, f.addr >> 3}] = at;
       };
       rn->on_done = [this, &env, rn](const Txn& t) { done_at[{rn->index, t.line}] = env.now; };
     }
@@ -259,19 +266,26 @@ struct StashCase : StepTest {
     });
   }
 
-  // The requester's completion left before the stash snoop
-  void expect_comp_first(int key, uint64_t line, int target, int stash_op) {
-    act("", [this, key, line, target, stash_op](Env&) {
-      const SnoopSeen* s = last_snoop(target, line, stash_op);
+  // The requester's Comp does not wait for the target's answer
+  void expect_comp_first(int key, uint64_t line, int target) {
+    act("", [this, key, line, target](Env&) {
+      auto answer = stash_answer_at.find({target, line});
       auto it = done_at.find({key, line});
-      if (!s || it == done_at.end()) {
-        fail("line %llx: no stash snoop or no completion to compare", (unsigned long long)line);
+      if (answer == stash_answer_at.end() || it == done_at.end()) {
+        fail("line %llx: no stash answer or no completion to compare", (unsigned long long)line);
         return;
       }
-      if (it->second > s->cycle)
-        fail("line %llx: Comp reached the requester in cycle %llu, after the stash snoop in cycle %llu",
-             (unsigned long long)line, (unsigned long long)it->second, (unsigned long long)s->cycle);
+      if (it->second > answer->second)
+        fail("line %llx: Comp reached the requester in cycle %llu, after the target answered in cycle %llu",
+             (unsigned long long)line, (unsigned long long)it->second, (unsigned long long)answer->second);
     });
+  }
+
+  // A departure from the specification that leaves the data intact is reported at the end, so that the
+  // rest of the case still runs
+  void defer(const std::string& text) {
+    note("ERROR (reported at the end): %s", text.c_str());
+    if (deferred_failure.empty()) deferred_failure = text;
   }
 
   void expect_pulls(int target, uint64_t pulls) {
@@ -368,7 +382,7 @@ struct StashWritePtlTest : StashCase {
     expect_snoops(m1, x, 2, SNP_UNIQUE_STASH, SNP_CLEAN_INVALID, {0});
     act("", [this, x](Env&) {
       const SnoopSeen* s = last_snoop(0, x, SNP_CLEAN_INVALID);
-      if (s && !s->ret_to_src) fail("the owner's SnpCleanInvalid has no RetToSrc");
+      if (s && !s->ret_to_src) defer("the owner's SnpCleanInvalid for WriteUniquePtlStash has no RetToSrc");
     });
     expect_state(0, x, LS_I);
     expect_state(2, x, LS_UD);
@@ -407,7 +421,7 @@ struct StashOnceUniqueTest : StashCase {
     auto m1 = mark_now();
     stash(RNI, REQ_STASH_ONCE_UNIQUE, x, 2, PULL);
     expect_snoops(m1, x, 2, SNP_STASH_UNIQUE, SNP_UNIQUE, {0, 1});
-    expect_comp_first(RNI, x, 2, SNP_STASH_UNIQUE);
+    expect_comp_first(RNI, x, 2);
     expect_state(0, x, LS_I);
     expect_state(1, x, LS_I);
     expect_state(2, x, LS_UC);
@@ -420,7 +434,7 @@ struct StashOnceUniqueTest : StashCase {
     expect_snoops(m2, w, 2, SNP_STASH_UNIQUE, SNP_UNIQUE, {0});
     act("", [this, w](Env&) {
       const SnoopSeen* s = last_snoop(0, w, SNP_UNIQUE);
-      if (s && !s->ret_to_src) fail("the owner's SnpUnique has no RetToSrc");
+      if (s && !s->ret_to_src) defer("the owner's SnpUnique for StashOnceUnique has no RetToSrc");
     });
     expect_state(0, w, LS_I);
     expect_state(2, w, LS_UC);
@@ -430,7 +444,7 @@ struct StashOnceUniqueTest : StashCase {
     auto m3 = mark_now();
     stash(3, REQ_STASH_ONCE_UNIQUE, y, 2, REFUSE);
     expect_snoops(m3, y, 2, SNP_STASH_UNIQUE, 0, {});
-    expect_comp_first(3, y, 2, SNP_STASH_UNIQUE);
+    expect_comp_first(3, y, 2);
     expect_state(2, y, LS_I);
     expect_sf(y, 0, SF_INVALID);
     expect_hit(RNI, y);
@@ -458,11 +472,11 @@ struct StashOnceSharedTest : StashCase {
     auto m1 = mark_now();
     stash(RNI, REQ_STASH_ONCE_SHARED, x, 2, PULL);
     expect_snoops(m1, x, 2, SNP_STASH_SHARED, SNP_SHARED, {0});
-    expect_comp_first(RNI, x, 2, SNP_STASH_SHARED);
+    expect_comp_first(RNI, x, 2);
     act("", [this, x](Env& e) {
       e.rnf[0]->snoop_pick = nullptr;
       const SnoopSeen* s = last_snoop(0, x, SNP_SHARED);
-      if (s && !s->ret_to_src) fail("the owner's SnpShared has no RetToSrc");
+      if (s && !s->ret_to_src) defer("the owner's SnpShared for StashOnceShared has no RetToSrc");
     });
     expect_state(0, x, LS_SD);
     expect_state(2, x, LS_SC);
