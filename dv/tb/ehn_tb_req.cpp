@@ -1410,6 +1410,7 @@ void Requester::answer_stash(const SnpFlit& f) {
   if (f.txn_id >= TRK_ENTRIES)
     fail("RN %u: %s TxnID %02x is not a tracker entry", node_id, snp_op_name(f.opcode), f.txn_id);
   if (f.ret_to_src) fail("RN %u: %s txn %02x with RetToSrc set", node_id, snp_op_name(f.opcode), f.txn_id);
+  if (f.do_not_go_to_sd) fail("RN %u: %s txn %02x with DoNotGoToSD set", node_id, snp_op_name(f.opcode), f.txn_id);
   if (f.tgt_id != node_id) fail("RN %u: %s txn %02x for node %u", node_id, snp_op_name(f.opcode), f.txn_id, f.tgt_id);
   if (pulls_.count((int)f.txn_id))
     fail("RN %u: %s txn %02x while a data pull under that TxnID waits for its CompData", node_id,

@@ -60,6 +60,9 @@ struct StashCase : StepTest {
     cfg.credit_return_prob = 1.0;
   }
 
+  // A case that answers a snoop itself returns true
+  virtual bool answer(Env&, Requester&, const SnpFlit&) { return false; }
+
   static Requester& who(Env& e, int key) { return key >= RNI ? *e.rni[key - RNI] : *e.rnf[key]; }
 
   void start(Env& env) override {
@@ -70,7 +73,7 @@ struct StashCase : StepTest {
       rn->snoop_override = [this, &env, rn](const SnpFlit& f) {
         uint64_t line = f.addr >> 3;
         snoops.push_back({env.now, rn->index, (int)f.opcode, f.txn_id, f.ret_to_src != 0, line, rn->busy(line)});
-        return false;
+        return answer(env, *rn, f);
       };
 
       // Hold every stash answer for a while, so that an early Comp is told apart from one that waits for it
@@ -748,6 +751,104 @@ struct StashDeclinedTest : StashCase {
   }
 };
 
+// Stash answers that the specification does not allow are logged and dropped, and the legal answer decides
+struct StashAnswerErrorsTest : StashCase {
+  struct Pending {
+    uint64_t at;
+    Chan ch;
+    Bits flit;
+  };
+  std::deque<Pending> pending;
+  int mode = 0;  // 1: SnpResp with a data pull from a holder, 2: snoop data
+  uint32_t snoop_txn = 0;
+
+  bool answer(Env& env, Requester& r, const SnpFlit& f) override {
+    if (!is_stash_snoop(f.opcode) || !mode) return false;
+    snoop_txn = f.txn_id;
+    uint64_t line = f.addr >> 3;
+    LineState st = r.state_of(line);
+    uint8_t own = st == LS_I ? RESP_I : st == LS_SC ? RESP_SC : st == LS_SD ? RESP_SD : RESP_UC;
+    if (mode == 1) {
+      RspFlit bad;
+      bad.tgt_id = f.src_id;
+      bad.src_id = r.node_id;
+      bad.txn_id = f.txn_id;
+      bad.opcode = RSP_SNP_RESP;
+      bad.resp = own;
+      bad.data_pull = 1;
+      env.send(CH_RSP, bad.pack());
+    } else {
+      for (int beat = 0; beat < 2; beat++) {
+        DatFlit d;
+        d.tgt_id = f.src_id;
+        d.src_id = r.node_id;
+        d.txn_id = f.txn_id;
+        d.opcode = DAT_SNP_RESP_DATA;
+        d.resp = RESP_I;
+        d.data_id = beat;
+        d.be = 0xffffffffu;
+        std::memset(d.data, 0xa5, BEAT_BYTES);
+        env.send(CH_DAT, d.pack());
+      }
+    }
+    RspFlit good;
+    good.tgt_id = f.src_id;
+    good.src_id = r.node_id;
+    good.txn_id = f.txn_id;
+    good.opcode = RSP_SNP_RESP;
+    good.resp = own;
+    pending.push_back({env.now + 40, CH_RSP, good.pack()});
+    return true;
+  }
+
+  bool step(Env& env) override {
+    while (!pending.empty() && pending.front().at <= env.now) {
+      env.send(pending.front().ch, pending.front().flit);
+      pending.pop_front();
+    }
+    return StashCase::step(env);
+  }
+
+  void expect_proto_record(uint32_t mask, std::function<uint32_t(Env&)> info) {
+    act("", [this, mask, info](Env& e) {
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
+      e.apb.push_check(EHN_ERR_INFO(EHN_ERR_SRC_PROTO), mask, info(e));
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID);
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID, 0);
+    });
+    wait_apb();
+  }
+
+  void build(Env&) override {
+    uint64_t x = lines[0], y = lines[1];
+    prologue(0);
+    set_stash_en(0xf);
+
+    act("C holds the line in UC and answers StashOnceShared with a data pull, then without", [this](Env&) {
+      mode = 1;
+    });
+    take_shared(2, x);
+    auto m1 = mark_now();
+    stash(RNI, REQ_STASH_ONCE_SHARED, x, 2, REFUSE);
+    expect_snoops(m1, x, 2, SNP_STASH_SHARED, 0, {});
+    expect_state(2, x, LS_UC);
+    expect_sf(x, 1u << 2, SF_UNIQUE, 2);
+    expect_proto_record(0xff7fff1fu, [this](Env& e) {
+      return 1u << 28 | (uint32_t)RSP_SNP_RESP << 24 | e.rnf[2]->node_id << 16 | snoop_txn << 8 | RESP_UC;
+    });
+
+    act("C answers StashOnceUnique with snoop data, then with SnpResp I", [this](Env&) { mode = 2; });
+    auto m2 = mark_now();
+    stash(RNI, REQ_STASH_ONCE_UNIQUE, y, 2, REFUSE);
+    expect_snoops(m2, y, 2, SNP_STASH_UNIQUE, 0, {});
+    expect_state(2, y, LS_I);
+    expect_proto_record(0xff000000u, [](Env&) { return 2u << 28 | (uint32_t)DAT_SNP_RESP_DATA << 24; });
+    act("", [this](Env&) { mode = 0; });
+    expect_hit(RNI, y);
+    finish();
+  }
+};
+
 // Random traffic with stash requests from every requester, targets valid and not, pulls and refusals
 struct RandomStashTest : StepTest {
   uint64_t cycles = 30000;
@@ -875,6 +976,7 @@ TestRegistration reg_invalid("stash-invalid-target", maker<StashInvalidTargetTes
 TestRegistration reg_holds("stash-target-holds", maker<StashTargetHoldsTest>());
 TestRegistration reg_own("stash-target-own-request", maker<StashTargetOwnRequestTest>());
 TestRegistration reg_declined("stash-declined-with-own-request", maker<StashDeclinedTest>());
+TestRegistration reg_answer_errors("stash-answer-errors", maker<StashAnswerErrorsTest>());
 TestRegistration reg_random("random-stash", maker<RandomStashTest>());
 TestRegistration reg_reset("stash-reset-busy", maker<StashResetTest>());
 
