@@ -338,6 +338,7 @@ class Requester {
   void send_wdata(Txn& t);
   void answer_snoop(const SnpFlit& f);
   void answer_fwd(const SnpFlit& f);
+  void check_stash_snoop(const SnpFlit& f);
   void answer_stash(const SnpFlit& f);
   bool take_pull(const DatFlit& f);
   int random_stash_target(bool* valid_flag);

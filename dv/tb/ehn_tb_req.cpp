@@ -1225,11 +1225,10 @@ void Requester::on_snp(const SnpFlit& f) {
     return;
   }
   if (f.src_id != env_.cfg.slice_nid) fail("RN %u: snoop from node %u", node_id, f.src_id);
+  bool stash_snoop = f.opcode == SNP_UNIQUE_STASH || f.opcode == SNP_STASH_UNIQUE || f.opcode == SNP_STASH_SHARED;
+  if (stash_snoop) check_stash_snoop(f);
   if (snoop_override && snoop_override(f)) return;
-  if (f.opcode == SNP_UNIQUE_STASH || f.opcode == SNP_STASH_UNIQUE || f.opcode == SNP_STASH_SHARED) {
-    if (acks_in_flight.count(f.addr >> 3))
-      fail("RN %u: %s txn %02x for line %llx arrived before this requester's CompAck for the line reached the slice",
-           node_id, snp_op_name(f.opcode), f.txn_id, (unsigned long long)(f.addr >> 3));
+  if (stash_snoop) {
     answer_stash(f);
     return;
   }
@@ -1402,11 +1401,13 @@ void Requester::answer_snoop(const SnpFlit& f) {
   }
 }
 
-// Stash snoop: a target that holds the line or has a request of its own to it refuses, any other may pull
-void Requester::answer_stash(const SnpFlit& f) {
-  uint64_t line = f.addr >> 3;
+// Fields of a stash snoop, and the request it serves
+void Requester::check_stash_snoop(const SnpFlit& f) {
   stash_snoops++;
   env_.counters["stash_snoops"]++;
+  if (acks_in_flight.count(f.addr >> 3))
+    fail("RN %u: %s txn %02x for line %llx arrived before this requester's CompAck for the line reached the slice",
+         node_id, snp_op_name(f.opcode), f.txn_id, (unsigned long long)(f.addr >> 3));
   if (f.txn_id >= TRK_ENTRIES)
     fail("RN %u: %s TxnID %02x is not a tracker entry", node_id, snp_op_name(f.opcode), f.txn_id);
   if (f.ret_to_src) fail("RN %u: %s txn %02x with RetToSrc set", node_id, snp_op_name(f.opcode), f.txn_id);
@@ -1416,7 +1417,11 @@ void Requester::answer_stash(const SnpFlit& f) {
     fail("RN %u: %s txn %02x while a data pull under that TxnID waits for its CompData", node_id,
          snp_op_name(f.opcode), f.txn_id);
   env_.refm->stash_snoop(index, f);
+}
 
+// Stash snoop: a target that holds the line or has a request of its own to it refuses, any other may pull
+void Requester::answer_stash(const SnpFlit& f) {
+  uint64_t line = f.addr >> 3;
   LineState st = state_of(line);
   bool must_refuse = st != LS_I || busy(line);
   int choice = stash_choice ? stash_choice(f) : -1;
