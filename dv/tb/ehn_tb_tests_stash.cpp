@@ -854,6 +854,7 @@ struct RandomStashTest : StepTest {
   uint64_t cycles = 30000;
   int rnf_count = NUM_RNF;
   int rni_count = 4;
+  bool hot = false;
   uint32_t stash_mask = 0;
 
   void configure(Config& cfg) override {
@@ -870,7 +871,14 @@ struct RandomStashTest : StepTest {
     cfg.issue_prob = 0.1;
     cfg.stash_accept_prob = 0.5;
     cfg.stash_invalid_prob = 0.25;
-    mixed_footprint(cfg);
+    if (hot) {
+      for (int k = 0; k < 4; k++) cfg.footprint.push_back(region_line(cfg, 23 + (uint64_t)k * cfg.sf_sets));
+      for (int i = 0; i < 4; i++) cfg.footprint.push_back(region_line(cfg, 900 + 7 * i));
+      cfg.snoop_delay_max = 20;
+      cfg.comp_ack_delay_max = 20;
+    } else {
+      mixed_footprint(cfg);
+    }
 
     // Every fourth RN-F refuses to be a target through STASH_EN
     Rng pick(cfg.seed ^ 0x57a5u);
@@ -917,6 +925,14 @@ struct RandomStashTest : StepTest {
         fail("random stash traffic did not see pulls, refusals and targets that are not valid");
     });
     epilogue();
+  }
+};
+
+// Few lines and slow answers, so that stash flows meet copy-backs, upgrades and other stashes on one line
+struct RandomStashHotTest : RandomStashTest {
+  RandomStashHotTest() {
+    hot = true;
+    cycles = 20000;
   }
 };
 
@@ -978,6 +994,7 @@ TestRegistration reg_own("stash-target-own-request", maker<StashTargetOwnRequest
 TestRegistration reg_declined("stash-declined-with-own-request", maker<StashDeclinedTest>());
 TestRegistration reg_answer_errors("stash-answer-errors", maker<StashAnswerErrorsTest>());
 TestRegistration reg_random("random-stash", maker<RandomStashTest>());
+TestRegistration reg_random_hot("random-stash-hot", maker<RandomStashHotTest>());
 TestRegistration reg_reset("stash-reset-busy", maker<StashResetTest>());
 
 }  // namespace

@@ -119,7 +119,8 @@ TOP_SEED_reset-busy := 116
 
 # Stash requests
 TOP_TESTS += stash-write-full stash-write-ptl stash-once-unique stash-once-shared stash-declined-dirty-third \
-  stash-invalid-target stash-target-holds stash-target-own-request stash-reset-busy random-stash stash-answer-errors
+  stash-invalid-target stash-target-holds stash-target-own-request stash-reset-busy random-stash stash-answer-errors \
+  random-stash-hot
 TOP_SEED_stash-write-full := 131
 TOP_SEED_stash-write-ptl := 132
 TOP_SEED_stash-once-unique := 133
@@ -138,6 +139,7 @@ TOP_SEED_atomic-fenced-miss := 133
 TOP_TESTS += register-map
 TOP_SEED_register-map := 134
 TOP_SEED_stash-answer-errors := 141
+TOP_SEED_random-stash-hot := 142
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
