@@ -500,9 +500,11 @@ class RefModel {
     uint64_t line;
     uint32_t target;
     uint64_t issued;
+    int dbid;  // stash writes: the DBID of CompDBIDResp, which the stash snoop carries as its TxnID
   };
   bool stash_target_valid(uint32_t src, uint32_t stash_nid, bool stash_valid) const;
   void stash_request(uint32_t src, int txn, int op, uint64_t line, uint32_t stash_nid, bool stash_valid);
+  void stash_dbid(uint32_t src, int txn, int dbid);
   // A stash snoop reached RN-F rn; returns the request it serves, or nullptr after a failure
   const StashReq* stash_snoop(int rn, const SnpFlit& f);
   // A pulled line arrived at its target

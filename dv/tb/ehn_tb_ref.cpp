@@ -182,7 +182,15 @@ void RefModel::stash_request(uint32_t src, int txn, int op, uint64_t line, uint3
   stash_requests++;
   if (!stash_target_valid(src, stash_nid, stash_valid)) return;
   stash_valid_requests++;
-  stash_waiting.push_back({src, txn, op, line, stash_nid, env_.now});
+  stash_waiting.push_back({src, txn, op, line, stash_nid, env_.now, -1});
+}
+
+void RefModel::stash_dbid(uint32_t src, int txn, int dbid) {
+  for (auto& s : stash_waiting)
+    if (s.src == src && s.txn == txn && s.dbid < 0) {
+      s.dbid = dbid;
+      return;
+    }
 }
 
 static int stash_snoop_of(int op) {
@@ -194,8 +202,11 @@ const RefModel::StashReq* RefModel::stash_snoop(int rn, const SnpFlit& f) {
   stash_snoops++;
   uint64_t line = f.addr >> 3;
   uint32_t nid = env_.rnf[rn]->node_id;
+  // A stash write is found by its DBID, because several may name one target for one line
   auto it = stash_waiting.begin();
-  while (it != stash_waiting.end() && !(it->line == line && it->target == nid && stash_snoop_of(it->op) == (int)f.opcode))
+  while (it != stash_waiting.end() &&
+         !(it->line == line && it->target == nid && stash_snoop_of(it->op) == (int)f.opcode &&
+           (!is_stash_write(it->op) || it->dbid == (int)f.txn_id)))
     ++it;
   if (it == stash_waiting.end()) {
     fail("RN-F %d got %s txn %02x for line %llx, but no stash request with a valid target asks for it", rn,

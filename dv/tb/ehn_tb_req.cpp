@@ -977,6 +977,7 @@ void Requester::take_rsp(const RspFlit& f) {
     t.data_txn = (int)f.dbid;
     t.data_send_at = env_.now + rng_.below(env_.cfg.wdata_delay_max + 1);
     if (wdata_delay && wdata_delay(t) >= 0) t.data_send_at = env_.now + wdata_delay(t);
+    if (is_stash_write(t.op) && !t.expect_error) env_.refm->stash_dbid(node_id, t.id, (int)f.dbid);
     if (is_write_unique(t.op) && !t.expect_error) {
       env_.refm->close_overlays(t.line);
       if (excl_store) {
