@@ -141,14 +141,14 @@ struct UniqueGrantTest : DirectTest {
   }
 };
 
-// Credits owed across a drain: no PCrdGrant while DRAIN_REQ is set, the first one no earlier than the fourth
-// cycle after the access phase of the write that clears it, and every owed credit granted afterwards
-struct GrantAfterDrainTest : StepTest {
+// The tracker held full by reads that memory holds back, and 16 more requests retried and owed credits
+struct CreditsOwedTest : StepTest {
   static constexpr int REQUESTS = 80;
+  static constexpr int OWED = REQUESTS - TRK_ENTRIES;
   bool gate_open = false, armed = false;
-  uint64_t retries_before = 0, grants_before = 0;
+  uint64_t retries_before = 0, grants_before = 0, completed_before = 0;
   uint64_t release_cycle = 0, first_grant = 0;
-  uint64_t completed_before = 0;
+  uint32_t status = 0;
 
   void configure(Config& cfg) override {
     idle_link(cfg);
@@ -158,7 +158,8 @@ struct GrantAfterDrainTest : StepTest {
     cfg.allow_irq = true;
   }
 
-  void build(Env& env) override {
+  // Fill the tracker, set DRAIN_REQ, then release memory and wait until every entry has retired
+  void fill_and_drain(Env& env) {
     env.mem->read_gate = [this](uint64_t, uint32_t) { return gate_open; };
     for (auto& r : env.rnf) {
       r->rsp_hold = [this, &env](const RspFlit& f) {
@@ -178,55 +179,90 @@ struct GrantAfterDrainTest : StepTest {
       uint64_t retried = e.retry_acks - retries_before;
       note("%llu of %d requests retried, %llu PCrdGrants so far", (unsigned long long)retried, REQUESTS,
            (unsigned long long)e.grants_total);
-      if (retried != (uint64_t)(REQUESTS - TRK_ENTRIES))
-        fail("%llu requests retried, expected %d with the tracker full", (unsigned long long)retried,
-             REQUESTS - TRK_ENTRIES);
+      if (retried != (uint64_t)OWED)
+        fail("%llu requests retried, expected %d with the tracker full", (unsigned long long)retried, OWED);
       if (e.grants_total) fail("%llu PCrdGrants while the tracker was full", (unsigned long long)e.grants_total);
       grants_before = e.grants_total;
       armed = true;
       e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ);
     });
     wait_apb();
-    act("drain requested, memory released", [this](Env& e) {
-      gate_open = true;
-      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
-    });
-    wait_apb();
-    wait_cycles(200);
-    act("drained; DRAIN_REQ cleared", [this](Env& e) {
+    act("drain requested, memory released", [this](Env&) { gate_open = true; });
+    wait_for("the reads in the tracker", [this](Env& e) { return completed(e) - completed_before == TRK_ENTRIES; });
+    wait_cycles(300);
+    act("", [this](Env&) {
       if (first_grant) fail("PCrdGrant at cycle %llu while DRAIN_REQ was set", (unsigned long long)first_grant);
-      uint64_t done = completed(e) - completed_before;
-      if (done != (uint64_t)TRK_ENTRIES)
-        fail("%llu reads completed during the drain, expected the %d in the tracker", (unsigned long long)done,
-             TRK_ENTRIES);
-      e.apb.push_write(EHN_CTRL, 0);
     });
+  }
 
-    // The write completes in the cycle whose step first sees the APB idle
+  // Clear DRAIN_REQ and record the cycle of the write's access phase, which is the cycle whose step first sees
+  // the APB idle again
+  void release() {
+    act("DRAIN_REQ cleared", [](Env& e) { e.apb.push_write(EHN_CTRL, 0); });
     then("", [this](Env& e) {
       if (!e.apb.idle()) return false;
       release_cycle = e.now;
       return true;
     });
-    wait_for("every owed credit", [this](Env& e) {
-      return e.grants_total - grants_before == (uint64_t)(REQUESTS - TRK_ENTRIES);
-    }, 20000);
+    wait_for("every owed credit", [this](Env& e) { return e.grants_total - grants_before == (uint64_t)OWED; }, 20000);
     wait_quiet();
     act("", [this](Env& e) {
-      uint64_t grants = e.grants_total - grants_before;
+      uint64_t done = completed(e) - completed_before;
+      note("%llu PCrdGrants after the drain for %d retried requests",
+           (unsigned long long)(e.grants_total - grants_before), OWED);
+      if (done != (uint64_t)REQUESTS) fail("%llu of %d reads completed", (unsigned long long)done, REQUESTS);
+    });
+  }
+};
+
+// No PCrdGrant while DRAIN_REQ is set, the first one no earlier than the fourth cycle after the access phase of
+// the write that clears it, and every owed credit granted afterwards
+struct GrantAfterDrainTest : CreditsOwedTest {
+  void build(Env& env) override {
+    fill_and_drain(env);
+    release();
+    act("", [this](Env&) {
       note("APB access phase at cycle %llu, first PCrdGrant at cycle %llu: %lld cycles after, at least 4 required",
            (unsigned long long)release_cycle, (unsigned long long)first_grant,
            (long long)first_grant - (long long)release_cycle);
-      note("%llu PCrdGrants after the drain for %d retried requests", (unsigned long long)grants,
-           REQUESTS - TRK_ENTRIES);
       if (!first_grant) fail("no PCrdGrant after the drain");
       if (first_grant && first_grant < release_cycle + 4)
         fail("first PCrdGrant %llu cycles after the write that cleared DRAIN_REQ, expected at least 4",
              (unsigned long long)(first_grant - release_cycle));
-      uint64_t done = completed(e) - completed_before;
-      if (done != (uint64_t)REQUESTS)
-        fail("%llu of %d reads completed", (unsigned long long)done, REQUESTS);
     });
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    epilogue();
+  }
+};
+
+// While credits are owed ingress is not idle and the drain does not complete. Once they are granted and used,
+// it does.
+struct DrainCreditsOwedTest : CreditsOwedTest {
+  void build(Env& env) override {
+    fill_and_drain(env);
+    act("status with credits owed", [this](Env& e) { e.apb.push_read(EHN_STATUS, &status); });
+    wait_apb();
+    act("", [this](Env&) {
+      bool ingress_idle = status >> EHN_STATUS_IDLE_SHIFT & EHN_IDLE_INGRESS;
+      note("STATUS %08x with %d credits owed", status, OWED);
+      if (status & EHN_STATUS_DRAINED) {
+        note("ERROR (reported at the end): drained with %d P-credits owed", OWED);
+        if (deferred_failure.empty()) deferred_failure = "STATUS.DRAINED set while P-credits were owed";
+      }
+      if (ingress_idle) {
+        note("ERROR (reported at the end): ingress idle flag set with %d P-credits owed", OWED);
+        if (deferred_failure.empty()) deferred_failure = "ingress reported idle while P-credits were owed";
+      }
+    });
+    release();
+    act("drain with no credit owed", [](Env& e) {
+      uint32_t idle = EHN_IDLE_INGRESS << EHN_STATUS_IDLE_SHIFT;
+      program_drain(e, true);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_DRAINED | idle, EHN_STATUS_DRAINED | idle);
+      program_drain(e, false);
+    });
+    wait_apb();
     act("", [](Env& e) { check_error_records(e, 0); });
     wait_apb();
     epilogue();
@@ -430,7 +466,8 @@ struct RegisterMapTest : StepTest {
     value[EHN_WDOG_LIMIT] = c.wdog_limit & EHN_WDOG_LIMIT_MASK;
     value[EHN_REGION_BASE_LO(0)] = (uint32_t)c.region_base & EHN_REGION_BASE_LO_MASK;
     value[EHN_REGION_BASE_HI(0)] = (uint32_t)(c.region_base >> 32) & EHN_REGION_BASE_HI_MASK;
-    value[EHN_REGION_CTRL(0)] = (uint32_t)c.region_log2 | c.mem_nid << EHN_REGION_CTRL_NID_SHIFT | EHN_REGION_CTRL_VALID;
+    value[EHN_REGION_CTRL(0)] =
+        (uint32_t)c.region_log2 | c.mem_nid << EHN_REGION_CTRL_NID_SHIFT | EHN_REGION_CTRL_VALID;
     prologue(0);
 
     // Read unused addresses as zero, and ignore writes to them without an error
@@ -564,6 +601,7 @@ struct RegisterMapTest : StepTest {
 
 TestRegistration reg_unique_grant("unique-grant-clears-monitor", maker<UniqueGrantTest>());
 TestRegistration reg_grant_after_drain("pcrdgrant-after-drain", maker<GrantAfterDrainTest>());
+TestRegistration reg_drain_credits_owed("drain-credits-owed", maker<DrainCreditsOwedTest>());
 TestRegistration reg_atomic_fenced("atomic-fenced-miss", maker<AtomicFencedTest>());
 TestRegistration reg_register_map("register-map", maker<RegisterMapTest>());
 

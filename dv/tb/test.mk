@@ -136,10 +136,11 @@ TOP_TESTS += unique-grant-clears-monitor pcrdgrant-after-drain atomic-fenced-mis
 TOP_SEED_unique-grant-clears-monitor := 131
 TOP_SEED_pcrdgrant-after-drain := 132
 TOP_SEED_atomic-fenced-miss := 133
-TOP_TESTS += register-map
+TOP_TESTS += register-map drain-credits-owed
 TOP_SEED_register-map := 134
 TOP_SEED_stash-answer-errors := 141
 TOP_SEED_random-stash-hot := 142
+TOP_SEED_drain-credits-owed := 135
 
 # Recovery target: bit flips in every array under mixed traffic
 TOP_TESTS += recovery
