@@ -14,8 +14,13 @@ const
   EXCL_ON: true;
   STASH_WRITE_ON: true;
   STASH_ONCE_ON: true;
-  -- ReadOnce and WriteCleanFull, which the runs other than flows leave out to stay within the limit
-  ALL_COMMON: true;
+
+  -- Common requests that the shorter runs leave out. ONCE_CLEAN_ON switches ReadOnce and WriteCleanFull,
+  -- and SHARED_VICTIM_ON lets more than one cache hold line 1 at a time.
+  ONCE_CLEAN_ON: true;
+  MAKE_UNIQUE_ON: true;
+  WRITE_UNIQUE_ON: true;
+  SHARED_VICTIM_ON: true;
 
 type
   Node: scalarset(NODE_COUNT);
@@ -143,7 +148,6 @@ type
     ackWait: boolean;
     dataWait: boolean;
     listed: boolean;
-    targetHeld: boolean;
     targetState: CacheState;
     pulled: boolean;
     receiptWait: boolean;
@@ -544,6 +548,14 @@ begin
     x := SfWay(l);
   end;
 
+  -- a stash requester holds I, so a listing of it is stale and it is never snooped
+  if IsStash(op) then
+    sf[x].present[r] := false;
+    if !isundefined(sf[x].owner) & sf[x].owner = r then
+      undefine sf[x].owner;
+    end;
+  end;
+
   if op = ReadShared then
     if tracker[e].excl then
       SetSlot(r, l, false);
@@ -687,7 +699,6 @@ begin
   elsif op = StashOnceShared then
     t := tracker[e].target;
     PostResponse(Comp, r, l, e, CI);
-    tracker[e].targetHeld := sf[x].present[t];
     sf[x].present[t] := true;
     -- gather the line from an owner other than the target
     if !isundefined(sf[x].owner) & sf[x].owner != t then
@@ -718,7 +729,6 @@ begin
     t := tracker[e].target;
     ClearSlots(l, t, false);
     PostResponse(Comp, r, l, e, CI);
-    tracker[e].targetHeld := sf[x].present[t];
     sf[x].present[t] := true;
     -- every other holder gives up the line, and an owner returns its data
     for k: Node do
@@ -933,19 +943,28 @@ begin
       else
         d := memory[l];
       end;
-      if OthersPresent(l, t, t) then
+      if tracker[e].haveData & tracker[e].dirty then
+        if OthersPresent(l, t, t) then
+          error "dirty data passed while other holders are listed";
+        end;
+        sf[x].owner := t;
+        GrantUnique(l, t);
+        PostCompData(t, l, e, CUD, true, d, true);
+      elsif OthersPresent(l, t, t) then
         PostCompData(t, l, e, CSC, false, d, true);
       else
         sf[x].owner := t;
+        GrantUnique(l, t);
         PostCompData(t, l, e, CUC, false, d, true);
       end;
     end;
   else
-    -- refused: the line goes to memory (the SLC is bypassed)
-    if IsStashWrite(tracker[e].op) then
+    -- refused: dirty data goes to memory, as to an SLC group whose policy is none
+    if tracker[e].haveData & tracker[e].dirty then
       WriteMemory(l, tracker[e].data);
-      DropHolder(l, t);
-    elsif !tracker[e].targetHeld & tracker[e].targetState = CI then
+    end;
+    -- list the target by its answer
+    if tracker[e].targetState = CI then
       DropHolder(l, t);
     end;
   end;
@@ -1003,7 +1022,6 @@ begin
       tracker[e].ackWait := false;
       tracker[e].dataWait := false;
       tracker[e].listed := false;
-      tracker[e].targetHeld := false;
       tracker[e].pulled := false;
       tracker[e].receiptWait := false;
       tracker[e].excl := requester[n].excl;
@@ -1035,6 +1053,9 @@ begin
     if a.kind != SnpResp then
       error "stash target answered with data";
     end;
+    if a.pull & a.state != CI then
+      error "data pull from a target that holds the line";
+    end;
     tracker[e].pulled := a.pull;
     tracker[e].targetState := a.state;
 
@@ -1057,7 +1078,8 @@ begin
       tracker[e].haveData := true;
       tracker[e].data := a.data;
       tracker[e].dirty := a.pd;
-      if (op = StashOnceShared | op = StashOnceUnique) & a.pd then
+      -- StashOnceShared keeps passed dirty data for the target, as ReadShared does
+      if op = StashOnceUnique & a.pd then
         WriteMemory(l, a.data);
         tracker[e].dirty := false;
       end;
@@ -1537,7 +1559,10 @@ end;
 ruleset n: Node; l: Line; op: Opcode; x: boolean do
   rule "issue request"
     !IsStash(op) & LineTakes(l, op) & requester[n].phase = RIdle & !cache[n][l].pulled &
-    Legal(op, cache[n][l].state) & MayIssue() & (ALL_COMMON | !(op = ReadOnce | op = WriteCleanFull)) &
+    Legal(op, cache[n][l].state) & MayIssue() &
+    (ONCE_CLEAN_ON | !(op = ReadOnce | op = WriteCleanFull)) &
+    (MAKE_UNIQUE_ON | op != MakeUnique) & (WRITE_UNIQUE_ON | op != WriteUniqueFull) &
+    (SHARED_VICTIM_ON | l = 0 | forall k: Node do cache[k][l].state = CI end) &
     (x -> (EXCL_ON & l = 0 & (op = ReadShared | op = CleanUnique)))
   ==>
   begin
@@ -1879,6 +1904,11 @@ cover "refused stash while a third cache holds the line dirty"
       n != tracker[e].target & (cache[n][tracker[e].line].state = CUD | cache[n][tracker[e].line].state = CSD)
     end
   end;
+
+cover "StashOnceShared target pulls the owner's dirty data"
+  !STASH_ONCE_ON | exists n: Node do exists l: Line do
+    !isundefined(stashData[n][l].entry) & stashData[n][l].pd
+  end end;
 
 cover "StashOnceUnique data pull"
   !STASH_ONCE_ON | exists e: Entry do tracker[e].phase = TActive & tracker[e].op = StashOnceUnique & tracker[e].pulled end;

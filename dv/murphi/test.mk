@@ -5,12 +5,12 @@ MURPHI_BUILD := build/murphi
 MURPHI_LIMIT := 300
 
 # The protocol model runs once per set of flows, each switched by a constant at its top:
-# DCT_ON DMT_ON EXCL_ON STASH_WRITE_ON STASH_ONCE_ON ALL_COMMON
+# DCT_ON DMT_ON EXCL_ON STASH_WRITE_ON STASH_ONCE_ON ONCE_CLEAN_ON MAKE_UNIQUE_ON WRITE_UNIQUE_ON SHARED_VICTIM_ON
 MURPHI_PROTOCOL_RUNS := flows exclusive stash-write stash-once
-MURPHI_FLOWS_flows := true true false false false true
-MURPHI_FLOWS_exclusive := false false true false false false
-MURPHI_FLOWS_stash-write := false false false true false false
-MURPHI_FLOWS_stash-once := false false false false true false
+MURPHI_FLOWS_flows := true true false false false true true true true
+MURPHI_FLOWS_exclusive := false false true false false false false true false
+MURPHI_FLOWS_stash-write := false false false true false false true false false
+MURPHI_FLOWS_stash-once := false false false false true false true false false
 MURPHI_TARGETS := $(MURPHI_PROTOCOL_RUNS:%=model-ehn_protocol-%) model-ehn_pipe
 
 .PHONY: model $(MURPHI_TARGETS)
@@ -45,7 +45,9 @@ $(MURPHI_PROTOCOL_RUNS:%=model-ehn_protocol-%): model-ehn_protocol-%: $(MURPHI_D
 	@set -- $(MURPHI_FLOWS_$*); \
 	sed -e "s/^  DCT_ON: .*/  DCT_ON: $$1;/" -e "s/^  DMT_ON: .*/  DMT_ON: $$2;/" \
 	  -e "s/^  EXCL_ON: .*/  EXCL_ON: $$3;/" -e "s/^  STASH_WRITE_ON: .*/  STASH_WRITE_ON: $$4;/" \
-	  -e "s/^  STASH_ONCE_ON: .*/  STASH_ONCE_ON: $$5;/" -e "s/^  ALL_COMMON: .*/  ALL_COMMON: $$6;/" \
+	  -e "s/^  STASH_ONCE_ON: .*/  STASH_ONCE_ON: $$5;/" -e "s/^  ONCE_CLEAN_ON: .*/  ONCE_CLEAN_ON: $$6;/" \
+	  -e "s/^  MAKE_UNIQUE_ON: .*/  MAKE_UNIQUE_ON: $$7;/" -e "s/^  WRITE_UNIQUE_ON: .*/  WRITE_UNIQUE_ON: $$8;/" \
+	  -e "s/^  SHARED_VICTIM_ON: .*/  SHARED_VICTIM_ON: $$9;/" \
 	  $< > $(MURPHI_BUILD)/ehn_protocol_$*.m
 	$(call murphi_check,ehn_protocol_$*)
 
