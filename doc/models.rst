@@ -30,19 +30,32 @@ stash-once      StashOnceShared and StashOnceUnique
 
 The common set is ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBackFull,
 WriteCleanFull, ReadOnce and WriteUniqueFull, with RetryAck, P-credits and snoop-filter victims.
-The runs other than flows leave out ReadOnce and WriteCleanFull (constant ``ALL_COMMON``), which the
-flows run covers. With them, the exclusive and stash-write runs reached 2,369,508 and 2,369,026
-states in 486 and 532 seconds of processor time, past the limit.
+The flows run takes all of it. The other runs leave part of it out, by the constants
+``ONCE_CLEAN_ON``, ``MAKE_UNIQUE_ON``, ``WRITE_UNIQUE_ON`` and ``SHARED_VICTIM_ON``:
 
-The message model runs below used the generate and compile commands of ``make model``, started by
-hand so that their processor time could be measured. Their times are the checker's processor time
-on one core, measured with ``time`` on a shared machine under heavy load (a load average between
-10 and 30 on 8 cores). The
-wall-clock time there was two to four times longer, so the 300-second wall-clock limit of
-``make model`` was exceeded on that machine. The exclusive, stash-write and stash-once runs also
-take more than 300 seconds of processor time there, so they must be cut down further before
-``make model`` passes. The pipe model was not run again after these changes, and its row is from
-an earlier run. The constants at the top of each model set its size.
+=============== ========================================================================
+Run             Left out of the common set
+=============== ========================================================================
+exclusive       ReadOnce, WriteCleanFull and MakeUnique, and a second holder of line 1
+stash-write     ReadOnce, WriteCleanFull and WriteUniqueFull, and a second holder of line 1
+stash-once      ReadOnce, WriteCleanFull and WriteUniqueFull, and a second holder of line 1
+=============== ========================================================================
+
+An earlier version of the model, with only ReadOnce and WriteCleanFull left out, reached
+1,899,722, 2,016,634 and 1,537,281 states in the exclusive, stash-write and stash-once runs, in
+361, 428 and 308 seconds of processor time, past the limit. Most of the cut comes from line 1. A ReadShared of line 1 is then issued only while
+no cache holds it, so line 1 is held by one cache at most (UC, or UD after a silent write). It
+still forces victims of line 0 and is itself a victim, clean or dirty. MakeUnique is left out of
+the exclusive run because the monitor sees it as a CleanUnique that is not exclusive, while
+WriteUniqueFull stays as the store that empties the slots without a grant. The stash runs leave
+out WriteUniqueFull, whose flow WriteUniqueFullStash follows up to the stash snoop. Every cover of
+each run is still reached.
+
+The runs below were made with ``make model``, one at a time, on a shared machine of 8 cores whose
+load average stayed between 17 and 27 while they ran. Their times are wall-clock times, which is
+what the limit measures. The pipe model was run by hand with the generate and compile commands of
+``make model`` and without the limit, so that its processor time (201 s) could be measured too.
+The constants at the top of each model set its size.
 
 .. list-table:: Results of the model checks (one core)
    :header-rows: 1
@@ -55,27 +68,27 @@ an earlier run. The constants at the top of each model set its size.
    * - ehn_protocol, flows
      - 3 RN-F, 2 lines, SF of 1 way, 1 victim entry, 1 tracker entry, one request outstanding
      - 762,826
-     - 163 s
+     - 162 s
      - no error, every cover reached
    * - ehn_protocol, exclusive
-     - the same, without ReadOnce and WriteCleanFull
-     - 1,899,722
-     - 361 s
-     - no error, every cover reached, past the limit
+     - the same, with the common set cut as above
+     - 498,533
+     - 141 s
+     - no error, every cover reached
    * - ehn_protocol, stash-write
-     - the same, without ReadOnce and WriteCleanFull
-     - 2,016,634
-     - 428 s
-     - no error, every cover reached, past the limit
+     - the same, with the common set cut as above
+     - 300,992
+     - 69 s
+     - no error, every cover reached
    * - ehn_protocol, stash-once
-     - the same, without ReadOnce and WriteCleanFull
-     - 1,537,281
-     - 308 s
-     - no error, every cover reached, past the limit
+     - the same, with the common set cut as above
+     - 203,526
+     - 43 s
+     - no error, every cover reached
    * - ehn_pipe
      - S1 to S6, 2 sets of 2 ways, 1 bank, 3 tracker entries, 1 victim entry, 2 buffer lines
      - 3,355,742
-     - 176 s
+     - 218 s
      - no error, every cover reached
 
 Message model
@@ -109,6 +122,9 @@ exclusive store that passes without that bit is an error. WriteUniquePtlStash me
 data into the owner's dirty data when the owner returns it (SnpCleanInvalid with RetToSrc), and
 otherwise into memory. StashOnceUnique invalidates every holder but the target (SnpUnique, with
 RetToSrc for the owner, dirty data written to memory) before the target gets SnpStashUnique.
+StashOnceShared keeps dirty data that the owner passes on SnpShared for the target. A stash
+requester always holds I, and a refused stash leaves its data where an SLC group whose policy is
+none would (dirty data in memory, clean data dropped).
 
 Each message class has one place per node, or per node and line, which is all that the protocol
 ever needs in flight. The places are delivered in any order, so no channel is ordered. Posting
@@ -139,11 +155,11 @@ reserves an entry.
 
 Covers show that the run reaches a retried request, a PCrdGrant that arrives before its RetryAck,
 a back-invalidation of a dirty holder, a copy-back crossed by a snoop that took the line, a snoop
-crossing its holder's CleanUnique, DCT forwarding, a stash data pull, a refused
-StashOnceShared while a third cache holds the line dirty, a StashOnceUnique data pull, a
-WriteUniquePtlStash merged into dirty snoop data, the CompAck of a direct read arriving before its
-ReadReceipt, and an exclusive store that passes and one that fails. A cover of a flow that a run
-switches off is met at once in that run.
+crossing its holder's CleanUnique, DCT forwarding, a stash data pull, a refused StashOnceShared
+while a third cache holds the line dirty, a StashOnceShared target that pulls the owner's dirty
+data, a StashOnceUnique data pull, a WriteUniquePtlStash merged into dirty snoop data, the
+CompAck of a direct read arriving before its ReadReceipt, and an exclusive store that passes and
+one that fails. A cover of a flow that a run switches off is met at once in that run.
 
 What the message model leaves out
 ---------------------------------
@@ -152,8 +168,8 @@ The configuration that ``make model`` runs is cut down to finish within the limi
 requests outstanding at once the state space passed 15 million states without finishing, so the
 run lets one requester have a request outstanding at a time. With every flow switched on at once
 the run did not finish within the limit either, so each run leaves out the flows of the other
-three (see the first table above), and the runs other than flows also leave out ReadOnce and
-WriteCleanFull. The constants ``ACTIVE_LIMIT`` and
+three (see the first table above), and the runs other than flows also leave out part of the
+common set (see the second table). The constants ``ACTIVE_LIMIT`` and
 ``TRACKER_COUNT`` at the top of the model set these sizes if you want a longer run. Tracker entries
 still outlive their requester (CompAck, copy-back data and snoop answers are still to come), so
 RetryAck, P-credit grants and requests that sleep behind a victim entry do occur. The run also
@@ -167,15 +183,25 @@ leaves out:
 - ReadUnique and MakeUnique from SC (an SC holder upgrades with CleanUnique)
 - silent drops of SC lines (UC lines are still dropped silently, so the filter does
   over-approximate)
-- a clean UC owner that gives up its copy on SnpShared or SnpSharedFwd (it keeps SC, while a UD
-  owner may still keep SD or pass dirty and invalidate)
+- a clean UC owner that gives up its copy on SnpClean, SnpShared or SnpSharedFwd (it keeps SC,
+  while a dirty owner keeps SD or, where the snoop allows it, passes its data and invalidates)
 - the liveness property (see above)
 - exclusive requests other than ReadShared and CleanUnique (ReadClean, ReadNotSharedDirty,
   ReadNoSnp, WriteNoSnpFull and WriteNoSnpPtl), exclusives to the second line, and a second
   logical processor per requester
 - DMT for a memory read that follows a snoop which returned no data (DMT is chosen only at the
   request pass)
-- the SLC fallback of a refused stash (a refused stash write goes to memory)
+- the SLC fallback of a refused stash, which the model treats as a group whose policy is none
+- stash targets that are not valid, stash requests from I/O requesters or from a requester that
+  holds the line, and the requester's CompAck of WriteUniqueFullStash and WriteUniquePtlStash
+  (the target's CompAck is in the model)
+- monitor slots and stash grants in one run, because no run switches on both the exclusive and
+  the stash flows
+- a fourth cache. A StashOnceShared sends SnpShared to the owner, as the specification says,
+  even when the line is owned-shared. The SD owner may then pass its dirty data while a sharer
+  keeps SC, but a target that could pull that data would be a fourth cache, because the
+  requester and the target must both hold I. With three caches the target is the sharer or the
+  owner, which declines the pull.
 - the SLC, error paths, degraded sets, QoS classes and their floors, atomics, DWT, ReadClean,
   ReadNotSharedDirty, CleanShared, CleanInvalid, MakeInvalid, partial writes other than
   WriteUniquePtlStash, WriteEvictFull and RN-I requesters.
@@ -244,9 +270,11 @@ specification must carry them.
 #. CompData for ReadUnique leaves only after every snoop answer has been gathered. The memory
    read may still be issued in parallel with the snoops. Comp for CleanUnique and MakeUnique
    likewise waits for every answer.
-#. On SnpShared, SnpNotSharedDirty and SnpSharedFwd only a UD owner may pass dirty data and
-   invalidate. An SD owner keeps SD. The home reports dirty data passed while other holders are
-   listed as a protocol error.
+#. A ReadShared snoops an owner that has other listed holders with SnpClean, on which an SD
+   owner keeps SD, and an owner that is the only listed holder with SnpShared, on which a UD or
+   SD owner may pass its dirty data and invalidate. On SnpSharedFwd only a UD owner may pass
+   dirty data. The home reports dirty data passed while other holders are listed as a protocol
+   error.
 #. ReadUnique uses DCT only when the owner is the only other listed holder. Otherwise the owner
    is snooped with RetToSrc and the home sends the data.
 #. DCT forwarding states: SnpSharedFwd leaves a UD owner in SD (forwarding SC) or in I
@@ -261,12 +289,13 @@ specification must carry them.
 #. WriteUniqueFullStash: other holders get SnpMakeInvalid, and after the data has arrived the
    target gets SnpUniqueStash. A data pull gets CompData_UD_PD (memory is not written) and makes
    the target the sole owner, and its CompAck retires the entry. A refusal writes the line to
-   memory.
+   memory, as the SLC fallback does for a group whose policy is none.
 #. StashOnceShared: Comp goes to the requester at the request pass. An owner other than the
-   target is first snooped with SnpShared, and dirty data that it passes is written to memory.
-   The target then gets SnpStashShared. A data pull gets CompData_SC, or CompData_UC when no
-   other holder is listed. The filter entry for the target is taken at the request pass (with a
-   victim if needed) and released on refusal.
+   target is first snooped with SnpShared and RetToSrc, and the target then gets
+   SnpStashShared. A data pull gets CompData_SC, or CompData_UC when no other holder is listed.
+   Dirty data that the owner passed is kept for the target, as a ReadShared keeps it for its
+   requester. A pull then gets CompData_UD_PD and makes the target the owner, and a refusal
+   writes the data to memory.
 #. A ReadOnce served from an owner that keeps its copy is ordered at the owner's snoop answer.
    The owner may write the line again before the CompData reaches the requester, so the
    scoreboard must accept the value of that answer.
@@ -299,6 +328,10 @@ specification must carry them.
    gets SnpUnique, the owner with RetToSrc, and dirty data is written to memory. The target then
    gets SnpStashUnique. A data pull gets CompData_UC, and the target keeps an owner mark that it
    already held.
+#. The filter lists a stash target from the request pass, with a victim if the set is full, so a
+   data pull never leaves the target unlisted. A refusal lists the target by its answer and
+   removes it when it answered I. A stash requester holds I, so the request pass drops a
+   listing of it and it is never snooped.
 
 Counterexamples
 ---------------

@@ -41,7 +41,7 @@ type
   };
 
   SnoopOp: enum {
-    SnpOnce, SnpShared, SnpUnique, SnpCleanInvalid, SnpMakeInvalid,
+    SnpOnce, SnpClean, SnpShared, SnpUnique, SnpCleanInvalid, SnpMakeInvalid,
     SnpOnceFwd, SnpSharedFwd, SnpUniqueFwd, SnpUniqueStash, SnpStashShared, SnpStashUnique
   };
 
@@ -571,8 +571,11 @@ begin
       tracker[e].owner := o;
       tracker[e].snoopWait[o] := true;
       sf[x].present[r] := true;
+      -- an owner with sharers may not pass dirty data
       if dct then
         PostSnoop(SnpSharedFwd, o, e, true);
+      elsif OthersPresent(l, r, o) then
+        PostSnoop(SnpClean, o, e, true);
       else
         PostSnoop(SnpShared, o, e, true);
       end;
@@ -1264,11 +1267,11 @@ begin
       Answer(n, l, s, SnpRespData, st, false, true, false);
     end;
 
-  elsif s.op = SnpShared then
-    -- only a UD owner passes dirty, as an SD owner can have sharers; a UC owner keeps SC
+  elsif s.op = SnpClean | s.op = SnpShared then
+    -- a dirty owner may pass its data only on SnpShared, and a UC owner keeps SC
     if st = CI then
       Answer(n, l, s, SnpResp, CI, false, false, false);
-    elsif c = 0 | st != CUD then
+    elsif c = 0 | !dirty | s.op = SnpClean then
       if dirty then
         Answer(n, l, s, SnpRespData, CSD, false, true, false);
         SetState(n, l, CSD);
