@@ -244,8 +244,7 @@ Legal requests by role:
 
 Exclusive requests are ReadClean, ReadShared, ReadNotSharedDirty and ReadNoSnp (exclusive loads), and
 CleanUnique, WriteNoSnpFull and WriteNoSnpPtl (exclusive stores), with ``excl = 1`` from an RN-F. Any other
-request with ``excl = 1``, and every exclusive request from an RN-I or RN-D, is illegal. The stash requests are
-not yet served. They are completed through the error flow with NDERR and are listed as known issues. A request
+request with ``excl = 1``, and every exclusive request from an RN-I or RN-D, is illegal. A request
 with an opcode that this page does not define is illegal and gets Comp with NDERR.
 
 Caches use the states I, SC, SD, UC, UCE and UD with the slice in this build. The partial dirty state UDP,
@@ -529,11 +528,13 @@ WriteUniquePtlStash          As WriteUniquePtl: SnpCleanInvalid to every listed 
                              ``ret_to_src = 1``, CompDBIDResp, NonCopyBackWrData. When the owner returns
                              no dirty data, the rest of the line is read from the SLC or memory and
                              merged under the requester's bytes. Then as WriteUniqueFullStash.
-StashOnceShared              Comp I to the requester at once. An owner other than the target gets
-                             SnpShared with ``ret_to_src = 1``. Without snoop data the line is read from
-                             the SLC or memory. Dirty data passed by the owner is handled as for
-                             ReadShared. Then SnpStashShared to the target. A data pull gets CompData
-                             SC, or UC when no other cache is listed, and the target is added.
+StashOnceShared              Comp I to the requester at once. An owner other than the target gets the
+                             snoop that ReadShared would send it (SnpShared, or SnpClean when other
+                             caches are listed) with ``ret_to_src = 1``. Dirty data that it passes is
+                             written to memory (or the SLC) before the offer. Without snoop data the
+                             line is read from the SLC or memory. Then SnpStashShared to the target.
+                             A data pull gets CompData SC, or UC when no other cache is listed, and
+                             the target is added.
 StashOnceUnique              Comp I to the requester at once. Every listed cache but the target gets
                              SnpUnique, the owner with ``ret_to_src = 1``. Without snoop data the line
                              is read from the SLC or memory. Dirty data is written to memory (or the
@@ -548,7 +549,9 @@ no cache. When the SLC misses and no owner is listed, the slice reads the line f
 as clean data of the requester's group.
 
 A stash request may come from an RN-F or an I/O requester. StashOnceShared and StashOnceUnique must have
-``exp_comp_ack = 0``. A stash snoop answer other than SnpResp, or one with ``data_pull = 1`` and a state other
+``exp_comp_ack = 0``, and their requester must not hold the line. A listing of the requester is dropped at the
+request pass, and the requester is never snooped. A data pull that grants UC or UD_PD empties every
+exclusive-monitor slot that holds the line, because the target may then write it without a request. A stash snoop answer other than SnpResp, or one with ``data_pull = 1`` and a state other
 than I, is a protocol error.
 
 Direct transfers
@@ -657,7 +660,7 @@ pairs queued ahead of it. When each of 48 requesters is owed credits in one clas
 its credit within 48 grants.
 
 While ``DRAIN_REQ`` is set no PCrdGrant is sent. The slice recounts ``need`` in the cycle after the drain request
-clears, so the first PCrdGrant after a drain leaves on RSP no earlier than the fourth cycle after the APB access
+clears, so the first PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB access
 phase of the write that clears ``DRAIN_REQ``.
 
 Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
@@ -700,7 +703,8 @@ memory operations to one line             in order: a read or write to a line wa
 Snoop-filter evictions
 ----------------------
 
-A read by an RN-F that needs a snoop-filter entry allocates one in its set. When no way is invalid, the victim
+A read by an RN-F, or a stash request for its target, that needs a snoop-filter entry allocates one in its
+set. When no way is invalid, the victim
 is chosen by pseudo-LRU among ways whose line has no live transaction. The victim moves to one of the 8
 victim-buffer entries, which sends SnpCleanInvalid (``ret_to_src = 0``) to every cache listed for it. Dirty
 data returned is written to memory. When the victim buffer, a data-buffer line or a memory slot is not free,

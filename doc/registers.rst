@@ -39,10 +39,9 @@ Modes are changed as follows:
 3. Write the mode registers.
 4. Clear CTRL.DRAIN_REQ.
 
-Ingress is idle only when it owes no P-credit and holds no reserved entry.
-You should therefore stop the requesters, or let their retried requests
-complete, before you set DRAIN_REQ. P-credit grants pause while DRAIN_REQ is
-set, so a drain that starts with credits owed does not complete.
+P-credits that are owed, or granted and not yet used, do not hold the drain.
+No PCrdGrant is sent while DRAIN_REQ is set. The queue of owed credits is
+kept, and grants resume after DRAIN_REQ clears under the floors then set.
 
 Register map
 ------------
