@@ -228,18 +228,11 @@ rename or a move of these signals makes the proof stop with an error.
 M32, ingress
 ~~~~~~~~~~~~
 
-M32 is waived. The row replaces ``recalc || recalc_q_r`` by ``recalc && recalc_q_r``. The mutant's
-``resync`` is therefore low in the first cycle of a drain and in the cycle after the drain request clears.
-In the first cycle it changes nothing, because grants and request decisions also wait for ``i_drain_req``
-and the decode register is empty. In the cycle after the drain, the held ``need`` count is already correct,
-because the margins are recomputed in every drained cycle and a floor write and the write that clears the
-drain request are at least two cycles apart on APB. So the only difference at the ports is that the first
-PCrdGrant after a drain can be sent one cycle earlier, in the first cycle after the drain request clears.
-
-The interface specification (Retry and protocol credits) states which pair gets a grant and in what order,
-not the cycle in which a grant is sent, and the original design itself waits a cycle after the drain. A
-test that kills M32 would have to require the grant in a given cycle, which the specification does not
-support. The row is one of the two waivers, with M14.
+The row replaces ``recalc || recalc_q_r`` by ``recalc && recalc_q_r``. The mutant's ``resync`` is low in the
+first cycle of a drain and in the cycle after the drain request clears. Its only effect at the ports is that
+the first PCrdGrant after a drain leaves one cycle earlier. The interface specification (Retry and protocol
+credits) now gives the earliest cycle of that grant, and ``test-top-pcrdgrant-after-drain`` checks it, so the
+row is run like any other.
 
 M33, tag pipe
 ~~~~~~~~~~~~~

@@ -215,19 +215,19 @@ struct CreditsOwedTest : StepTest {
   }
 };
 
-// No PCrdGrant while DRAIN_REQ is set, the first one no earlier than the fourth cycle after the access phase of
+// No PCrdGrant while DRAIN_REQ is set, the first one no earlier than the fifth cycle after the access phase of
 // the write that clears it, and every owed credit granted afterwards
 struct GrantAfterDrainTest : CreditsOwedTest {
   void build(Env& env) override {
     fill_and_drain(env);
     release();
     act("", [this](Env&) {
-      note("APB access phase at cycle %llu, first PCrdGrant at cycle %llu: %lld cycles after, at least 4 required",
+      note("APB access phase at cycle %llu, first PCrdGrant at cycle %llu: %lld cycles after, at least 5 required",
            (unsigned long long)release_cycle, (unsigned long long)first_grant,
            (long long)first_grant - (long long)release_cycle);
       if (!first_grant) fail("no PCrdGrant after the drain");
-      if (first_grant && first_grant < release_cycle + 4)
-        fail("first PCrdGrant %llu cycles after the write that cleared DRAIN_REQ, expected at least 4",
+      if (first_grant && first_grant < release_cycle + 5)
+        fail("first PCrdGrant %llu cycles after the write that cleared DRAIN_REQ, expected at least 5",
              (unsigned long long)(first_grant - release_cycle));
     });
     act("", [](Env& e) { check_error_records(e, 0); });
@@ -236,8 +236,8 @@ struct GrantAfterDrainTest : CreditsOwedTest {
   }
 };
 
-// While credits are owed ingress is not idle and the drain does not complete. Once they are granted and used,
-// it does.
+// Owed credits do not hold the drain: with 16 requests owed credits the slice drains, sends no PCrdGrant while
+// DRAIN_REQ is set, and grants every owed credit after it clears
 struct DrainCreditsOwedTest : CreditsOwedTest {
   void build(Env& env) override {
     fill_and_drain(env);
@@ -246,14 +246,8 @@ struct DrainCreditsOwedTest : CreditsOwedTest {
     act("", [this](Env&) {
       bool ingress_idle = status >> EHN_STATUS_IDLE_SHIFT & EHN_IDLE_INGRESS;
       note("STATUS %08x with %d credits owed", status, OWED);
-      if (status & EHN_STATUS_DRAINED) {
-        note("ERROR (reported at the end): drained with %d P-credits owed", OWED);
-        if (deferred_failure.empty()) deferred_failure = "STATUS.DRAINED set while P-credits were owed";
-      }
-      if (ingress_idle) {
-        note("ERROR (reported at the end): ingress idle flag set with %d P-credits owed", OWED);
-        if (deferred_failure.empty()) deferred_failure = "ingress reported idle while P-credits were owed";
-      }
+      if (!(status & EHN_STATUS_DRAINED)) fail("not drained with %d P-credits owed and the tracker empty", OWED);
+      if (!ingress_idle) fail("ingress not idle with %d P-credits owed", OWED);
     });
     release();
     act("drain with no credit owed", [](Env& e) {
