@@ -923,7 +923,7 @@ The following are dropped and logged in the protocol error record:
 
 - a CompAck whose TxnID names no tracker entry, or that reaches a free entry, an entry whose request had
   ``exp_comp_ack = 0`` or already has its CompAck, or that comes from a node other than the entry's requester.
-  The record's address is zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source
+  The CompAck of a stash target for the CompData of a data pull is expected, once. The record's address is zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source
   node ID in bits 22:16 and the TxnID in bits 15:8.
 - a SnpResp or snoop data whose TxnID names no open gather, which includes every response to a TxnID that an
   absorbing victim record or an absorbing tracker entry holds. Snoop data for such a TxnID is written into no
