@@ -101,9 +101,10 @@ Unit                    Size                      Property                      
                                                   reaches its tracker entry two cycles later
 ``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    52 s
                                                   a RetryAck owed to it
-``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   6 s
-                                                  model of the slots says its slot holds the line
-``ehn_atomic_mon``      64 slots, two lines       as above                                            bounded, depth 8    16 s
+``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   67 s
+                                                  model of the slots says its slot holds the line,
+                                                  under every operation (unique grants included)
+``ehn_atomic_mon``      64 slots, two lines       as above                                            bounded, depth 8    173 s
 ``ehn_sf_vb``           full, two copies          mutant M15 matches the RTL at every output (each    unbounded           15 s
                                                   payload under its valid, each record address under  (k-induction,
                                                   its absorbed bit) and in every register             depth 1)

@@ -273,7 +273,7 @@ one line are decided one after the other.
 - A read that grants UC or UD (from memory or the SLC with no other holder, an owner's dirty data passed
   with UD_PD, or a forwarded UC or UD_PD) is a grant of unique ownership too, because its requester may then
   write the line without a further request. It empties every other slot holding the line. The protocol
-  model found this rule, and this build does not apply it yet.
+  model found this rule. A stash data pull that grants UC or UD_PD empties every slot holding the line.
 
 The monitor's outcome shows in the completion:
 
@@ -707,7 +707,8 @@ A read by an RN-F, or a stash request for its target, that needs a snoop-filter 
 set. When no way is invalid, the victim
 is chosen by pseudo-LRU among ways whose line has no live transaction. The victim moves to one of the 8
 victim-buffer entries, which sends SnpCleanInvalid (``ret_to_src = 0``) to every cache listed for it. Dirty
-data returned is written to memory. When the victim buffer, a data-buffer line or a memory slot is not free,
+data returned updates the SLC line on a hit, is allocated in the SLC under the group of the cache that returned
+it (see `Allocation`_), or is written to memory. When the victim buffer, a data-buffer line or a memory slot is not free,
 the read is replayed later. A request to a line held in the victim buffer waits until that entry has
 finished.
 
