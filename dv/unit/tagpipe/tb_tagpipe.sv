@@ -47,6 +47,7 @@ module tb_tagpipe;
   logic vpass_ready;
   logic vb_done_valid;
   vb_id_t vb_done_idx;
+  logic vb_done_slc;
   logic [VB_ENTRIES-1:0] vb_valid;
   line_addr_t [VB_ENTRIES-1:0] vb_addr;
   logic vb_avail;
@@ -147,6 +148,7 @@ module tb_tagpipe;
       .o_vpass_ready     (vpass_ready),
       .o_vb_done_valid   (vb_done_valid),
       .o_vb_done_idx     (vb_done_idx),
+      .o_vb_done_slc     (vb_done_slc),
       .i_vb_valid        (vb_valid),
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
