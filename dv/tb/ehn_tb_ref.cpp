@@ -216,6 +216,9 @@ const RefModel::StashReq* RefModel::stash_snoop(int rn, const SnpFlit& f) {
   stash_last = *it;
   stash_waiting.erase(it);
 
+  // Drop the stash's own snoop answers, so that a later read whose entry has the same ID does not take them
+  ref(line).snoops.clear();
+
   // A stash write offers the line only once its data has reached the slice
   Requester* src = env_.requester_by_node(stash_last.src);
   const Txn* t = src ? src->txn(stash_last.txn) : nullptr;
