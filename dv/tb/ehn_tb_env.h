@@ -310,7 +310,7 @@ class Requester {
   std::function<void(uint64_t line, int resp, const LineData& data)> on_pull;
   bool stash_busy() const { return !pulls_.empty(); }
   uint64_t stash_snoops = 0, stash_pulls = 0, stash_refusals = 0;
-  // Issue a stash request; target < 0 picks a random target, valid or not
+  // Issue a stash request. A negative target picks a random one, valid or not.
   int issue_stash(int op, uint64_t line, int target, bool exp_comp_ack, bool target_valid = true);
   uint64_t early_grants = 0;
   ReqExtras next;  // exclusive and atomic fields of the next request, cleared by issue

@@ -880,7 +880,7 @@ struct RandomStashTest : StepTest {
       mixed_footprint(cfg);
     }
 
-    // Every fourth RN-F refuses to be a target through STASH_EN
+    // About one RN-F in four may not be a target, through STASH_EN
     Rng pick(cfg.seed ^ 0x57a5u);
     for (int k = 0; k < rnf_count; k++)
       if (!pick.one_in(4)) stash_mask |= 1u << k;
