@@ -172,6 +172,10 @@ module ehn_stash
           o_dec.then_compdata = 1'b1;
           o_dec.to_stash = 1'b1;
           o_dec.resp = ctx.stash_resp;
+
+          // A unique grant lets the target write without a request, so no exclusive may pass
+          o_dec.monitor_valid = (ctx.stash_resp[1:0] == RESP_UC[1:0]);
+          o_dec.monitor_op = MONITOR_CLEAR;
           if (write_stash || ctx.stash_resp == RESP_UC) begin
             o_dec.entry = sole;
           end
