@@ -436,7 +436,7 @@ the data instead (see `System-level cache`_), and where a flow writes memory, an
   written to memory as a full line. The snoop filter entry becomes invalid. CompAck if requested.
 
 ``WriteUniquePtl``, ``WriteNoSnpPtl``
-  SnpCleanInvalid to every listed cache, with ``ret_to_src = 1`` for the owner. CompDBIDResp.
+  SnpCleanInvalid to every listed cache (``ret_to_src = 0``, a dirty holder returns its data). CompDBIDResp.
   NonCopyBackWrData with byte enables. Dirty snoop data is merged under the requester's bytes (the
   requester's bytes win, whatever the arrival order), and the result is written to memory with the byte
   enables of every byte held (the union of the requester's bytes and the snoop data's). The entry becomes
@@ -523,7 +523,7 @@ Request                      Flow with a valid target
 WriteUniqueFullStash         As WriteUniqueFull: SnpMakeInvalid to every listed cache, CompDBIDResp,
                              NonCopyBackWrData. Then SnpUniqueStash to the target. A data pull gets
                              CompData UD_PD, the target becomes the only holder and owner, memory is
-                             not written and the SLC copy, if any, is invalidated.
+                             not written and the SLC keeps no older copy.
 WriteUniquePtlStash          As WriteUniquePtl: SnpCleanInvalid to every listed cache, the owner with
                              ``ret_to_src = 1``, CompDBIDResp, NonCopyBackWrData. When the owner returns
                              no dirty data, the rest of the line is read from the SLC or memory and
@@ -924,11 +924,15 @@ The following are dropped and logged in the protocol error record:
 
 - a CompAck whose TxnID names no tracker entry, or that reaches a free entry, an entry whose request had
   ``exp_comp_ack = 0`` or already has its CompAck, or that comes from a node other than the entry's requester.
-  The CompAck of a stash target for the CompData of a data pull is expected, once. The record's address is zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source
-  node ID in bits 22:16 and the TxnID in bits 15:8.
+  The CompAck of a stash target for the CompData of a data pull is expected, once. The record's address is
+  zero, and its info field holds 3 in bits 31:28, the opcode in bits 27:24, the source node ID in bits 22:16
+  and the TxnID in bits 15:8.
 - a SnpResp or snoop data whose TxnID names no open gather, which includes every response to a TxnID that an
-  absorbing victim record or an absorbing tracker entry holds. Snoop data for such a TxnID is written into no
-  data-buffer line.
+  absorbing victim record or an absorbing tracker entry holds.
+
+Snoop data that the slice drops, for any of the reasons above or because it breaks the table in `Snoops and
+legal responses`_, is written into no data-buffer line, so a later legal answer over the same bytes is kept.
+A SnpResp with ``data_pull = 1`` to a snoop other than a stash snoop is a protocol error.
 
 Reset
 -----
