@@ -197,11 +197,11 @@ leaves out:
   (the target's CompAck is in the model)
 - monitor slots and stash grants in one run, because no run switches on both the exclusive and
   the stash flows
-- a fourth cache. A StashOnceShared sends SnpShared to the owner, as the specification says,
-  even when the line is owned-shared. The SD owner may then pass its dirty data while a sharer
-  keeps SC, but a target that could pull that data would be a fourth cache, because the
-  requester and the target must both hold I. With three caches the target is the sharer or the
-  owner, which declines the pull.
+- a fourth cache. A StashOnceShared in the model sends SnpShared to the owner even when the
+  line is owned-shared. The specification sends the snoop that ReadShared would send (SnpClean
+  for an owned-shared line), so an SD owner never passes its dirty data while a sharer keeps SC.
+  With three caches the difference cannot be reached, because the requester and the target must
+  both hold I.
 - the SLC, error paths, degraded sets, QoS classes and their floors, atomics, DWT, ReadClean,
   ReadNotSharedDirty, CleanShared, CleanInvalid, MakeInvalid, partial writes other than
   WriteUniquePtlStash, WriteEvictFull and RN-I requesters.
@@ -295,7 +295,9 @@ specification must carry them.
    SnpStashShared. A data pull gets CompData_SC, or CompData_UC when no other holder is listed.
    Dirty data that the owner passed is kept for the target, as a ReadShared keeps it for its
    requester. A pull then gets CompData_UD_PD and makes the target the owner, and a refusal
-   writes the data to memory.
+   writes the data to memory. The slice instead writes such data home (SLC or memory) before the
+   offer, and a pull then gets CompData_UC. Both keep the data, and the model's choice is the
+   one with more states.
 #. A ReadOnce served from an owner that keeps its copy is ordered at the owner's snoop answer.
    The owner may write the line again before the CompData reaches the requester, so the
    scoreboard must accept the value of that answer.
