@@ -267,9 +267,9 @@ one line are decided one after the other.
 - An exclusive store whose slot does not hold the line fails, completes without EXOK, and sets its own slot to
   the line, so that a retry passes unless another store or a grant of unique ownership empties the slot first.
   No other slot and no cache is changed.
-- Every other store that reaches the slice (WriteUnique, WriteNoSnp and the atomics) and every grant of unique
-  ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for an atomic)
-  empties every slot holding the line. Copy-backs and evictions change no slot.
+- Every other store that reaches the slice (WriteUnique, WriteNoSnp, the stash writes and the atomics) and every
+  grant of unique ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for
+  an atomic, StashOnceUnique whether or not its target pulls) empties every slot holding the line. Copy-backs and evictions change no slot.
 - A read that grants UC or UD (from memory or the SLC with no other holder, an owner's dirty data passed
   with UD_PD, or a forwarded UC or UD_PD) is a grant of unique ownership too, because its requester may then
   write the line without a further request. It empties every other slot holding the line. The protocol
