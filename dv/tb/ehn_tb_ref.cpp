@@ -252,6 +252,8 @@ void RefModel::check_stash_fill(int rn, uint64_t line, int snp_op, int resp, con
     fail("RN-F %d: data pull after %s for line %llx granted %s", rn, snp_op_name(snp_op), (unsigned long long)line,
          resp_name(resp));
   if (resp == RESP_UC || resp == RESP_UD_PD) {
+    // A unique grant lets the target write without a request, so it empties every monitor slot of the line
+    monitor_clear(line);
     for (auto& other : env_.rnf) {
       if (other->index == rn) continue;
       LineState s = other->state_of(line);
