@@ -506,16 +506,20 @@ ask for the line. A target that holds the line, or has a request of its own to t
 answer with ``data_pull = 0``. Any other target may choose.
 
 On a data pull the slice sends two CompData beats to the target with TxnID and DBID = the tracker entry,
-``home_nid`` = the slice and the state below, and the target answers with CompAck (TxnID = the tracker
-entry). The entry retires after that CompAck and, where the requester asked for one, the requester's CompAck.
-A refusal, and a request whose target is not valid, fall back to the SLC: the line that the slice holds is
-allocated like copy-back data of the requester's group (dirty data as dirty, clean data as clean), so it is
-skipped when that group's policy is none. A hit updates the SLC line. Dirty data that is not allocated is
-written to memory, and clean data that is not allocated is dropped.
+``home_nid`` = the slice and the state below, and the target answers with CompAck (TxnID = the tracker entry).
+The target tells this CompData from the CompData of a request of its own by TxnID = DBID = the TxnID of the
+stash snoop that it answered with ``data_pull = 1``. CompData for its own request carries the DBID of another
+tracker entry, which differs while the pull's entry is live. The entry retires after that CompAck and, where
+the requester asked for one, the requester's CompAck. A refusal, and a request whose target is not valid, fall
+back to the SLC: the line that the slice holds is allocated like copy-back data of the requester's group
+(dirty data as dirty, clean data as clean), so it is skipped when that group's policy is none. A hit updates
+the SLC line. Dirty data that is not allocated is written to memory, and clean data that is not allocated is
+dropped.
 
 The snoop filter lists the target from the request pass, so a data pull never leaves the target unlisted.
-A refusal then lists the target by the state of its answer (removed when it answered I). No request uses DCT,
-DMT or DWT.
+Until the stash snoop has been answered, the entry can therefore list the target beside a unique owner. A
+refusal then lists the target by the state of its answer (removed when it answered I). A target granted UC or
+UD_PD is listed as the only holder and the owner. No request uses DCT, DMT or DWT.
 
 ============================ ======================================================================
 Request                      Flow with a valid target
@@ -532,13 +536,15 @@ StashOnceShared              Comp I to the requester at once. An owner other tha
                              snoop that ReadShared would send it (SnpShared, or SnpClean when other
                              caches are listed) with ``ret_to_src = 1``. Dirty data that it passes is
                              written to memory (or the SLC) before the offer. Without snoop data the
-                             line is read from the SLC or memory. Then SnpStashShared to the target.
+                             line is read from the SLC or memory, before or while SnpStashShared goes to
+                             the target (the order of the read and the stash snoop is free).
                              A data pull gets CompData SC, or UC when no other cache is listed, and
                              the target is added.
 StashOnceUnique              Comp I to the requester at once. Every listed cache but the target gets
-                             SnpUnique, the owner with ``ret_to_src = 1``. Without snoop data the line
-                             is read from the SLC or memory. Dirty data is written to memory (or the
-                             SLC). Then SnpStashUnique to the target. A data pull gets CompData UC and
+                             SnpUnique, the owner with ``ret_to_src = 1``. Dirty data is written to
+                             memory (or the SLC). After every answer, SnpStashUnique to the target.
+                             Without snoop data the line is read from the SLC or memory, before or
+                             while the stash snoop goes out. A data pull gets CompData UC and
                              the target becomes the only holder.
 ============================ ======================================================================
 
@@ -550,9 +556,9 @@ as clean data of the requester's group.
 
 A stash request may come from an RN-F or an I/O requester. StashOnceShared and StashOnceUnique must have
 ``exp_comp_ack = 0``, and their requester must not hold the line. A listing of the requester is dropped at the
-request pass, and the requester is never snooped. A data pull that grants UC or UD_PD empties every
-exclusive-monitor slot that holds the line, because the target may then write it without a request. A stash snoop answer other than SnpResp, or one with ``data_pull = 1`` and a state other
-than I, is a protocol error.
+request pass, and the requester is never snooped. A data pull that grants UC or UD_PD empties every exclusive-
+monitor slot that holds the line, because the target may then write it without a request. A stash snoop answer
+other than SnpResp, or one with ``data_pull = 1`` and a state other than I, is a protocol error.
 
 Direct transfers
 ~~~~~~~~~~~~~~~~

@@ -18,6 +18,7 @@ path, and protects every array with SECDED.
                         +-------------------------------------------------> link TX --> DAT
  APB --> registers --> configuration of every unit; error records --> o_err_irq
  The data buffer runs the atomic ALU on its lines; memif and the snoop engine carry DMT, DWT and DCT.
+ The tag pipe's stash unit decides the stash flows; the snoop engine sends the stash snoops.
 ```
 
 ## Features
@@ -56,11 +57,15 @@ path, and protects every array with SECDED.
 - Exclusive monitor at the point of coherence for 64 logical processors, and atomics (AtomicStore, AtomicLoad,
   AtomicSwap, AtomicCompare) computed by a pipelined near-data ALU on a data-buffer line once the slice holds
   the line uniquely.
+- Stash requests (WriteUniqueFullStash, WriteUniquePtlStash, StashOnceShared, StashOnceUnique) from caching
+  and I/O requesters: a target check against the stash-acceptance enables, the stash snoop, the data pull with
+  the target's CompAck, and the SLC fallback under the requester's partition group on a refusal or an invalid
+  target.
 
 The flows served are ReadNoSnp, ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,
 CleanUnique, MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull,
 WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid, the
-exclusive loads and stores, and the four atomics. The stash requests are not served yet.
+exclusive loads and stores, the four atomics and the four stash requests.
 
 ## Documents
 
