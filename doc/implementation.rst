@@ -94,37 +94,37 @@ Results
 -------
 
 These figures were measured by ``make synth`` on the present RTL, with the system-level cache, the direct
-transfers, the exclusive monitor and the atomic ALU built. The top level's own cells are buffers between output
+transfers, the exclusive monitor, the atomic ALU and the stash unit built. The top level's own cells are buffers between output
 ports that carry the same net (the four snoop-filter banks share their write data).
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,396     1,419.4
-ehn_ingress   31,770    4,425.0
-ehn_tracker   132,365   17,277.3
-ehn_tagpipe   38,086    5,466.1
-ehn_sf        42,242    5,847.8
-ehn_slc       43,123    6,431.2
-ehn_snoop     47,433    6,499.1
-ehn_databuf   65,078    8,982.2
-ehn_atomic    23,415    3,345.6
-ehn_memif     33,278    4,586.1
-ehn_ras_csr   9,438     1,248.8
-ehn_err_merge 1,707     248.9
-top level     8,323     629.9
-**Total**     485,654   66,407.2
+ehn_link      9,856     1,486.2
+ehn_ingress   35,099    4,679.2
+ehn_tracker   137,847   18,179.0
+ehn_tagpipe   41,242    5,836.0
+ehn_sf        42,582    5,876.8
+ehn_slc       42,704    6,381.2
+ehn_snoop     49,761    6,935.3
+ehn_databuf   64,615    9,012.5
+ehn_atomic    23,254    3,336.9
+ehn_memif     32,705    4,545.4
+ehn_ras_csr   9,313     1,242.0
+ehn_err_merge 1,704     248.4
+top level     8,452     636.1
+**Total**     499,134   68,394.9
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       90,742
-worst setup slack                               −62.9 ps
-total negative setup slack                      −388.8 ps
-failing endpoints                               11
-worst setup slack from ``i_rst_n``              +132.5 ps
-worst setup slack, layout estimate              +36 ps
+registers                                       93,470
+worst setup slack                               −82.4 ps
+total negative setup slack                      −1,918.1 ps
+failing endpoints                               62
+worst setup slack from ``i_rst_n``              +27.3 ps
+worst setup slack, layout estimate              +2 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
@@ -139,16 +139,21 @@ The failing endpoints fall into these groups. Each row gives the worst path of i
 ======== ======= ============================================= =========================================
 Slack    Levels  Start                                         End
 ======== ======= ============================================= =========================================
-−62.9    18      ``u_snoop`` gather ``rsp_src_bit_r``          ``u_snoop`` gather ``sd_owner_r``
-−29.7    25      ``u_tagpipe`` dispatch ``s6_out_r`` (S6)      ``u_tracker`` entry ``state_r``
-−5.0     16      ``u_atomic`` monitor ``update_same_r``        ``u_atomic`` monitor ``slot_valid_r``
+−82.4    32      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
+−41.5    31      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_upd_r`` (S5)
 ======== ======= ============================================= =========================================
 
-Levels count the cells between the start register or port and the end register. The SLC's paths of the
+Levels count the cells between the start register or port and the end register. Both groups start at bit 2 of the pass's opcode in
+the S4 register and pass a net with a fan-out of 120 driven by one AND2 gate (388 ps in this run). The net
+itself was not traced in the RTL. The likeliest one is the stash unit's choice between its own decision and
+the decision table's, a wide multiplexer whose select is decoded from the opcode in S4. Registering that
+decode in S3 would take the decode off the path, and the layout estimate, which buffers such nets, meets the
+clock. The SLC's paths of the
 earlier runs (the tag check from S3 into S4, the check of a data-buffer line read for the SLC) now meet the
 clock: the tag row is corrected in S2 and registered, and the data-buffer rows are registered with their
 syndromes before they are corrected. Paths that other runs showed failing, and that this run meets, are the
-tag pipe's decision from S4 into S5 (down to −145.3 ps), the memory interface's write-response registers
+snoop gather's SD-owner register (down to −62.9 ps), the tag pipe's S6 outcome into the tracker entries
+(−29.7 ps), the exclusive monitor's slot update (−5.0 ps), the memory interface's write-response registers
 (down to −261.9 ps in one run), the data buffer's send check from ``i_db_rdata`` (down to −99.4 ps) and one
 ingress path into ``owed_r`` (down to −39.3 ps). These are to be shortened in the RTL. The clock period and
 the port budgets stay as given.

@@ -114,8 +114,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
-| cells, full build | 485,654 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −62.9 ps (11 endpoints) | ≥ 0 | `make synth` |
+| cells, full build | 499,134 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −82.4 ps (62 endpoints) | ≥ 0 | `make synth` |
 
 The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
@@ -124,42 +124,26 @@ The throughput test also prints the pipe's stall counters. In the run above the 
 
 Each line gives the issue and its reason.
 
-- The stash requests (WriteUniquePtlStash, WriteUniqueFullStash, StashOnceUnique, StashOnceShared) are not
-  served. They complete through the error flow with NDERR (`test-top-stash-declined-with-own-request` fails).
-  The protocol model covers all four.
 - The partial dirty state UDP and SnpRespDataPtl are not supported. Caches must not use UDP with this slice.
   The snoop engine's gather accepts partial data behind a parameter that the slice leaves off, because the
   decision table does not yet merge it.
-- Dirty data from a back-invalidation is written to memory and drops the SLC copy, instead of updating or
-  allocating the SLC line as the specification says (`test-top-slc-pull` fails). The victim buffer can keep
-  its data-buffer line until the SLC write has finished, but the tag pipe does not yet decide the SLC write.
-- A read that grants UC or UD does not empty the other exclusive-monitor slots that hold the line, so an
-  exclusive store can pass after another requester has written the line without a request. The protocol
-  model found this case and the specification states the rule. No top-level test covers it yet.
-- An atomic in a fenced SLC set that misses there reads memory and does not poison its result.
-- In error mode only an error found in the data buffer's own array zeroes the line. An SLC data error,
-  poisoned snoop data, snoop data returned with DERR and a miss in a fenced set leave poisoned but with their
-  data (`test-top-poison-paths-error` fails).
-- Illegal snoop data that the snoop engine drops is still written into the owner's data-buffer line, so a
-  later legal response over the same bytes does not replace it. Found by reading the RTL; no test covers it.
-- A late data beat for an absorbing entry that is looked up just before its line is freed can be written two
-  to four cycles later into the line's next owner. Found by reading the RTL; no test covers it.
+- A late memory or write data beat for an absorbing entry that is looked up just before its line is freed can
+  be written two to four cycles later into the line's next owner. Snoop data is checked before it is written
+  and cannot. Found by reading the RTL; no test covers it.
 - Data-buffer rows corrected on a send or an SLC read are counted but not written back (about 36 in the
   recovery run), because inbound data always takes the write port first and most lines are freed right after.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Setup timing misses 1,739 ps at the slow corner by 62.9 ps on 11 endpoints (`make synth`): the snoop
-  gather's SD-owner register (−62.9 ps), the tag pipe's S6 outcome into the tracker entries' state (−29.7 ps)
-  and the exclusive monitor's slot update (−5.0 ps). Other runs on nearly the same RTL also failed the tag
-  pipe's S4-to-S5 decision (down to −145.3 ps), the memory interface's response registers, the data buffer's
-  send check and one ingress path. `doc/implementation.rst` lists the groups.
-- The register block's branch coverage is 90.5 % only when the `make coverage` run is merged with a run of
-  the newer register, reset and poison tests. The `make coverage` run alone gave 85.7 %. Coverage does not
-  run in CI.
-- Mutant M32 (ingress) is waived, because the only effect is that the first PCrdGrant after a drain can
-  leave one cycle earlier, a cycle the specification leaves free. M14 is the other waiver. M15, M29 and M33
-  are proved equivalent (`make formal`), M33 only in the full build.
-- The three protocol-model runs of exclusives and stash take 308 to 428 s on this machine, past the
-  five-minute limit, so `make model` fails on them. The flows run takes 163 s.
+- Setup timing misses 1,739 ps at the slow corner by 82.4 ps on 62 endpoints (`make synth`), all from the tag
+  pipe's S4 decision register into the S5 dispatch registers, from an opcode bit through a net with a fan-out of
+  120 (likely the stash unit's choice between its own decision and the decision table's; the net was not
+  traced). Earlier runs on the RTL before the stash unit failed other groups by up to 145.3 ps (the snoop
+  gather's SD-owner register, the tag pipe's S6 outcome into the tracker, the exclusive monitor's slot update,
+  the memory interface's response registers, the data buffer's send check), which pass in this run.
+  `doc/implementation.rst` lists the groups. The layout estimate of the same run meets the clock by 2 ps.
+- `ehn_tracker_entry.sv` and `ehn_tracker.sv` hold about 830 and 730 lines of logic, past the house limit of
+  about 600.
+- Mutant M14 (register block) is waived, with its reason in the mutant table. M15, M29 and M33 are proved
+  equivalent (`make formal`), M33 only in the full build.
 - Place and route (`make pnr`) is not yet part of the flow.
