@@ -78,26 +78,11 @@ copyback-listed-until-data      passes
 pcrdgrant-before-retryack       passes
 writeclean-keeps-owner          passes
 readonce-snapshot               passes
-stash-declined-with-own-request known failure: the stash requests are not built
+stash-declined-with-own-request passes
 readunique-waits-for-sharers    passes
-sd-owner-keeps-sd               known failure: an SnpRespData I_PD from an SD owner is taken, not dropped, and
-                                DCT is not built
-dct-readunique-sole-holder      known failure: DCT is not built
+sd-owner-keeps-sd               passes
+dct-readunique-sole-holder      passes
 =============================== ================================================================================
-
-Planned cases
--------------
-
-These cases belong to parts that are not built yet. Each becomes a directed test when its part lands.
-
-============================================================ =====================================================
-Case                                                         Part
-============================================================ =====================================================
-A tag double-bit error on a dirty SLC way, then a read of    SLC tag errors and fences
-that line and of another line of the set
-Double-bit errors on a partial-write merge, on a read hit    SLC data, maintenance passes, scrubber
-and found by the scrubber
-============================================================ =====================================================
 
 Direct transfers, exclusives and atomics
 ----------------------------------------
@@ -154,8 +139,6 @@ random-direct            32 RN-F and 16 RN-I with DCT, DMT and DWT on, groups wi
 random-direct-hot        the same on 12 lines, with slow snoop answers and CompAcks
 ======================== =====================================================================================
 
-Every test of this section but ``direct-broadcast`` fails until its flows are built, and stands in the
-known-issues list until then.
 
 System-level cache tests
 ------------------------
@@ -214,9 +197,58 @@ random, 32 RN-F          ``slc-random-32``: 32 RN-F and 8 RN-I, groups with poli
 recovery                 ``recovery``: the recovery target, see `Recovery test`_
 ======================== =====================================================================================
 
-The make target of each test is ``test-top-<name>``. The tests fail until the SLC is built, and stand in the
-known-issues list until then. ``slc-tag-ue`` takes the fence status bit and the fence clear command from the
-register header, and fails where the header lacks them.
+The make target of each test is ``test-top-<name>``. ``slc-tag-ue`` takes the fence status bit and the fence
+clear command from the register header, and fails where the header lacks them.
+
+Stash tests
+-----------
+
+These tests are written from the specification's section on stash requests. The requester models send the four
+stash requests with valid targets and with targets that are not valid (an I/O node, the requester itself, an
+RN-F whose ``STASH_EN`` bit is clear, ``stash_nid_valid = 0``). A target that holds the line, or has its own
+request to the line outstanding, refuses. Any other target pulls at a probability set per test. The reference
+model requires exactly one stash snoop of the right kind for each request with a valid target, after the write
+data and after the other caches' answers, checks that pulled data is the latest and its grant legal, and checks
+every field of the stash snoop and of the pulled CompData. Where the SLC fallback can be seen, a later read must
+make no memory read and return its first data flit within 18 cycles.
+
+=============================== ===============================================================================
+Test                            What it covers
+=============================== ===============================================================================
+stash-write-full                WriteUniqueFullStash pulled, refused into the SLC, and refused under policy none
+stash-write-ptl                 WriteUniquePtlStash pulled after a merge with a dirty owner's data, and refused
+stash-once-unique               sharers invalidated then a pull, a dirty owner's data pulled, a refusal
+stash-once-shared               the owner keeps SD, UC granted with no other holder, a refusal
+stash-declined-dirty-third      a refused stash while a third cache holds the line dirty
+stash-invalid-target            the four kinds of target that are not valid, with direct transfers on and no DWT
+stash-target-holds              a target that already holds the line
+stash-target-own-request        a target whose own request to the line is outstanding
+stash-answer-errors             illegal stash answers logged in the protocol record, the legal answer deciding
+stash-reset-busy                reset while a pull is in flight, stash requests and an APB read in the first
+                                cycle after reset
+random-stash                    32 RN-F and 4 RN-I with stash requests mixed into random traffic
+random-stash-hot                the same on 8 lines with slow answers, so flows collide
+=============================== ===============================================================================
+
+Monitor, credits, atomics and registers
+---------------------------------------
+
+=============================== ===============================================================================
+Test                            What it covers
+=============================== ===============================================================================
+unique-grant-clears-monitor     the protocol model's counterexample, four times: a read granted UC from memory,
+                                UD_PD from an owner, and a forwarded UC and UD_PD, each empties the other
+                                requester's slot, so its exclusive CleanUnique fails
+pcrdgrant-after-drain           64 reads held at memory and 16 retried, a drain, no PCrdGrant while DRAIN_REQ
+                                is set, the first one no earlier than the specification's cycle after the
+                                write that clears it, and every owed credit granted. Prints the cycle
+drain-credits-owed              the drain completes with credits owed, and ingress reports idle
+atomic-fenced-miss              the four atomics missing in a fenced set: DERR, a poisoned result and poisoned
+                                granules in memory
+register-map                    unused addresses, read-only and pulse registers, byte strobes on every mode
+                                register, refusals under every strobe, interrupt enables and corrected-error
+                                counts
+=============================== ===============================================================================
 
 Recovery test
 -------------
