@@ -8,8 +8,7 @@ own. The snoop engine's testbench answers forwarding snoops with every legal Snp
 the memory interface's runs DMT reads and DWT writes among posted traffic, so both work before the requester and
 memory models of the harness serve direct transfers. ``test-snoop-udp`` runs the snoop testbench with the gather
 built to accept partial data from UDP owners, which the slice does not use yet. ``test-snoop`` checks that the
-slice's build drops every SnpRespDataPtl as a protocol error. This page lists the tests that exist and the cases planned
-for parts that are not built yet.
+slice's build drops every SnpRespDataPtl as a protocol error. This page lists the tests.
 
 Top-level tests
 ---------------
