@@ -50,8 +50,9 @@ Findings
        write keeps its unwritten granules poisoned, until software clears the fence.
      - ``test-top-slc-tag-ue``: a double-bit error in the tag of a dirty way, the lost-line record, the fence
        status, a read of another line of the set that misses and returns every granule poisoned with DERR,
-       and the fence clear. ``test-tagpipe`` covers the fence table and its overflow. No top-level test yet
-       overflows the fence table.
+       and the fence clear. ``test-tagpipe`` covers the fence table and its overflow, and
+       ``test-top-error-records-arrays`` fences nine sets, so the table of eight overflows into the whole-SLC
+       fence.
    * - R5. A double-bit error found by a bank access after S6 (a partial-write merge, a read hit, the
        scrubber) cannot set the line's poison bits.
      - high
