@@ -92,7 +92,6 @@ struct ResetBusyTest : StepTest {
     env.mem->on_write = [this, &env](uint64_t, bool) { last_mem_write = env.now; };
 
     prologue(0);
-    act("stash is not built, so no stash unit is busy at the reset", [](Env&) {});
     act("scrubber on, one step every 4 cycles", [](Env& e) {
       program_drain(e, true);
       e.apb.push_write(EHN_SCRUB_INTERVAL, SCRUB_INTERVAL);
