@@ -908,10 +908,14 @@ package ehn_pkg;
     return op inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
   endfunction
 
-  function automatic logic is_stash(input req_op_e op);
-    return op inside {REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH, REQ_STASH_ONCE_UNIQUE,
-                      REQ_STASH_ONCE_SHARED};
+  function automatic logic is_stash_write(input req_op_e op);
+    return op inside {REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH};
   endfunction
+
+  function automatic logic is_stash_once(input req_op_e op);
+    return op inside {REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+  endfunction
+
 
   function automatic logic has_wdata(input req_op_e op);
     return is_copy_back(op) || is_write_unique(op) || is_atomic(op);

@@ -9,6 +9,8 @@ module ehn_stash
     input logic i_valid,
     input node_id_t i_rnf_base,
     input rnf_vec_t i_stash_en,
+    input logic i_stash_write,
+    input logic i_stash_once,
     input pass_req_t i_pass,
     input look_t i_look,
     input logic i_untrusted,
@@ -67,8 +69,8 @@ module ehn_stash
   always_comb begin
     ctx = i_pass.ctx;
     first = (ctx.phase == CTX_FIRST) && !ctx.fill;
-    write_stash = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH};
-    once = i_pass.opcode inside {REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE};
+    write_stash = i_stash_write;
+    once = i_stash_once;
     o_stash = write_stash || once;
     blind = i_untrusted || ctx.untrusted;
 

@@ -159,7 +159,7 @@ module ehn_tagpipe_dispatch
 
   // Fields that the earlier stages use
   logic unused_fields;
-  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.vb, i_s5.m};
+  assign unused_fields = ^{i_s5.arrays, i_s5.may_write, i_s5.stash_write, i_s5.stash_once, i_s5.vb, i_s5.m};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

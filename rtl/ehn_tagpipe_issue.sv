@@ -194,6 +194,8 @@ module ehn_tagpipe_issue
       o_s1.arrays = 1'b1;
       o_s1.pass = i_pres;
       o_s1.may_write = 1'b1;
+      o_s1.stash_write = is_stash_write(i_pres.opcode);
+      o_s1.stash_once = is_stash_once(i_pres.opcode);
     end else if (vpass_go) begin
       o_s1.arrays = 1'b1;
       o_s1.may_write = 1'b1;
@@ -213,6 +215,8 @@ module ehn_tagpipe_issue
       o_s1.trk = 1'b1;
       o_s1.arrays = 1'b1;
       o_s1.pass = i_preq;
+      o_s1.stash_write = is_stash_write(i_preq.opcode);
+      o_s1.stash_once = is_stash_once(i_preq.opcode);
     end
   end
 

@@ -12,6 +12,8 @@ package ehn_tagpipe_pkg;
     slc_maint_t m;
     logic arrays;
     logic may_write;  // may take a write slot at S4 ahead of a waiting victim pass
+    logic stash_write;  // opcode classes decoded at S1, off the S4 decision path
+    logic stash_once;
     pass_req_t pass;
     vb_id_t vb;
   } stage_t;

@@ -115,6 +115,8 @@ module ehn_tagpipe_s4
       .i_valid            (trk),
       .i_rnf_base         (i_rnf_base),
       .i_stash_en         (i_stash_en),
+      .i_stash_write      (i_stage.stash_write),
+      .i_stash_once       (i_stage.stash_once),
       .i_pass             (i_stage.pass),
       .i_look             (i_look),
       .i_untrusted        (untrusted),
