@@ -58,8 +58,7 @@ module ehn_tagpipe_slcdec
   // Classify the data of the pass
   assign data_valid = i_pass.wdata_valid && (i_pass.wdata.resp[1:0] != RESP_I[1:0]);
   assign copy_back = is_copy_back(i_pass.opcode);
-  assign atomic = i_pass.opcode inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
-                                        REQ_ATOMIC_COMPARE};
+  assign atomic = is_atomic(i_pass.opcode);
   assign cmo = i_pass.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
   assign may_alloc_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
   assign may_alloc_dirty = (i_look.policy != ALLOC_NONE) && i_look.allow_any && !i_look.fenced;

@@ -244,7 +244,7 @@ module ehn_tracker_entry
   // pass, which computes on the line that an SLC read fills. The last done may
   // arrive in the cycle the send is decided, which saves a cycle on a read hit.
   assign slc_clear = (slc_pend_r == '0) || (slc_pend_r == SLC_PEND_W'(1) && i_slc_en);
-  assign atomic_op = opcode_r inside {[REQ_ATOMIC_STORE : REQ_ATOMIC_COMPARE]};
+  assign atomic_op = is_atomic(opcode_r);
   assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
       (!(then_r == THEN_COMPDATA || (then_r == THEN_RESULT && atomic_op)) || slc_clear) &&
       !expired;
