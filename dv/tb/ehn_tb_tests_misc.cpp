@@ -29,12 +29,13 @@ int forward_unique(const SnpFlit&, const std::vector<SnpAnswer>& answers) {
   return -1;
 }
 
-// A unique grant by a read empties the other monitor slots that hold the line
+// A unique grant by a read, or by a stash pull, empties the other monitor slots that hold the line
 struct UniqueGrantTest : DirectTest {
   void configure(Config& cfg) override {
     DirectTest::configure(cfg);
     cfg.footprint.push_back(spare_line(cfg, 3));
     cfg.footprint.push_back(spare_line(cfg, 4));
+    cfg.footprint.push_back(spare_line(cfg, 5));
     cfg.fwd_drop_prob = 0;
   }
 
@@ -100,7 +101,7 @@ struct UniqueGrantTest : DirectTest {
   void build(Env& env) override {
     watch(env);
     prologue(0);
-    uint64_t v = spare_line(env.cfg, 3), w = spare_line(env.cfg, 4);
+    uint64_t v = spare_line(env.cfg, 3), w = spare_line(env.cfg, 4), z = spare_line(env.cfg, 5);
 
     act("memory grants UC to B with no other holder", [](Env&) {});
     excl(0, REQ_READ_SHARED, x);
@@ -137,6 +138,26 @@ struct UniqueGrantTest : DirectTest {
     act("", [](Env& e) { e.rnf[0]->snoop_pick = nullptr; });
     store_fails(w, "forwarded UD_PD");
     set_modes(0, policy_all(EHN_POLICY_ALL));
+
+    act("B pulls the line of a StashOnceShared as UC", [](Env& e) {
+      program_drain(e, true);
+      e.apb.push_write(EHN_STASH_EN, 0x2);
+      program_drain(e, false);
+      e.cfg.stash_en = 0x2;
+      e.rnf[1]->stash_choice = [](const SnpFlit&) { return 1; };
+    });
+    wait_apb();
+    excl(0, REQ_READ_SHARED, z);
+    expect_state(0, z, LS_UC);
+    request(0, REQ_EVICT, z);
+    act("", [z](Env& e) {
+      if (e.rni[0]->issue_stash(REQ_STASH_ONCE_SHARED, z, (int)e.rnf[1]->node_id, false) < 0)
+        fail("StashOnceShared not issued");
+    });
+    wait_quiet();
+    expect_state(1, z, LS_UC);
+    act("", [](Env& e) { e.rnf[1]->stash_choice = nullptr; });
+    store_fails(z, "stash pull UC");
     finish();
   }
 };
