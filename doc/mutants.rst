@@ -5,9 +5,9 @@ A mutant is a deliberate one-line fault in the unit RTL. It is applied to a copy
 to ``rtl/``, and the product has no switch that turns it on. The test named for the mutant must fail on that
 copy. Each mutant that passes shows a gap in the tests, or a change that does not alter the design.
 
-The slice carries 40 mutants, drawn as 30, then 4 more, then 3 for the atomic unit and 3 for the SLC. They
-are kept in one table, ``dv/mutants/table.tsv``, which is committed before any run. The table is the only
-list of mutants. This page does not repeat it.
+The slice carries 43 mutants, drawn as 30, then 4 more, then 3 each for the atomic unit, the SLC and the stash
+unit. They are kept in one table, ``dv/mutants/table.tsv``, which is committed before any run. The table is
+the only list of mutants. This page does not repeat it.
 
 Drawing the lines
 -----------------
