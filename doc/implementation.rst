@@ -100,31 +100,31 @@ ports that carry the same net (the four snoop-filter banks share their write dat
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,856     1,486.2
-ehn_ingress   35,099    4,679.2
-ehn_tracker   137,847   18,179.0
-ehn_tagpipe   41,242    5,836.0
-ehn_sf        42,582    5,876.8
-ehn_slc       42,704    6,381.2
-ehn_snoop     49,761    6,935.3
-ehn_databuf   64,615    9,012.5
-ehn_atomic    23,254    3,336.9
-ehn_memif     32,705    4,545.4
-ehn_ras_csr   9,313     1,242.0
-ehn_err_merge 1,704     248.4
-top level     8,452     636.1
-**Total**     499,134   68,394.9
+ehn_link      9,810     1,485.2
+ehn_ingress   35,291    4,686.2
+ehn_tracker   137,134   18,126.0
+ehn_tagpipe   40,939    5,796.0
+ehn_sf        42,557    5,877.4
+ehn_slc       42,595    6,364.0
+ehn_snoop     50,037    6,957.5
+ehn_databuf   65,169    9,019.9
+ehn_atomic    23,322    3,344.4
+ehn_memif     32,827    4,551.2
+ehn_ras_csr   9,323     1,240.6
+ehn_err_merge 1,697     248.2
+top level     8,342     634.5
+**Total**     499,043   68,331.1
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       93,470
-worst setup slack                               −82.4 ps
-total negative setup slack                      −1,918.1 ps
-failing endpoints                               62
-worst setup slack from ``i_rst_n``              +27.3 ps
-worst setup slack, layout estimate              +2 ps
+registers                                       93,476
+worst setup slack                               −88.4 ps
+total negative setup slack                      −1,695.9 ps
+failing endpoints                               45
+worst setup slack from ``i_rst_n``              +35.4 ps
+worst setup slack, layout estimate              +4 ps
 =============================================== =================
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
@@ -139,16 +139,17 @@ The failing endpoints fall into these groups. Each row gives the worst path of i
 ======== ======= ============================================= =========================================
 Slack    Levels  Start                                         End
 ======== ======= ============================================= =========================================
-−82.4    32      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
-−41.5    31      ``u_tagpipe`` ``s4_r`` (S4)                   ``u_tagpipe`` dispatch ``s5_upd_r`` (S5)
+−88.4    30      ``u_tagpipe`` ``s4_r`` flow context (S4)      ``u_tagpipe`` dispatch ``s5_upd_r`` (S5)
+−44.2    29      ``u_tagpipe`` ``s4_r`` opcode (S4)            ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
+−41.7    39      ``u_tagpipe`` ``s4_look_r`` (S4)              ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
+−12.7    25      ``u_tagpipe`` ``s5_valid_r`` (S5)             ``u_memif`` ``drop_pick_r``
 ======== ======= ============================================= =========================================
 
-Levels count the cells between the start register or port and the end register. Both groups start at bit 2 of the pass's opcode in
-the S4 register and pass a net with a fan-out of 120 driven by one AND2 gate (388 ps in this run). The net
-itself was not traced in the RTL. The likeliest one is the stash unit's choice between its own decision and
-the decision table's, a wide multiplexer whose select is decoded from the opcode in S4. Registering that
-decode in S3 would take the decode off the path, and the layout estimate, which buffers such nets, meets the
-clock. The SLC's paths of the
+Levels count the cells between the start register or port and the end register. The three tag-pipe groups
+are the decision from S4 into S5. Their worst paths begin at registers that drive 40 to 120 loads without
+buffers (a bit of the flow context drives 53 loads and takes 242 ps, and the inverter after it 232 ps), which
+the layout estimate buffers. The run before this one, on the RTL before the stash opcode classes were decoded
+at S1, failed the same S4-to-S5 groups by up to 82.4 ps on 62 endpoints. The SLC's paths of the
 earlier runs (the tag check from S3 into S4, the check of a data-buffer line read for the SLC) now meet the
 clock: the tag row is corrected in S2 and registered, and the data-buffer rows are registered with their
 syndromes before they are corrected. Paths that other runs showed failing, and that this run meets, are the

@@ -114,8 +114,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
-| cells, full build | 499,134 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −82.4 ps (62 endpoints) | ≥ 0 | `make synth` |
+| cells, full build | 499,043 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −88.4 ps (45 endpoints) | ≥ 0 | `make synth` |
 
 The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
@@ -135,13 +135,13 @@ Each line gives the issue and its reason.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Setup timing misses 1,739 ps at the slow corner by 82.4 ps on 62 endpoints (`make synth`), all from the tag
-  pipe's S4 decision register into the S5 dispatch registers, from an opcode bit through a net with a fan-out of
-  120 (likely the stash unit's choice between its own decision and the decision table's; the net was not
-  traced). Earlier runs on the RTL before the stash unit failed other groups by up to 145.3 ps (the snoop
-  gather's SD-owner register, the tag pipe's S6 outcome into the tracker, the exclusive monitor's slot update,
-  the memory interface's response registers, the data buffer's send check), which pass in this run.
-  `doc/implementation.rst` lists the groups. The layout estimate of the same run meets the clock by 2 ps.
+- Setup timing misses 1,739 ps at the slow corner by 88.4 ps on 45 endpoints (`make synth`), nearly all from
+  the tag pipe's S4 decision registers into the S5 dispatch registers, whose worst paths start at registers
+  that drive 40 to 120 loads unbuffered. One path from S5 into the memory interface's `drop_pick_r` fails by
+  12.7 ps. The run before, on the RTL before the stash opcode classes were decoded at S1, failed the same
+  S4-to-S5 groups by up to 82.4 ps on 62 endpoints. Earlier runs also failed other groups by up to 145.3 ps,
+  which pass in these two runs. `doc/implementation.rst` lists the groups. The layout estimate, which buffers
+  such nets, meets the clock by 4 ps.
 - `ehn_tracker_entry.sv` and `ehn_tracker.sv` hold about 830 and 730 lines of logic, past the house limit of
   about 600.
 - Mutant M14 (register block) is waived, with its reason in the mutant table. M15, M29 and M33 are proved
