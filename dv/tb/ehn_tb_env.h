@@ -308,6 +308,7 @@ class Requester {
   std::function<int(const SnpFlit&)> stash_choice;
   // Called when a pulled line has been installed
   std::function<void(uint64_t line, int resp, const LineData& data)> on_pull;
+  std::function<void(const DatFlit&)> dat_seen;  // every inbound DAT flit, before the model takes it
   bool stash_busy() const { return !pulls_.empty(); }
   uint64_t stash_snoops = 0, stash_pulls = 0, stash_refusals = 0;
   // Issue a stash request. A negative target picks a random one, valid or not.

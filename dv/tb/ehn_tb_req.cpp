@@ -1074,6 +1074,7 @@ void Requester::take_rsp(const RspFlit& f) {
 }
 
 void Requester::on_dat(const DatFlit& f) {
+  if (dat_seen) dat_seen(f);
   if (take_pull(f)) return;
   auto it = txns_.find(f.txn_id);
   bool takes_data = it != txns_.end() && (is_read_op(it->second.op) ||

@@ -983,7 +983,71 @@ struct StashResetTest : RandomStashTest {
   }
 };
 
+// Snoop data that the owner returns with DERR and no poison reaches the stash target with DERR on a pull
+struct StashPullDerrTest : StashCase {
+  int derr_beats = 0, ok_beats = 0;
+
+  void configure(Config& cfg) override {
+    StashCase::configure(cfg);
+    cfg.accept_data_errors = true;
+  }
+
+  void build(Env& env) override {
+    uint64_t x = lines[0];
+    prologue(0);
+    set_stash_en(0xf);
+
+    act("A holds the line clean, and answers its snoop with SnpRespData SC and DERR", [](Env&) {});
+    take_shared(0, x);
+    expect_state(0, x, LS_UC);
+    act("", [this, &env, x](Env&) {
+      Requester* owner = env.rnf[0].get();
+      owner->snoop_override = [&env, owner, x](const SnpFlit& f) {
+        uint64_t line = f.addr >> 3;
+        auto it = owner->cache().find(line);
+        if (line != x || !f.ret_to_src || it == owner->cache().end()) return false;
+        LineData d = it->second.data;
+        it->second.state = LS_SC;
+        env.refm->snoop_answer(line, f.txn_id, f.opcode, owner->index, true, RESP_SC);
+        for (int beat = 0; beat < 2; beat++) {
+          DatFlit df;
+          df.tgt_id = f.src_id;
+          df.src_id = owner->node_id;
+          df.txn_id = f.txn_id;
+          df.opcode = DAT_SNP_RESP_DATA;
+          df.resp = RESP_SC;
+          df.resp_err = ERR_DERR;
+          df.data_id = beat;
+          df.be = 0xffffffffu;
+          std::memcpy(df.data, d.b + 32 * beat, BEAT_BYTES);
+          env.send(CH_DAT, df.pack());
+        }
+        note("SnpRespData SC with DERR for line %llx", (unsigned long long)line);
+        return true;
+      };
+      env.rnf[2]->dat_seen = [this, &env](const DatFlit& f) {
+        if (f.opcode != DAT_COMP_DATA || f.dbid != f.txn_id || f.src_id != env.cfg.slice_nid) return;
+        (f.resp_err == ERR_DERR ? derr_beats : ok_beats)++;
+      };
+    });
+
+    act("StashOnceShared from the I/O requester to C, which pulls", [](Env&) {});
+    stash(RNI, REQ_STASH_ONCE_SHARED, x, 2, PULL);
+    expect_state(2, x, LS_SC);
+    act("", [this, &env](Env&) {
+      env.rnf[0]->snoop_override = nullptr;
+      env.rnf[2]->dat_seen = nullptr;
+      note("pulled CompData beats: %d with DERR, %d with OK", derr_beats, ok_beats);
+      if (derr_beats != 2 || ok_beats != 0)
+        fail("the pulled CompData carries DERR on %d of 2 beats, expected both", derr_beats);
+    });
+    expect_pulls(2, 1);
+    finish();
+  }
+};
+
 TestRegistration reg_write_full("stash-write-full", maker<StashWriteFullTest>());
+TestRegistration reg_pull_derr("stash-pull-derr", maker<StashPullDerrTest>());
 TestRegistration reg_write_ptl("stash-write-ptl", maker<StashWritePtlTest>());
 TestRegistration reg_once_unique("stash-once-unique", maker<StashOnceUniqueTest>());
 TestRegistration reg_once_shared("stash-once-shared", maker<StashOnceSharedTest>());

@@ -120,7 +120,7 @@ TOP_SEED_reset-busy := 116
 # Stash requests
 TOP_TESTS += stash-write-full stash-write-ptl stash-once-unique stash-once-shared stash-declined-dirty-third \
   stash-invalid-target stash-target-holds stash-target-own-request stash-reset-busy random-stash stash-answer-errors \
-  random-stash-hot
+  random-stash-hot stash-pull-derr
 TOP_SEED_stash-write-full := 131
 TOP_SEED_stash-write-ptl := 132
 TOP_SEED_stash-once-unique := 133
@@ -140,6 +140,7 @@ TOP_TESTS += register-map drain-credits-owed
 TOP_SEED_register-map := 134
 TOP_SEED_stash-answer-errors := 141
 TOP_SEED_random-stash-hot := 142
+TOP_SEED_stash-pull-derr := 143
 TOP_SEED_drain-credits-owed := 135
 
 # Recovery target: bit flips in every array under mixed traffic
