@@ -234,6 +234,18 @@ the first PCrdGrant after a drain leaves one cycle earlier. The interface specif
 credits) now gives the earliest cycle of that grant, and ``test-top-pcrdgrant-after-drain`` checks it, so the
 row is run like any other.
 
+M42, stash
+~~~~~~~~~~
+
+M42 is waived. The row swaps the two arms of ``o_dec.resp_err = first ? RESP_ERR_OK : i_table.resp_err`` in
+the StashOnce branch of ``ehn_stash``. In the request pass the decision table gives RespErr OK for the read
+that a StashOnce stands for, so the request pass is unchanged and the requester's Comp keeps OK. The later
+passes only gather the line and send the stash snoop, and no completion leaves with their RespErr. The
+CompData of a pull takes its RespErr from the pull pass, and the data buffer adds DERR from the line's own
+snoop data. ``test-top-stash-pull-derr``, in which the owner returns the line with DERR and the target pulls
+it, passes on the mutant with DERR on both beats. This was found by reading the RTL and by that run, not proved
+by a tool. The row is one of the two waivers, with M14.
+
 M33, tag pipe
 ~~~~~~~~~~~~~
 
