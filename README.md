@@ -144,6 +144,6 @@ Each line gives the issue and its reason.
   such nets, meets the clock by 4 ps.
 - `ehn_tracker_entry.sv` and `ehn_tracker.sv` hold about 830 and 730 lines of logic, past the house limit of
   about 600.
-- Mutant M14 (register block) is waived, with its reason in the mutant table. M15, M29 and M33 are proved
-  equivalent (`make formal`), M33 only in the full build.
+- Mutants M14 (register block) and M42 (stash unit) are waived, each with its reason in the mutant table and
+  `doc/mutants.rst`. M15, M29 and M33 are proved equivalent (`make formal`), M33 only in the full build.
 - Place and route (`make pnr`) is not yet part of the flow.
