@@ -6,7 +6,8 @@ import os
 import re
 import sys
 
-UNITS = ["link", "ingress", "tracker", "tagpipe", "sf", "snoop", "slc", "databuf", "memif", "ras_csr", "top"]
+UNITS = ["link", "ingress", "tracker", "tagpipe", "sf", "snoop", "slc", "databuf", "memif", "atomic", "stash", "ras_csr",
+         "top"]
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
 
