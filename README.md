@@ -114,10 +114,12 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
+| line and branch coverage of the top-level tests, lowest unit | lines 90.6 % (snoop), branches 94.0 % (registers) | ≥ 90 % | `make coverage` |
 | cells, full build | 499,043 | | `make synth` |
 | worst setup slack at 1,739 ps, slow corner | −88.4 ps (45 endpoints) | ≥ 0 | `make synth` |
 
-The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
+The coverage figures come from 89 top-level tests on the present RTL (`test-top-stash-pull-derr` was added after
+that run). The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
 
 ## Known issues
