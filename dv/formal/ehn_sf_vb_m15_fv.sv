@@ -145,6 +145,7 @@ module ehn_sf_vb_m15_fv
     line_addr_t [VB_ENTRIES-1:0] addr;
     rnf_vec_t [VB_ENTRIES-1:0] presence;
     rnf_idx_t [VB_ENTRIES-1:0] owner;
+    rnf_idx_t [VB_ENTRIES-1:0] data_src;
     sf_state_e [VB_ENTRIES-1:0] state;
     db_line_t [VB_ENTRIES-1:0] line;
     db_line_t free_line;
@@ -171,6 +172,7 @@ module ehn_sf_vb_m15_fv
   wire line_addr_t [VB_ENTRIES-1:0] peek_gold_addr;
   wire rnf_vec_t [VB_ENTRIES-1:0] peek_gold_presence;
   wire rnf_idx_t [VB_ENTRIES-1:0] peek_gold_owner;
+  wire rnf_idx_t [VB_ENTRIES-1:0] peek_gold_data_src;
   wire sf_state_e [VB_ENTRIES-1:0] peek_gold_state;
   wire db_line_t [VB_ENTRIES-1:0] peek_gold_line;
   wire db_line_t peek_gold_free_line;
@@ -194,6 +196,7 @@ module ehn_sf_vb_m15_fv
   wire line_addr_t [VB_ENTRIES-1:0] peek_mutant_addr;
   wire rnf_vec_t [VB_ENTRIES-1:0] peek_mutant_presence;
   wire rnf_idx_t [VB_ENTRIES-1:0] peek_mutant_owner;
+  wire rnf_idx_t [VB_ENTRIES-1:0] peek_mutant_data_src;
   wire sf_state_e [VB_ENTRIES-1:0] peek_mutant_state;
   wire db_line_t [VB_ENTRIES-1:0] peek_mutant_line;
   wire db_line_t peek_mutant_free_line;
@@ -235,6 +238,7 @@ module ehn_sf_vb_m15_fv
     peek_gold_addr,
     peek_gold_presence,
     peek_gold_owner,
+    peek_gold_data_src,
     peek_gold_state,
     peek_gold_line,
     peek_gold_free_line,
@@ -260,6 +264,7 @@ module ehn_sf_vb_m15_fv
     peek_mutant_addr,
     peek_mutant_presence,
     peek_mutant_owner,
+    peek_mutant_data_src,
     peek_mutant_state,
     peek_mutant_line,
     peek_mutant_free_line,

@@ -38,6 +38,7 @@ connect -set peek_gold_err_valid u_gold.err_valid_r
 connect -set peek_gold_addr u_gold.addr_r
 connect -set peek_gold_presence u_gold.presence_r
 connect -set peek_gold_owner u_gold.owner_r
+connect -set peek_gold_data_src u_gold.data_src_r
 connect -set peek_gold_state u_gold.state_r
 connect -set peek_gold_line u_gold.line_r
 connect -set peek_gold_free_line u_gold.free_line_r
@@ -67,6 +68,7 @@ connect -set peek_mutant_err_valid u_mutant.err_valid_r
 connect -set peek_mutant_addr u_mutant.addr_r
 connect -set peek_mutant_presence u_mutant.presence_r
 connect -set peek_mutant_owner u_mutant.owner_r
+connect -set peek_mutant_data_src u_mutant.data_src_r
 connect -set peek_mutant_state u_mutant.state_r
 connect -set peek_mutant_line u_mutant.line_r
 connect -set peek_mutant_free_line u_mutant.free_line_r
