@@ -142,6 +142,35 @@ module ehn_stash
     endcase
   end
 
+  // Start a decision that sends nothing and keeps the given entry
+  function automatic flow_dec_t quiet(input flow_ctx_t flow, input sf_entry_t entry);
+    flow_dec_t dec;
+    dec = '0;
+    dec.mem_full = 1'b1;
+    dec.dbid_op = RSP_COMP_DBID_RESP;
+    dec.ctx = flow;
+    dec.resp_err = RESP_ERR_OK;
+    dec.entry = entry;
+    return dec;
+  endfunction
+
+  // Add the stash snoop to the target, whose answer comes back in a result pass
+  function automatic flow_dec_t offer(input flow_dec_t dec, input snp_op_e op,
+                                      input rnf_vec_t snooped);
+    flow_dec_t out;
+    out = dec;
+    out.snp_valid = 1'b1;
+    out.snp_op = op;
+    out.snp_targets = snooped;
+    out.snp_ret_valid = 1'b0;
+    out.snp_ret_all = 1'b0;
+    out.snp_ret_rn = '0;
+    out.exp_snoop = 1'b1;
+    out.then_result = 1'b1;
+    out.ctx.stash = 1'b1;
+    return out;
+  endfunction
+
   // Decide
   always_comb begin
     o_dec = i_table;
@@ -161,12 +190,7 @@ module ehn_stash
 
         // Stash result: a pull takes the line, a refusal leaves it to the SLC or memory
       end else if (ctx.stash) begin
-        o_dec = '0;
-        o_dec.mem_full = 1'b1;
-        o_dec.dbid_op = RSP_COMP_DBID_RESP;
-        o_dec.ctx = ctx;
-        o_dec.resp_err = RESP_ERR_OK;
-        o_dec.entry = current;
+        o_dec = quiet(ctx, current);
         if (pull) begin
           o_dec.need_line = 1'b1;
           o_dec.mem_rd = reread;
@@ -203,12 +227,7 @@ module ehn_stash
 
         // Fallback: memory data read for the SLC, allocated as a clean copy-back
       end else if (ctx.stash_fill) begin
-        o_dec = '0;
-        o_dec.mem_full = 1'b1;
-        o_dec.dbid_op = RSP_COMP_DBID_RESP;
-        o_dec.ctx = ctx;
-        o_dec.resp_err = RESP_ERR_OK;
-        o_dec.entry = current;
+        o_dec = quiet(ctx, current);
         o_dec.need_line = 1'b1;
         o_slc_pass.opcode = REQ_WRITE_EVICT_FULL;
         o_slc_pass.wdata_valid = 1'b1;
@@ -217,13 +236,8 @@ module ehn_stash
 
         // StashOnce without a target: Comp at once, and the line kept in the SLC where it misses
       end else if (once && !once_live) begin
-        o_dec = '0;
-        o_dec.mem_full = 1'b1;
-        o_dec.dbid_op = RSP_COMP_DBID_RESP;
-        o_dec.ctx = ctx;
+        o_dec = quiet(ctx, view);
         o_dec.resp = RESP_I;
-        o_dec.resp_err = RESP_ERR_OK;
-        o_dec.entry = view;
         if (may_keep && !view_owner) begin
           o_dec.comp_now = 1'b1;
           o_dec.need_line = 1'b1;
@@ -239,20 +253,9 @@ module ehn_stash
 
         // StashOnce: the line read for it is in, so offer it now
       end else if (ctx.stash_offer) begin
-        o_dec = '0;
-        o_dec.mem_full = 1'b1;
-        o_dec.dbid_op = RSP_COMP_DBID_RESP;
-        o_dec.ctx = ctx;
-        o_dec.resp_err = RESP_ERR_OK;
-        o_dec.entry = current;
+        o_dec = offer(quiet(ctx, current), stash_op, target_bit);
         o_dec.need_line = 1'b1;
-        o_dec.snp_valid = 1'b1;
-        o_dec.snp_op = stash_op;
-        o_dec.snp_targets = target_bit;
-        o_dec.exp_snoop = 1'b1;
-        o_dec.then_result = 1'b1;
         o_dec.ctx.stash_offer = 1'b0;
-        o_dec.ctx.stash = 1'b1;
         o_dec.ctx.stash_read = i_look.slc_hit_any || !i_pass.has_line;
 
         // StashOnce: gather the line as the read would, but offer it to the target first
@@ -282,17 +285,9 @@ module ehn_stash
           o_dec.ctx.stash_resp = {1'b0, i_table.resp[1:0]};
         end else if (i_table.then_compdata) begin
           o_dec.then_compdata = 1'b0;
-          o_dec.then_result = 1'b1;
           o_dec.need_line = 1'b1;
-          o_dec.snp_valid = 1'b1;
-          o_dec.snp_op = stash_op;
-          o_dec.snp_targets = target_bit;
-          o_dec.snp_ret_valid = 1'b0;
-          o_dec.snp_ret_all = 1'b0;
-          o_dec.snp_ret_rn = '0;
-          o_dec.exp_snoop = 1'b1;
+          o_dec = offer(o_dec, stash_op, target_bit);
           o_dec.ctx.phase = CTX_SNOOP;
-          o_dec.ctx.stash = 1'b1;
           o_dec.ctx.stash_read = !got_data;
           o_dec.ctx.stash_resp = (i_table.resp == RESP_SD_PD) ? RESP_SC : {1'b0, i_table.resp[1:0]};
 
@@ -321,16 +316,8 @@ module ehn_stash
       end else if (target_ok) begin
         o_dec.mem_wr = 1'b0;
         o_dec.entry = add_holder(i_table.entry, target_bit, i_tag);
-        o_dec.snp_valid = 1'b1;
-        o_dec.snp_op = stash_op;
-        o_dec.snp_targets = target_bit;
-        o_dec.snp_ret_valid = 1'b0;
-        o_dec.snp_ret_all = 1'b0;
-        o_dec.snp_ret_rn = '0;
-        o_dec.exp_snoop = 1'b1;
-        o_dec.then_result = 1'b1;
+        o_dec = offer(o_dec, stash_op, target_bit);
         o_dec.ctx.phase = CTX_SNOOP;
-        o_dec.ctx.stash = 1'b1;
         o_dec.ctx.stash_resp = RESP_UD_PD;
         if (i_pass.opcode == REQ_WRITE_UNIQUE_PTL_STASH && !got_data) begin
           if (i_look.slc_hit_any || i_look.fenced) begin
