@@ -247,8 +247,12 @@ CleanUnique, WriteNoSnpFull and WriteNoSnpPtl (exclusive stores), with ``excl = 
 request with ``excl = 1``, and every exclusive request from an RN-I or RN-D, is illegal. A request
 with an opcode that this page does not define is illegal and gets Comp with NDERR.
 
-Caches use the states I, SC, SD, UC, UCE and UD with the slice in this build. The partial dirty state UDP,
-and with it SnpRespDataPtl, is not yet supported, and a cache must not enter it.
+Caches use the states I, SC, SD, UC, UCE, UD and UDP. A cache enters UDP from UCE by writing some bytes of
+the line, and it goes to UD once it has written all 64. A cache in UDP holds valid data only in the bytes that
+it has written. It must not send Evict, WriteEvictFull, WriteCleanFull or WriteBackFull for the line, and it
+writes the line back with WriteBackPtl, whose CopyBackWrData carries resp UD_PD and byte enables set for
+exactly its valid bytes. In the resp field UDP is sent as UC, as UD is. The snoop filter lists a cache in UDP
+as the unique owner.
 
 Exclusive monitor and atomic operations
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -365,9 +369,49 @@ SnpCleanShared    The owner keeps a clean copy: SnpRespData UC_PD or SC_PD when 
                   UC or SC and PassDirty), SnpResp UC, SC or I when clean.
 SnpMakeInvalid    Every holder ends I and discards dirty data. SnpResp I only.
 SnpUniqueStash,   Sent only to a stash target. SnpResp with the target's own state, unchanged, and
-SnpStashUnique,   ``data_pull`` (see `Stash requests`_).
-SnpStashShared
+SnpStashUnique,   ``data_pull`` (see `Stash requests`_). A target in UDP answers SnpResp UC with
+SnpStashShared    ``data_pull = 0``.
 ================= ============================================================================================
+
+An owner in UDP answers with SnpRespDataPtl, two beats whose byte enables mark its valid bytes (a beat may
+have none), in place of SnpRespData:
+
+================= ============================================================================================
+Snoop             Legal response of an owner in UDP
+================= ============================================================================================
+SnpOnce           SnpRespDataPtl UC. The owner keeps the line in UDP.
+SnpClean,         SnpRespDataPtl I_PD. The owner passes its dirty bytes and invalidates.
+SnpShared,
+SnpNotSharedDirty,
+SnpUnique,
+SnpCleanInvalid,
+SnpCleanShared
+SnpMakeInvalid    SnpResp I. The owner discards its bytes.
+================= ============================================================================================
+
+An owner in UDP never forwards. It answers a forwarding snoop as the snoop that the forwarding one extends
+(SnpOnceFwd as SnpOnce, the others with SnpRespDataPtl I_PD), and the slice serves the request itself.
+
+Partial snoop data
+~~~~~~~~~~~~~~~~~~
+
+The slice completes a line from SnpRespDataPtl before it uses it. The bytes that the snoop data does not enable
+are read from the SLC on a hit, otherwise from memory, and the snoop data's bytes win whatever the order of
+arrival. A granule is poisoned when any source of its bytes marks it poisoned, and RespErr is the worse of the
+two sources'. The flow then goes on as if the owner had answered SnpRespData with the same resp and the
+completed line, with these differences:
+
+- ReadClean (SnpClean or SnpCleanFwd to an owner in UDP): the completed line is written home, to the SLC on a
+  hit or by the allocation policy, otherwise to memory, and the requester gets CompData UC, or SC when another
+  cache is listed.
+- ReadNoSnp and ReadOnce (SnpRespDataPtl UC): CompData I from the completed line. The owner stays listed as the
+  unique owner and nothing is written home.
+- WriteUniquePtl, WriteNoSnpPtl and WriteUniquePtlStash may use the snoop data without completing it, as for
+  dirty SnpRespData, with the union of the byte enables. The requester's bytes still win over the snoop
+  data's. CleanShared and CleanInvalid complete the line first, so memory gets the whole line.
+
+The owner's WriteBackPtl of a UDP line is served as in `Flows`_: merged into the SLC line on a hit, otherwise
+a partial write to memory under its byte enables.
 
 A response that is not in this table, or one from a node that was not snooped, is a protocol error. It is
 logged and dropped, and the gather goes on waiting for a legal answer from that target.
@@ -879,6 +923,11 @@ victim-buffer watchdog expiry        see `Victim-buffer watchdog`_
 protocol error (unexpected response) logged and dropped. See `Unexpected responses`_
 ==================================== ================================================================================
 
+A data-buffer row with a corrected single-bit error is written back in a free cycle of the buffer's write
+port when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic operand).
+The write-back is dropped when the row is rewritten or the line is freed first. The error is counted once, at
+the read that found it.
+
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
 zeroed and poisoned, with RespErr DERR on both beats. Data that the slice itself marks DERR (a read that
@@ -915,7 +964,9 @@ at once, so a memory response that is lost does not hold the drain or the line's
 response that arrives later is dropped. It keeps its IDs and way locks until the clear, so no new transaction
 uses its IDs and its line stays blocked. Messages that arrive later for its IDs are dropped: a CompAck reaches
 the entry, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
-a protocol error (see `Unexpected responses`_). A snoop command that is still waiting in the tag pipe at expiry
+a protocol error (see `Unexpected responses`_). This holds for a memory beat or a write-data beat that arrives
+in any cycle after the entry released its data-buffer line, also once another entry holds that line: a
+data-buffer line takes inbound data only for the transaction that holds it. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
 completes at once through the error flow without a further log, and every other line is served. The drain
 counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.
