@@ -28,17 +28,6 @@ inline uint32_t policy_all(uint32_t policy) {
 }
 
 struct DirectTest : StepTest {
-  struct SnoopSeen {
-    uint64_t cycle;
-    int rn;
-    int op;
-    bool ret_to_src;
-    uint64_t line;
-    uint32_t txn;
-    uint32_t fwd_nid;
-    uint32_t fwd_txn;
-  };
-  std::vector<SnoopSeen> snoops;
   std::map<std::pair<int, uint64_t>, Txn> done;  // last completed transaction by requester and line
   uint64_t x = 0, y = 0;
 
@@ -55,20 +44,16 @@ struct DirectTest : StepTest {
 
   // Record every snoop and every completed transaction
   void watch(Env& env) {
-    auto hook = [this, &env](Requester* rn) {
+    record_snoops(env);
+    for (auto& r : env.rnf) {
+      Requester* rn = r.get();
       rn->on_done = [this, rn](const Txn& t) { done[{key(*rn), t.line}] = t; };
-      if (!rn->caching) return;
-      rn->snoop_override = [this, &env, rn](const SnpFlit& f) {
-        snoops.push_back({env.now, rn->index, (int)f.opcode, f.ret_to_src != 0, f.addr >> 3, f.txn_id, f.fwd_nid,
-                          f.fwd_txn_id});
-        return answer(env, *rn, f);
-      };
-    };
-    for (auto& r : env.rnf) hook(r.get());
-    for (auto& r : env.rni) hook(r.get());
+    }
+    for (auto& r : env.rni) {
+      Requester* rn = r.get();
+      rn->on_done = [this, rn](const Txn& t) { done[{key(*rn), t.line}] = t; };
+    }
   }
-
-  virtual bool answer(Env&, Requester&, const SnpFlit&) { return false; }
 
   const Txn* last(const Requester& r, uint64_t line) const {
     auto it = done.find({key(r), line});
@@ -92,19 +77,6 @@ struct DirectTest : StepTest {
       program_drain(e, false);
     });
     wait_apb();
-  }
-
-  // Take a line in UD: ReadUnique, then a store
-  void take_dirty(int rn, uint64_t line) {
-    act("", [rn, line](Env& e) { e.rnf[rn]->issue(REQ_READ_UNIQUE, line, true, 0); });
-    wait_quiet();
-    act("", [rn, line](Env& e) {
-      if (!is_unique(e.rnf[rn]->state_of(line))) {
-        fail("RN-F %d does not hold line %llx unique after ReadUnique", rn, (unsigned long long)line);
-        return;
-      }
-      e.rnf[rn]->store(line, true);
-    });
   }
 
   void request(int rn, int op, uint64_t line) {

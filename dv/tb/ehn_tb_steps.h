@@ -2,6 +2,7 @@
 #pragma once
 
 #include <cstdio>
+#include <cstring>
 #include <deque>
 #include <memory>
 
@@ -38,6 +39,38 @@ inline void mixed_footprint(Config& cfg) {
 // Directed lines, away from the random footprint and each in its own SF set
 inline uint64_t spare_line(const Config& cfg, int k) { return region_line(cfg, 3000 + 11 * k); }
 
+// Send SnpRespData for both beats of a line
+inline void send_snoop_data(Env& env, const Requester& rn, const SnpFlit& f, const LineData& data, uint8_t resp,
+                            uint32_t err = ERR_OK) {
+  for (int beat = 0; beat < 2; beat++) {
+    DatFlit d;
+    d.tgt_id = f.src_id;
+    d.src_id = rn.node_id;
+    d.txn_id = f.txn_id;
+    d.opcode = DAT_SNP_RESP_DATA;
+    d.resp = resp;
+    d.resp_err = err;
+    d.data_id = beat;
+    d.be = 0xffffffffu;
+    std::memcpy(d.data, data.b + 32 * beat, BEAT_BYTES);
+    env.send(CH_DAT, d.pack());
+  }
+}
+
+// Answer a snoop that returns data with SnpRespData SC and RespErr DERR on both beats, keeping the line in SC.
+// Returns false when the requester does not hold the line or the snoop asks for no data.
+inline bool answer_data_derr(Env& env, Requester& rn, const SnpFlit& f) {
+  uint64_t line = f.addr >> 3;
+  auto it = rn.cache().find(line);
+  if (!f.ret_to_src || it == rn.cache().end()) return false;
+  LineData data = it->second.data;
+  it->second.state = LS_SC;
+  env.refm->snoop_answer(line, f.txn_id, f.opcode, rn.index, true, RESP_SC);
+  send_snoop_data(env, rn, f, data, RESP_SC, ERR_DERR);
+  note("SnpRespData SC with DERR for line %llx", (unsigned long long)line);
+  return true;
+}
+
 // Test driven by a list of steps, each called once per cycle until it reports done
 struct StepTest : Test {
   using Step = std::function<bool(Env&)>;
@@ -50,6 +83,20 @@ struct StepTest : Test {
   int traffic_rnf = -1;  // RN-Fs that run random traffic, -1 for every one
   bool log_mem_reads = false;
   std::string deferred_failure;
+
+  // Snoops seen by the RN-Fs once record_snoops has been called, oldest first
+  struct SnoopSeen {
+    uint64_t cycle;
+    int rn;
+    int op;
+    uint32_t txn;
+    bool ret_to_src;
+    uint64_t line;
+    uint32_t fwd_nid;
+    uint32_t fwd_txn;
+    bool busy;  // the snooped requester had a request of its own to the line, or a pull, outstanding
+  };
+  std::vector<SnoopSeen> snoops;
 
   struct MemRead {
     uint64_t cycle;
@@ -89,6 +136,35 @@ struct StepTest : Test {
         return true;
       }
       return false;
+    });
+  }
+
+  // Record every snoop to an RN-F, then let the test or the model answer it
+  void record_snoops(Env& env) {
+    for (auto& r : env.rnf) {
+      Requester* rn = r.get();
+      rn->snoop_override = [this, &env, rn](const SnpFlit& f) {
+        uint64_t line = f.addr >> 3;
+        snoops.push_back({env.now, rn->index, (int)f.opcode, f.txn_id, f.ret_to_src != 0, line, f.fwd_nid,
+                          f.fwd_txn_id, rn->busy(line)});
+        return answer(env, *rn, f);
+      };
+    }
+  }
+
+  // A test that answers a snoop itself returns true
+  virtual bool answer(Env&, Requester&, const SnpFlit&) { return false; }
+
+  // Take a line in UD: ReadUnique, then a store
+  void take_dirty(int rn, uint64_t line) {
+    act("", [rn, line](Env& e) { e.rnf[rn]->issue(REQ_READ_UNIQUE, line, true, 0); });
+    wait_quiet();
+    act("", [rn, line](Env& e) {
+      if (!is_unique(e.rnf[rn]->state_of(line))) {
+        fail("RN-F %d does not hold line %llx unique after ReadUnique", rn, (unsigned long long)line);
+        return;
+      }
+      e.rnf[rn]->store(line, true);
     });
   }
 

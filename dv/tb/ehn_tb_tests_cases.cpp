@@ -10,20 +10,12 @@ bool forwarding(int op) { return op >= 0x09 && op <= 0x0d; }
 
 // One directed case on a few lines, with no random traffic
 struct CaseTest : StepTest {
-  struct SnoopSeen {
-    uint64_t cycle;
-    int rn;
-    int op;
-    bool ret_to_src;
-    uint64_t line;
-  };
   struct ReadSeen {
     uint64_t cycle;
     int op;
     int resp;
     LineData data;
   };
-  std::vector<SnoopSeen> snoops;
   std::map<std::pair<int, uint64_t>, ReadSeen> reads;  // last read by (RN-F index, or 100 + RN-I index), line
   uint64_t x = 0, y = 0;
 
@@ -36,19 +28,6 @@ struct CaseTest : StepTest {
     cfg.allow_irq = true;
   }
 
-  // Record every snoop, then let the model or the case answer it
-  void watch_snoops(Env& env) {
-    for (auto& r : env.rnf) {
-      Requester* rn = r.get();
-      rn->snoop_override = [this, &env, rn](const SnpFlit& f) {
-        snoops.push_back({env.now, rn->index, (int)f.opcode, f.ret_to_src != 0, f.addr >> 3});
-        return answer(env, *rn, f);
-      };
-    }
-  }
-
-  virtual bool answer(Env&, Requester&, const SnpFlit&) { return false; }
-
   void read_checked(Env& env, Requester& r, const Txn& t) override {
     int who = r.caching ? r.index : 100 + r.index;
     reads[{who, t.line}] = {env.now, t.op, t.rresp, t.rdata};
@@ -58,19 +37,6 @@ struct CaseTest : StepTest {
     int n = 0;
     for (auto& s : snoops) n += s.rn == rn && s.line == line && s.cycle >= from;
     return n;
-  }
-
-  // Take a line in UD: ReadUnique, then a store
-  void take_dirty(int rn, uint64_t line) {
-    act("", [rn, line](Env& e) { e.rnf[rn]->issue(REQ_READ_UNIQUE, line, true, 0); });
-    wait_quiet();
-    act("", [rn, line](Env& e) {
-      if (!is_unique(e.rnf[rn]->state_of(line))) {
-        fail("RN-F %d does not hold line %llx unique after ReadUnique", rn, (unsigned long long)line);
-        return;
-      }
-      e.rnf[rn]->store(line, true);
-    });
   }
 
   void request(int rn, int op, uint64_t line) {
@@ -114,7 +80,7 @@ struct CopybackListedTest : CaseTest {
   LineData written;
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     take_dirty(0, x);
     act("WriteBackFull with its data held 50 cycles", [this](Env& e) {
@@ -208,7 +174,7 @@ struct WritecleanOwnerTest : CaseTest {
   LineData second;
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     take_dirty(0, x);
     request(0, REQ_WRITE_CLEAN_FULL, x);
@@ -254,7 +220,7 @@ struct ReadonceSnapshotTest : CaseTest {
   }
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     take_dirty(0, x);
     act("RN-I ReadOnce while A keeps UD", [this](Env& e) { e.rni[0]->issue(REQ_READ_ONCE, x, false, 0); });
@@ -285,7 +251,7 @@ struct ReadUniqueSharersTest : CaseTest {
   }
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     act("", [](Env& e) {
       for (auto& r : e.rnf)
@@ -339,19 +305,8 @@ struct SdOwnerTest : CaseTest {
     // Pass dirty data from SD, which the slice must log and drop, then answer legally
     bad_answer = false;
     const LineData& d = r.cache().at(f.addr >> 3).data;
-    for (int pass = 0; pass < 2; pass++)
-      for (int beat = 0; beat < 2; beat++) {
-        DatFlit b;
-        b.tgt_id = f.src_id;
-        b.src_id = r.node_id;
-        b.txn_id = f.txn_id;
-        b.opcode = DAT_SNP_RESP_DATA;
-        b.resp = pass ? RESP_SD : RESP_I_PD;
-        b.data_id = beat;
-        b.be = 0xffffffffu;
-        std::memcpy(b.data, d.b + 32 * beat, BEAT_BYTES);
-        env.send(CH_DAT, b.pack());
-      }
+    send_snoop_data(env, r, f, d, RESP_I_PD);
+    send_snoop_data(env, r, f, d, RESP_SD);
     env.refm->snoop_answer(f.addr >> 3, f.txn_id, f.opcode, r.index, true, RESP_SD);
     return true;
   }
@@ -384,7 +339,7 @@ struct SdOwnerTest : CaseTest {
   }
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     owned_shared(2);
     act("", [this](Env& e) {
@@ -432,7 +387,7 @@ struct DctReadUniqueTest : CaseTest {
   }
 
   void build(Env& env) override {
-    watch_snoops(env);
+    record_snoops(env);
     prologue(0);
     set_direct(EHN_DIRECT_CTRL_DCT_EN);
 

@@ -155,29 +155,8 @@ struct PoisonPathsTest : StepTest {
     };
 
     // The clean owner answers its snoop itself: SnpRespData SC with RespErr DERR on both beats
-    clean_owner->snoop_override = [this, &env, clean_owner, derr_snooped](const SnpFlit& f) {
-      uint64_t line = f.addr >> 3;
-      if (line != derr_snooped || !f.ret_to_src) return false;
-      auto it = clean_owner->cache().find(line);
-      if (it == clean_owner->cache().end()) return false;
-      LineData d = it->second.data;
-      it->second.state = LS_SC;
-      env.refm->snoop_answer(line, f.txn_id, f.opcode, clean_owner->index, true, RESP_SC);
-      for (int beat = 0; beat < 2; beat++) {
-        DatFlit df;
-        df.tgt_id = f.src_id;
-        df.src_id = clean_owner->node_id;
-        df.txn_id = f.txn_id;
-        df.opcode = DAT_SNP_RESP_DATA;
-        df.resp = RESP_SC;
-        df.resp_err = ERR_DERR;
-        df.data_id = beat;
-        df.be = 0xffffffffu;
-        std::memcpy(df.data, d.b + 32 * beat, BEAT_BYTES);
-        env.send(CH_DAT, df.pack());
-      }
-      note("SnpRespData SC with DERR for line %llx", (unsigned long long)line);
-      return true;
+    clean_owner->snoop_override = [&env, clean_owner, derr_snooped](const SnpFlit& f) {
+      return (f.addr >> 3) == derr_snooped && answer_data_derr(env, *clean_owner, f);
     };
     owner->snoop_pick = [dirty_snooped](const SnpFlit& f, const std::vector<SnpAnswer>& answers) {
       if ((f.addr >> 3) != dirty_snooped) return -1;

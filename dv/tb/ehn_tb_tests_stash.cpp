@@ -19,15 +19,6 @@ uint32_t all_modes() { return EHN_DIRECT_CTRL_DCT_EN | EHN_DIRECT_CTRL_DMT_EN | 
 
 // Directed stash cases on a few lines of their own
 struct StashCase : StepTest {
-  struct SnoopSeen {
-    uint64_t cycle;
-    int rn;
-    int op;
-    uint32_t txn;
-    bool ret_to_src;
-    uint64_t line;
-    bool busy;  // the snooped requester had a request of its own to the line, or a pull, outstanding
-  };
   struct ReadSeen {
     uint64_t cycle;
     int op;
@@ -35,7 +26,6 @@ struct StashCase : StepTest {
     uint64_t latency;
     LineData data;
   };
-  std::vector<SnoopSeen> snoops;
   std::map<std::pair<int, uint64_t>, ReadSeen> reads;
   std::map<std::pair<int, uint64_t>, uint64_t> done_at;  // last completion by (requester key, line)
   std::map<uint64_t, int> mem_reads_of, mem_writes_of;
@@ -60,21 +50,14 @@ struct StashCase : StepTest {
     cfg.credit_return_prob = 1.0;
   }
 
-  // A case that answers a snoop itself returns true
-  virtual bool answer(Env&, Requester&, const SnpFlit&) { return false; }
-
   static Requester& who(Env& e, int key) { return key >= RNI ? *e.rni[key - RNI] : *e.rnf[key]; }
 
   void start(Env& env) override {
     env.mem->on_read = [this](uint64_t line, uint32_t, DatFlit*) { mem_reads_of[line]++; };
     env.mem->on_write = [this](uint64_t line, bool) { mem_writes_of[line]++; };
+    record_snoops(env);
     for (auto& r : env.rnf) {
       Requester* rn = r.get();
-      rn->snoop_override = [this, &env, rn](const SnpFlit& f) {
-        uint64_t line = f.addr >> 3;
-        snoops.push_back({env.now, rn->index, (int)f.opcode, f.txn_id, f.ret_to_src != 0, line, rn->busy(line)});
-        return answer(env, *rn, f);
-      };
 
       // Hold every stash answer for a while, so that an early Comp is told apart from one that waits for it
       rn->snoop_delay = [](const SnpFlit& f) { return is_stash_snoop(f.opcode) ? 40 : -1; };
@@ -121,19 +104,6 @@ struct StashCase : StepTest {
   void take_shared(int rn, uint64_t line) {
     act("", [rn, line](Env& e) { e.rnf[rn]->issue(REQ_READ_SHARED, line, true, 0); });
     wait_quiet();
-  }
-
-  // ReadUnique, then a store
-  void take_dirty(int rn, uint64_t line) {
-    act("", [rn, line](Env& e) { e.rnf[rn]->issue(REQ_READ_UNIQUE, line, true, 0); });
-    wait_quiet();
-    act("", [rn, line](Env& e) {
-      if (!is_unique(e.rnf[rn]->state_of(line))) {
-        fail("RN-F %d does not hold line %llx unique after ReadUnique", rn, (unsigned long long)line);
-        return;
-      }
-      e.rnf[rn]->store(line, true);
-    });
   }
 
   // One stash request to the node ID of the target, which pulls or refuses when it may choose
@@ -778,18 +748,9 @@ struct StashAnswerErrorsTest : StashCase {
       bad.data_pull = 1;
       env.send(CH_RSP, bad.pack());
     } else {
-      for (int beat = 0; beat < 2; beat++) {
-        DatFlit d;
-        d.tgt_id = f.src_id;
-        d.src_id = r.node_id;
-        d.txn_id = f.txn_id;
-        d.opcode = DAT_SNP_RESP_DATA;
-        d.resp = RESP_I;
-        d.data_id = beat;
-        d.be = 0xffffffffu;
-        std::memset(d.data, 0xa5, BEAT_BYTES);
-        env.send(CH_DAT, d.pack());
-      }
+      LineData junk;
+      std::memset(junk.b, 0xa5, LINE_BYTES);
+      send_snoop_data(env, r, f, junk, RESP_I);
     }
     RspFlit good;
     good.tgt_id = f.src_id;
@@ -1003,27 +964,7 @@ struct StashPullDerrTest : StashCase {
     act("", [this, &env, x](Env&) {
       Requester* owner = env.rnf[0].get();
       owner->snoop_override = [&env, owner, x](const SnpFlit& f) {
-        uint64_t line = f.addr >> 3;
-        auto it = owner->cache().find(line);
-        if (line != x || !f.ret_to_src || it == owner->cache().end()) return false;
-        LineData d = it->second.data;
-        it->second.state = LS_SC;
-        env.refm->snoop_answer(line, f.txn_id, f.opcode, owner->index, true, RESP_SC);
-        for (int beat = 0; beat < 2; beat++) {
-          DatFlit df;
-          df.tgt_id = f.src_id;
-          df.src_id = owner->node_id;
-          df.txn_id = f.txn_id;
-          df.opcode = DAT_SNP_RESP_DATA;
-          df.resp = RESP_SC;
-          df.resp_err = ERR_DERR;
-          df.data_id = beat;
-          df.be = 0xffffffffu;
-          std::memcpy(df.data, d.b + 32 * beat, BEAT_BYTES);
-          env.send(CH_DAT, df.pack());
-        }
-        note("SnpRespData SC with DERR for line %llx", (unsigned long long)line);
-        return true;
+        return (f.addr >> 3) == x && answer_data_derr(env, *owner, f);
       };
       env.rnf[2]->dat_seen = [this, &env](const DatFlit& f) {
         if (f.opcode != DAT_COMP_DATA || f.dbid != f.txn_id || f.src_id != env.cfg.slice_nid) return;
