@@ -1,5 +1,7 @@
-// Views of the SLC arrays held by the SRAM models
+// Views of the arrays held by the SRAM models
 #pragma once
+
+#include <map>
 
 #include "ehn_tb_env.h"
 
@@ -24,5 +26,45 @@ inline int slc_way_of(const Env& e, uint64_t line) {
 }
 
 inline int slc_data_row(int set, int way) { return (set >> 2) * WAYS + way; }
+
+// Data of one beat as the four data words of a data-buffer row
+inline bool db_row_holds(const Bits& row, const uint8_t* beat) {
+  for (int g = 0; g < 4; g++) {
+    uint64_t v = 0;
+    for (int i = 7; i >= 0; i--) v = v << 8 | beat[8 * g + i];
+    if (row.get(GRANULE_W * g, 64) != v) return false;
+  }
+  return true;
+}
+
+// Writes that put a data-buffer row back unchanged after a read of it returned a single-bit flip, taken as
+// write-backs of the corrected row. A write with other data, or a second flip, closes the row.
+class RowWriteBacks {
+ public:
+  void watch(SramArray& array) {
+    auto flipped = array.on_flip;
+    array.on_flip = [this, &array, flipped](int row, int bits) {
+      if (bits == 1) {
+        open_[{&array, row}] = array.peek(row);
+      } else {
+        open_.erase({&array, row});
+      }
+      if (flipped) flipped(row, bits);
+    };
+    auto written = array.on_write;
+    array.on_write = [this, &array, written](int row, Bits& data) {
+      auto it = open_.find({&array, row});
+      if (it != open_.end()) {
+        if (data == it->second) count++;
+        open_.erase(it);
+      }
+      if (written) written(row, data);
+    };
+  }
+  uint64_t count = 0;
+
+ private:
+  std::map<std::pair<const SramArray*, int>, Bits> open_;
+};
 
 }  // namespace ehn

@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <memory>
 
+#include "ehn_tb_arrays.h"
 #include "ehn_tb_steps.h"
 
 namespace ehn {
@@ -23,9 +24,6 @@ std::string strprintf(const char* fmt, ...) {
   return text;
 }
 
-constexpr int SLC_TAG_WAY_W = SLC_TAG_ENTRY_W + secded_check_w(SLC_TAG_ENTRY_W);
-constexpr int SLC_TAG_BITS = SLC_TAG_ENTRY_W - 10;
-constexpr int GRANULE_W = 72;
 
 // A write of an SLC data row this many cycles after a read is taken as the write of its read-modify-write
 constexpr uint64_t RMW_WINDOW = 10;
@@ -76,6 +74,7 @@ struct RecoveryTest : StepTest {
     std::vector<size_t> open;
   };
   std::map<const SramArray*, LastRead> last_read;
+  RowWriteBacks db_write_backs;
 
   // Register samples taken through APB while the traffic runs
   struct Sample {
@@ -363,6 +362,7 @@ struct RecoveryTest : StepTest {
     watch(env, env.sfp.get(), ARR_SFP, 0);
     watch(env, env.slcp.get(), ARR_SLCP, 0);
     for (int b = 0; b < 2; b++) watch(env, env.db[b].get(), ARR_DB, b);
+    for (int b = 0; b < 2; b++) db_write_backs.watch(*env.db[b]);
 
     // Enable the scrubber through the drain handshake, then run the traffic
     then("", [](Env& e) { return !e.in_reset(); });
@@ -530,10 +530,165 @@ struct RecoveryTest : StepTest {
          slice_status & EHN_STATUS_FENCE_ALL ? " (table overflowed, whole SLC fenced)" : "");
     note("  degraded sets                  %zu", env.sf_exempt_sets.size());
     note("  dirty lines possibly lost      %zu", lost_lines.size());
+    note("  data-buffer rows written back  %llu", (unsigned long long)db_write_backs.count);
+  }
+};
+
+// One bit flipped in a data-buffer row of an SLC fill line, which stays allocated after the CompData is sent
+struct DbRowWriteBackTest : StepTest {
+  static constexpr int FLIP_GRANULE = 1;
+  static constexpr int FLIP_BIT = 9;
+
+  // Row under watch: the first write of the armed beat's memory data
+  bool armed = false;
+  int beat = 0;
+  uint64_t line = 0;
+  LineData memory_data;
+  int row = -1;
+  Bits good;
+  struct Access {
+    uint64_t cycle;
+    bool write;
+    bool intact;  // the row held the data as written, before the flip
+  };
+  std::vector<Access> accesses;
+  bool closed = false;
+  uint32_t ce_count = 0;
+
+  // Report a finding and go on, so that every check of the case runs; the test fails at its end
+  void problem(const std::string& text) {
+    note("ERROR (reported at the end): %s", text.c_str());
+    if (deferred_failure.empty()) deferred_failure = text;
+  }
+
+  void configure(Config& cfg) override {
+    cfg.num_rnf = 2;
+    cfg.num_rni = 1;
+    cfg.footprint = {spare_line(cfg, 40), spare_line(cfg, 41)};
+  }
+
+  void start(Env& env) override {
+    for (int b = 0; b < 2; b++) {
+      env.db[b]->on_write = [this, &env, b](int r, Bits& data) {
+        if (armed && b == beat && db_row_holds(data, memory_data.b + 32 * b)) {
+          armed = false;
+          row = r;
+          good = data;
+          data.flip(FLIP_GRANULE * GRANULE_W + FLIP_BIT);
+          accesses.clear();
+          closed = false;
+          return;
+        }
+        if (b != beat || r != row || closed) return;
+        bool intact = data == good;
+        accesses.push_back({env.now, true, intact});
+        if (!intact) closed = true;
+      };
+      env.db[b]->on_read = [this, &env, b](int r) {
+        if (b != beat || r != row || closed) return;
+        accesses.push_back({env.now, false, env.db[b]->peek(r) == good});
+      };
+    }
+    StepTest::start(env);
+  }
+
+  // The error is counted once, at the read that found it
+  void expect_count(int b, const char* when) {
+    act("", [this, b, when](Env&) {
+      uint32_t n = ce_count & EHN_CE_COUNT_MASK;
+      note("beat %d: data-buffer corrected-error count %u %s", b, n, when);
+      if (n != 1) problem("beat " + std::to_string(b) + ": corrected-error count " + std::to_string(n) + ", expected 1");
+    });
+  }
+
+  void round(int b, uint64_t x) {
+    act(b ? "beat 1: ReadShared miss, one bit flipped in the data-buffer row of the memory data"
+          : "beat 0: ReadShared miss, one bit flipped in the data-buffer row of the memory data",
+        [this, b, x](Env& e) {
+          beat = b;
+          line = x;
+          memory_data = e.mem->line(x);
+          row = -1;
+          armed = true;
+          e.apb.push_write(EHN_CE_COUNT(EHN_CE_DB), 0);
+          e.apb.push_check(EHN_CE_COUNT(EHN_CE_DB), EHN_CE_COUNT_MASK, 0);
+        });
+    wait_apb();
+    act("", [x](Env& e) {
+      if (e.rnf[0]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("ReadShared to line %llx not issued", (unsigned long long)x);
+    });
+    wait_quiet();
+    act("", [this, b](Env& e) {
+      closed = true;
+      if (row < 0) {
+        fail("beat %d: the memory data was written into no data-buffer row", b);
+        return;
+      }
+      std::string trace;
+      for (auto& a : accesses) {
+        char text[48];
+        std::snprintf(text, sizeof text, " %s%s", a.write ? "W" : "R", a.intact ? "" : "*");
+        trace += text;
+      }
+      note("beat %d: row %d, accesses after the flip (* row not as written):%s", b, row, trace.c_str());
+
+      // First read finds the flip, a write puts the row back, and a later read finds it intact
+      size_t first_read = accesses.size(), write_back = accesses.size();
+      for (size_t i = 0; i < accesses.size(); i++)
+        if (!accesses[i].write) {
+          first_read = i;
+          break;
+        }
+      if (first_read == accesses.size()) {
+        problem("beat " + std::to_string(b) + ": the row was never read after the flip");
+        return;
+      }
+      for (size_t i = first_read + 1; i < accesses.size(); i++)
+        if (accesses[i].write) {
+          if (accesses[i].intact) write_back = i;
+          break;
+        }
+      if (write_back == accesses.size()) {
+        problem("beat " + std::to_string(b) + ": the corrected row was not written back after the read that corrected it");
+      } else {
+        note("beat %d: corrected row written back %llu cycles after the read", b,
+             (unsigned long long)(accesses[write_back].cycle - accesses[first_read].cycle));
+        int later = 0;
+        for (size_t i = write_back + 1; i < accesses.size() && !accesses[i].write; i++) {
+          later++;
+          if (!accesses[i].intact) problem("beat " + std::to_string(b) + ": a read after the write-back found the row changed");
+        }
+        note("beat %d: %d reads of the row after the write-back, before it was rewritten", b, later);
+      }
+      if (!(e.db[b]->peek(row) == good) && !accesses.empty() && accesses.back().intact)
+        problem("beat " + std::to_string(b) + ": the row holds neither the data as written nor a later line");
+      e.apb.push_read(EHN_CE_COUNT(EHN_CE_DB), &ce_count);
+    });
+    wait_apb();
+    expect_count(b, "after the ReadShared");
+
+    // The SLC copy, read back by another requester, is checked against the reference model
+    act("", [x](Env& e) {
+      if (e.rni[0]->issue(REQ_READ_ONCE, x, false, 0) < 0) fail("ReadOnce to line %llx not issued", (unsigned long long)x);
+    });
+    wait_quiet();
+    act("", [this](Env& e) { e.apb.push_read(EHN_CE_COUNT(EHN_CE_DB), &ce_count); });
+    wait_apb();
+    expect_count(b, "after the SLC copy was read back and checked against the reference model");
+  }
+
+  void build(Env& env) override {
+    prologue(0);
+    round(0, env.cfg.footprint[0]);
+    round(1, env.cfg.footprint[1]);
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    epilogue();
   }
 };
 
 TestRegistration reg_recovery("recovery", maker<RecoveryTest>());
+TestRegistration reg_db_row_write_back("db-row-writeback", maker<DbRowWriteBackTest>());
 
 }  // namespace
 
