@@ -147,6 +147,13 @@ TOP_SEED_drain-credits-owed := 135
 TOP_TESTS += recovery
 TOP_SEED_recovery := 97
 
+# Late data beats around a data-buffer line release, and corrected data-buffer rows
+TOP_TESTS += late-beat-memory late-beat-write-data late-beat-retire db-row-writeback
+TOP_SEED_late-beat-memory := 151
+TOP_SEED_late-beat-write-data := 152
+TOP_SEED_late-beat-retire := 153
+TOP_SEED_db-row-writeback := 154
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
