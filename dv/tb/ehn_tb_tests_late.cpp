@@ -13,8 +13,8 @@ namespace {
 enum class LateKind { MEMORY, WRITE_DATA, RETIRE };
 
 // Sweep of the late beat's arrival, in cycles from the last CompData beat of the expired read, or from the
-// interrupt of the expired write. The line is released once the completion has been sent, which the ports do
-// not show, so the sweep runs two cycles past eight after it.
+// interrupt of the expired write. The ports do not show the line's release, which follows the completion, so
+// the sweep ends two cycles later than eight after the anchor.
 constexpr int FIRST_OFFSET = -4;
 constexpr int LAST_OFFSET = 10;
 
@@ -94,6 +94,8 @@ struct LateBeatTest : StepTest {
   std::map<int, int> offset_seen;
   uint64_t far_latency = 0;
 
+  Config lines_cfg;
+
   explicit LateBeatTest(LateKind k) : kind(k) {}
 
   void configure(Config& cfg) override {
@@ -107,9 +109,8 @@ struct LateBeatTest : StepTest {
     cfg.footprint = {spare_line(cfg, 0)};
   }
 
-  uint64_t old_line_of(int r) const { return spare_line(env_cfg, 10 + r); }
-  uint64_t owner_line(int r, int j) const { return region_line(env_cfg, 5000 + 40 * (uint64_t)r + j); }
-  Config env_cfg;
+  uint64_t old_line_of(int r) const { return spare_line(lines_cfg, 10 + r); }
+  uint64_t owner_line(int r, int j) const { return region_line(lines_cfg, 5000 + 40 * (uint64_t)r + j); }
 
   // One next owner: reads from the RN-Fs and writes from the second I/O requester
   void issue_owner(Env& e) {
@@ -132,7 +133,7 @@ struct LateBeatTest : StepTest {
   }
 
   void start(Env& env) override {
-    env_cfg = env.cfg;
+    lines_cfg = env.cfg;
     env.mem->read_gate = [this](uint64_t line, uint32_t txn) {
       if (line != old_line || !hold) return true;
       read_seen = true;
@@ -150,16 +151,19 @@ struct LateBeatTest : StepTest {
       if (late) arrivals.push_back(env.now + 1);
       return 0u;
     };
+
     // Any data-buffer write of the old line's data, which no other transaction carries
     for (int b = 0; b < 2; b++)
       env.db[b]->on_write = [this, &env, b](int row, Bits& data) {
         if (!watch_rows) return;
         if (db_row_holds(data, late_data.b + 32 * b)) strays.push_back({env.now, b, row});
-        for (auto& o : owners)
-          if (o.reads && db_row_holds(data, env.mem->line(o.line).b + 32 * b)) owner_rows.push_back({env.now, b, row, &o - &owners[0]});
+        for (size_t k = 0; k < owners.size(); k++)
+          if (owners[k].reads && db_row_holds(data, env.mem->line(owners[k].line).b + 32 * b))
+            owner_rows.push_back({env.now, b, row, (long)k});
       };
     env.rni[0]->dat_seen = [this, &env](const DatFlit& f) {
-      if (f.opcode == DAT_COMP_DATA && (int)f.txn_id == old_id && f.src_id == env.cfg.slice_nid) completed_at = env.now;
+      if (f.opcode == DAT_COMP_DATA && (int)f.txn_id == old_id && f.src_id == env.cfg.slice_nid)
+        completed_at = env.now;
     };
     env.rni[0]->wdata_delay = [this](const Txn& t) { return t.line == old_line ? 1 << 30 : -1; };
 
@@ -312,12 +316,18 @@ struct LateBeatTest : StepTest {
   // A beat that reached the input once the interrupt was out came after the expiry, so its data must be
   // written into no data-buffer line. The memory read of an expired entry is released at once, so for
   // memory beats this holds for every write of the data after the old request.
+  bool after_expiry(const Stray& st) const {
+    if (kind == LateKind::MEMORY) return true;
+    return expired_at && arrivals.size() > (size_t)st.beat && arrivals[st.beat] >= expired_at;
+  }
+
   void check_strays() {
+    bool any = false;
     for (auto& st : strays) {
-      bool late = kind == LateKind::MEMORY || (expired_at && arrivals.size() > (size_t)st.beat &&
-                                               arrivals[st.beat] >= expired_at);
-      note("%s: data of beat %d written into data-buffer row %d, %+lld cycles from the interrupt", late ? "ERROR" : "note",
-           st.beat, st.row, (long long)((int64_t)st.cycle - (int64_t)expired_at));
+      bool late = after_expiry(st);
+      any |= late;
+      note("%s: data of beat %d written into data-buffer row %d, %+lld cycles from the interrupt",
+           late ? "ERROR" : "note", st.beat, st.row, (long long)((int64_t)st.cycle - (int64_t)expired_at));
       for (auto& o : owner_rows) {
         if (o.beat != st.beat || o.row != st.row || o.cycle < st.cycle) continue;
         const Owner& w = owners[o.owner];
@@ -327,14 +337,10 @@ struct LateBeatTest : StepTest {
              (unsigned long long)(o.cycle - st.cycle));
         break;
       }
-      if (!late) continue;
-      if (deferred_failure.empty())
-        deferred_failure = "a late beat after the expiry was written into a data-buffer line (first in round " +
-                           std::to_string(round) + ")";
     }
-    bool any = false;
-    for (auto& st : strays)
-      any |= kind == LateKind::MEMORY || (expired_at && arrivals.size() > (size_t)st.beat && arrivals[st.beat] >= expired_at);
+    if (any && deferred_failure.empty())
+      deferred_failure = "a late beat after the expiry was written into a data-buffer line (first in round " +
+                         std::to_string(round) + ")";
     stray_rounds += any;
   }
 
@@ -357,7 +363,9 @@ struct LateBeatTest : StepTest {
       int64_t predicted = (int64_t)issued_at + expiry_delay;
       if (expired_at && (int64_t)expired_at != predicted)
         note("interrupt at %+lld from the predicted cycle", (long long)((int64_t)expired_at - predicted));
-      int64_t anchor = kind == LateKind::MEMORY ? (int64_t)completed_at : expired_at ? (int64_t)expired_at : predicted;
+      int64_t anchor = kind == LateKind::MEMORY ? (int64_t)completed_at
+                       : expired_at             ? (int64_t)expired_at
+                                                : predicted;
       note("offset %+d: late beats at %+lld and %+lld from the %s, next owners issued from %+lld to %+lld%s", offset,
            (long long)((int64_t)arrivals[0] - anchor), (long long)((int64_t)arrivals[1] - anchor),
            kind == LateKind::MEMORY ? "last CompData beat" : "interrupt",

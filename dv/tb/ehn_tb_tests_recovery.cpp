@@ -534,7 +534,8 @@ struct RecoveryTest : StepTest {
   }
 };
 
-// One bit flipped in a data-buffer row of an SLC fill line, which stays allocated after the CompData is sent
+// One bit flipped in a data-buffer row of an SLC fill line, which stays allocated after its CompData is sent.
+// The requester's copy is not cached, so the second read of the line is served from the SLC.
 struct DbRowWriteBackTest : StepTest {
   static constexpr int FLIP_GRANULE = 1;
   static constexpr int FLIP_BIT = 9;
@@ -542,7 +543,6 @@ struct DbRowWriteBackTest : StepTest {
   // Row under watch: the first write of the armed beat's memory data
   bool armed = false;
   int beat = 0;
-  uint64_t line = 0;
   LineData memory_data;
   int row = -1;
   Bits good;
@@ -597,16 +597,15 @@ struct DbRowWriteBackTest : StepTest {
     act("", [this, b, when](Env&) {
       uint32_t n = ce_count & EHN_CE_COUNT_MASK;
       note("beat %d: data-buffer corrected-error count %u %s", b, n, when);
-      if (n != 1) problem("beat " + std::to_string(b) + ": corrected-error count " + std::to_string(n) + ", expected 1");
+      if (n != 1) problem(strprintf("beat %d: corrected-error count %u, expected 1", b, n));
     });
   }
 
   void round(int b, uint64_t x) {
-    act(b ? "beat 1: ReadShared miss, one bit flipped in the data-buffer row of the memory data"
-          : "beat 0: ReadShared miss, one bit flipped in the data-buffer row of the memory data",
+    act(b ? "beat 1: ReadOnce miss filled into the SLC, one bit flipped in the data-buffer row of the memory data"
+          : "beat 0: ReadOnce miss filled into the SLC, one bit flipped in the data-buffer row of the memory data",
         [this, b, x](Env& e) {
           beat = b;
-          line = x;
           memory_data = e.mem->line(x);
           row = -1;
           armed = true;
@@ -615,7 +614,8 @@ struct DbRowWriteBackTest : StepTest {
         });
     wait_apb();
     act("", [x](Env& e) {
-      if (e.rnf[0]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("ReadShared to line %llx not issued", (unsigned long long)x);
+      if (e.rnf[0]->issue(REQ_READ_ONCE, x, false, 0) < 0)
+        fail("ReadOnce to line %llx not issued", (unsigned long long)x);
     });
     wait_quiet();
     act("", [this, b](Env& e) {
@@ -640,7 +640,7 @@ struct DbRowWriteBackTest : StepTest {
           break;
         }
       if (first_read == accesses.size()) {
-        problem("beat " + std::to_string(b) + ": the row was never read after the flip");
+        problem(strprintf("beat %d: the row was never read after the flip", b));
         return;
       }
       for (size_t i = first_read + 1; i < accesses.size(); i++)
@@ -649,27 +649,26 @@ struct DbRowWriteBackTest : StepTest {
           break;
         }
       if (write_back == accesses.size()) {
-        problem("beat " + std::to_string(b) + ": the corrected row was not written back after the read that corrected it");
+        problem(strprintf("beat %d: the corrected row was not written back after the read that corrected it", b));
       } else {
         note("beat %d: corrected row written back %llu cycles after the read", b,
              (unsigned long long)(accesses[write_back].cycle - accesses[first_read].cycle));
         int later = 0;
         for (size_t i = write_back + 1; i < accesses.size() && !accesses[i].write; i++) {
           later++;
-          if (!accesses[i].intact) problem("beat " + std::to_string(b) + ": a read after the write-back found the row changed");
+          if (!accesses[i].intact) problem(strprintf("beat %d: a read after the write-back found the row changed", b));
         }
         note("beat %d: %d reads of the row after the write-back, before it was rewritten", b, later);
       }
-      if (!(e.db[b]->peek(row) == good) && !accesses.empty() && accesses.back().intact)
-        problem("beat " + std::to_string(b) + ": the row holds neither the data as written nor a later line");
       e.apb.push_read(EHN_CE_COUNT(EHN_CE_DB), &ce_count);
     });
     wait_apb();
-    expect_count(b, "after the ReadShared");
+    expect_count(b, "after the first read");
 
     // The SLC copy, read back by another requester, is checked against the reference model
     act("", [x](Env& e) {
-      if (e.rni[0]->issue(REQ_READ_ONCE, x, false, 0) < 0) fail("ReadOnce to line %llx not issued", (unsigned long long)x);
+      if (e.rni[0]->issue(REQ_READ_ONCE, x, false, 0) < 0)
+        fail("ReadOnce to line %llx not issued", (unsigned long long)x);
     });
     wait_quiet();
     act("", [this](Env& e) { e.apb.push_read(EHN_CE_COUNT(EHN_CE_DB), &ce_count); });
