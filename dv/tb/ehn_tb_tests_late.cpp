@@ -355,9 +355,13 @@ struct LateBeatTest : StepTest {
         expiry_delay = (int64_t)(expired_at - issued_at);
         completion_delay = kind == LateKind::MEMORY ? (int64_t)(completed_at - expired_at) : 0;
         arrival_delay = (int64_t)(arrivals[0] - released_at);
-        note("calibration: interrupt %lld cycles after the old request, CompData %lld cycles after the interrupt, "
-             "beat on the input %lld cycles after its release",
-             (long long)expiry_delay, (long long)completion_delay, (long long)arrival_delay);
+        if (kind == LateKind::MEMORY)
+          note("calibration: interrupt %lld cycles after the old request, CompData %lld cycles after the interrupt, "
+               "beat on the input %lld cycles after its release",
+               (long long)expiry_delay, (long long)completion_delay, (long long)arrival_delay);
+        else
+          note("calibration: interrupt %lld cycles after the old request, beat on the input %lld cycles after its "
+               "release", (long long)expiry_delay, (long long)arrival_delay);
         return;
       }
       int64_t predicted = (int64_t)issued_at + expiry_delay;
