@@ -1,6 +1,7 @@
 // Views of the arrays held by the SRAM models
 #pragma once
 
+#include <algorithm>
 #include <map>
 
 #include "ehn_tb_env.h"
@@ -33,6 +34,15 @@ inline bool db_row_holds(const Bits& row, const uint8_t* beat) {
     uint64_t v = 0;
     for (int i = 7; i >= 0; i--) v = v << 8 | beat[8 * g + i];
     if (row.get(GRANULE_W * g, 64) != v) return false;
+  }
+  return true;
+}
+
+// Same data and check bits in the four granules of two data-buffer rows, whatever the line's metadata
+inline bool db_granules_equal(const Bits& a, const Bits& b) {
+  for (int lo = 0; lo < 4 * GRANULE_W; lo += 64) {
+    int n = std::min(64, 4 * GRANULE_W - lo);
+    if (a.get(lo, n) != b.get(lo, n)) return false;
   }
   return true;
 }

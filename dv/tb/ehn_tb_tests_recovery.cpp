@@ -549,7 +549,7 @@ struct DbRowWriteBackTest : StepTest {
   struct Access {
     uint64_t cycle;
     bool write;
-    bool intact;  // the row held the data as written, before the flip
+    bool intact;  // the row's granules held the data as written, before the flip
   };
   std::vector<Access> accesses;
   bool closed = false;
@@ -580,13 +580,13 @@ struct DbRowWriteBackTest : StepTest {
           return;
         }
         if (b != beat || r != row || closed) return;
-        bool intact = data == good;
+        bool intact = db_granules_equal(data, good);
         accesses.push_back({env.now, true, intact});
         if (!intact) closed = true;
       };
       env.db[b]->on_read = [this, &env, b](int r) {
         if (b != beat || r != row || closed) return;
-        accesses.push_back({env.now, false, env.db[b]->peek(r) == good});
+        accesses.push_back({env.now, false, db_granules_equal(env.db[b]->peek(r), good)});
       };
     }
     StepTest::start(env);
