@@ -129,7 +129,8 @@ module ehn_snoop_gather
   endfunction
 
   // Legal SnpRespDataPtl states, from an owner in UDP. It keeps its partial
-  // line only for SnpOnce, and otherwise passes it dirty and invalidates.
+  // line only for SnpOnce, and otherwise passes it dirty and invalidates. It
+  // never forwards, so a forwarding snoop takes the answer of its plain kind.
   function automatic logic ptl_legal(input snp_kind_e kind, input logic asked, input resp_t resp);
     case (kind)
       KIND_ONCE: return asked && (resp == RESP_UC);
@@ -328,9 +329,9 @@ module ehn_snoop_gather
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
       dat_asked[o] = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src);
-      dat_legal[o] = dat_from_rnf && !fwd_r[o] &&
+      dat_legal[o] = dat_from_rnf &&
           (dat_ptl ? (UDP && ptl_legal(kind_r[o], dat_asked[o], i_dat_evt.resp)) :
-           data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
+           !fwd_r[o] && data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
                         (!i_dat_evt.last || (rsp_hit[o] ? !count_one[o] : !count_zero[o]));
       dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
@@ -369,9 +370,9 @@ module ehn_snoop_gather
     end
   end
 
-  assign o_dat_chk_legal = chk_from_rnf && chk_live && !chk_fwd && (chk_ptl ? (UDP && ptl_legal(
+  assign o_dat_chk_legal = chk_from_rnf && chk_live && (chk_ptl ? (UDP && ptl_legal(
       chk_kind, chk_asked, i_dat_chk.resp
-  )) : data_legal(
+  )) : !chk_fwd && data_legal(
       chk_kind, chk_asked, i_dat_chk.resp
   ));
 

@@ -161,6 +161,7 @@ module tb_snoop #(
   int fwd_done;
   int fwd_none_done;
   int ptl_done;
+  int fwd_ptl_done;
   int stash_pct;
   int stash_done;
   int pull_done;
@@ -294,8 +295,10 @@ module tb_snoop #(
   function automatic void ptl_answers(input snp_op_e op, input bit asked, output resp_t ptl_ok[$]);
     ptl_ok.delete();
     case (op)
-      SNP_ONCE: if (asked) ptl_ok = '{RESP_UC};
-      SNP_CLEAN, SNP_SHARED, SNP_NOT_SHARED_DIRTY, SNP_UNIQUE: if (asked) ptl_ok = '{RESP_I_PD};
+      SNP_ONCE, SNP_ONCE_FWD: if (asked) ptl_ok = '{RESP_UC};
+      SNP_CLEAN, SNP_SHARED, SNP_NOT_SHARED_DIRTY, SNP_UNIQUE, SNP_CLEAN_FWD, SNP_SHARED_FWD,
+      SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD:
+      if (asked) ptl_ok = '{RESP_I_PD};
       SNP_CLEAN_INVALID, SNP_CLEAN_SHARED: ptl_ok = '{RESP_I_PD};
       default: ;
     endcase
@@ -357,11 +360,18 @@ module tb_snoop #(
       if (cmd.ret_valid && !cmd.ret_all) om[owner].data_rn = int'(cmd.ret_rn);
       if (!(om[owner].data_rn inside {senders})) om[owner].data_rn = -1;
     end
+    // An owner in UDP answers a forwarding snoop with partial data and does not forward
+    if (UDP && is_fwd(cmd.opcode) && cmd.ret_valid && !cmd.ret_all &&
+        cmd.targets[cmd.ret_rn] && $urandom_range(0, 99) < 25) begin
+      om[owner].data_rn = int'(cmd.ret_rn);
+    end
     om[owner].ptl_pick = 1'b0;
     if (om[owner].data_rn >= 0 && UDP) begin
       resp_t ptl_ok[$];
       ptl_answers(cmd.opcode, asked_for_data(cmd, om[owner].data_rn), ptl_ok);
-      om[owner].ptl_pick = (ptl_ok.size() != 0) && ($urandom_range(0, 99) < 30);
+      om[owner].ptl_pick = (ptl_ok.size() != 0) &&
+          (is_fwd(cmd.opcode) || $urandom_range(0, 99) < 30);
+      if (is_fwd(cmd.opcode) && !om[owner].ptl_pick) om[owner].data_rn = -1;
     end
     if (om[owner].data_rn >= 0 && !om[owner].ptl_pick && senders.size() > 1 && $urandom_range(
             0, 99
@@ -684,6 +694,7 @@ module tb_snoop #(
     if (is_fwd(om[o].cmd.opcode)) begin
       if (want.fwded) fwd_done++;
       else fwd_none_done++;
+      if (want.data_ptl) fwd_ptl_done++;
     end
     begin
       int senders;
@@ -1021,7 +1032,10 @@ module tb_snoop #(
       '{SNP_UNIQUE, 1, RESP_UC, "SnpRespDataPtl UC to SnpUnique"},
       '{SNP_CLEAN, 0, RESP_I_PD, "SnpRespDataPtl to SnpClean from a target not asked for it"},
       '{SNP_CLEAN_SHARED, 1, RESP_SC_PD, "SnpRespDataPtl SC_PD to SnpCleanShared"},
-      '{SNP_MAKE_INVALID, 1, RESP_I_PD, "SnpRespDataPtl to SnpMakeInvalid"}
+      '{SNP_MAKE_INVALID, 1, RESP_I_PD, "SnpRespDataPtl to SnpMakeInvalid"},
+      '{SNP_ONCE_FWD, 1, RESP_UC, "SnpRespDataPtl UC to SnpOnceFwd"},
+      '{SNP_CLEAN_FWD, 1, RESP_UC, "SnpRespDataPtl UC to SnpCleanFwd"},
+      '{SNP_UNIQUE_FWD, 1, RESP_SC, "SnpRespDataPtl SC to SnpUniqueFwd"}
   };
 
   // Test sequence
@@ -1049,6 +1063,7 @@ module tb_snoop #(
     fwd_done = 0;
     fwd_none_done = 0;
     ptl_done = 0;
+    fwd_ptl_done = 0;
     stash_pct = 0;
     stash_done = 0;
     pull_done = 0;
@@ -1140,6 +1155,9 @@ module tb_snoop #(
     if (UDP && ptl_done == 0) fail("no gather returned partial data");
     if (!UDP && ptl_done != 0) fail("partial data taken without UDP");
     $display("tb_snoop: %0d gathers returned partial data", ptl_done);
+    checks++;
+    if (UDP && fwd_ptl_done == 0) fail("no forwarding snoop answered with partial data");
+    $display("tb_snoop: %0d forwarding snoops answered with partial data", fwd_ptl_done);
 
     // Every owner must have been used
     begin
@@ -1317,7 +1335,8 @@ module tb_snoop #(
       if (ptl_is_legal(ptl_cases[c].op, ptl_cases[c].asked, ptl_cases[c].resp)) continue;
       force_op = ptl_cases[c].op;
       force_ret_rn = 12;
-      o = new_command(PIPE, 32'h0000_3000, 1);
+      // A forwarding snoop goes to node 12 alone
+      o = new_command(PIPE, is_fwd(ptl_cases[c].op) ? 32'h0000_1000 : 32'h0000_3000, 1);
       force_op = SNP_NOP;
       force_ret_rn = -1;
       while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
@@ -1326,7 +1345,7 @@ module tb_snoop #(
                          err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b1});
       expect_n_errors(2, ptl_cases[c].what);
       checks++;
-      if (!om[o].busy || om[o].left != 2)
+      if (!om[o].busy || om[o].left != (is_fwd(ptl_cases[c].op) ? 1 : 2))
         fail($sformatf("gather changed by %s", ptl_cases[c].what));
       drain(500);
       checks++;
