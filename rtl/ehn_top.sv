@@ -684,7 +684,9 @@ module ehn_top
   // Snoop engine
   assign pipe_snp_taken = pipe_snp_valid && pipe_snp_ready;
 
-  ehn_snoop u_snoop (
+  ehn_snoop #(
+      .UDP(1'b1)
+  ) u_snoop (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_cfg          (cfg),
