@@ -445,7 +445,9 @@ package ehn_pkg;
     CTX_SNOOP_WDATA = 2'd3
   } ctx_phase_e;
 
+  // The newest field leads, so the bit positions of the older ones stay put
   typedef struct packed {
+    logic       completed;    // partial snoop data has been completed from the SLC or memory
     logic       stash;        // the stash snoop went out, and the pass carries its answer
     logic       stash_read;   // a data pull must read the line again from the SLC or memory
     logic       stash_fill;   // memory data read for a stash fallback, allocated as clean
