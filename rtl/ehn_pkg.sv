@@ -933,4 +933,38 @@ package ehn_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Line facts that the tag-pipe decision table reads
+  typedef struct packed {
+    logic      first;           // request pass
+    logic      blind;           // the snoop filter is not trusted for the line
+    logic      has_owner;
+    logic      listed;          // the requester is in the presence vector
+    rnf_vec_t  others;          // listed holders other than the requester
+    rnf_vec_t  after;           // holders left after the last snoop
+    logic      alone;           // no other holder is left
+    logic      snoop_owner;
+    logic      snoop_holders;
+    rnf_vec_t  owner_targets;
+    rnf_vec_t  holder_targets;
+    sf_entry_t sole;            // the requester as the unique owner
+    sf_entry_t rebuilt;         // entry rebuilt from the snoop answers
+    logic      fwd_ok;
+    logic      fwded;           // the owner forwarded the data
+    sf_entry_t fwd_entry;
+    logic      excl_ask;
+    logic      excl_fail;
+    logic      excl_pass;
+    logic      unique_grant;
+    logic      dwt;
+    logic      data_dirty;
+    logic      data_invalid;
+    logic      upgrade;
+    logic      cleaning;
+    logic      partial;         // the snoop data is SnpRespDataPtl
+    logic      complete_now;    // partial snoop data is completed in this pass
+    logic      write_home;      // it is completed by writing it home and reading the line back
+    logic      line_data;       // the data-buffer line holds the whole snooped line
+    logic      clean_read;      // a ReadClean whose partial data went home
+  } decide_facts_t;
+
 endpackage
