@@ -57,159 +57,43 @@ module ehn_tagpipe_decide
 );
 
   flow_ctx_t ctx;
-  logic first;
-  logic blind;
-  rnf_vec_t req_bit;
-  rnf_vec_t presence;
-  rnf_vec_t owner_bit;
-  rnf_vec_t others;
-  rnf_vec_t all_others;
-  rnf_vec_t after;
-  rnf_vec_t after_others;
-  rnf_vec_t owner_targets;
-  rnf_vec_t holder_targets;
-  logic has_owner;
-  logic owner_other;
-  logic listed;
-  logic snoop_owner;
-  logic snoop_holders;
-  logic alone;
-  logic data_dirty;
-  logic data_invalid;
-  rnf_idx_t first_holder;
-  logic several;
-  logic upgrade;
-  logic cleaning;
+  decide_facts_t fact;
   sf_entry_t current;
-  sf_entry_t sole;
-  sf_entry_t rebuilt;
   sf_entry_t next_entry;
-  logic fwd_ok;
-  logic fwded;
-  logic fwd_unique;
-  rnf_vec_t req_fwd;
-  sf_entry_t fwd_entry;
-  logic excl_store;
-  logic excl_ask;
-  logic excl_fail;
-  logic excl_pass;
-  logic unique_grant;
-  logic dwt;
+  rnf_vec_t req_bit;
+  rnf_vec_t owner_bit;
+  rnf_vec_t all_others;
 
   // Fields of the pass that the table does not read
   logic unused_pass;
   assign unused_pass = ^{i_pass, i_clk, i_rst_n, i_valid};
 
-  // Look at the line; the entry is all zero on a miss
-  always_comb begin
-    current = i_entry;
-    ctx = i_pass.ctx;
-    first = (ctx.phase == CTX_FIRST) && !ctx.fill;
+  ehn_tagpipe_decide_line u_line (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_valid      (i_valid),
+      .i_pass       (i_pass),
+      .i_hit        (i_hit),
+      .i_entry      (i_entry),
+      .i_untrusted  (i_untrusted),
+      .i_tag        (i_tag),
+      .i_req_bit    (i_req_bit),
+      .i_others_any (i_others_any),
+      .i_owner_other(i_owner_other),
+      .i_owner_vec  (i_owner_vec),
+      .i_sd_vec     (i_sd_vec),
+      .i_dct_ok     (i_dct_ok),
+      .i_dwt_ok     (i_dwt_ok),
+      .i_slc_hit    (i_slc_hit),
+      .i_slc_alloc  (i_slc_alloc),
+      .o_facts      (fact)
+  );
 
-    // Trust no entry in a degraded set, under broadcast, or in a flow that began so
-    blind = i_untrusted || ctx.untrusted;
-    req_bit = i_req_bit;
-
-    // Take the requester as the only holder, in the unique state
-    sole = '0;
-    if (i_pass.is_rnf) begin
-      sole.state = SF_UNIQUE;
-      sole.tag = i_tag;
-      sole.presence = req_bit;
-      sole.owner = i_pass.rn[RNF_IDX_W-1:0];
-    end
-
-    presence = current.presence;
-    has_owner = (current.state == SF_UNIQUE || current.state == SF_OWNED);
-    owner_bit = i_owner_vec;
-    owner_other = i_owner_other;
-    others = presence & ~req_bit;
-    all_others = ~req_bit;
-    listed = (presence & req_bit) != '0;
-
-    // Pick snoop targets; a blind flow snoops every other RN-F
-    snoop_owner = blind || owner_other;
-    snoop_holders = blind || i_others_any;
-    owner_targets = blind ? all_others : owner_bit;
-    holder_targets = blind ? all_others : others;
-
-    // Holders left after the snoop of the previous pass
-    if (ctx.snp_all) begin
-      after = (presence & req_bit) | i_pass.snp.kept;
-    end else begin
-      after = (presence & ~owner_bit) | (i_pass.snp.kept & owner_bit);
-    end
-    after_others = after & ~req_bit;
-
-    // Assume other holders when the row lost the line after a snoop of the owner alone,
-    // because it no longer shows the sharers
-    alone = (after_others == '0) && !(i_untrusted && !ctx.snp_all);
-    data_dirty = i_pass.snp_valid && i_pass.snp.got_data && i_pass.snp.data_pd;
-    data_invalid = (i_pass.snp.data_resp[1:0] == RESP_I[1:0]);
-
-    // Tell the snoop-every-holder flows apart
-    upgrade = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
-    cleaning = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_CLEAN_INVALID};
-
-    // Rebuild an entry from the responses. A requester that owns the line keeps it, and a
-    // lone holder may hold it unique, so it becomes the owner.
-    first_holder = first_rnf(after);
-    several = more_than_one(after);
-    if (has_owner && !owner_other) begin
-      rebuilt = shape(after, 1'b1, current.owner, i_owner_vec, i_tag);
-    end else if (i_pass.snp.sd_kept) begin
-      rebuilt = shape(after, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
-    end else begin
-      rebuilt = '0;
-      if (after != '0) begin
-        rebuilt.tag = i_tag;
-        rebuilt.presence = after;
-        rebuilt.state = several ? SF_SHARED : SF_UNIQUE;
-        rebuilt.owner = several ? '0 : first_holder;
-      end
-    end
-
-    // Forward only from a trusted owner, and never for an exclusive
-    fwd_ok = i_dct_ok && !blind && !i_pass.excl;
-
-    // Rebuild the entry after a forwarded read: the owner by its final state, the
-    // requester by the state it was sent
-    fwded = !first && ctx.fwd && i_pass.snp_valid && i_pass.snp.fwded;
-    fwd_unique = (i_pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
-    req_fwd = (i_pass.snp.fwd_state[1:0] != RESP_I[1:0]) ? req_bit : '0;
-    if (i_pass.opcode == REQ_READ_UNIQUE) begin
-      fwd_entry = shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
-    end else if (i_pass.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE}) begin
-      fwd_entry = shape(after | req_fwd, has_owner, current.owner, i_owner_vec, i_tag);
-    end else if (fwd_unique) begin
-      fwd_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
-    end else if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
-      fwd_entry = shape(after | req_fwd, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
-    end else begin
-      fwd_entry = shape(after | req_fwd, 1'b0, '0, '0, i_tag);
-    end
-
-    // Split an exclusive store into the monitor's decision and the flow it picks
-    excl_store = i_pass.excl &&
-        (i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
-    excl_ask = excl_store && first && !i_pass.monitor_done;
-    excl_fail = excl_store && first && i_pass.monitor_done && !i_pass.exok;
-    excl_pass = excl_store && first && i_pass.monitor_done && i_pass.exok;
-
-    // Stores and unique grants that empty every monitor slot holding the line
-    unique_grant = !i_pass.excl && (i_pass.opcode inside {
-        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-        REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE});
-
-    // Write to memory directly where the SLC neither holds nor takes the line
-    if (i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL}) begin
-      dwt = i_dwt_ok && !blind && !i_pass.excl && !i_slc_hit && !i_slc_alloc;
-    end else if (i_pass.opcode inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL}) begin
-      dwt = i_dwt_ok && !blind && !i_pass.excl && !i_slc_hit && !has_owner;
-    end else begin
-      dwt = 1'b0;
-    end
-  end
+  assign ctx = i_pass.ctx;
+  assign current = i_entry;
+  assign req_bit = i_req_bit;
+  assign owner_bit = i_owner_vec;
+  assign all_others = ~req_bit;
 
   // Decide
   always_comb begin
@@ -232,7 +116,7 @@ module ehn_tagpipe_decide
     o_then_compdata = 1'b0;
     o_then_comp = 1'b0;
     o_resp = RESP_I;
-    o_resp_err = (!first && i_pass.snp_valid) ? i_pass.snp.resp_err : RESP_ERR_OK;
+    o_resp_err = (!fact.first && i_pass.snp_valid) ? i_pass.snp.resp_err : RESP_ERR_OK;
     o_ctx = ctx;
     o_need_operand = 1'b0;
     o_direct = 1'b0;
@@ -251,13 +135,27 @@ module ehn_tagpipe_decide
       o_resp = {1'b0, ctx.fill_state};
 
       // Ask the monitor first; the request pass comes again with its answer
-    end else if (excl_ask) begin
+    end else if (fact.excl_ask) begin
       o_exp_monitor = 1'b1;
       o_monitor_valid = 1'b1;
       o_monitor_op = MONITOR_EXCL_STORE;
 
+      // Complete partial snoop data; the result pass comes again once the line is whole
+    end else if (fact.complete_now) begin
+      o_need_line = 1'b1;
+      o_then_result = 1'b1;
+      o_ctx.completed = 1'b1;
+      o_ctx.mem_rd = !fact.write_home;
+      if (fact.write_home) begin
+        o_mem_wr   = 1'b1;
+        o_mem_full = 1'b0;
+      end else begin
+        o_mem_rd  = 1'b1;
+        o_exp_mem = 1'b1;
+      end
+
       // A failed exclusive store snoops nothing and changes nothing
-    end else if (excl_fail) begin
+    end else if (fact.excl_fail) begin
       if (i_pass.opcode == REQ_CLEAN_UNIQUE) begin
         o_then_comp = 1'b1;
         o_resp = RESP_SC;
@@ -276,30 +174,30 @@ module ehn_tagpipe_decide
         // Reads that leave no copy
         REQ_READ_NO_SNP, REQ_READ_ONCE: begin
           o_need_line = 1'b1;
-          if (first) begin
-            if (snoop_owner) begin
+          if (fact.first) begin
+            if (fact.snoop_owner) begin
               o_snp_valid = 1'b1;
-              o_snp_op = fwd_ok ? SNP_ONCE_FWD : SNP_ONCE;
-              o_direct = fwd_ok;
-              o_snp_targets = owner_targets;
+              o_snp_op = fact.fwd_ok ? SNP_ONCE_FWD : SNP_ONCE;
+              o_direct = fact.fwd_ok;
+              o_snp_targets = fact.owner_targets;
               o_snp_ret_valid = 1'b1;
-              o_snp_ret_all = blind;
+              o_snp_ret_all = fact.blind;
               o_exp_snoop = 1'b1;
               o_then_result = 1'b1;
               o_ctx = '0;
               o_ctx.phase = CTX_SNOOP;
-              o_ctx.snp_all = blind;
-              o_ctx.untrusted = blind;
+              o_ctx.snp_all = fact.blind;
+              o_ctx.untrusted = fact.blind;
             end else begin
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_then_compdata = 1'b1;
             end
           end else begin
-            next_entry = blind ? rebuilt :
-                shape(after, has_owner, current.owner, i_owner_vec, i_tag);
+            next_entry = fact.blind ? fact.rebuilt :
+                shape(fact.after, fact.has_owner, current.owner, i_owner_vec, i_tag);
             o_then_compdata = 1'b1;
-            if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
+            if (!fact.line_data) begin
               o_mem_rd  = 1'b1;
               o_exp_mem = 1'b1;
             end
@@ -309,61 +207,67 @@ module ehn_tagpipe_decide
         // Reads that may leave a shared copy
         REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY: begin
           o_need_line = 1'b1;
-          if (first) begin
-            if (snoop_owner) begin
+          if (fact.first) begin
+            if (fact.snoop_owner) begin
               o_snp_valid = 1'b1;
               // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
-              if (blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
-                o_snp_op = fwd_ok ? SNP_CLEAN_FWD : SNP_CLEAN;
+              if (fact.blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
+                o_snp_op = fact.fwd_ok ? SNP_CLEAN_FWD : SNP_CLEAN;
               end else if (i_pass.opcode == REQ_READ_SHARED) begin
-                o_snp_op = fwd_ok ? SNP_SHARED_FWD : SNP_SHARED;
+                o_snp_op = fact.fwd_ok ? SNP_SHARED_FWD : SNP_SHARED;
               end else begin
-                o_snp_op = fwd_ok ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
+                o_snp_op = fact.fwd_ok ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
               end
-              o_direct = fwd_ok;
-              o_snp_targets = owner_targets;
+              o_direct = fact.fwd_ok;
+              o_snp_targets = fact.owner_targets;
               o_snp_ret_valid = 1'b1;
-              o_snp_ret_all = blind;
+              o_snp_ret_all = fact.blind;
               o_exp_snoop = 1'b1;
               o_then_result = 1'b1;
               o_ctx = '0;
               o_ctx.phase = CTX_SNOOP;
-              o_ctx.snp_all = blind;
-              o_ctx.untrusted = blind;
+              o_ctx.snp_all = fact.blind;
+              o_ctx.untrusted = fact.blind;
             end else begin
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_then_compdata = 1'b1;
               if (i_others_any) begin
                 o_resp = RESP_SC;
-                next_entry = shape(presence | req_bit, 1'b0, '0, '0, i_tag);
+                next_entry = shape(current.presence | req_bit, 1'b0, '0, '0, i_tag);
               end else begin
                 o_resp = RESP_UC;
                 if (i_pass.is_rnf) begin
-                  next_entry = sole;
+                  next_entry = fact.sole;
                 end
               end
             end
           end else begin
             o_then_compdata = 1'b1;
-            if (data_dirty) begin
+            if (fact.data_dirty && !fact.clean_read) begin
               // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
-              o_resp = alone ? RESP_UD_PD : RESP_SD_PD;
-              next_entry = shape(after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
-            end else begin
-              if (!(i_pass.snp_valid && i_pass.snp.got_data)) begin
+              o_resp = fact.alone ? RESP_UD_PD : RESP_SD_PD;
+              next_entry =
+                  shape(fact.after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+              if (!fact.line_data) begin
                 o_mem_rd  = 1'b1;
                 o_exp_mem = 1'b1;
               end
-              if (i_pass.snp.sd_kept && after[i_pass.snp.sd_owner]) begin
+            end else begin
+              if (!fact.line_data) begin
+                o_mem_rd  = 1'b1;
+                o_exp_mem = 1'b1;
+              end
+              if (i_pass.snp.sd_kept && fact.after[i_pass.snp.sd_owner]) begin
                 o_resp = RESP_SC;
-                next_entry = shape(after | req_bit, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
-              end else if (alone && (data_invalid || !i_pass.snp.got_data)) begin
+                next_entry =
+                    shape(fact.after | req_bit, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
+              end else if (fact.alone && (fact.data_invalid || !i_pass.snp.got_data)) begin
                 o_resp = RESP_UC;
-                next_entry = sole;
+                next_entry = fact.sole;
               end else begin
                 o_resp = RESP_SC;
-                next_entry = shape(after | req_bit, 1'b0, '0, '0, i_tag);
+                next_entry = shape(fact.after | req_bit, 1'b0, '0, '0, i_tag);
               end
             end
           end
@@ -372,39 +276,39 @@ module ehn_tagpipe_decide
         // Read for a unique copy; memory is read with the snoop only when the sharers are known
         REQ_READ_UNIQUE: begin
           o_need_line = 1'b1;
-          if (first) begin
-            if (snoop_holders) begin
+          if (fact.first) begin
+            if (fact.snoop_holders) begin
               // Forward only when the owner is the one other holder
               o_snp_valid = 1'b1;
-              o_direct = fwd_ok && owner_other && (others == owner_bit);
+              o_direct = fact.fwd_ok && i_owner_other && (fact.others == owner_bit);
               o_snp_op = o_direct ? SNP_UNIQUE_FWD : SNP_UNIQUE;
-              o_snp_targets = holder_targets;
-              o_snp_ret_valid = snoop_owner;
-              o_snp_ret_all = blind;
+              o_snp_targets = fact.holder_targets;
+              o_snp_ret_valid = fact.snoop_owner;
+              o_snp_ret_all = fact.blind;
               o_exp_snoop = 1'b1;
               o_then_result = 1'b1;
-              o_mem_rd = !snoop_owner;
-              o_exp_mem = !snoop_owner;
+              o_mem_rd = !fact.snoop_owner;
+              o_exp_mem = !fact.snoop_owner;
               o_ctx = '0;
               o_ctx.phase = CTX_SNOOP;
               o_ctx.snp_all = 1'b1;
-              o_ctx.mem_rd = !snoop_owner;
-              o_ctx.untrusted = blind;
+              o_ctx.mem_rd = !fact.snoop_owner;
+              o_ctx.untrusted = fact.blind;
             end else begin
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_then_compdata = 1'b1;
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
-                next_entry = sole;
+                next_entry = fact.sole;
               end
             end
           end else begin
             o_then_compdata = 1'b1;
-            o_resp = data_dirty ? RESP_UD_PD : RESP_UC;
+            o_resp = fact.data_dirty ? RESP_UD_PD : RESP_UC;
             next_entry =
                 shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
-            if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
+            if (!ctx.mem_rd && !fact.line_data) begin
               o_mem_rd  = 1'b1;
               o_exp_mem = 1'b1;
             end
@@ -413,27 +317,27 @@ module ehn_tagpipe_decide
 
         // Upgrades and invalidations: the other holders are snooped first
         REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
-          if (first && snoop_holders) begin
-            o_need_line = cleaning;
+          if (fact.first && fact.snoop_holders) begin
+            o_need_line = fact.cleaning;
             o_snp_valid = 1'b1;
-            o_snp_op = cleaning ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
-            o_snp_targets = holder_targets;
+            o_snp_op = fact.cleaning ? SNP_CLEAN_INVALID : SNP_MAKE_INVALID;
+            o_snp_targets = fact.holder_targets;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
             o_ctx = '0;
             o_ctx.phase = CTX_SNOOP;
             o_ctx.snp_all = 1'b1;
-            o_ctx.untrusted = blind;
+            o_ctx.untrusted = fact.blind;
           end else begin
             o_then_comp = 1'b1;
-            o_mem_wr = !first && data_dirty && cleaning;
-            if (!upgrade) begin
-              next_entry = first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
+            o_mem_wr = fact.data_dirty && fact.line_data && fact.cleaning;
+            if (!fact.upgrade) begin
+              next_entry = fact.first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
             end else begin
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
                 next_entry = shape(
-                  req_bit | (first ? '0 : i_pass.snp.kept),
+                  req_bit | (fact.first ? '0 : i_pass.snp.kept),
                   1'b1,
                   i_pass.rn[RNF_IDX_W-1:0],
                   req_bit,
@@ -447,29 +351,29 @@ module ehn_tagpipe_decide
         // Silent drop made visible
         REQ_EVICT: begin
           o_then_comp = 1'b1;
-          next_entry  = shape(others, owner_other, current.owner, i_owner_vec, i_tag);
+          next_entry  = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
         end
 
         // Copy-backs; without a trusted entry the data flit's own state decides
         REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
           o_need_line = 1'b1;
-          if (first) begin
+          if (fact.first) begin
             o_send_dbid = 1'b1;
             o_exp_wdata = 1'b1;
             o_then_result = 1'b1;
             o_ctx = '0;
             o_ctx.phase = CTX_WDATA;
-            o_ctx.listed = listed || blind;
-            o_ctx.untrusted = blind;
+            o_ctx.listed = fact.listed || fact.blind;
+            o_ctx.untrusted = fact.blind;
             if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
-              if (has_owner && !owner_other && current.state == SF_OWNED) begin
-                next_entry = shape(presence, 1'b0, '0, '0, i_tag);
+              if (fact.has_owner && !i_owner_other && current.state == SF_OWNED) begin
+                next_entry = shape(current.presence, 1'b0, '0, '0, i_tag);
               end
             end else begin
-              next_entry = shape(others, owner_other, current.owner, i_owner_vec, i_tag);
+              next_entry = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
             end
           end else begin
-            o_mem_wr   = (ctx.listed || blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
+            o_mem_wr   = (ctx.listed || fact.blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
             o_mem_full = (i_pass.opcode != REQ_WRITE_BACK_PTL);
           end
         end
@@ -478,16 +382,16 @@ module ehn_tagpipe_decide
         REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
           o_need_line = 1'b1;
           o_mem_full  = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
-          if (first && dwt) begin
+          if (fact.first && fact.dwt) begin
             // Memory takes the data from the requester, so no line is needed
             o_need_line = 1'b0;
             o_mem_wr = 1'b1;
             o_exp_mem = 1'b1;
             o_dwt = 1'b1;
-            if (snoop_holders) begin
+            if (fact.snoop_holders) begin
               o_snp_valid = 1'b1;
               o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-              o_snp_targets = holder_targets;
+              o_snp_targets = fact.holder_targets;
               o_exp_snoop = 1'b1;
               o_then_result = 1'b1;
               o_ctx = '0;
@@ -496,22 +400,22 @@ module ehn_tagpipe_decide
               o_ctx.dwt = 1'b1;
             end else begin
               o_then_comp = 1'b1;
-              next_entry  = shape(others, 1'b0, '0, '0, i_tag);
+              next_entry  = shape(fact.others, 1'b0, '0, '0, i_tag);
             end
-          end else if (first) begin
+          end else if (fact.first) begin
             o_send_dbid = 1'b1;
             o_exp_wdata = 1'b1;
             o_then_result = 1'b1;
             o_ctx = '0;
             o_ctx.phase = CTX_WDATA;
-            if (snoop_holders) begin
+            if (fact.snoop_holders) begin
               o_snp_valid = 1'b1;
               o_snp_op = o_mem_full ? SNP_MAKE_INVALID : SNP_CLEAN_INVALID;
-              o_snp_targets = holder_targets;
+              o_snp_targets = fact.holder_targets;
               o_exp_snoop = 1'b1;
               o_ctx.phase = CTX_SNOOP_WDATA;
               o_ctx.snp_all = 1'b1;
-              o_ctx.untrusted = blind;
+              o_ctx.untrusted = fact.blind;
             end
           end else if (ctx.dwt) begin
             o_need_line = 1'b0;
@@ -525,30 +429,30 @@ module ehn_tagpipe_decide
             if (ctx.phase == CTX_SNOOP_WDATA) begin
               next_entry = shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
             end else begin
-              next_entry = shape(others, 1'b0, '0, '0, i_tag);
+              next_entry = shape(fact.others, 1'b0, '0, '0, i_tag);
             end
           end
         end
 
         // Clean to memory, copies kept
         REQ_CLEAN_SHARED: begin
-          if (first && snoop_owner) begin
+          if (fact.first && fact.snoop_owner) begin
             o_need_line = 1'b1;
             o_snp_valid = 1'b1;
             o_snp_op = SNP_CLEAN_SHARED;
-            o_snp_targets = owner_targets;
+            o_snp_targets = fact.owner_targets;
             o_exp_snoop = 1'b1;
             o_then_result = 1'b1;
             o_ctx = '0;
             o_ctx.phase = CTX_SNOOP;
-            o_ctx.snp_all = blind;
-            o_ctx.untrusted = blind;
+            o_ctx.snp_all = fact.blind;
+            o_ctx.untrusted = fact.blind;
           end else begin
             o_then_comp = 1'b1;
-            if (!first) begin
-              o_mem_wr = data_dirty;
-              next_entry = blind ? rebuilt :
-                  shape(after, current.state == SF_UNIQUE, current.owner, i_owner_vec, i_tag);
+            if (!fact.first) begin
+              o_mem_wr = fact.data_dirty && fact.line_data;
+              next_entry = fact.blind ? fact.rebuilt :
+                  shape(fact.after, current.state == SF_UNIQUE, current.owner, i_owner_vec, i_tag);
             end
           end
         end
@@ -557,31 +461,31 @@ module ehn_tagpipe_decide
         // write the new line back and complete from the operand line
         REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
           o_need_line = 1'b1;
-          if (first) begin
+          if (fact.first) begin
             o_need_operand = 1'b1;
             o_send_dbid = 1'b1;
             o_dbid_op = RSP_DBID_RESP;
             o_exp_wdata = 1'b1;
             o_then_result = 1'b1;
-            o_mem_rd = !snoop_owner;
-            o_exp_mem = !snoop_owner;
+            o_mem_rd = !fact.snoop_owner;
+            o_exp_mem = !fact.snoop_owner;
             o_ctx = '0;
             o_ctx.phase = CTX_WDATA;
-            o_ctx.mem_rd = !snoop_owner;
-            o_ctx.untrusted = blind;
-            if (snoop_holders) begin
+            o_ctx.mem_rd = !fact.snoop_owner;
+            o_ctx.untrusted = fact.blind;
+            if (fact.snoop_holders) begin
               o_snp_valid = 1'b1;
               o_snp_op = SNP_UNIQUE;
-              o_snp_targets = holder_targets;
-              o_snp_ret_valid = snoop_owner;
-              o_snp_ret_all = blind;
+              o_snp_targets = fact.holder_targets;
+              o_snp_ret_valid = fact.snoop_owner;
+              o_snp_ret_all = fact.blind;
               o_exp_snoop = 1'b1;
               o_ctx.phase = CTX_SNOOP_WDATA;
               o_ctx.snp_all = 1'b1;
             end
           end else if (!i_pass.alu_done) begin
             o_then_result = 1'b1;
-            if (!ctx.mem_rd && !(i_pass.snp_valid && i_pass.snp.got_data)) begin
+            if (!ctx.mem_rd && !fact.line_data) begin
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_ctx.mem_rd = 1'b1;
@@ -614,30 +518,30 @@ module ehn_tagpipe_decide
       endcase
 
       // Remember a forwarding snoop, so that only its answer can count as forwarded
-      if (first && o_direct && o_snp_valid) begin
+      if (fact.first && o_direct && o_snp_valid) begin
         o_ctx.fwd = 1'b1;
       end
 
       // Complete a forwarded read at the owner's answer; the slice sends no data
-      if (fwded) begin
+      if (fact.fwded) begin
         o_mem_rd = 1'b0;
         o_exp_mem = 1'b0;
         o_then_compdata = 1'b0;
         o_direct = 1'b1;
         o_resp = i_pass.snp.fwd_state;
-        next_entry = fwd_entry;
+        next_entry = fact.fwd_entry;
       end
 
       // Empty the monitor slots of the line where the flow is decided
-      if (first && unique_grant) begin
+      if (fact.first && fact.unique_grant) begin
         o_monitor_valid = 1'b1;
       end
 
       // Carry the passed exclusive store to the response that completes it
-      if (excl_pass && o_then_result) begin
+      if (fact.excl_pass && o_then_result) begin
         o_ctx.exok = 1'b1;
       end
-      if ((excl_pass || ctx.exok) && (o_then_comp || o_send_dbid) &&
+      if ((fact.excl_pass || ctx.exok) && (o_then_comp || o_send_dbid) &&
           o_resp_err == RESP_ERR_OK) begin
         o_resp_err = RESP_ERR_EXOK;
       end
@@ -646,9 +550,9 @@ module ehn_tagpipe_decide
     // Read memory straight to the requester for a UC or I grant that neither the SLC
     // serves nor takes. S4 applies it after the SLC decision, which it does not change,
     // to keep it off the path through that decision.
-    o_dmt = i_dmt_ok && !blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
+    o_dmt = i_dmt_ok && !fact.blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
         o_then_compdata && !ctx.fill && (o_resp == RESP_UC || o_resp == RESP_I) && !i_slc_hit &&
-        !i_slc_alloc;
+        !i_slc_alloc && !fact.partial;
 
     o_entry = next_entry;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);
@@ -665,18 +569,18 @@ module ehn_tagpipe_decide
 
   a_blind_snoops_all :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && blind && o_snp_valid |-> o_snp_targets == all_others)
+                   i_valid && fact.blind && o_snp_valid |-> o_snp_targets == all_others)
   else $error("snoop in an untrusted set missed a requester");
 
   a_blind_read_snoops :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && blind && first && is_read(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && fact.blind && fact.first && is_read(
       i_pass.opcode
   ) |-> o_snp_valid && !o_mem_rd)
   else $error("read in an untrusted set went to memory without a snoop");
 
   a_no_parallel_read_blind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && blind && o_snp_valid |-> !o_mem_rd)
+                   i_valid && fact.blind && o_snp_valid |-> !o_mem_rd)
   else $error("memory read in parallel with a broadcast snoop");
 
   a_ret_target :
@@ -687,7 +591,7 @@ module ehn_tagpipe_decide
 
   a_ret_all_blind :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && o_snp_ret_all |-> o_snp_ret_valid && blind)
+                   i_valid && o_snp_ret_all |-> o_snp_ret_valid && fact.blind)
   else $error("RetToSrc to every target outside an untrusted set");
 
   a_events_match :
@@ -708,30 +612,14 @@ module ehn_tagpipe_decide
 
   a_result_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && o_then_result |-> (o_exp_snoop || o_exp_wdata || o_exp_mem || o_exp_alu) &&
-                   o_ctx.phase != CTX_FIRST)
+                   i_valid && o_then_result |-> (o_exp_snoop || o_exp_wdata || o_exp_mem || o_exp_alu ||
+                   (fact.complete_now && o_mem_wr)) && o_ctx.phase != CTX_FIRST)
   else $error("result pass asked for with nothing to wait for");
 
   a_dbid_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid && o_send_dbid |-> first && o_exp_wdata)
+                   i_valid && o_send_dbid |-> fact.first && o_exp_wdata)
   else $error("DBID sent outside the request pass");
-
-  a_line_facts :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> i_others_any == (others != '0) &&
-                   i_owner_other == (has_owner && (owner_bit & ~req_bit) != '0))
-  else $error("line facts from S3 differ from the entry");
-
-  a_owner_vec :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_valid |-> i_owner_vec == (has_owner ? (rnf_vec_t'(1) << current.owner) : '0) &&
-                   i_sd_vec == (rnf_vec_t'(1) << i_pass.snp.sd_owner))
-  else $error("owner vectors from S3 differ from the entry");
-
-  a_miss_no_entry :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_hit |-> i_entry == '0)
-  else $error("entry given with a miss");
 
   a_entry_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -741,7 +629,7 @@ module ehn_tagpipe_decide
                    (o_entry.state != SF_OWNED ||
                     (o_entry.presence[o_entry.owner] &&
                      o_entry.presence != (rnf_vec_t'(1) << o_entry.owner))))
-  else $error("SF entry with an inconsistent owner or presence");
+  else $error("SF entry with an inconsistent owner or current.presence");
 
   a_monitor_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -756,7 +644,7 @@ module ehn_tagpipe_decide
                    SNP_SHARED_FWD, SNP_NOT_SHARED_DIRTY_FWD, SNP_UNIQUE_FWD} |->
                    $onehot(
       o_snp_targets
-  ) && o_direct && !blind && !i_pass.excl && !o_mem_rd)
+  ) && o_direct && !fact.blind && !i_pass.excl && !o_mem_rd)
   else $error("forwarding snoop to more than one target or where DCT is not allowed");
 
   a_direct_no_completion :

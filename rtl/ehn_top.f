@@ -17,6 +17,7 @@ rtl/ehn_tracker_entry.sv
 rtl/ehn_tracker.sv
 rtl/ehn_tagpipe_plru.sv
 rtl/ehn_stash.sv
+rtl/ehn_tagpipe_decide_line.sv
 rtl/ehn_tagpipe_decide.sv
 rtl/ehn_tagpipe_slcdec.sv
 rtl/ehn_tagpipe_s4.sv

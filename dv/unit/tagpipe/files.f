@@ -6,6 +6,7 @@ rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
 rtl/ehn_tagpipe_plru.sv
 rtl/ehn_stash.sv
+rtl/ehn_tagpipe_decide_line.sv
 rtl/ehn_tagpipe_decide.sv
 rtl/ehn_tagpipe_slcdec.sv
 rtl/ehn_tagpipe_s4.sv
