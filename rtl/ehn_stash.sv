@@ -92,7 +92,9 @@ module ehn_stash
     may_keep = !i_look.slc_hit_any && (i_look.policy != ALLOC_NONE) && i_look.allow_any &&
         !i_look.fenced && !blind;
 
-    got_data = !first && i_pass.snp_valid && i_pass.snp.got_data;
+    // Partial snoop data counts only once memory has completed it in the data buffer
+    got_data = !first && i_pass.snp_valid && i_pass.snp.got_data &&
+        !(i_pass.snp.data_ptl && !(ctx.completed && ctx.mem_rd));
     pull = i_pass.snp_valid && i_pass.snp.data_pull;
     reread = ctx.stash_read || !i_pass.has_line;
 
@@ -257,6 +259,10 @@ module ehn_stash
         o_dec.need_line = 1'b1;
         o_dec.ctx.stash_offer = 1'b0;
         o_dec.ctx.stash_read = i_look.slc_hit_any || !i_pass.has_line;
+
+        // StashOnce: let the table complete partial snoop data first
+      end else if (once && i_table.ctx.completed && !ctx.completed) begin
+        o_dec.entry = current;
 
         // StashOnce: gather the line as the read would, but offer it to the target first
       end else if (once) begin
