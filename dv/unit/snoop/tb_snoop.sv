@@ -361,8 +361,11 @@ module tb_snoop #(
       if (!(om[owner].data_rn inside {senders})) om[owner].data_rn = -1;
     end
     // An owner in UDP answers a forwarding snoop with partial data and does not forward
-    if (UDP && is_fwd(cmd.opcode) && cmd.ret_valid && !cmd.ret_all &&
-        cmd.targets[cmd.ret_rn] && $urandom_range(0, 99) < 25) begin
+    if (UDP && is_fwd(
+            cmd.opcode
+        ) && cmd.ret_valid && !cmd.ret_all && cmd.targets[cmd.ret_rn] && $urandom_range(
+            0, 99
+        ) < 25) begin
       om[owner].data_rn = int'(cmd.ret_rn);
     end
     om[owner].ptl_pick = 1'b0;
