@@ -93,7 +93,7 @@ module ehn_stash
         !i_look.fenced && !blind;
 
     // Partial snoop data counts only once memory has completed it in the data buffer
-    got_data = !first && i_pass.snp_valid && i_pass.snp.got_data &&
+    got_data = !first && (i_pass.snp_valid || ctx.completed) && i_pass.snp.got_data &&
         !(i_pass.snp.data_ptl && !(ctx.completed && ctx.mem_rd));
     pull = i_pass.snp_valid && i_pass.snp.data_pull;
     reread = ctx.stash_read || !i_pass.has_line;

@@ -116,7 +116,8 @@ module ehn_tagpipe_decide
     o_then_compdata = 1'b0;
     o_then_comp = 1'b0;
     o_resp = RESP_I;
-    o_resp_err = (!fact.first && i_pass.snp_valid) ? i_pass.snp.resp_err : RESP_ERR_OK;
+    o_resp_err = (!fact.first && (i_pass.snp_valid || ctx.completed)) ? i_pass.snp.resp_err :
+        RESP_ERR_OK;
     o_ctx = ctx;
     o_need_operand = 1'b0;
     o_direct = 1'b0;

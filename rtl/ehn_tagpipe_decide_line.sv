@@ -90,7 +90,9 @@ module ehn_tagpipe_decide_line
     // Assume other holders when the row lost the line after a snoop of the owner alone,
     // because it no longer shows the sharers
     f.alone = (after_others == '0) && !(i_untrusted && !ctx.snp_all);
-    snp_data = !f.first && i_pass.snp_valid && i_pass.snp.got_data;
+    // The tracker keeps the snoop result for the passes after the completion, but marks
+    // it valid only in the pass right after the snoop
+    snp_data = !f.first && (i_pass.snp_valid || ctx.completed) && i_pass.snp.got_data;
     f.data_dirty = snp_data && i_pass.snp.data_pd;
     f.data_invalid = (i_pass.snp.data_resp[1:0] == RESP_I[1:0]);
 
