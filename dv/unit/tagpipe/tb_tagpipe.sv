@@ -1591,9 +1591,11 @@ module tb_tagpipe;
     return r;
   endfunction
 
+  // The tracker marks the snoop result valid only in the pass right after the snoop, and keeps
+  // it for the later passes
   task automatic partial_step(input pass_req_t first, input pass_out_t prev, input snp_result_t snp,
                               output pass_out_t result);
-    run_result(first, prev, 1'b1, snp, 1'b0, RESP_I, result);
+    run_result(first, prev, !prev.ctx.completed, snp, 1'b0, RESP_I, result);
   endtask
 
   task automatic test_partial();
