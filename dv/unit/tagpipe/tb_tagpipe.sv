@@ -1583,185 +1583,6 @@ module tb_tagpipe;
     return p;
   endfunction
 
-  // Partial snoop data from an owner in UDP: the line is completed before the flow goes on
-  function automatic snp_result_t ptl_res(input rnf_vec_t kept, input resp_t resp);
-    snp_result_t r;
-    r = snp_res(kept, 1'b1, resp[2], resp, OWN);
-    r.data_ptl = 1'b1;
-    return r;
-  endfunction
-
-  // The tracker marks the snoop result valid only in the pass right after the snoop, and keeps
-  // it for the later passes
-  task automatic partial_step(input pass_req_t first, input pass_out_t prev, input snp_result_t snp,
-                              output pass_out_t result);
-    run_result(first, prev, !prev.ctx.completed, snp, 1'b0, RESP_I, result);
-  endtask
-
-  task automatic test_partial();
-    line_addr_t a;
-    pass_req_t p;
-    pass_out_t first;
-    pass_out_t done;
-    pass_out_t o;
-    snp_result_t snp;
-    int set;
-    bit written;
-    sf_entry_t got;
-    $display("tb_tagpipe: partial snoop data from an owner in UDP");
-    refill_resources();
-    cfg.dmt_en = 1'b1;
-    slc_group(ALLOC_NONE, '1);
-
-    // ReadOnce, SLC miss: memory completes the line, then CompData I with the owner kept
-    set = 490;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(20, REQ_READ_ONCE, a, REQ, 1);
-    run(2, p, first);
-    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_ONCE && snp_q[0].ret_valid,
-                "ReadOnce UDP: SnpOnce to the owner with RetToSrc");
-    snp = ptl_res(bit_of(OWN), RESP_UC);
-    partial_step(p, first, snp, o);
-    expect_true(
-        mem_q.size() == 1 && !mem_q[0].write && !mem_q[0].direct && o.exp_mem &&
-                o.then_result && !o.then_compdata,
-        "ReadOnce UDP miss: memory read into the line, not DMT, then a result pass");
-    got = row_entry_of(set, a, written);
-    expect_true(!written, "ReadOnce UDP miss: SF row unchanged while completing");
-    partial_step(p, o, snp, done);
-    expect_true(
-        done.then_compdata && done.resp == RESP_I && mem_q.size() == 0 && dcmd_q.size() == 0,
-        "ReadOnce UDP miss: CompData I from the completed line");
-    got = row_entry_of(set, a, written);
-    expect_true(!written, "ReadOnce UDP miss: owner stays listed");
-
-    // ReadOnce, SLC hit: the snoop bytes are merged into the SLC line, which is read back
-    set = 491;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    slc_mem[slc_set_of(a)][4] = slc_line(a, 1'b0, '0);
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(21, REQ_READ_ONCE, a, REQ, 1);
-    run(2, p, first);
-    partial_step(p, first, snp, o);
-    expect_true(mem_q.size() == 0 && o.then_result && !o.then_compdata,
-                "ReadOnce UDP hit: no memory command, then a result pass");
-    expect_cmd(0, SLC_DCMD_WRITE, 4, a, 1'b1, first.line, "ReadOnce UDP hit merge");
-    partial_step(p, o, snp, done);
-    expect_true(done.then_compdata && done.resp == RESP_I && done.exp_slc && mem_q.size() == 0,
-                "ReadOnce UDP hit: CompData I after an SLC read");
-    expect_cmd(0, SLC_DCMD_READ, 4, a, 1'b1, first.line, "ReadOnce UDP hit read back");
-
-    // ReadClean, SLC miss: the snoop bytes go home first, then a memory read and CompData UC
-    set = 492;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(22, REQ_READ_CLEAN, a, REQ, 1);
-    run(2, p, first);
-    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN, "ReadClean UDP: SnpClean");
-    snp = ptl_res('0, RESP_I_PD);
-    partial_step(p, first, snp, o);
-    expect_true(
-        mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && o.then_result && !o.then_compdata,
-        "ReadClean UDP miss: partial memory write of the snoop bytes");
-    partial_step(p, o, snp, done);
-    expect_true(
-        mem_q.size() == 1 && !mem_q[0].write && !mem_q[0].direct && done.then_compdata &&
-                done.resp == RESP_UC,
-        "ReadClean UDP miss: memory read, then CompData UC");
-    expect_entry("ReadClean UDP miss", set, a, SF_UNIQUE, bit_of(REQ), REQ);
-
-    // ReadClean with a sharer left: CompData SC
-    set = 493;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_OWNED, bit_of(OWN) | bit_of(SH1), OWN, a));
-    p = req_of(23, REQ_READ_CLEAN, a, REQ, 1);
-    run(2, p, first);
-    partial_step(p, first, snp, o);
-    partial_step(p, o, snp, done);
-    expect_true(done.then_compdata && done.resp == RESP_SC, "ReadClean UDP with a sharer: SC");
-    expect_entry("ReadClean UDP with a sharer", set, a, SF_SHARED, bit_of(SH1) | bit_of(REQ), 0);
-
-    // ReadShared, SLC miss: memory completes the line, and the requester takes it dirty
-    set = 494;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(24, REQ_READ_SHARED, a, REQ, 1);
-    run(2, p, first);
-    partial_step(p, first, snp, o);
-    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result,
-                "ReadShared UDP miss: memory read into the line");
-    partial_step(p, o, snp, done);
-    expect_true(done.then_compdata && done.resp == RESP_UD_PD && mem_q.size() == 0,
-                "ReadShared UDP miss: CompData UD_PD from the completed line");
-    expect_entry("ReadShared UDP miss", set, a, SF_UNIQUE, bit_of(REQ), REQ);
-
-    // ReadUnique, SLC hit: merged into the SLC, then UD_PD from the SLC line
-    set = 495;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    slc_mem[slc_set_of(a)][6] = slc_line(a, 1'b1, '0);
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(25, REQ_READ_UNIQUE, a, REQ, 1);
-    run(2, p, first);
-    partial_step(p, first, snp, o);
-    expect_cmd(0, SLC_DCMD_WRITE, 6, a, 1'b1, first.line, "ReadUnique UDP hit merge");
-    partial_step(p, o, snp, done);
-    expect_cmd(0, SLC_DCMD_READ, 6, a, 1'b1, first.line, "ReadUnique UDP hit read back");
-    expect_true(done.then_compdata && done.resp == RESP_UD_PD, "ReadUnique UDP hit: UD_PD");
-
-    // CleanInvalid, SLC miss: memory completes the line, which is then written whole
-    set = 496;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(26, REQ_CLEAN_INVALID, a, 2, 0);
-    run(2, p, first);
-    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_INVALID,
-                "CleanInvalid UDP: SnpCleanInvalid");
-    partial_step(p, first, snp, o);
-    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && !o.then_comp,
-                "CleanInvalid UDP miss: memory read first");
-    partial_step(p, o, snp, done);
-    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && done.then_comp,
-                "CleanInvalid UDP miss: whole line written, then Comp");
-
-    // CleanShared, SLC hit: merged into the SLC, then the dirty SLC line goes to memory
-    set = 497;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    slc_mem[slc_set_of(a)][1] = slc_line(a, 1'b0, '0);
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(27, REQ_CLEAN_SHARED, a, 2, 0);
-    run(2, p, first);
-    partial_step(p, first, snp, o);
-    expect_cmd(0, SLC_DCMD_WRITE, 1, a, 1'b1, first.line, "CleanShared UDP hit merge");
-    partial_step(p, o, snp, done);
-    expect_true(
-        done.then_comp && mem_q.size() == 1 && mem_q[0].write && mem_q[0].full &&
-                mem_q[0].data_pending,
-        "CleanShared UDP hit: the merged SLC line written to memory");
-    expect_cmd(0, SLC_DCMD_VICTIM, 1, a, 1'b0, mem_q.size() != 0 ? mem_q[0].line : '0,
-               "CleanShared UDP hit write-back");
-
-    // WriteUniquePtl: the snoop bytes are used as they are, in one partial write
-    set = 498;
-    a = line_at(set, 3);
-    slc_mem[slc_set_of(a)] = '0;
-    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
-    p = req_of(28, REQ_WRITE_UNIQUE_PTL, a, 2, 0);
-    run(2, p, first);
-    run_result(p, first, 1'b1, snp, 1'b1, RESP_UD_PD, done);
-    expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && !done.then_result,
-                "WriteUniquePtl UDP: one partial write, no completion read");
-    cfg.dmt_en = 1'b0;
-  endtask
-
   task automatic test_dct();
     line_addr_t a;
     pass_req_t p;
@@ -2483,6 +2304,217 @@ module tb_tagpipe;
     slc_group(ALLOC_ALL, '0);
     cfg.stash_en = '0;
     cfg.rnf_base = '0;
+  endtask
+
+  // Partial snoop data from an owner in UDP: the line is completed before the flow goes on
+  function automatic snp_result_t ptl_res(input rnf_vec_t kept, input resp_t resp);
+    snp_result_t r;
+    r = snp_res(kept, 1'b1, resp[2], resp, OWN);
+    r.data_ptl = 1'b1;
+    return r;
+  endfunction
+
+  // The tracker marks the snoop result valid only in the pass right after the snoop, and keeps
+  // it for the later passes
+  task automatic partial_step(input pass_req_t first, input pass_out_t prev, input snp_result_t snp,
+                              output pass_out_t result);
+    run_result(first, prev, !prev.ctx.completed, snp, 1'b0, RESP_I, result);
+  endtask
+
+  task automatic test_partial();
+    line_addr_t a;
+    pass_req_t p;
+    pass_out_t first;
+    pass_out_t done;
+    pass_out_t o;
+    snp_result_t snp;
+    int set;
+    bit written;
+    sf_entry_t got;
+    $display("tb_tagpipe: partial snoop data from an owner in UDP");
+    refill_resources();
+    cfg.dmt_en = 1'b1;
+    slc_group(ALLOC_NONE, '1);
+
+    // ReadOnce, SLC miss: memory completes the line, then CompData I with the owner kept
+    set = 490;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(20, REQ_READ_ONCE, a, REQ, 1);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_ONCE && snp_q[0].ret_valid,
+                "ReadOnce UDP: SnpOnce to the owner with RetToSrc");
+    snp = ptl_res(bit_of(OWN), RESP_UC);
+    partial_step(p, first, snp, o);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].write && !mem_q[0].direct && o.exp_mem &&
+                o.then_result && !o.then_compdata,
+        "ReadOnce UDP miss: memory read into the line, not DMT, then a result pass");
+    got = row_entry_of(set, a, written);
+    expect_true(!written, "ReadOnce UDP miss: SF row unchanged while completing");
+    partial_step(p, o, snp, done);
+    expect_true(
+        done.then_compdata && done.resp == RESP_I && mem_q.size() == 0 && dcmd_q.size() == 0,
+        "ReadOnce UDP miss: CompData I from the completed line");
+    got = row_entry_of(set, a, written);
+    expect_true(!written, "ReadOnce UDP miss: owner stays listed");
+
+    // ReadOnce, SLC hit: the snoop bytes are merged into the SLC line, which is read back
+    set = 491;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    slc_mem[slc_set_of(a)][4] = slc_line(a, 1'b0, '0);
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(21, REQ_READ_ONCE, a, REQ, 1);
+    run(2, p, first);
+    partial_step(p, first, snp, o);
+    expect_true(mem_q.size() == 0 && o.then_result && !o.then_compdata,
+                "ReadOnce UDP hit: no memory command, then a result pass");
+    expect_cmd(0, SLC_DCMD_WRITE, 4, a, 1'b1, first.line, "ReadOnce UDP hit merge");
+    partial_step(p, o, snp, done);
+    expect_true(done.then_compdata && done.resp == RESP_I && done.exp_slc && mem_q.size() == 0,
+                "ReadOnce UDP hit: CompData I after an SLC read");
+    expect_cmd(0, SLC_DCMD_READ, 4, a, 1'b1, first.line, "ReadOnce UDP hit read back");
+
+    // ReadClean, SLC miss: the snoop bytes go home first, then a memory read and CompData UC
+    set = 492;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(22, REQ_READ_CLEAN, a, REQ, 1);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN, "ReadClean UDP: SnpClean");
+    snp = ptl_res('0, RESP_I_PD);
+    partial_step(p, first, snp, o);
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && o.then_result && !o.then_compdata,
+        "ReadClean UDP miss: partial memory write of the snoop bytes");
+    partial_step(p, o, snp, done);
+    expect_true(
+        mem_q.size() == 1 && !mem_q[0].write && !mem_q[0].direct && done.then_compdata &&
+                done.resp == RESP_UC,
+        "ReadClean UDP miss: memory read, then CompData UC");
+    expect_entry("ReadClean UDP miss", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    // ReadClean with a sharer left: CompData SC
+    set = 493;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_OWNED, bit_of(OWN) | bit_of(SH1), OWN, a));
+    p = req_of(23, REQ_READ_CLEAN, a, REQ, 1);
+    run(2, p, first);
+    partial_step(p, first, snp, o);
+    partial_step(p, o, snp, done);
+    expect_true(done.then_compdata && done.resp == RESP_SC, "ReadClean UDP with a sharer: SC");
+    expect_entry("ReadClean UDP with a sharer", set, a, SF_SHARED, bit_of(SH1) | bit_of(REQ), 0);
+
+    // ReadShared, SLC miss: memory completes the line, and the requester takes it dirty
+    set = 494;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(24, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    partial_step(p, first, snp, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result,
+                "ReadShared UDP miss: memory read into the line");
+    partial_step(p, o, snp, done);
+    expect_true(done.then_compdata && done.resp == RESP_UD_PD && mem_q.size() == 0,
+                "ReadShared UDP miss: CompData UD_PD from the completed line");
+    expect_entry("ReadShared UDP miss", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+
+    // ReadUnique, SLC hit: merged into the SLC, then UD_PD from the SLC line
+    set = 495;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    slc_mem[slc_set_of(a)][6] = slc_line(a, 1'b1, '0);
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(25, REQ_READ_UNIQUE, a, REQ, 1);
+    run(2, p, first);
+    partial_step(p, first, snp, o);
+    expect_cmd(0, SLC_DCMD_WRITE, 6, a, 1'b1, first.line, "ReadUnique UDP hit merge");
+    partial_step(p, o, snp, done);
+    expect_cmd(0, SLC_DCMD_READ, 6, a, 1'b1, first.line, "ReadUnique UDP hit read back");
+    expect_true(done.then_compdata && done.resp == RESP_UD_PD, "ReadUnique UDP hit: UD_PD");
+
+    // CleanInvalid, SLC miss: memory completes the line, which is then written whole
+    set = 496;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(26, REQ_CLEAN_INVALID, a, 2, 0);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_CLEAN_INVALID,
+                "CleanInvalid UDP: SnpCleanInvalid");
+    partial_step(p, first, snp, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && !o.then_comp,
+                "CleanInvalid UDP miss: memory read first");
+    partial_step(p, o, snp, done);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full && done.then_comp,
+                "CleanInvalid UDP miss: whole line written, then Comp");
+
+    // CleanShared, SLC hit: merged into the SLC, then the dirty SLC line goes to memory
+    set = 497;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    slc_mem[slc_set_of(a)][1] = slc_line(a, 1'b0, '0);
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(27, REQ_CLEAN_SHARED, a, 2, 0);
+    run(2, p, first);
+    partial_step(p, first, snp, o);
+    expect_cmd(0, SLC_DCMD_WRITE, 1, a, 1'b1, first.line, "CleanShared UDP hit merge");
+    partial_step(p, o, snp, done);
+    expect_true(
+        done.then_comp && mem_q.size() == 1 && mem_q[0].write && mem_q[0].full &&
+                mem_q[0].data_pending,
+        "CleanShared UDP hit: the merged SLC line written to memory");
+    expect_cmd(0, SLC_DCMD_VICTIM, 1, a, 1'b0, mem_q.size() != 0 ? mem_q[0].line : '0,
+               "CleanShared UDP hit write-back");
+
+    // WriteUniquePtl: the snoop bytes are used as they are, in one partial write
+    set = 498;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(28, REQ_WRITE_UNIQUE_PTL, a, 2, 0);
+    run(2, p, first);
+    run_result(p, first, 1'b1, snp, 1'b1, RESP_UD_PD, done);
+    expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && !done.then_result,
+                "WriteUniquePtl UDP: one partial write, no completion read");
+
+    // StashOnceShared, SLC miss: memory completes the line, which goes home before the offer
+    cfg.rnf_base = node_id_t'(RNF_BASE);
+    cfg.stash_en = '1;
+    set = 505;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = stash_req(29, REQ_STASH_ONCE_SHARED, a, TGT);
+    run(2, p, first);
+    expect_true(first.comp_now && snp_q.size() == 1 && snp_q[0].opcode == SNP_SHARED,
+                "StashOnceShared UDP: Comp at once, SnpShared to the owner");
+    partial_step(p, first, snp, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && snp_q.size() == 0,
+                "StashOnceShared UDP miss: memory read before the offer");
+    partial_step(p, o, snp, done);
+    expect_stash_snoop(SNP_STASH_SHARED, done, "StashOnceShared UDP miss offer");
+    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].full,
+                "StashOnceShared UDP miss: the completed line written home");
+
+    // WriteUniquePtlStash: the union of the bytes is partial, so memory completes it
+    set = 506;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = stash_req(30, REQ_WRITE_UNIQUE_PTL_STASH, a, TGT);
+    run(2, p, first);
+    run_result(p, first, 1'b1, snp, 1'b1, RESP_I, done);
+    expect_stash_snoop(SNP_UNIQUE_STASH, done, "WriteUniquePtlStash UDP offer");
+    expect_true(mem_q.size() == 1 && !mem_q[0].write,
+                "WriteUniquePtlStash UDP: memory read completes the line");
+    cfg.stash_en = '0;
+    cfg.dmt_en   = 1'b0;
   endtask
 
   task automatic test_atomic();
