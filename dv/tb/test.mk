@@ -154,6 +154,10 @@ TOP_SEED_late-beat-write-data := 152
 TOP_SEED_late-beat-retire := 153
 TOP_SEED_db-row-writeback := 154
 
+# Partial dirty lines in random traffic
+TOP_TESTS += partial-random
+TOP_SEED_partial-random := 171
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
