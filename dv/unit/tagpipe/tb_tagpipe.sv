@@ -2483,6 +2483,26 @@ module tb_tagpipe;
     expect_true(mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && !done.then_result,
                 "WriteUniquePtl UDP: one partial write, no completion read");
 
+    // ReadShared with DCT: the owner in UDP answers SnpSharedFwd with partial data and does not
+    // forward, so the slice completes the line and sends CompData itself
+    cfg.dct_en = 1'b1;
+    set = 507;
+    a = line_at(set, 3);
+    slc_mem[slc_set_of(a)] = '0;
+    place(set, 2, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    p = req_of(31, REQ_READ_SHARED, a, REQ, 1);
+    run(2, p, first);
+    expect_true(snp_q.size() == 1 && snp_q[0].opcode == SNP_SHARED_FWD && first.direct,
+                "ReadShared DCT UDP: SnpSharedFwd to the owner");
+    partial_step(p, first, snp, o);
+    expect_true(mem_q.size() == 1 && !mem_q[0].write && o.then_result && !o.direct,
+                "ReadShared DCT UDP: memory read into the line");
+    partial_step(p, o, snp, done);
+    expect_true(done.then_compdata && done.resp == RESP_UD_PD && !done.direct,
+                "ReadShared DCT UDP: CompData UD_PD from the slice");
+    expect_entry("ReadShared DCT UDP", set, a, SF_UNIQUE, bit_of(REQ), REQ);
+    cfg.dct_en = 1'b0;
+
     // StashOnceShared, SLC miss: memory completes the line, which goes home before the offer
     cfg.rnf_base = node_id_t'(RNF_BASE);
     cfg.stash_en = '1;
