@@ -458,6 +458,8 @@ class RefModel {
     int rn;
     bool data;
     uint8_t resp;
+    uint64_t mask;   // bytes the data enables, all of them unless SnpRespDataPtl
+    uint8_t poison;  // one bit per granule of the line
   };
   struct LineRef {
     LineData base;
@@ -471,7 +473,21 @@ class RefModel {
   void write_unique_data(uint64_t line, const LineData& data, uint64_t mask);
   void close_overlays(uint64_t line);
   void make_invalid_done(uint64_t line);
-  void snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp);
+  void snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp, uint64_t mask = ~0ull,
+                    uint8_t poison = 0);
+
+  // Line completed from partial snoop data: a granule is poisoned when any source of its bytes is, and
+  // RespErr is the worse of the two sources'
+  static uint8_t completed_poison(uint64_t snoop_mask, uint8_t snoop_poison, uint8_t home_poison);
+  static int worse_err(int a, int b);
+  // Expected CompData of a read that completes a partial owner's bytes with the home line
+  struct PartialFill {
+    LineData data;
+    uint8_t poison;
+    int resp_err;
+  };
+  PartialFill partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
+                           uint8_t home_poison, int home_err);
 
   // Completion checks
   void check_read(int rn, const Txn& t, const char* who);

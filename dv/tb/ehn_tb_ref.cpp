@@ -80,10 +80,37 @@ void RefModel::make_invalid_done(uint64_t line) {
   snapshot(line);
 }
 
-void RefModel::snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp) {
+void RefModel::snoop_answer(uint64_t line, uint32_t txn, int op, int rn, bool data, uint8_t resp, uint64_t mask,
+                            uint8_t poison) {
   LineRef& r = ref(line);
-  r.snoops.push_back({env_.now, txn, op, rn, data, resp});
+  r.snoops.push_back({env_.now, txn, op, rn, data, resp, data ? mask : 0, poison});
   if (r.snoops.size() > 256) r.snoops.erase(r.snoops.begin());
+}
+
+uint8_t RefModel::completed_poison(uint64_t snoop_mask, uint8_t snoop_poison, uint8_t home_poison) {
+  uint8_t p = 0;
+  for (int g = 0; g < 8; g++) {
+    uint64_t bytes = snoop_mask >> (8 * g) & 0xff;
+    bool from_snoop = bytes != 0 && (snoop_poison >> g & 1);
+    bool from_home = bytes != 0xff && (home_poison >> g & 1);
+    if (from_snoop || from_home) p |= (uint8_t)(1u << g);
+  }
+  return p;
+}
+
+int RefModel::worse_err(int a, int b) {
+  auto rank = [](int e) { return e == ERR_NDERR ? 3 : e == ERR_DERR ? 2 : 0; };
+  return rank(a) >= rank(b) ? a : b;
+}
+
+RefModel::PartialFill RefModel::partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
+                                             uint8_t home_poison, int home_err) {
+  PartialFill f;
+  close_overlays(line);
+  f.data = ref(line).base;
+  f.poison = completed_poison(snoop_mask, snoop_poison, home_poison);
+  f.resp_err = worse_err(snoop_err, home_err);
+  return f;
 }
 
 static bool equal_known(const LineData& a, const LineData& b, uint64_t unknown, int* first_diff) {
@@ -407,13 +434,17 @@ void RefModel::check_read(int rn, const Txn& t, const char* who) {
 
   // Snoop answers that belong to this transaction. Take only those after the attempt that the slice accepted,
   // because a retried request can get the tracker entry that an earlier transaction to the line snooped under.
-  bool pd = false, kept = false;
+  bool pd = false, kept = false, partial = false;
   for (auto& s : r.snoops) {
     if (s.txn != (uint32_t)t.dbid || s.cycle < t.issue) continue;
     if (s.op != SNP_CLEAN && s.op != SNP_SHARED && s.op != SNP_NOT_SHARED_DIRTY && s.op != SNP_UNIQUE) continue;
     if (s.data && (s.resp & RESP_PD)) pd = true;
+    if (s.data && (s.resp & RESP_PD) && s.mask != ~0ull) partial = true;
     if (s.data && !(s.resp & RESP_PD) && ((s.resp & 3) == RESP_SC || (s.resp & 3) == RESP_SD)) kept = true;
   }
+
+  // ReadClean of a partial dirty line writes the completed line home and grants a clean state
+  if (t.op == REQ_READ_CLEAN && partial) pd = false;
 
   bool legal;
   if (t.op == REQ_READ_CLEAN) {
