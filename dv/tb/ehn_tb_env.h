@@ -264,6 +264,8 @@ class Requester {
   int issue(int op, uint64_t line, bool exp_comp_ack, int qos_class, bool expect_error = false,
             uint64_t addr_override = 0);
   void store(uint64_t line, bool full);
+  // Store new random bytes under the mask. From UCE a partial mask leads to UDP.
+  void store_mask(uint64_t line, uint64_t mask);
   void set_write_poison(int txn_id, uint8_t poison);
   void set_write_data(int txn_id, const LineData& data, uint64_t mask);
   // An atomic whose inputs are poisoned completes with DERR

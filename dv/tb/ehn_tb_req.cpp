@@ -14,9 +14,12 @@ std::vector<SnpAnswer> legal_snoop_answers(int op, LineState st, bool ret_to_src
     return a;
   }
 
+  // A partial dirty owner passes its valid bytes with SnpRespDataPtl, and keeps them only on SnpOnce
   if (st == LS_UDP) {
     if (op == SNP_MAKE_INVALID) {
       a.push_back(drop);
+    } else if (op == SNP_ONCE) {
+      a.push_back({true, RESP_UC, LS_UDP});
     } else {
       a.push_back({true, RESP_I_PD, LS_I});
     }
@@ -205,6 +208,11 @@ int Requester::pending_allocs() const {
 int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool expect_error,
                      uint64_t addr_override) {
   if (busy(line)) return -1;
+  if (state_of(line) == LS_UDP && (op == REQ_EVICT || op == REQ_WRITE_EVICT_FULL || op == REQ_WRITE_CLEAN_FULL ||
+                                   op == REQ_WRITE_BACK_FULL)) {
+    fail("RN-F %d: %s of line %llx, which it holds in UDP", index, req_op_name(op), (unsigned long long)line);
+    return -1;
+  }
   int id = alloc_txn_id();
   if (id < 0) return -1;
   Txn& t = txns_[id];
@@ -520,6 +528,18 @@ void Requester::store(uint64_t line, bool full) {
     if (!mask) mask = 1ull << rng_.below(64);
   }
   if (c.state == LS_UCE && !env_.cfg.allow_udp) mask = ~0ull;
+  store_mask(line, mask);
+}
+
+void Requester::store_mask(uint64_t line, uint64_t mask) {
+  auto it = cache_.find(line);
+  if (it == cache_.end() || !is_unique(it->second.state) || mask == 0) {
+    fail("RN-F %d: store to line %llx without unique state", index, (unsigned long long)line);
+    return;
+  }
+  CacheLine& c = it->second;
+  if (c.state == LS_UCE && !env_.cfg.allow_udp && mask != ~0ull)
+    fail("RN-F %d: partial store to line %llx in UCE with UDP off", index, (unsigned long long)line);
   LineData nd = c.data;
   for (int i = 0; i < LINE_BYTES; i++)
     if (mask >> i & 1) nd.b[i] = (uint8_t)rng_.next();
@@ -600,6 +620,8 @@ void Requester::random_request() {
              REQ_WRITE_UNIQUE_PTL,  REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,     REQ_CLEAN_SHARED,
              REQ_CLEAN_INVALID,     REQ_MAKE_INVALID,      OP_EXCL_LOAD,              OP_ATOMIC,
              REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH, REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+      // Take UCE without data, so that partial stores lead to UDP
+      if (env_.cfg.allow_udp && env_.cfg.allow_uce) ops.push_back(REQ_CLEAN_UNIQUE);
       break;
     case LS_SC:
       ops = {REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_EVICT, OP_DROP, REQ_CLEAN_SHARED};
@@ -1253,7 +1275,15 @@ void Requester::on_snp(const SnpFlit& f) {
     if (is_copy_back(t.op) && !t.data_sent) crossing_cb++;
     if (t.op == REQ_CLEAN_UNIQUE && !t.comp_seen) crossing_cu++;
   }
-  if (is_fwd_snoop(f.opcode)) {
+  if (is_fwd_snoop(f.opcode) && state_of(line) == LS_UDP) {
+    // A partial dirty owner never forwards. It answers the snoop that the forwarding one extends.
+    SnpFlit plain = f;
+    plain.opcode = (uint32_t)plain_snoop(f.opcode);
+    plain.fwd_nid = 0;
+    plain.fwd_txn_id = 0;
+    env_.counters["udp_fwd_declined"]++;
+    answer_snoop(plain);
+  } else if (is_fwd_snoop(f.opcode)) {
     answer_fwd(f);
   } else {
     answer_snoop(f);
@@ -1369,9 +1399,11 @@ void Requester::answer_snoop(const SnpFlit& f) {
       it->second.state = a.next;
     }
   }
-  env_.refm->snoop_answer(line, f.txn_id, f.opcode, index, a.data, a.resp);
+  bool partial = a.data && st == LS_UDP;
+  env_.refm->snoop_answer(line, f.txn_id, f.opcode, index, a.data, a.resp, partial ? mask : ~0ull, poison);
+  if (partial) env_.counters["udp_snoop_data"]++;
   debug("RNF%d %s txn %02x line %llx %s -> %s %s", index, snp_op_name(f.opcode), f.txn_id, (unsigned long long)line,
-        state_name(st), a.data ? "SnpRespData" : "SnpResp", resp_name(a.resp));
+        state_name(st), partial ? "SnpRespDataPtl" : a.data ? "SnpRespData" : "SnpResp", resp_name(a.resp));
 
   uint64_t at = env_.now + rng_.below(env_.cfg.snoop_delay_max + 1);
   if (snoop_delay && snoop_delay(f) >= 0) at = env_.now + snoop_delay(f);
