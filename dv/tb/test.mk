@@ -158,6 +158,26 @@ TOP_SEED_db-row-writeback := 154
 TOP_TESTS += partial-random
 TOP_SEED_partial-random := 171
 
+# Partial dirty lines (UDP) and SnpRespDataPtl
+TOP_TESTS += udp-writeback-hit udp-writeback-miss udp-read-once udp-read-clean udp-read-dirty udp-clean-shared \
+  udp-clean-invalid udp-write-unique-ptl udp-atomic udp-stash-owner udp-stash-target udp-dct udp-poison-fill \
+  udp-empty-beat udp-random
+TOP_SEED_udp-writeback-hit := 151
+TOP_SEED_udp-writeback-miss := 152
+TOP_SEED_udp-read-once := 153
+TOP_SEED_udp-read-clean := 154
+TOP_SEED_udp-read-dirty := 155
+TOP_SEED_udp-clean-shared := 156
+TOP_SEED_udp-clean-invalid := 157
+TOP_SEED_udp-write-unique-ptl := 158
+TOP_SEED_udp-atomic := 159
+TOP_SEED_udp-stash-owner := 160
+TOP_SEED_udp-stash-target := 161
+TOP_SEED_udp-dct := 162
+TOP_SEED_udp-poison-fill := 163
+TOP_SEED_udp-empty-beat := 164
+TOP_SEED_udp-random := 165
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
