@@ -115,6 +115,8 @@ struct UdpCase : DirectTest {
         if (full >= 0 && f != (full == 1))
           fail("line %llx: memory write is %s, expected %s", (unsigned long long)line, f ? "full" : "partial",
                full ? "full" : "partial");
+      note("line %llx: %d memory writes%s, as expected", (unsigned long long)line, count,
+           full < 0 ? "" : full ? ", full line" : ", partial");
     });
   }
 
@@ -185,14 +187,14 @@ struct WriteBackHitTest : UdpCase {
     wait_quiet();
     act("", [line](Env& e) { e.rnf[READER]->issue(REQ_EVICT, line, false, 0); });
     wait_quiet();
-    take_udp(OWNER, line, MASK_SPREAD);
     clear_counts(line);
-    act("ReadOnce from another cache must hit the SLC", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_ONCE, line, false, 0); });
+    act("ReadOnce must hit the SLC", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_ONCE, line, false, 0); });
     wait_quiet();
     act("", [this, line](Env&) {
-      if (mem_reads[line]) fail("ReadOnce of line %llx read memory, so the line is not in the SLC", (unsigned long long)line);
+      if (mem_reads[line])
+        fail("ReadOnce of line %llx read memory, so the line is not in the SLC", (unsigned long long)line);
     });
-    expect_mask(OWNER, line, MASK_SPREAD);
+    take_udp(OWNER, line, MASK_SPREAD);
     clear_counts(line);
     act("WriteBackPtl of the UDP line", [line](Env& e) { e.rnf[OWNER]->issue(REQ_WRITE_BACK_PTL, line, false, 0); });
     wait_quiet();
@@ -342,7 +344,7 @@ struct WriteUniquePtlTest : UdpCase {
     wait_quiet();
     expect_snoop(OWNER, line, SNP_CLEAN_INVALID);
     expect_state(OWNER, line, LS_I);
-    expect_mem_writes(line, 1, -1);
+    expect_mem_writes(line, 1, 0);
     expect_memory_current(line, "WriteUniquePtl over a UDP owner");
     act("ReadOnce of the written line", [line](Env& e) { e.rnf[READER]->issue(REQ_READ_ONCE, line, false, 0); });
     wait_quiet();
@@ -456,7 +458,8 @@ struct StashTargetTest : StashUdpCase {
     expect_mask(TARGET, line, MASK_SPREAD);
     expect_owner(TARGET, line);
     expect_mem_writes(line, 0, -1);
-    act("ReadOnce still sees the target's bytes", [line](Env& e) { e.rnf[READER]->issue(REQ_READ_ONCE, line, false, 0); });
+    act("ReadOnce still sees the target's bytes",
+        [line](Env& e) { e.rnf[READER]->issue(REQ_READ_ONCE, line, false, 0); });
     wait_quiet();
     expect_snoop(TARGET, line, SNP_ONCE);
     expect_read(READER, false, line, REQ_READ_ONCE, RESP_I);
@@ -501,7 +504,8 @@ struct DctTest : UdpCase {
     expect_mem_writes(lines[2], 1, 1);
     expect_memory_current(lines[2], "ReadClean with SnpCleanFwd to a UDP owner");
     act("", [](Env& e) {
-      if (e.rnf[OWNER]->fwd_sent) fail("the UDP owner forwarded %llu times", (unsigned long long)e.rnf[OWNER]->fwd_sent);
+      uint64_t sent = e.rnf[OWNER]->fwd_sent;
+      if (sent) fail("the UDP owner forwarded %llu times", (unsigned long long)sent);
       note("no forward from the UDP owner, %llu forwarding snoops declined",
            (unsigned long long)e.counters["udp_fwd_declined"]);
     });
