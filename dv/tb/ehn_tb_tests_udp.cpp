@@ -112,9 +112,11 @@ struct UdpCase : DirectTest {
         return;
       }
       for (bool f : w)
-        if (full >= 0 && f != (full == 1))
+        if (full >= 0 && f != (full == 1)) {
           fail("line %llx: memory write is %s, expected %s", (unsigned long long)line, f ? "full" : "partial",
                full ? "full" : "partial");
+          return;
+        }
       note("line %llx: %d memory writes%s, as expected", (unsigned long long)line, count,
            full < 0 ? "" : full ? ", full line" : ", partial");
     });
