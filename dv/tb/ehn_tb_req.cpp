@@ -534,7 +534,8 @@ void Requester::store(uint64_t line, bool full) {
 void Requester::store_mask(uint64_t line, uint64_t mask) {
   auto it = cache_.find(line);
   if (it == cache_.end() || !is_unique(it->second.state) || mask == 0) {
-    fail("RN-F %d: store to line %llx without unique state", index, (unsigned long long)line);
+    fail("RN-F %d: store of bytes %016llx to line %llx without unique state", index, (unsigned long long)mask,
+         (unsigned long long)line);
     return;
   }
   CacheLine& c = it->second;
