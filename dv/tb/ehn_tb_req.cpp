@@ -670,8 +670,10 @@ void Requester::random_request() {
     return;
   }
 
+  // Keep UDP lines partial for longer, so that snoops and write-backs find them
   if (op == OP_STORE) {
-    store(line, rng_.one_in(3));
+    bool partial_line = env_.cfg.allow_udp && (st == LS_UCE || st == LS_UDP);
+    store(line, rng_.one_in(partial_line ? 8 : 3));
     return;
   }
   if (op == OP_EXCL_LOAD) {
