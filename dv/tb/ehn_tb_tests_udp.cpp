@@ -613,7 +613,7 @@ struct RandomUdpTest : StepTest {
     mixed_footprint(cfg);
     cfg.allow_udp = true;
     cfg.rnf_weights[REQ_CLEAN_UNIQUE] = 8;
-    cfg.rnf_weights[REQ_WRITE_BACK_PTL] = 6;
+    cfg.rnf_weights[REQ_WRITE_BACK_PTL] = 20;
     cfg.rnf_weights[REQ_STASH_ONCE_SHARED] = 1;
     cfg.rni_weights[OP_ATOMIC] = 1;
     cfg.rni_weights[REQ_STASH_ONCE_SHARED] = 1;
