@@ -589,6 +589,15 @@ void Requester::random_request() {
   const auto& fp = footprint.empty() ? env_.cfg.footprint : footprint;
   if (fp.empty()) return;
   uint64_t line = fp[rng_.below((uint32_t)fp.size())];
+
+  // With UDP on, come back to a partial dirty line of its own now and then
+  if (caching && env_.cfg.allow_udp && rng_.one_in(4)) {
+    for (auto& kv : cache_)
+      if (kv.second.state == LS_UDP && !busy(kv.first)) {
+        line = kv.first;
+        break;
+      }
+  }
   if (busy(line)) return;
 
   if (!caching) {
