@@ -390,22 +390,26 @@ SnpMakeInvalid    SnpResp I. The owner discards its bytes.
 ================= ============================================================================================
 
 An owner in UDP never forwards. It answers a forwarding snoop as the snoop that the forwarding one extends
-(SnpOnceFwd as SnpOnce, the others with SnpRespDataPtl I_PD), and the slice serves the request itself.
+(SnpOnceFwd as SnpOnce, the others with SnpRespDataPtl I_PD), and the slice serves the request itself with
+CompData. No SnpRespFwded follows. A CleanUnique that meets an owner in UDP (possible only when the
+requester's listing is stale) completes the line first, as CleanInvalid does.
 
 Partial snoop data
 ~~~~~~~~~~~~~~~~~~
 
 The slice completes a line from SnpRespDataPtl before it uses it. The bytes that the snoop data does not enable
-are read from the SLC on a hit, otherwise from memory, and the snoop data's bytes win whatever the order of
-arrival. A granule is poisoned when any source of its bytes marks it poisoned, and RespErr is the worse of the
+come from the SLC on a hit, otherwise from memory, and the snoop data's bytes win whatever the order of
+arrival. On an SLC hit the snoop bytes are merged into the SLC line (which becomes dirty) and the line is then
+read back. On a miss memory fills the line under the snoop bytes. A granule is poisoned when any source of its bytes marks it poisoned, and RespErr is the worse of the
 two sources'. The flow then goes on as if the owner had answered SnpRespData with the same resp and the
 completed line, with these differences:
 
-- ReadClean (SnpClean or SnpCleanFwd to an owner in UDP): the completed line is written home, to the SLC on a
-  hit or by the allocation policy, otherwise to memory, and the requester gets CompData UC, or SC when another
-  cache is listed.
+- ReadClean (SnpClean or SnpCleanFwd to an owner in UDP): the snoop bytes are written home first, merged into
+  the SLC line on a hit, otherwise as a partial memory write under their byte enables, and the line is then
+  read back (the read may allocate by the group's read policy). The requester gets CompData UC, or SC when
+  another cache is listed.
 - ReadNoSnp and ReadOnce (SnpRespDataPtl UC): CompData I from the completed line. The owner stays listed as the
-  unique owner and nothing is written home.
+  unique owner. Memory is not written.
 - WriteUniquePtl, WriteNoSnpPtl and WriteUniquePtlStash may use the snoop data without completing it, as for
   dirty SnpRespData, with the union of the byte enables. The requester's bytes still win over the snoop
   data's. CleanShared and CleanInvalid complete the line first, so memory gets the whole line.

@@ -253,7 +253,7 @@ struct ReadOnceTest : UdpCase {
   }
 };
 
-// ReadClean: SnpClean, SnpRespDataPtl I_PD, the completed line is written home and the grant is UC
+// ReadClean: SnpClean, SnpRespDataPtl I_PD, the snoop bytes are written home as a partial write and the grant is UC
 struct ReadCleanTest : UdpCase {
   void build(Env&) override {
     uint64_t line = lines[0];
@@ -267,7 +267,7 @@ struct ReadCleanTest : UdpCase {
     expect_state(OWNER, line, LS_I);
     expect_state(READER, line, LS_UC);
     expect_owner(READER, line);
-    expect_mem_writes(line, 1, 1);
+    expect_mem_writes(line, 1, 0);
     expect_memory_current(line, "ReadClean of a UDP line");
     finish();
   }
@@ -503,7 +503,7 @@ struct DctTest : UdpCase {
     expect_snoop(OWNER, lines[2], SNP_CLEAN_FWD);
     expect_read(READER, false, lines[2], REQ_READ_CLEAN, RESP_UC);
     expect_state(OWNER, lines[2], LS_I);
-    expect_mem_writes(lines[2], 1, 1);
+    expect_mem_writes(lines[2], 1, 0);
     expect_memory_current(lines[2], "ReadClean with SnpCleanFwd to a UDP owner");
     act("", [](Env& e) {
       uint64_t sent = e.rnf[OWNER]->fwd_sent;
