@@ -2,6 +2,7 @@
 
 module ehn_tracker
   import ehn_pkg::*;
+  import ehn_tracker_pkg::*;
 #(
     parameter  int SLC_SETS  = SLC_SETS_FULL,
     parameter  int SF_SETS   = SF_SETS_FULL,
@@ -76,10 +77,7 @@ module ehn_tracker
 );
 
   localparam int N = TRK_ENTRIES;
-  localparam int TICK_W = 8;
   localparam int ARB_GROUPS = 8;
-
-  typedef logic [N-1:0] entry_vec_t;
 
   // Entry status
   entry_vec_t live;
@@ -146,146 +144,45 @@ module ehn_tracker
   // Age order: elder[i][j] is set when entry j was allocated before entry i
   entry_vec_t elder[N];
 
-  // One-hot to index
-  function automatic trk_id_t encode(input entry_vec_t onehot);
-    trk_id_t index;
-    index = '0;
-    for (int i = 0; i < N; i++) begin
-      index = index | ({TRK_ID_W{onehot[i]}} & trk_id_t'(i));
-    end
-    return index;
-  endfunction
-
-  // Lowest set bit
-  function automatic entry_vec_t first_set(input entry_vec_t value);
-    entry_vec_t below;
-    below = value;
-    for (int span = 1; span < N; span = span * 2) begin
-      below = below | (below << span);
-    end
-    return value & ~(below << 1);
-  endfunction
-
-  // Oldest member of a set of live entries
-  function automatic entry_vec_t oldest(input entry_vec_t members, input entry_vec_t age[N]);
-    entry_vec_t result;
-    for (int i = 0; i < N; i++) begin
-      result[i] = members[i] && ((members & age[i]) == '0);
-    end
-    return result;
-  endfunction
-
   // Allocate the lowest free entry
   entry_vec_t free_pick;
   trk_id_t alloc_id;
-  logic alloc_ok;
-  line_addr_t alloc_line;
 
-  assign free_pick  = first_set(~live);
-  assign alloc_id   = encode(free_pick);
-  assign alloc_en   = i_alloc_valid ? free_pick : '0;
-  assign alloc_ok   = (i_alloc.err == REQ_ERR_NONE);
-  assign alloc_line = line_of(i_alloc.addr);
+  assign free_pick = first_set(~live);
+  assign alloc_id  = encode(free_pick);
+  assign alloc_en  = i_alloc_valid ? free_pick : '0;
 
-  // Compare the new line against every chain tail and every victim entry. The
-  // registered results already leave out a line that is absorbed, to keep that
-  // compare off the new entry's link and issue in the next cycle.
-  logic new_valid_r;
-  trk_id_t new_id_r;
-  line_addr_t new_line_r;
-  entry_vec_t new_match_r;
-  logic new_vb_hit_r;
-  vb_id_t new_vb_idx_r;
-  logic new_absorb_r;
-  logic new_free_r;
-  logic absorb_hit;
-  pass_req_t fresh_r;
-  entry_vec_t line_eq;
-  entry_vec_t tail_hit;
-  entry_vec_t match_nxt;
-  logic [VB_ENTRIES-1:0] vb_hit;
-  vb_id_t vb_hit_idx;
-  pass_req_t fresh_nxt;
-
-  always_comb begin
-    for (int i = 0; i < N; i++) begin
-      line_eq[i]  = (line_addr[i] == alloc_line);
-      tail_hit[i] = tail[i] && !retire_sel[i] && line_eq[i];
-    end
-    if (new_valid_r && new_line_r == alloc_line) begin
-      match_nxt = entry_vec_t'(1) << new_id_r;
-    end else begin
-      match_nxt = tail_hit;
-    end
-    absorb_hit = ((absorbing & line_eq) != '0);
-    vb_hit_idx = '0;
-    for (int v = 0; v < VB_ENTRIES; v++) begin
-      vb_hit[v] = i_vb_valid[v] && !i_vb_freed[v] && (i_vb_addr[v] == alloc_line);
-      if (vb_hit[v]) begin
-        vb_hit_idx = vb_id_t'(v);
-      end
-    end
-  end
-
-  // Form the first pass of the new entry
-  always_comb begin
-    fresh_nxt = '0;
-    fresh_nxt.kind = PASS_REQUEST;
-    fresh_nxt.trk = alloc_id;
-    fresh_nxt.opcode = i_alloc.opcode;
-    fresh_nxt.addr = alloc_line;
-    fresh_nxt.rn = i_alloc.rn;
-    fresh_nxt.is_rnf = i_alloc.is_rnf;
-    fresh_nxt.qos_class = i_alloc.qos_class;
-    fresh_nxt.exp_comp_ack = i_alloc.exp_comp_ack;
-    fresh_nxt.src_id = i_alloc.src_id;
-    fresh_nxt.txn_id = i_alloc.txn_id;
-    fresh_nxt.excl = i_alloc.excl;
-    fresh_nxt.lpid = i_alloc.lpid[0];
-    fresh_nxt.size = i_alloc.size;
-    fresh_nxt.offset = i_alloc.addr[LINE_OFF_W-1:0];
-    fresh_nxt.atomic_op = i_alloc.atomic_op;
-    fresh_nxt.stash_nid = i_alloc.stash_nid;
-    fresh_nxt.stash_nid_valid = i_alloc.stash_nid_valid;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      new_valid_r  <= 1'b0;
-      new_match_r  <= '0;
-      new_vb_hit_r <= 1'b0;
-      new_absorb_r <= 1'b0;
-      new_free_r   <= 1'b0;
-    end else begin
-      new_valid_r  <= i_alloc_valid && alloc_ok;
-      new_match_r  <= (i_alloc_valid && alloc_ok && !absorb_hit) ? match_nxt : '0;
-      new_vb_hit_r <= i_alloc_valid && alloc_ok && (|vb_hit);
-      new_absorb_r <= i_alloc_valid && alloc_ok && absorb_hit;
-      new_free_r   <= i_alloc_valid && alloc_ok && !(|vb_hit) && !absorb_hit;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (i_alloc_valid) begin
-      new_id_r <= alloc_id;
-      new_line_r <= alloc_line;
-      new_vb_idx_r <= vb_hit_idx;
-      fresh_r <= fresh_nxt;
-    end
-  end
-
-  // Resolve the new entry: complete it through the error flow when its line is
-  // absorbed, else link it behind a tail that is not retiring now
-  entry_vec_t pred;
+  // Compare the new line and link the new entry
+  trk_id_t new_id;
+  pass_req_t fresh;
   logic new_link;
+  logic new_line_err;
   logic new_vb_wait;
+  vb_id_t new_vb_idx;
   logic new_go;
 
-  assign pred = new_match_r & ~retire_sel;
-  assign new_link = |pred;
-  assign new_vb_wait = new_vb_hit_r;
-  assign new_go = new_free_r && !new_link;
-  assign set_next = pred;
+  ehn_tracker_link u_link (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_alloc_valid(i_alloc_valid),
+      .i_alloc      (i_alloc),
+      .i_alloc_id   (alloc_id),
+      .i_line_addr  (line_addr),
+      .i_tail       (tail),
+      .i_absorbing  (absorbing),
+      .i_retire_sel (retire_sel),
+      .i_vb_valid   (i_vb_valid),
+      .i_vb_addr    (i_vb_addr),
+      .i_vb_freed   (i_vb_freed),
+      .o_new_id     (new_id),
+      .o_fresh      (fresh),
+      .o_set_next   (set_next),
+      .o_link       (new_link),
+      .o_line_err   (new_line_err),
+      .o_vb_wait    (new_vb_wait),
+      .o_vb_idx     (new_vb_idx),
+      .o_go         (new_go)
+  );
 
   // Request and result passes
   entry_vec_t replay_pick;
@@ -299,8 +196,8 @@ module ehn_tracker
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
       .i_new_go      (new_go),
-      .i_new_id      (new_id_r),
-      .i_fresh       (fresh_r),
+      .i_new_id      (new_id),
+      .i_fresh       (fresh),
       .i_req_ready   (req_ready),
       .i_replay_ready(replay_ready),
       .i_replay_pick (replay_pick),
@@ -475,147 +372,48 @@ module ehn_tracker
 
   assign o_txrsp_valid = txrsp_valid;
 
-  // Retire one entry per cycle
-  entry_vec_t retire_pick;
-  entry_vec_t retire_sel_r;
-  logic retire_any_r;
-  trk_id_t retire_id_r;
-  logic retire_keep_r;
-  logic retired_r;
-  trk_id_t retired_id_r;
-  logic retired_keep_r;
-  logic retire_valid_r;
-  qos_class_t retire_class_r;
-  logic free_valid_r;
-  db_line_t free_line_r;
-
-  // Pick the oldest entry ready to retire and retire it a cycle later, so that no
-  // path runs from one entry's state through the pick to another's. A picked entry
-  // stays ready until it retires, and it is kept out of the next pick.
-  assign retire_pick = oldest(retire_ready & ~retire_sel_r, elder);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_sel_r <= '0;
-      retire_any_r <= 1'b0;
-    end else begin
-      retire_sel_r <= retire_pick;
-      retire_any_r <= (retire_pick != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retire_id_r   <= encode(retire_pick);
-    retire_keep_r <= (retire_pick & keep) != '0;
-  end
-
-  assign retire_sel = retire_sel_r;
-
-  // The entry is freed in the cycle it retires. Its chain link, class and line
-  // stay in its registers until it is written again, so the wake-up and the
-  // reports use them one cycle later.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retired_r <= 1'b0;
-    end else begin
-      retired_r <= retire_any_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retired_id_r   <= retire_id_r;
-    retired_keep_r <= retire_keep_r;
-  end
-
-  // Wake the next entry of the retired entry's line. Behind an absorbed line the
-  // next entry completes through the error flow.
-  entry_vec_t wake_nxt;
-  entry_vec_t wake_err_nxt;
-  entry_vec_t wake_err_r;
-  entry_vec_t wake_r;
-
-  always_comb begin
-    wake_nxt = '0;
-    if (retired_r && has_next[retired_id_r]) begin
-      wake_nxt[next_id[retired_id_r]] = 1'b1;
-    end
-    wake_err_nxt = chain_err[retired_id_r] ? wake_nxt : '0;
-  end
-
-  // Register the wake and its error flag per entry to keep the chain lookup off
-  // the load enables of every entry. The chained entry wakes one cycle later.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wake_r     <= '0;
-      wake_err_r <= '0;
-    end else begin
-      wake_r     <= wake_nxt;
-      wake_err_r <= wake_err_nxt;
-    end
-  end
-
-  assign wake = wake_r;
-
-  // Report the retirement and free a line still held. A release that keeps the
-  // entry live reports nothing. An absorbing entry frees its line, and an atomic its
-  // operand line, through the same port in a cycle that no retirement needs it.
-  logic retire_free;
-  entry_vec_t drop_pick;
+  // Retire entries, wake their chains and free their lines
+  logic retired;
+  logic retire_valid;
+  logic free_valid;
+  logic close_valid;
+  entry_vec_t wake_err;
   entry_vec_t line_drop;
-  db_line_t drop_line;
-
-  assign retire_free = retired_r && !retired_keep_r && has_line[retired_id_r];
-  assign drop_pick   = first_set(drop_want);
-  assign line_drop   = retire_free ? '0 : drop_pick;
-
-  always_comb begin
-    drop_line = '0;
-    for (int i = 0; i < N; i++) begin
-      drop_line = drop_line | (drop_lines[i] & {DB_LINE_W{drop_pick[i]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      retire_valid_r <= 1'b0;
-      free_valid_r   <= 1'b0;
-    end else begin
-      retire_valid_r <= retired_r && !retired_keep_r;
-      free_valid_r   <= retire_free || (drop_pick != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    retire_class_r <= cls[retired_id_r];
-    free_line_r <= retire_free ? line[retired_id_r] : drop_line;
-  end
-
-  assign o_retire_valid = retire_valid_r;
-  assign o_retire_class = retire_class_r;
-  assign o_free_valid = free_valid_r;
-  assign o_free_line = free_line_r;
-
-  // Close the snoop gathers of absorbing entries, one per cycle
   entry_vec_t close_pick;
-  logic close_valid_r;
-  owner_t close_owner_r;
 
-  assign close_pick = first_set(close_want);
+  ehn_tracker_retire u_retire (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_elder       (elder),
+      .i_live        (live),
+      .i_retire_ready(retire_ready),
+      .i_keep        (keep),
+      .i_has_next    (has_next),
+      .i_next_id     (next_id),
+      .i_chain_err   (chain_err),
+      .i_has_line    (has_line),
+      .i_line        (line),
+      .i_class       (cls),
+      .i_drop_want   (drop_want),
+      .i_drop_lines  (drop_lines),
+      .i_close_want  (close_want),
+      .o_retire_sel  (retire_sel),
+      .o_wake        (wake),
+      .o_wake_err    (wake_err),
+      .o_line_drop   (line_drop),
+      .o_close_pick  (close_pick),
+      .o_retired     (retired),
+      .o_retire_valid(retire_valid),
+      .o_retire_class(o_retire_class),
+      .o_free_valid  (free_valid),
+      .o_free_line   (o_free_line),
+      .o_close_valid (close_valid),
+      .o_close_owner (o_close_owner)
+  );
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      close_valid_r <= 1'b0;
-    end else begin
-      close_valid_r <= (close_want != '0);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    close_owner_r <= owner_t'(encode(close_pick));
-  end
-
-  assign o_close_valid = close_valid_r;
-  assign o_close_owner = close_owner_r;
+  assign o_retire_valid = retire_valid;
+  assign o_free_valid   = free_valid;
+  assign o_close_valid  = close_valid;
 
   // Way locks of the set under lookup
   always_comb begin
@@ -631,86 +429,35 @@ module ehn_tracker
     end
   end
 
-  // Watchdog tick every 256 cycles and one report per cycle
-  logic [TICK_W-1:0] tick_count_r;
+  // Report watchdog expiries and stray CompAcks
   logic tick;
-  logic err_valid_r;
-  err_rpt_t err_r;
-  entry_vec_t wdog_pick;
-  err_rpt_t wdog_pick_err;
+  logic proto_valid;
 
-  assign tick = (tick_count_r == '1);
-  assign wdog_pick = first_set(wdog_fire);
-  assign wdog_taken = wdog_pick;
+  ehn_tracker_report u_report (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_wdog_fire      (wdog_fire),
+      .i_wdog_err       (wdog_err),
+      .o_tick           (tick),
+      .o_wdog_taken     (wdog_taken),
+      .o_err_valid      (o_err_valid),
+      .o_err            (o_err),
+      .i_rsp_valid      (i_rsp_valid),
+      .i_rsp            (i_rsp),
+      .i_ack_in         (ack_in),
+      .i_ack_stray      (ack_stray),
+      .o_proto_err_valid(proto_valid),
+      .o_proto_err      (o_proto_err)
+  );
 
-  always_comb begin
-    wdog_pick_err = '0;
-    for (int i = 0; i < N; i++) begin
-      wdog_pick_err = wdog_pick_err | (wdog_err[i] & {$bits(err_rpt_t) {wdog_pick[i]}});
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tick_count_r <= '0;
-      err_valid_r  <= 1'b0;
-    end else begin
-      tick_count_r <= tick_count_r + 1'b1;
-      err_valid_r  <= |wdog_fire;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    err_r <= wdog_pick_err;
-  end
-
-  assign o_err_valid = err_valid_r;
-  assign o_err = err_r;
-
-  // Log a CompAck that no entry expects as a protocol error, in the layout of the
-  // snoop engine's unexpected responses with its own kind code
-  localparam logic [3:0] PROTO_KIND_ACK = 4'h3;
-
-  logic ack_any;
-  logic proto_valid_r;
-  err_rpt_t proto_r;
-
-  assign ack_any = i_rsp_valid && i_rsp.opcode == RSP_COMP_ACK;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      proto_valid_r <= 1'b0;
-    end else begin
-      proto_valid_r <= ack_any && (!ack_in || (ack_stray != '0));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (ack_any) begin
-      proto_r.sev <= ERR_SEV_UNCORR;
-      proto_r.addr <= '0;
-      proto_r.info <= {
-        PROTO_KIND_ACK,
-        i_rsp.opcode,
-        1'b0,
-        i_rsp.src_id,
-        i_rsp.txn_id,
-        3'b0,
-        i_rsp.resp_err,
-        i_rsp.resp
-      };
-    end
-  end
-
-  assign o_proto_err_valid = proto_valid_r;
-  assign o_proto_err = proto_r;
+  assign o_proto_err_valid = proto_valid;
 
   // Idle once no entry is busy and no retirement or response is still on its way
   // out. Absorbing entries with nothing left to send count as idle.
   assign o_absorbing = absorbing;
 
-  assign o_idle = (busy == '0) && !retired_r && !retire_valid_r && !free_valid_r && !txrsp_valid &&
-      !proto_valid_r && !close_valid_r;
+  assign o_idle = (busy == '0) && !retired && !retire_valid && !free_valid && !txrsp_valid &&
+      !proto_valid && !close_valid;
 
   // Keep the age order of entries
   for (genvar gi = 0; gi < N; gi++) begin : g_age_row
@@ -744,13 +491,13 @@ module ehn_tracker
         .i_alloc        (alloc_en[gi]),
         .i_alloc_req    (i_alloc),
         .i_link         (new_link),
-        .i_line_err     (new_absorb_r),
+        .i_line_err     (new_line_err),
         .i_vb_hit       (new_vb_wait),
-        .i_vb_hit_idx   (new_vb_idx_r),
+        .i_vb_hit_idx   (new_vb_idx),
         .i_set_next     (set_next[gi]),
-        .i_next_id      (new_id_r),
+        .i_next_id      (new_id),
         .i_wake         (wake[gi]),
-        .i_wake_err     (wake_err_r[gi]),
+        .i_wake_err     (wake_err[gi]),
         .i_offer_load   (offer_load[gi]),
         .i_accept       (accept[gi]),
         .i_out_en       (out_en[gi]),
@@ -835,28 +582,6 @@ module ehn_tracker
 
   a_outcome_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> live[i_out.trk]);
-
-  a_release_keeps :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   retired_r && retired_keep_r |-> live[retired_id_r]);
-
-  a_free_with_retire :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_free_valid |-> o_retire_valid || $past(
-      line_drop != '0
-  ));
-
-  a_drop_one :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(line_drop));
-
-  a_close_absorbing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_close_valid |-> o_close_owner < owner_t'(N));
-
-  a_retire_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(retire_sel));
-
-  a_pred_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_match_r));
 
   a_wake_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wake));

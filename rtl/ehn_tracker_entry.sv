@@ -2,6 +2,7 @@
 
 module ehn_tracker_entry
   import ehn_pkg::*;
+  import ehn_tracker_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -116,92 +117,67 @@ module ehn_tracker_entry
     ST_ACTIVE   = 3'd7
   } state_e;
 
-  typedef enum logic [2:0] {
-    THEN_NONE     = 3'd0,
-    THEN_RESULT   = 3'd1,
-    THEN_COMPDATA = 3'd2,
-    THEN_COMP     = 3'd3,
-    THEN_REQUEST  = 3'd4
-  } then_e;
-
   localparam trk_id_t SELF = trk_id_t'(ID);
   localparam int SLC_PEND_W = 2;
 
-  // Request payload, written at allocation and not reset
-  req_op_e opcode_r;
-  addr_t addr_r;
-  node_id_t src_id_r;
-  txn_id_t txn_id_r;
-  rn_idx_t rn_r;
-  logic is_rnf_r;
-  qos_class_t class_r;
-  logic [QOS_W-1:0] qos_r;
-  logic exp_ack_r;
-  logic excl_r;
-  logic lpid_r;
-  logic [2:0] size_r;
-  atomic_op_e atomic_op_r;
-  node_id_t stash_nid_r;
-  logic stash_valid_r;
-  snp_result_t snp_res_r;
-  wdata_result_t wdata_res_r;
-  flow_ctx_t ctx_r;
-  db_line_t line_r;
-  db_line_t operand_r;
-  logic exok_r;
-  logic alu_derr_r;
-  logic alu_malformed_r;
-  vb_id_t vb_idx_r;
-  trk_id_t next_r;
-  way_t sf_way_r;
-  way_t slc_way_r;
+  // Stored payload and flow state
+  req_op_e opcode;
+  addr_t addr;
+  node_id_t src_id;
+  txn_id_t txn_id;
+  qos_class_t req_class;
+  logic [QOS_W-1:0] qos;
+  logic exp_ack;
+  node_id_t stash_nid;
+  db_line_t line;
+  db_line_t operand;
+  vb_id_t vb_idx;
+  trk_id_t next_id;
+  way_t sf_way;
+  way_t slc_way;
+  logic err_flow;
+  logic satisfied;
+  logic alu_wait;
+  then_e then_step;
+  logic exp_snp;
+  logic exp_mem;
+  logic exp_wdata;
+  logic ev_snp;
+  logic ev_mem;
+  logic ev_wdata;
+  logic mon_done;
+  logic alu_done;
+  logic direct;
+  logic dwt;
+  logic has_line;
+  logic has_operand;
+  logic sf_lock;
+  logic slc_lock;
+  logic tail;
+  logic has_next;
+  logic releasing;
+  logic released;
+  logic absorb;
+  logic cleared;
+  logic chained;
+  logic line_err;
+  logic snp_open;
+  logic snp_queued;
 
   // Control state
   state_e state_r;
   state_e state_nxt;
-  logic err_flow_r;
-  logic tail_r;
-  logic has_next_r;
   logic offered_r;
   pass_kind_e kind_r;
   logic [3:0] lacked_r;
   logic [3:0] lack_rem_r;
   logic [3:0] lack_rem_nxt;
   logic [3:0] freed_in_pass_r;
-  logic exp_snp_r;
-  logic exp_mem_r;
-  logic exp_wdata_r;
-  logic ev_snp_r;
-  logic ev_mem_r;
-  logic ev_wdata_r;
-  logic exp_mon_r;
-  logic exp_alu_r;
-  logic ev_mon_r;
-  logic ev_alu_r;
-  logic mon_done_r;
-  logic alu_done_r;
-  logic direct_r;
-  logic dwt_r;
-  then_e then_r;
-  logic has_line_r;
-  logic has_operand_r;
-  logic sf_lock_r;
-  logic slc_lock_r;
   logic wdog_fired;
   logic wdog_pend;
   logic [SLC_PEND_W-1:0] slc_pend_r;
-  logic absorb_r;
-  logic released_r;
-  logic releasing_r;
-  logic cleared_r;
-  logic chained_r;
-  logic line_err_r;
-  logic snp_open_r;
-  logic snp_queued_r;
-  logic snp_cmd_in_pass_r;
 
   logic effective;
-  logic satisfied;
   logic atomic_op;
   logic ack_wait;
   logic run_then;
@@ -209,7 +185,6 @@ module ehn_tracker_entry
   logic slc_clear;
   logic cdata_now;
   logic comp_now;
-  logic alu_wait;
   logic completes;
   logic operand_free;
   db_line_t send_line;
@@ -236,36 +211,33 @@ module ehn_tracker_entry
   // Flow conditions
   assign live = (state_r != ST_FREE);
   assign effective = i_out_en && !i_out.vb_wait && !i_out.replay;
-  assign satisfied = (!exp_snp_r || ev_snp_r) && (!exp_mem_r || ev_mem_r) &&
-      (!exp_wdata_r || ev_wdata_r) && (!exp_mon_r || ev_mon_r) && (!exp_alu_r || ev_alu_r);
-  assign alu_wait = exp_alu_r && !ev_alu_r;
 
   // CompData waits for every SLC access of the entry, and so does an atomic's result
   // pass, which computes on the line that an SLC read fills. The last done may
   // arrive in the cycle the send is decided, which saves a cycle on a read hit.
   assign slc_clear = (slc_pend_r == '0) || (slc_pend_r == SLC_PEND_W'(1) && i_slc_en);
-  assign atomic_op = is_atomic(opcode_r);
-  assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_r != THEN_NONE) &&
-      (!(then_r == THEN_COMPDATA || (then_r == THEN_RESULT && atomic_op)) || slc_clear) &&
+  assign atomic_op = is_atomic(opcode);
+  assign run_then = (state_r == ST_ACTIVE) && satisfied && (then_step != THEN_NONE) &&
+      (!(then_step == THEN_COMPDATA || (then_step == THEN_RESULT && atomic_op)) || slc_clear) &&
       !expired;
-  assign cdata_now = run_then && (then_r == THEN_COMPDATA);
-  assign comp_now = run_then && (then_r == THEN_COMP);
+  assign cdata_now = run_then && (then_step == THEN_COMPDATA);
+  assign comp_now = run_then && (then_step == THEN_COMP);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
 
   // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
   // stops at expiry, and it completes its requester with an error where nothing
   // has completed it yet. After a DMT read or a forwarding snoop the data may still
   // reach the requester from elsewhere, so the entry then completes nobody.
-  assign rdata_op = has_rdata(opcode_r);
-  assign wdata_op = has_wdata(opcode_r);
+  assign rdata_op = has_rdata(opcode);
+  assign wdata_op = has_wdata(opcode);
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
-  assign absorb_go = expired && !absorb_r && out_of_pipe;
-  assign completes = owe && !direct_r;
+  assign absorb_go = expired && !absorb && out_of_pipe;
+  assign completes = owe && !direct;
   assign absorb_cdata = absorb_go && completes && rdata_op;
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
-      !dwt_r;
+      !dwt;
   assign absorb_comp = absorb_go && completes && !absorb_cdata && !absorb_dbid;
 
   // Complete through the error flow behind an absorbed line: a chained request
@@ -277,69 +249,6 @@ module ehn_tracker_entry
   // Nothing left to send or report
   assign quiet = !dbid_pend && !comp_pend && !cdata_pend && !cdata_busy && !rsp_busy &&
       (slc_pend_r == '0) && !alu_wait;
-
-  // Store the request
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
-      opcode_r <= i_alloc_req.opcode;
-      addr_r <= i_alloc_req.addr;
-      src_id_r <= i_alloc_req.src_id;
-      txn_id_r <= i_alloc_req.txn_id;
-      rn_r <= i_alloc_req.rn;
-      is_rnf_r <= i_alloc_req.is_rnf;
-      class_r <= i_alloc_req.qos_class;
-      qos_r <= i_alloc_req.qos;
-      exp_ack_r <= i_alloc_req.exp_comp_ack;
-      excl_r <= i_alloc_req.excl;
-      lpid_r <= i_alloc_req.lpid[0];
-      size_r <= i_alloc_req.size;
-      atomic_op_r <= i_alloc_req.atomic_op;
-      stash_nid_r <= i_alloc_req.stash_nid;
-      stash_valid_r <= i_alloc_req.stash_nid_valid;
-    end
-  end
-
-  // Store outcome and event payloads
-  always_ff @(posedge i_clk) begin
-    if (i_alloc) begin
-      ctx_r <= '0;
-    end else if (effective) begin
-      ctx_r <= i_out.ctx;
-    end
-    if (effective && i_out.has_line) begin
-      line_r <= i_out.line;
-    end
-    if (effective && i_out.has_operand) begin
-      operand_r <= i_out.operand_line;
-    end
-    if (i_mon_en) begin
-      exok_r <= i_mon_exok;
-    end
-    if (i_alu_en) begin
-      alu_derr_r <= i_alu_derr;
-      alu_malformed_r <= i_alu_malformed;
-    end
-    if (effective && i_out.sf_lock) begin
-      sf_way_r <= i_out.sf_way;
-    end
-    if (effective && i_out.slc_lock) begin
-      slc_way_r <= i_out.slc_way;
-    end
-    if (i_snp_en) begin
-      snp_res_r <= i_snp_res;
-    end
-    if (i_wdata_en) begin
-      wdata_res_r <= i_wdata_res;
-    end
-    if (i_set_next) begin
-      next_r <= i_next_id;
-    end
-    if (state_r == ST_NEW) begin
-      vb_idx_r <= i_vb_hit_idx;
-    end else if (i_out_en && i_out.vb_wait) begin
-      vb_idx_r <= i_out.vb_idx;
-    end
-  end
 
   // Step the entry state
   always_comb begin
@@ -371,7 +280,7 @@ module ehn_tracker_entry
         end
       end
       ST_VB_WAIT: begin
-        if (!i_vb_valid[vb_idx_r] || i_vb_freed[vb_idx_r]) begin
+        if (!i_vb_valid[vb_idx] || i_vb_freed[vb_idx]) begin
           state_nxt = ST_READY;
         end
       end
@@ -399,7 +308,7 @@ module ehn_tracker_entry
       ST_ACTIVE: begin
         if (i_retire && !o_keep) begin
           state_nxt = ST_FREE;
-        end else if (run_then && (then_r == THEN_RESULT || then_r == THEN_REQUEST)) begin
+        end else if (run_then && (then_step == THEN_RESULT || then_step == THEN_REQUEST)) begin
           state_nxt = ST_READY;
         end
       end
@@ -414,40 +323,12 @@ module ehn_tracker_entry
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= ST_FREE;
-      err_flow_r <= 1'b0;
-      tail_r <= 1'b0;
-      has_next_r <= 1'b0;
       offered_r <= 1'b0;
       kind_r <= PASS_REQUEST;
       lacked_r <= '0;
       lack_rem_r <= '0;
       freed_in_pass_r <= '0;
-      exp_snp_r <= 1'b0;
-      exp_mem_r <= 1'b0;
-      exp_wdata_r <= 1'b0;
-      ev_snp_r <= 1'b0;
-      ev_mem_r <= 1'b0;
-      ev_wdata_r <= 1'b0;
-      exp_mon_r <= 1'b0;
-      exp_alu_r <= 1'b0;
-      ev_mon_r <= 1'b0;
-      ev_alu_r <= 1'b0;
-      mon_done_r <= 1'b0;
-      alu_done_r <= 1'b0;
-      direct_r <= 1'b0;
-      dwt_r <= 1'b0;
-      then_r <= THEN_NONE;
-      has_line_r <= 1'b0;
-      has_operand_r <= 1'b0;
-      sf_lock_r <= 1'b0;
-      slc_lock_r <= 1'b0;
       slc_pend_r <= '0;
-      absorb_r <= 1'b0;
-      released_r <= 1'b0;
-      releasing_r <= 1'b0;
-      cleared_r <= 1'b0;
-      chained_r <= 1'b0;
-      line_err_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
 
@@ -455,83 +336,13 @@ module ehn_tracker_entry
       // entry is freed only with none left, so the count is not cleared at allocation.
       slc_pend_r <= slc_pend_r + SLC_PEND_W'(i_out_en && i_out.exp_slc) - SLC_PEND_W'(i_slc_en);
 
-      // Set up a new request; the error flow starts active
+      // Set up a new request
       if (i_alloc) begin
-        err_flow_r <= (i_alloc_req.err != REQ_ERR_NONE);
-        tail_r <= (i_alloc_req.err == REQ_ERR_NONE);
-        has_next_r <= 1'b0;
         offered_r <= 1'b0;
         kind_r <= PASS_REQUEST;
         lacked_r <= '0;
         lack_rem_r <= '0;
-        exp_snp_r <= 1'b0;
-        exp_mem_r <= 1'b0;
-        exp_wdata_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
-        ev_snp_r <= 1'b0;
-        ev_mem_r <= 1'b0;
-        ev_wdata_r <= 1'b0;
-        exp_mon_r <= 1'b0;
-        exp_alu_r <= 1'b0;
-        ev_mon_r <= 1'b0;
-        ev_alu_r <= 1'b0;
-        mon_done_r <= 1'b0;
-        alu_done_r <= 1'b0;
-        direct_r <= 1'b0;
-        dwt_r <= 1'b0;
-        if (i_alloc_req.err == REQ_ERR_NONE) begin
-          then_r <= THEN_NONE;
-        end else if (has_rdata(i_alloc_req.opcode)) begin
-          then_r <= THEN_COMPDATA;
-        end else if (has_wdata(i_alloc_req.opcode)) begin
-          then_r <= THEN_NONE;
-        end else begin
-          then_r <= THEN_COMP;
-        end
-        has_line_r <= 1'b0;
-        has_operand_r <= 1'b0;
-        sf_lock_r <= 1'b0;
-        slc_lock_r <= 1'b0;
-        absorb_r <= 1'b0;
-        released_r <= 1'b0;
-        releasing_r <= 1'b0;
-        cleared_r <= 1'b0;
-        chained_r <= 1'b0;
-        line_err_r <= 1'b0;
       end else begin
-
-        // Track the chain tail. A release hands the chain on and leaves it, and the
-        // link is dropped a cycle later, once the wake-up has read it.
-        if (i_set_next) begin
-          tail_r <= 1'b0;
-          has_next_r <= 1'b1;
-        end else if (i_retire && o_keep) begin
-          tail_r <= 1'b0;
-        end else if (releasing_r) begin
-          has_next_r <= 1'b0;
-        end
-        if (err_new) begin
-          tail_r <= 1'b0;
-        end
-        releasing_r <= i_retire && o_keep;
-        if (i_retire && o_keep) begin
-          released_r <= 1'b1;
-        end
-
-        // Absorb on expiry and wait for the software clear
-        if (absorb_go) begin
-          absorb_r <= 1'b1;
-        end
-        if (absorb_r && i_absorb_clear) begin
-          cleared_r <= 1'b1;
-        end
-        if (absorb_go) begin
-          chained_r <= (state_r == ST_CHAIN) && !i_wake;
-        end else if (i_wake) begin
-          chained_r <= 1'b0;
-        end
-        if (err_wake) begin
-          line_err_r <= 1'b1;
-        end
 
         // Track the offer register and the pass kind
         if (i_accept) begin
@@ -539,9 +350,9 @@ module ehn_tracker_entry
         end else if (i_offer_load) begin
           offered_r <= 1'b1;
         end
-        if (state_r == ST_ACTIVE && run_then && then_r == THEN_RESULT) begin
+        if (state_r == ST_ACTIVE && run_then && then_step == THEN_RESULT) begin
           kind_r <= PASS_RESULT;
-        end else if (state_r == ST_ACTIVE && run_then && then_r == THEN_REQUEST) begin
+        end else if (state_r == ST_ACTIVE && run_then && then_step == THEN_REQUEST) begin
           kind_r <= PASS_REQUEST;
         end else if (i_out_en && !i_out.vb_wait && i_out.replay) begin
           kind_r <= PASS_REPLAY;
@@ -566,136 +377,135 @@ module ehn_tracker_entry
           end
           lack_rem_r <= lack_rem_nxt;
         end
-
-        // Record events; an effective outcome consumes what the last one expected
-        if (err_start) begin
-          err_flow_r <= 1'b1;
-          exp_snp_r <= 1'b0;
-          exp_mem_r <= 1'b0;
-          exp_wdata_r <= wdata_op;
-          exp_mon_r <= 1'b0;
-          exp_alu_r <= 1'b0;
-          ev_snp_r <= 1'b0;
-          ev_mem_r <= 1'b0;
-          ev_wdata_r <= 1'b0;
-          ev_mon_r <= 1'b0;
-          ev_alu_r <= 1'b0;
-          if (rdata_op) begin
-            then_r <= THEN_COMPDATA;
-          end else if (wdata_op) begin
-            then_r <= THEN_NONE;
-          end else begin
-            then_r <= THEN_COMP;
-          end
-        end else if (absorb_go) begin
-          ev_snp_r <= ev_snp_r || i_snp_en;
-          ev_mem_r <= ev_mem_r || i_mem_en;
-          ev_wdata_r <= ev_wdata_r || i_wdata_en;
-          ev_mon_r <= ev_mon_r || i_mon_en;
-          ev_alu_r <= ev_alu_r || i_alu_en;
-          then_r <= THEN_NONE;
-          if (absorb_cdata) begin
-            err_flow_r <= 1'b1;
-          end
-        end else if (effective) begin
-          ev_snp_r <= (ev_snp_r && !exp_snp_r) || i_snp_en;
-          ev_mem_r <= (ev_mem_r && !exp_mem_r) || i_mem_en;
-          ev_wdata_r <= (ev_wdata_r && !exp_wdata_r) || i_wdata_en;
-          ev_mon_r <= (ev_mon_r && !exp_mon_r) || i_mon_en;
-          ev_alu_r <= (ev_alu_r && !exp_alu_r) || i_alu_en;
-          exp_snp_r <= i_out.exp_snoop;
-          exp_mem_r <= i_out.exp_mem;
-          exp_wdata_r <= i_out.exp_wdata;
-          exp_mon_r <= i_out.exp_monitor;
-          exp_alu_r <= i_out.exp_alu;
-          if (i_out.exp_monitor) begin
-            then_r <= THEN_REQUEST;
-          end else if (i_out.then_result) begin
-            then_r <= THEN_RESULT;
-          end else if (i_out.then_compdata) begin
-            then_r <= THEN_COMPDATA;
-          end else if (i_out.then_comp) begin
-            then_r <= THEN_COMP;
-          end else begin
-            then_r <= THEN_NONE;
-          end
-        end else begin
-          ev_snp_r   <= ev_snp_r || i_snp_en;
-          ev_mem_r   <= ev_mem_r || i_mem_en;
-          ev_wdata_r <= ev_wdata_r || i_wdata_en;
-          ev_mon_r   <= ev_mon_r || i_mon_en;
-          ev_alu_r   <= ev_alu_r || i_alu_en;
-          if (run_then) begin
-            then_r <= THEN_NONE;
-          end
-        end
-
-        // Keep the monitor and ALU answers for every later pass, and note a direct
-        // transfer from each outcome
-        if (i_mon_en) begin
-          mon_done_r <= 1'b1;
-        end
-        if (i_alu_en) begin
-          alu_done_r <= 1'b1;
-        end
-        if (effective) begin
-          direct_r <= i_out.direct;
-        end
-        if (effective && i_out.dwt) begin
-          dwt_r <= 1'b1;
-        end
-
-        // Hold the data-buffer line and the way locks
-        if (effective && i_out.line_handed) begin
-          has_line_r <= 1'b0;
-        end else if (effective && i_out.has_line) begin
-          has_line_r <= 1'b1;
-        end else if (((i_send_load && !err_flow_r) || i_line_drop) && !has_operand_r) begin
-          has_line_r <= 1'b0;
-        end
-
-        // Hold the atomic's operand line. A CompData from it or a drop frees it first.
-        if (effective && i_out.has_operand) begin
-          has_operand_r <= 1'b1;
-        end else if ((i_send_load && !err_flow_r) || i_line_drop) begin
-          has_operand_r <= 1'b0;
-        end
-        if (effective && i_out.sf_lock) begin
-          sf_lock_r <= 1'b1;
-        end
-        if (effective && i_out.slc_lock) begin
-          slc_lock_r <= 1'b1;
-        end
       end
     end
   end
 
-  // Follow the entry's snoop gather. The command may reach the snoop engine before
-  // or after the outcome that asks for it, so a command still queued in the tag
-  // pipe at the outcome is noted until it arrives.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      snp_open_r <= 1'b0;
-      snp_queued_r <= 1'b0;
-      snp_cmd_in_pass_r <= 1'b0;
-    end else begin
-      if (i_accept) begin
-        snp_cmd_in_pass_r <= 1'b0;
-      end else if (i_snp_cmd_en) begin
-        snp_cmd_in_pass_r <= 1'b1;
-      end
-      if (i_snp_cmd_en) begin
-        snp_queued_r <= 1'b0;
-      end else if (effective && i_out.exp_snoop && !snp_cmd_in_pass_r) begin
-        snp_queued_r <= 1'b1;
-      end
-      if (i_snp_cmd_en) begin
-        snp_open_r <= 1'b1;
-      end else if (i_snp_en || i_close_taken) begin
-        snp_open_r <= 1'b0;
-      end
-    end
-  end
+  // Store the request and the outcome payloads
+  ehn_tracker_payload #(
+      .ID(ID)
+  ) u_payload (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_alloc        (i_alloc),
+      .i_alloc_req    (i_alloc_req),
+      .i_effective    (effective),
+      .i_out_en       (i_out_en),
+      .i_out          (i_out),
+      .i_snp_en       (i_snp_en),
+      .i_snp_res      (i_snp_res),
+      .i_wdata_en     (i_wdata_en),
+      .i_wdata_res    (i_wdata_res),
+      .i_mon_en       (i_mon_en),
+      .i_mon_exok     (i_mon_exok),
+      .i_alu_en       (i_alu_en),
+      .i_alu_derr     (i_alu_derr),
+      .i_alu_malformed(i_alu_malformed),
+      .i_set_next     (i_set_next),
+      .i_next_id      (i_next_id),
+      .i_new          (state_r == ST_NEW),
+      .i_vb_hit_idx   (i_vb_hit_idx),
+      .i_err_flow     (err_flow),
+      .i_send_load    (i_send_load),
+      .i_line_drop    (i_line_drop),
+      .i_kind         (kind_r),
+      .i_ev_snp       (ev_snp),
+      .i_ev_wdata     (ev_wdata),
+      .i_lacked       (lacked_r),
+      .i_mon_done     (mon_done),
+      .i_alu_done     (alu_done),
+      .o_opcode       (opcode),
+      .o_addr         (addr),
+      .o_src_id       (src_id),
+      .o_txn_id       (txn_id),
+      .o_class        (req_class),
+      .o_qos          (qos),
+      .o_exp_ack      (exp_ack),
+      .o_stash_nid    (stash_nid),
+      .o_has_line     (has_line),
+      .o_has_operand  (has_operand),
+      .o_sf_lock      (sf_lock),
+      .o_slc_lock     (slc_lock),
+      .o_line         (line),
+      .o_operand      (operand),
+      .o_next         (next_id),
+      .o_vb_idx       (vb_idx),
+      .o_sf_way       (sf_way),
+      .o_slc_way      (slc_way),
+      .o_pass         (o_pass)
+  );
+
+  // Record expected and arrived events
+  ehn_tracker_event u_event (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (i_alloc),
+      .i_alloc_req   (i_alloc_req),
+      .i_rdata_op    (rdata_op),
+      .i_wdata_op    (wdata_op),
+      .i_err_start   (err_start),
+      .i_absorb_go   (absorb_go),
+      .i_absorb_cdata(absorb_cdata),
+      .i_effective   (effective),
+      .i_out         (i_out),
+      .i_run_then    (run_then),
+      .i_snp_en      (i_snp_en),
+      .i_mem_en      (i_mem_en),
+      .i_wdata_en    (i_wdata_en),
+      .i_mon_en      (i_mon_en),
+      .i_alu_en      (i_alu_en),
+      .o_err_flow    (err_flow),
+      .o_satisfied   (satisfied),
+      .o_alu_wait    (alu_wait),
+      .o_then        (then_step),
+      .o_exp_snp     (exp_snp),
+      .o_exp_mem     (exp_mem),
+      .o_exp_wdata   (exp_wdata),
+      .o_ev_snp      (ev_snp),
+      .o_ev_mem      (ev_mem),
+      .o_ev_wdata    (ev_wdata),
+      .o_mon_done    (mon_done),
+      .o_alu_done    (alu_done),
+      .o_direct      (direct),
+      .o_dwt         (dwt)
+  );
+
+  // Follow the line chain, the absorb of an expired entry and its snoop gather
+  ehn_tracker_chain u_chain (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_alloc       (i_alloc),
+      .i_alloc_req   (i_alloc_req),
+      .i_live        (live),
+      .i_in_chain    (state_r == ST_CHAIN),
+      .i_set_next    (i_set_next),
+      .i_wake        (i_wake),
+      .i_retire      (i_retire),
+      .i_err_new     (err_new),
+      .i_err_wake    (err_wake),
+      .i_absorb_go   (absorb_go),
+      .i_absorb_clear(i_absorb_clear),
+      .i_accept      (i_accept),
+      .i_effective   (effective),
+      .i_exp_snoop   (i_out.exp_snoop),
+      .i_snp_cmd_en  (i_snp_cmd_en),
+      .i_snp_en      (i_snp_en),
+      .i_close_taken (i_close_taken),
+      .o_tail        (tail),
+      .o_has_next    (has_next),
+      .o_releasing   (releasing),
+      .o_released    (released),
+      .o_absorb      (absorb),
+      .o_cleared     (cleared),
+      .o_chained     (chained),
+      .o_line_err    (line_err),
+      .o_keep        (o_keep),
+      .o_chain_err   (o_chain_err),
+      .o_absorbing   (o_absorbing),
+      .o_snp_open    (snp_open),
+      .o_snp_queued  (snp_queued),
+      .o_close_want  (o_close_want)
+  );
 
   // Count watchdog ticks while live
   ehn_tracker_wdog u_wdog (
@@ -711,7 +521,7 @@ module ehn_tracker_entry
   );
 
   // Responses and the data send. An atomic's CompData leaves from its operand line.
-  assign send_line = has_operand_r ? operand_r : line_r;
+  assign send_line = has_operand ? operand : line;
 
   ehn_tracker_resp #(
       .ID(ID)
@@ -720,18 +530,18 @@ module ehn_tracker_entry
       .i_rst_n       (i_rst_n),
       .i_alloc       (i_alloc),
       .i_alloc_req   (i_alloc_req),
-      .i_src_id      (src_id_r),
-      .i_txn_id      (txn_id_r),
-      .i_stash_nid   (stash_nid_r),
-      .i_exp_ack     (exp_ack_r),
+      .i_src_id      (src_id),
+      .i_txn_id      (txn_id),
+      .i_stash_nid   (stash_nid),
+      .i_exp_ack     (exp_ack),
       .i_live        (live),
       .i_ack_en      (i_ack_en),
       .i_ack_src     (i_ack_src),
-      .i_qos         (qos_r),
+      .i_qos         (qos),
       .i_line        (send_line),
       .i_rdata_op    (rdata_op),
       .i_wdata_op    (wdata_op),
-      .i_err_flow    (err_flow_r),
+      .i_err_flow    (err_flow),
       .i_err_start   (err_start),
       .i_effective   (effective),
       .i_out         (i_out),
@@ -761,10 +571,10 @@ module ehn_tracker_entry
 
   // Status to the shared logic
   assign o_live = live;
-  assign o_tail = tail_r && live;
-  assign o_has_next = has_next_r;
-  assign o_next = next_r;
-  assign o_line_addr = line_of(addr_r);
+  assign o_tail = tail && live;
+  assign o_has_next = has_next;
+  assign o_next = next_id;
+  assign o_line_addr = line_of(addr);
   assign o_req_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REQUEST) && !expired;
   assign o_replay_ready = (state_r == ST_READY) && !offered_r && (kind_r == PASS_REPLAY) &&
       !expired;
@@ -781,98 +591,53 @@ module ehn_tracker_entry
   assign o_resv = (state_r == ST_RES_WAIT ||
                    ((state_r == ST_READY || state_r == ST_PASS || state_r == ST_VB_WAIT) &&
                     kind_r == PASS_REPLAY)) ? lacked_r : '0;
-  assign o_class = class_r;
-  assign o_has_line = has_line_r;
-  assign o_line = line_r;
-  assign o_sf_lock = sf_lock_r && live;
-  assign o_sf_way = sf_way_r;
-  assign o_slc_lock = slc_lock_r && live;
-  assign o_slc_way = slc_way_r;
-
-  // Pass request
-  always_comb begin
-    o_pass = '0;
-    o_pass.kind = kind_r;
-    o_pass.trk = SELF;
-    o_pass.opcode = opcode_r;
-    o_pass.addr = line_of(addr_r);
-    o_pass.rn = rn_r;
-    o_pass.is_rnf = is_rnf_r;
-    o_pass.qos_class = class_r;
-    o_pass.exp_comp_ack = exp_ack_r;
-    o_pass.ctx = ctx_r;
-    o_pass.has_line = has_line_r;
-    o_pass.line = line_r;
-    o_pass.snp_valid = ev_snp_r;
-    o_pass.snp = snp_res_r;
-    o_pass.wdata_valid = ev_wdata_r;
-    o_pass.wdata = wdata_res_r;
-    o_pass.lacked = (kind_r == PASS_REPLAY) ? lacked_r : '0;
-    o_pass.monitor_done = mon_done_r;
-    o_pass.exok = exok_r;
-    o_pass.alu_done = alu_done_r;
-    o_pass.alu_derr = alu_derr_r;
-    o_pass.alu_malformed = alu_malformed_r;
-    o_pass.has_operand = has_operand_r;
-    o_pass.operand_line = operand_r;
-    o_pass.src_id = src_id_r;
-    o_pass.txn_id = txn_id_r;
-    o_pass.excl = excl_r;
-    o_pass.lpid = lpid_r;
-    o_pass.size = size_r;
-    o_pass.offset = addr_r[LINE_OFF_W-1:0];
-    o_pass.atomic_op = atomic_op_r;
-    o_pass.stash_nid = stash_nid_r;
-    o_pass.stash_nid_valid = stash_valid_r;
-  end
+  assign o_class = req_class;
+  assign o_has_line = has_line;
+  assign o_line = line;
+  assign o_sf_lock = sf_lock && live;
+  assign o_sf_way = sf_way;
+  assign o_slc_lock = slc_lock && live;
+  assign o_slc_way = slc_way;
 
   // Arm a read hit to load its CompData straight from the SLC done, past the arbiter
-  assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_r == THEN_COMPDATA) &&
+  assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_step == THEN_COMPDATA) &&
       (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy && !expired;
 
-  // Retire once the flow is complete. An absorbing entry or one completed behind
-  // an absorbed line first releases its chain through the retire path and stays
-  // live. An absorbing entry then retires only after the software clear.
-  assign o_keep = (absorb_r || line_err_r) && !released_r;
-  assign o_chain_err = line_err_r || (absorb_r && !cleared_r);
-  assign o_absorbing = live && absorb_r && !cleared_r;
-  assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb_r ?
-      (cleared_r && quiet && !chained_r && !releasing_r && !snp_open_r && !snp_queued_r &&
-       !has_operand_r) :
-      (satisfied && (then_r == THEN_NONE) && quiet && !ack_wait && !releasing_r &&
-       !has_operand_r)));
+  // Retire once the flow is complete
+  assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
+      (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
+       !has_operand) :
+      (satisfied && (then_step == THEN_NONE) && quiet && !ack_wait && !releasing &&
+       !has_operand)));
 
-  // Close the gather of an absorbing entry, and free its line once its completion
-  // has left. Late data for the entry then finds no line and late snoop responses
-  // find no gather, so both are dropped.
-  assign o_close_want = absorb_r && snp_open_r;
-  assign o_drop_want = (absorb_r && quiet && ((has_line_r && !cleared_r) || has_operand_r)) ||
-      operand_free;
-  assign o_drop_line = has_operand_r ? operand_r : line_r;
+  // Free the line of an absorbing entry once its completion has left. Late data
+  // for the entry then finds no line and is dropped.
+  assign o_drop_want = (absorb && quiet && ((has_line && !cleared) || has_operand)) || operand_free;
+  assign o_drop_line = has_operand ? operand : line;
 
   // Free an atomic's operand line through the same port once the flow has decided
   // its completion and nothing is sent from it. The other line is freed at retire.
-  assign operand_free = has_operand_r && !absorb_r && (state_r == ST_ACTIVE) && satisfied &&
-      (then_r == THEN_NONE) && quiet;
+  assign operand_free = has_operand && !absorb && (state_r == ST_ACTIVE) && satisfied &&
+      (then_step == THEN_NONE) && quiet;
 
   // Busy for the drain: every live entry but an absorbing one that holds no line,
   // no gather and nothing left to send
-  assign o_busy = live && !(absorb_r && released_r && quiet && !wdog_pend && !has_line_r &&
-                            !has_operand_r && !snp_open_r && !snp_queued_r);
+  assign o_busy = live && !(absorb && released && quiet && !wdog_pend && !has_line &&
+                            !has_operand && !snp_open && !snp_queued);
 
   // Watchdog report
   assign o_wdog_fire = wdog_pend;
   always_comb begin
     o_wdog_err = '0;
     o_wdog_err.sev = ERR_SEV_UNCORR;
-    o_wdog_err.addr = addr_r;
+    o_wdog_err.addr = addr;
     o_wdog_err.info[5:0] = SELF;
-    o_wdog_err.info[11:6] = opcode_r;
+    o_wdog_err.info[11:6] = opcode;
     o_wdog_err.info[14:12] = state_r;
-    o_wdog_err.info[15] = err_flow_r;
-    o_wdog_err.info[16] = exp_snp_r && !ev_snp_r;
-    o_wdog_err.info[17] = exp_mem_r && !ev_mem_r;
-    o_wdog_err.info[18] = exp_wdata_r && !ev_wdata_r;
+    o_wdog_err.info[15] = err_flow;
+    o_wdog_err.info[16] = exp_snp && !ev_snp;
+    o_wdog_err.info[17] = exp_mem && !ev_mem;
+    o_wdog_err.info[18] = exp_wdata && !ev_wdata;
     o_wdog_err.info[19] = ack_wait;
     o_wdog_err.info[20] = cdata_pend || cdata_busy;
     o_wdog_err.info[21] = dbid_pend || comp_pend || rsp_busy;
@@ -897,19 +662,8 @@ module ehn_tracker_entry
   a_retire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
 
-  a_monitor_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mon_en |-> exp_mon_r && !ev_mon_r)
-  else $error("monitor answer for an entry that waits for none");
-
-  a_alu_expected :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alu_en |-> exp_alu_r && !ev_alu_r)
-  else $error("atomic compute done for an entry that waits for none");
-
   a_operand_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) has_operand_r |-> live);
-
-  a_tail_or_next :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(tail_r && has_next_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) has_operand |-> live);
 
   a_pending_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -929,25 +683,15 @@ module ehn_tracker_entry
                    i_send_load |-> cdata_pend || (o_send_armed && i_slc_en));
 
   a_wake_in_chain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN || absorb_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wake |-> state_r == ST_CHAIN || absorb);
 
   a_absorb_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   live && (absorb_r || line_err_r) |-> state_r == ST_ACTIVE);
+                   live && (absorb || line_err) |-> state_r == ST_ACTIVE);
 
   a_absorb_no_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   absorb_r |-> !o_req_ready && !o_replay_ready && !o_result_ready && !i_out_en);
-
-  a_alloc_no_snoop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> !snp_open_r && !snp_queued_r)
-  else $error("entry allocated with its snoop gather open");
-
-  a_snoop_command_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_cmd_en |-> !snp_open_r);
-
-  a_close_wanted :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_taken |-> o_close_want);
+                   absorb |-> !o_req_ready && !o_replay_ready && !o_result_ready && !i_out_en);
 
   a_drop_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_drop |-> o_drop_want);
