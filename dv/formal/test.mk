@@ -5,8 +5,8 @@ FORMAL_DIR := dv/formal
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_UNITS := fifo rr_arb databuf_pool memif ingress
 
-# One entry per line in the victim buffer
-FORMAL_UNITS += sf_vb
+# Same-line order in the tracker and one entry per line in the victim buffer
+FORMAL_UNITS += sf_vb tracker_order
 
 # Equivalence proofs of surviving mutants, each against a copy of the RTL with the row applied
 FORMAL_MUTANTS := m15 m29 m33
