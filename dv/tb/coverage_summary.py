@@ -22,13 +22,16 @@ def unit_of(path):
     return "common"
 
 
-def read_points(path):
-    """Return {file: (lines, branches)} with the hit count of every source line and branch arm.
+def read_points(path, sources, excluded):
+    """Return {file: (lines, branches)} with the hit count of every source line and branch arm, and
+    {name: count} for the cover points.
 
     Each point is keyed by its source position, so the instances of one module (the 64 tracker
     entries) count once, as hit when any instance hit it. A point's span gives the lines it covers.
+    Only the design's own files count, less the excluded lines.
     """
     files = {}
+    covers = {}
     with open(path, errors="replace") as data:
         for raw in data:
             match = POINT.match(raw)
@@ -36,18 +39,43 @@ def read_points(path):
                 continue
             fields = dict(kv.split("\x02", 1) for kv in match.group(1).split("\x01") if "\x02" in kv)
             count = int(match.group(2))
-            source = fields.get("f", "")
-            if not os.path.basename(source).startswith("ehn_"):
+            source = os.path.normpath(fields.get("f", ""))
+            if fields.get("t") == "user":
+                name = fields.get("o", "?")
+                covers[name] = covers.get(name, 0) + count
+                continue
+            if source not in sources:
                 continue
             lines, branches = files.setdefault(source, ({}, {}))
+            if int(fields.get("l", "0")) in excluded.get(source, ()):
+                continue
             for part in fields.get("S", fields.get("l", "0")).split(","):
                 first, _, last = part.partition("-")
                 for lineno in range(int(first), int(last or first) + 1):
-                    lines[lineno] = lines.get(lineno, 0) + count
+                    if lineno not in excluded.get(source, ()):
+                        lines[lineno] = lines.get(lineno, 0) + count
             if fields.get("t") == "branch":
                 key = (fields.get("l"), fields.get("n"), fields.get("o"))
                 branches[key] = branches.get(key, 0) + count
-    return files
+    return files, covers
+
+
+def read_exclusions(path):
+    """Return {file: set of lines} from lines 'FILE FIRST[-LAST] REASON'. A line without its reason fails."""
+    excluded = {}
+    if not path:
+        return excluded
+    with open(path) as exclusions:
+        for number, raw in enumerate(exclusions, 1):
+            text = raw.strip()
+            if not text or text.startswith("#"):
+                continue
+            parts = text.split(None, 2)
+            if len(parts) < 3 or not re.fullmatch(r"\d+(-\d+)?", parts[1]):
+                raise SystemExit("coverage: %s:%d needs FILE FIRST[-LAST] REASON" % (path, number))
+            first, _, last = parts[1].partition("-")
+            excluded.setdefault(os.path.normpath(parts[0]), set()).update(range(int(first), int(last or first) + 1))
+    return excluded
 
 
 def percent(hit, total):
@@ -65,11 +93,15 @@ def main():
     parser.add_argument("--files", required=True, help="RTL file list of the design")
     parser.add_argument("--runs", required=True, help="test runs, one 'name PASS|FAIL' a line")
     parser.add_argument("--out", required=True, help="summary to write")
+    parser.add_argument("--exclude", help="excluded lines, each with its reason")
+    parser.add_argument("--covers", required=True, help="checker whose labelled cover properties must each be hit")
     args = parser.parse_args()
 
     with open(args.files) as flist:
-        sources = [l.strip() for l in flist if l.strip().endswith(".sv")]
+        sources = [os.path.normpath(l.strip()) for l in flist if l.strip().endswith(".sv")]
     expected = {unit_of(s) for s in sources}
+    with open(args.covers) as checker:
+        planned = re.findall(r"^\s*(c_\w+)\s*:\s*$", checker.read(), re.M)
 
     with open(args.runs) as runs_file:
         runs = [l.split() for l in runs_file if l.strip()]
@@ -77,7 +109,8 @@ def main():
 
     # Sum each unit over its files
     per_unit = {}
-    for source, (lines, branches) in read_points(args.data).items():
+    points, covers = read_points(args.data, set(sources), read_exclusions(args.exclude))
+    for source, (lines, branches) in points.items():
         totals = per_unit.setdefault(unit_of(source), [0, 0, 0, 0])
         totals[0] += sum(1 for c in lines.values() if c > 0)
         totals[1] += len(lines)
@@ -85,6 +118,8 @@ def main():
         totals[3] += len(branches)
 
     problems = []
+    if not planned:
+        problems.append("no labelled cover property in %s" % args.covers)
     if not runs:
         problems.append("no test run is listed in %s" % args.runs)
     if not per_unit:
@@ -94,7 +129,7 @@ def main():
 
     out = ["Line and branch coverage of the top-level tests", ""]
     out.append("Runs: %d, %d failed%s" % (len(runs), len(failed), (" (" + ", ".join(failed) + ")") if failed else ""))
-    out.append("Target: %.0f %% of lines and of branches in every unit (not gating yet)" % TARGET)
+    out.append("Target: %.0f %% of lines and of branches in every unit" % TARGET)
     out.append("Points of a module count once over all its instances. A unit without points has no")
     out.append("code that Verilator instruments in this build.")
     out.append("")
@@ -113,6 +148,18 @@ def main():
     out.append(row("total", grand))
     out.append("")
     out.append("Below target: %s" % (", ".join(below) if below else "none"))
+
+    # List every cover point with its count
+    out.append("")
+    out.append("%-32s %10s" % ("Cover point", "Hits"))
+    for name in planned:
+        out.append("%-32s %10s" % (name, covers[name] if name in covers else "missing"))
+    unhit = [name for name in planned if covers.get(name, 0) == 0]
+    unplanned = sorted(set(covers) - set(planned))
+    out.append("")
+    out.append("Cover points never hit: %s" % (", ".join(unhit) if unhit else "none"))
+    if unplanned:
+        problems.append("cover points not in %s: %s" % (args.covers, ", ".join(unplanned)))
     for problem in problems:
         out.append("Missing: %s" % problem)
 
@@ -122,6 +169,11 @@ def main():
     sys.stdout.write(text)
     if problems:
         sys.stderr.write("coverage: the report is incomplete\n")
+        return 1
+    if below or unhit:
+        sys.stderr.write("coverage: %s\n" % "; ".join(
+            ([("below %.0f %%: " % TARGET) + ", ".join(below)] if below else []) +
+            (["cover points never hit: " + ", ".join(unhit)] if unhit else [])))
         return 1
     return 0
 
