@@ -55,7 +55,8 @@ help:
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
 	@echo "make synth-slice  synthesis of $(SLICE) in the layout build, reports in build/synth-slice"
 	@echo "make formal proofs of the shared modules, pool, memif order and ingress credits"
-	@echo "make coverage  line and branch coverage of the top-level tests, in build/coverage"
+	@echo "make coverage  line, branch and cover-point coverage of the top-level tests, in build/coverage;"
+	@echo "            each top-level test runs once, in the coverage harness, for make test and make coverage"
 	@echo "make clean  remove $(BUILD)/"
 
 # Lint, each tool on each build

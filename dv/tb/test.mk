@@ -180,7 +180,7 @@ TOP_SEED_udp-random := 165
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
-.PHONY: tb-top tb-top-verilator $(TOP_TESTS:%=test-top-%)
+.PHONY: tb-top $(TOP_TESTS:%=test-top-%)
 
 tb-top: $(TB_BIN)
 
@@ -189,10 +189,6 @@ $(TB_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL) $(TOP_FILES) $(TB_DIR)/test.
 	@echo "tb-top: building the harness with the simulator"
 	$(SIM_VERILATE) $(TB_VFLAGS) -Mdir $(TB_BUILD) -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
-# The same harness under Verilator, for coverage
-tb-top-verilator: $(TB_SRCS) $(TB_HDRS) $(TB_SV) $(TB_RTL)
-	@mkdir -p $(BUILD)/tb-top-verilator
-	$(VERILATOR) $(TB_VFLAGS) -Mdir $(BUILD)/tb-top-verilator -f $(TOP_FILES) $(TB_SV) $(abspath $(TB_SRCS)) -o Vehn_top
 
 # The same harness around the layout wrapper at the layout size. Its RAMs are inside the design, so the
 # SRAM models only follow the SF writes, and no bit flips are injected.
@@ -222,9 +218,15 @@ test-top-slice: $(TB_SLICE_BIN)
 
 TESTS += test-top-slice
 
+# The top-level tests run in the coverage harness (coverage.mk), so that each runs once. With
+# TOP_HARNESS=sim they run in the simulator's harness instead, as the mutant runs do.
+TOP_HARNESS ?= coverage
+
+ifeq ($(TOP_HARNESS),sim)
 $(TOP_TESTS:%=test-top-%): test-top-%: $(TB_BIN)
 	@mkdir -p $(BUILD)/test-top-$*
 	@echo "test-top-$*: seed $(TOP_SEED_$*)"
 	$(TB_BIN) --test $* --seed $(TOP_SEED_$*) 2>&1 | tee $(BUILD)/test-top-$*/run.log
+endif
 
 include $(TB_DIR)/coverage.mk
