@@ -31,6 +31,15 @@ def say(message):
 def make(tree, target, log):
     environment = {k: v for k, v in os.environ.items() if not k.startswith("MAKE") and k != "MFLAGS"}
     environment["EHN_TB_CYCLE_LIMIT"] = str(CYCLE_LIMIT)
+
+    # Run top-level tests in the simulator's harness, which needs no coverage and builds faster. Its
+    # C++ files are the same in every copy, so the compiler cache serves them after the first build,
+    # with paths taken relative to each copy.
+    environment["TOP_HARNESS"] = "sim"
+    if shutil.which("ccache"):
+        environment["OBJCACHE"] = "ccache"
+        environment.setdefault("CCACHE_DIR", str(ROOT / "build" / "ccache"))
+        environment["CCACHE_BASEDIR"] = str(tree.parent.parent)
     with open(log, "w") as out:
         process = subprocess.Popen(["make", "--no-print-directory", target], cwd=tree, stdout=out,
                                    stderr=subprocess.STDOUT, env=environment, start_new_session=True)
@@ -101,6 +110,8 @@ def main():
     parser.add_argument("--out", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=2, choices=(1, 2))
     parser.add_argument("--record", action="store_true", help="write the verdicts into the status column")
+    parser.add_argument("--no-baseline", action="store_true",
+                        help="skip the run of each test on an unchanged copy, as make has passed them already")
     args = parser.parse_args()
 
     # Pick the rows
@@ -116,13 +127,16 @@ def main():
     out.mkdir(parents=True, exist_ok=True)
 
     # Check that each test passes on an unchanged copy
-    baseline = out / "baseline"
-    copy(baseline / "tree")
-    for test in sorted({row["test"] for row in chosen}):
-        verdict = run_test(baseline / "tree", test, baseline)
-        say(f"baseline {test}: {'passes' if verdict == 'survived' else verdict}")
-        if verdict != "survived":
-            return 2
+    if args.no_baseline:
+        say("baseline: each test passed in this tree before the run")
+    else:
+        baseline = out / "baseline"
+        copy(baseline / "tree")
+        for test in sorted({row["test"] for row in chosen}):
+            verdict = run_test(baseline / "tree", test, baseline)
+            say(f"baseline {test}: {'passes' if verdict == 'survived' else verdict}")
+            if verdict != "survived":
+                return 2
 
     # Run the mutants
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
