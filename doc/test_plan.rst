@@ -280,3 +280,76 @@ that its register did not count, with the reads and writes of the row around it.
 prints the injections per array, the counts, the poisoned and clean deliveries, and the fenced and degraded
 sets.
 
+
+Coverage
+--------
+
+The top-level tests run in one harness, built by Verilator with line, branch and cover-point coverage, so each
+test runs once and gives both its verdict and its coverage data. ``make coverage`` merges the data of every
+top-level test, the known failures included, and fails when any of the following holds:
+
+- A unit has less than 90 % of its lines or less than 90 % of its branches hit. Each unit is counted over its
+  own files in ``rtl/ehn_top.f``, and the points of a module count once over all its instances.
+- A cover point below was never hit.
+- A figure cannot be read: a run wrote no data, the data holds no line or branch point of the design, or a cover
+  point of the checker is missing from it.
+
+Lines can be left out of the figures only through ``dv/tb/coverage_exclude.txt``, where each entry gives the
+reason why no top-level test can reach them. The summary is written to ``build/coverage/summary.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in ``dv/tb/ehn_tb_cover.sv``, a checker bound to ``ehn_top`` in the
+coverage build only. It watches the ports of ``ehn_top`` and the connections between its units, and reads no
+state inside a unit. A point counts the cycles in which its condition holds. The checker tells RN-Fs apart by
+``RNF_BASE`` and tracker entries from victim-buffer entries by the snoop TxnID.
+
+=============================== ===============================================================================
+Cover point                     Condition
+=============================== ===============================================================================
+c_bi_crosses_wb                 a back-invalidation snoop (TxnID 0x40 to 0x4F) goes to an RN-F for the line of
+                                its copy-back request whose CopyBackWrData has not yet arrived
+c_snoop_crosses_upgrade         a snoop goes to an RN-F for the line of its CleanUnique or MakeUnique before
+                                the slice sends that request's Comp or RetryAck
+c_two_excl_stores               an exclusive store arrives for the line of another requester's exclusive
+                                store that has not yet had its response
+c_dmt_read_write_waits          a WriteUnique or WriteNoSnp arrives for a line whose DMT read has not yet had
+                                its CompAck. The slice never sees the data of a DMT read, so the poison is
+                                checked by ``dmt-poison-write-waits`` and not here
+c_stash_refused_dirty_third     a stash target refuses (``data_pull = 0``) after another cache of the same
+                                entry passed dirty data, within 1,000 cycles before the stash snoop
+c_retry_class0 to 3             RetryAck with ``pcrd_type`` 0, 1, 2 and 3
+c_grant_class0 to 3             PCrdGrant with ``pcrd_type`` 0, 1, 2 and 3
+c_tracker_full                  64 tracker entries allocated and not retired
+c_vb_full                       all 8 victim-buffer entries valid
+c_policy_all, _victim, _none    a request accepted from a group with that SLC allocation policy
+c_way_mask_one                  a request accepted from an allocating group whose way mask has one way
+c_fence_set                     the first SLC set fenced after none was
+c_fence_all                     the whole SLC fenced
+c_sf_degrade                    an SF set marked degraded
+c_broadcast_all                 a request accepted under whole-filter broadcast
+c_stash_req_write_full,         each stash request with ``stash_nid_valid = 1``
+_write_ptl, _once_unique,
+_once_shared
+c_stash_write_pulled,           the target's answer to SnpUniqueStash, SnpStashUnique and SnpStashShared, with
+_write_refused, _unique_pulled, and without a data pull. Both write stashes send SnpUniqueStash, so their
+_unique_refused,                answers are counted together
+_shared_pulled, _shared_refused
+c_atomic_store_OP,              AtomicStore and AtomicLoad with each of the eight operations
+c_atomic_load_OP
+c_atomic_TYPE_sizeN             AtomicStore, AtomicLoad and AtomicSwap of 1 and 8 bytes, AtomicCompare of 2 and
+                                16 bytes
+c_excl_store_pass, _fail        the monitor's answer to an exclusive store, with and without EXOK
+c_dct_used, c_dct_off           a forwarding snoop, and a read snoop of a tracker entry while DCT is off
+c_dmt_used, c_dmt_off           a memory read with another ``return_nid`` than the slice, and a memory read while
+                                DMT is off
+c_dwt_used, c_dwt_off           the same for memory writes and DWT
+c_wdog_snoop, _memory,          a tracker watchdog record with snoop responses, memory data, write data or
+_write_data, _comp_ack          CompAck awaited
+c_wdog_victim                   a victim-buffer watchdog record
+c_scrub_corrected               a scrub access of the SLC data that corrected a granule
+c_mode_change_drained           a configuration change while the drain request has been held for a cycle
+c_udp_write_back                CopyBackWrData with resp UD_PD and a partial byte enable from an RN-F
+c_snp_resp_data_ptl             a snoop gather result with partial data (SnpRespDataPtl)
+=============================== ===============================================================================
