@@ -5,9 +5,8 @@ COV_BIN := $(COV_DIR)/obj/Vehn_top
 COV_SV := $(TB_SV) $(TB_DIR)/ehn_tb_cover.sv
 COV_EXCLUDE := $(TB_DIR)/coverage_exclude.txt
 # The coverage set-up code is one huge function unless it is split, and the compiler then takes
-# tens of minutes over it. The set-up code runs once, so it is compiled without optimization: at the
-# default -Os one of its files alone took more than five minutes.
-COV_VFLAGS := $(TB_VFLAGS) --coverage-line --coverage-user --output-split-cfuncs 2000 -MAKEFLAGS OPT_SLOW=-O0
+# tens of minutes over it
+COV_VFLAGS := $(TB_VFLAGS) --coverage-line --coverage-user --output-split-cfuncs 2000
 COV_RUNS := $(TOP_TESTS:%=$(COV_DIR)/runs/%.dat)
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
