@@ -88,7 +88,8 @@ new         the line with the fault
 kind        ``control`` or ``data``
 test        make target that must fail: the unit's own test (``test-tracker``, ``test-tagpipe``,
             ``test-snoop``, ``test-common``), or ``test-top-random`` for a unit without one
-status      ``open`` (not run yet), ``killed``, ``survived``, ``waived``, ``equivalent``, ``gone`` or ``no-build``
+status      the verdict of the last full run (``killed`` or ``survived``), or ``waived``, ``equivalent``,
+            ``gone`` or ``no-build``. ``open`` marks a row that no full run has reached yet
 operator    name from the operator list
 note        reason for a waiver, or the proof of an equivalent mutant
 =========== ==============================================================================================
@@ -122,11 +123,19 @@ those of the units or ids you give::
     python3 dv/mutants/run.py --ids M03,M17 --record
 
 It first copies ``Makefile``, ``tools/``, ``rtl/``, ``dv/`` and ``sw/`` to ``build/mutants/baseline/`` and
-runs each named test there unchanged. If one fails, no mutant is judged and the script exits with 2. Then,
+runs each named test there unchanged. If one fails, no mutant is judged and the script exits with 2. With
+``--no-baseline`` it skips this step, for a caller that has already passed those tests in the tree. Then,
 for each row, it copies the same folders to ``build/mutants/<id>/tree/``, replaces the line (found exactly
 once by its text, keeping its indentation), elaborates the changed design with slang, builds the top-level
 harness where the test needs it, and runs the row's make target there. Two mutants run at once unless you
 give ``--jobs 1``.
+
+A copy runs top-level tests in the simulator's harness (``TOP_HARNESS=sim``), which counts no coverage and
+builds faster than the coverage harness. When ``ccache`` is on the path, the harness's C++ files are compiled
+through it, with ``build/ccache/`` as the cache and paths taken relative to each copy. Those files are the
+same in every copy, so after the first build only the changed design is built again. On the shared machine
+of 8 cores, under a load average of about 25, the first harness build of a run took 2 min 51 s and each later
+one about 26 s.
 
 The top-level harness stops a run at 2,000,000 cycles (``EHN_TB_CYCLE_LIMIT``), and its no-progress
 watchdog stops a hang after 20,000 cycles without a completion. The unit testbenches have watchdogs of
@@ -154,7 +163,8 @@ In CI
 -----
 
 ``dv/mutants/test.mk`` adds ``test-mutants`` to ``make test``. It runs the rows of the units listed in
-``MUTANT_UNITS``. A unit is added to that list once every row of it is killed, waived, equivalent or gone,
+``MUTANT_UNITS``. It depends on the make targets that those rows name, so it starts once they have passed in
+the tree, and it then runs ``run.py`` with ``--no-baseline``. A unit is added to that list once every row of it is killed, waived, equivalent or gone,
 and from then on its mutants must all be killed::
 
     make test-mutants MUTANT_UNITS="snoop common tracker"
