@@ -159,6 +159,11 @@ deleted. ``build/mutants/results.tsv`` holds one line per row. ``--record`` writ
 status column for you to commit (``timeout`` and ``error`` as ``survived``). The script exits with 1 when a
 run mutant is not killed.
 
+The status column holds the verdicts of the last full run, in which every one of the 32 runnable rows was
+killed. That run was made with ``--no-baseline --jobs 1``, in two parts, and every test that the rows name
+passes in the same tree. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
+equivalent rows are not run.
+
 In CI
 -----
 
