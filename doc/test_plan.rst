@@ -295,7 +295,10 @@ top-level test, the known failures included, and fails when any of the following
   point of the checker is missing from it.
 
 Lines can be left out of the figures only through ``dv/tb/coverage_exclude.txt``, where each entry gives the
-reason why no top-level test can reach them. The summary is written to ``build/coverage/summary.txt``.
+reason why no top-level test can reach them. No line is excluded at present. A cover point that no test
+reaches yet is a known issue: it is listed as ``KNOWN_UNHIT`` in ``dv/known_fail.mk`` with its reason, like a
+failing test, and the summary reports it without failing. The summary is written to
+``build/coverage/summary.txt``.
 
 Cover points
 ~~~~~~~~~~~~

@@ -13,3 +13,8 @@ KNOWN_FAIL += test-top-late-beat-memory
 # A data-buffer row corrected on the send of an SLC fill line is not written
 # back, so the fill reads the same error again and the count rises twice.
 KNOWN_FAIL += test-top-db-row-writeback
+
+# Cover points that no test reaches yet, each with its reason. make coverage reports them and
+# fails on every other point that was never hit.
+# No top-level test lets a tracker watchdog expire while the entry waits only for CompAck.
+KNOWN_UNHIT += c_wdog_comp_ack

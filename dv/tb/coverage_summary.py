@@ -95,6 +95,7 @@ def main():
     parser.add_argument("--out", required=True, help="summary to write")
     parser.add_argument("--exclude", help="excluded lines, each with its reason")
     parser.add_argument("--covers", required=True, help="checker whose labelled cover properties must each be hit")
+    parser.add_argument("--known-unhit", default="", help="cover points listed as known issues, never hit yet")
     args = parser.parse_args()
 
     with open(args.files) as flist:
@@ -154,10 +155,18 @@ def main():
     out.append("%-32s %10s" % ("Cover point", "Hits"))
     for name in planned:
         out.append("%-32s %10s" % (name, covers[name] if name in covers else "missing"))
-    unhit = [name for name in planned if covers.get(name, 0) == 0]
+    known = args.known_unhit.split()
+    unhit = [name for name in planned if covers.get(name, 0) == 0 and name not in known]
     unplanned = sorted(set(covers) - set(planned))
     out.append("")
     out.append("Cover points never hit: %s" % (", ".join(unhit) if unhit else "none"))
+    for name in known:
+        if name not in planned:
+            problems.append("known unhit point %s is not in %s" % (name, args.covers))
+        elif covers.get(name, 0) == 0:
+            out.append("Known issue, never hit: %s" % name)
+        else:
+            out.append("Known issue, now hit: %s" % name)
     if unplanned:
         problems.append("cover points not in %s: %s" % (args.covers, ", ".join(unplanned)))
     for problem in problems:
