@@ -5,8 +5,10 @@ COV_BIN := $(COV_DIR)/obj/Vehn_top
 COV_SV := $(TB_SV) $(TB_DIR)/ehn_tb_cover.sv
 COV_EXCLUDE := $(TB_DIR)/coverage_exclude.txt
 # The coverage set-up code is one huge function unless it is split, and the compiler then takes
-# tens of minutes over it
-COV_VFLAGS := $(TB_VFLAGS) --coverage-line --coverage-user --output-split-cfuncs 2000
+# tens of minutes over it. The set-up code runs once, so it keeps the default of no optimization:
+# the harness's -O1 reaches it through -CFLAGS, which is dropped here, and OPT_FAST still gives -O1 to
+# the model's run-time code and to the harness.
+COV_VFLAGS := $(subst -CFLAGS -O1 , ,$(TB_VFLAGS)) --coverage-line --coverage-user --output-split-cfuncs 2000
 COV_RUNS := $(TOP_TESTS:%=$(COV_DIR)/runs/%.dat)
 VERILATOR_COVERAGE ?= verilator_coverage
 PYTHON ?= python3
@@ -20,7 +22,7 @@ coverage: $(COV_RUNS) $(TB_DIR)/coverage_summary.py $(COV_EXCLUDE)
 	$(VERILATOR_COVERAGE) --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat
 	$(PYTHON) $(TB_DIR)/coverage_summary.py --data $(COV_DIR)/merged.dat --files $(TOP_FILES) \
 	  --runs $(COV_DIR)/runs.txt --exclude $(COV_EXCLUDE) --covers $(TB_DIR)/ehn_tb_cover.sv \
-	  --out $(COV_DIR)/summary.txt
+	  --known-unhit "$(KNOWN_UNHIT)" --out $(COV_DIR)/summary.txt
 
 coverage-build: $(COV_BIN)
 
