@@ -104,8 +104,9 @@ test: $(PASS_TESTS) $(if $(FAIL_TESTS),known-fail)
 	@echo "test: $(words $(PASS_TESTS)) passed, 0 failed"
 
 # Run the tests known to fail one at a time, after the others have built what
-# they share, and report each without failing the suite
-known-fail: | $(PASS_TESTS)
+# they share, and report each without failing the suite. A top-level one has
+# run already for coverage, so its verdict is only read here.
+known-fail: | $(PASS_TESTS) $(patsubst test-top-%,$(COV_DIR)/runs/%.dat,$(filter test-top-%,$(FAIL_TESTS)))
 	@for name in $(FAIL_TESTS); do \
 	  if $(MAKE) --no-print-directory $$name; then \
 	    echo "$$name: UNEXPECTED PASS"; \
