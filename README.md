@@ -84,7 +84,7 @@ exclusive loads and stores, the four atomics and the four stash requests.
 The test command, which CI runs through `.ci/run`, is:
 
 ```
-make lint test elab formal
+make lint test elab formal coverage
 ```
 
 | Target | What it does |
@@ -92,11 +92,51 @@ make lint test elab formal
 | `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` and `ehn_slice`, and on `ehn_atomic` |
 | `make test` | unit testbenches, the top-level tests and the mutant runs |
 | `make elab` | synthesis lint of both builds of `ehn_top` and `ehn_slice` and of `ehn_atomic`: no latch, loop, undriven or multiply driven net, and no array read that can pass the end of its array |
-| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits and the exclusive monitor, and the equivalence proofs of mutants M15, M29 and M33 (in CI) |
-| `make coverage` | line and branch coverage of the top-level tests (outside CI) |
+| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits and the exclusive monitor, and the equivalence proofs of mutants M15, M29 and M33 |
+| `make coverage` | line, branch and cover-point coverage of the top-level tests. It fails when a unit has less than 90 % of its lines or branches, or a cover point of the test plan was never hit |
 | `make model` | the Murphi models of the protocol and the tag pipe (outside CI, needs rumur) |
 | `make synth` | full-size synthesis of `ehn_top` at the ASAP7 slow corner (outside CI) |
 | `make synth-slice` | synthesis of `ehn_slice` in the layout build, with the RAM macros (outside CI) |
+
+The top-level harness is built once, by Verilator with coverage, and each top-level test runs once in it. The
+run gives the test's verdict to `make test` and its coverage data to `make coverage`, and prints the test's
+time. `make TOP_HARNESS=sim test-top-NAME` runs a test in the simulator's harness instead, which builds faster
+and counts no coverage. The mutant runs use that harness, and a compiler cache (`ccache`, which `.ci/run`
+installs) keeps the harness's own C++ objects from one mutant copy to the next, so only the changed design is
+built again. They start once the tests that their rows name have passed in the tree, instead of running those
+tests again on a copy.
+
+### CI time
+
+The aim is half an hour for `.ci/run` on two cores. The pieces below were each run once with `make -j2` on
+this branch, one after another, on a shared machine of 8 cores whose load average stayed between 20 and 28
+from other work. Their wall-clock times are therefore inflated, and the processor time (user and system,
+children included) is the better guide: two idle cores need at least half of it.
+
+| Piece | Wall clock | Processor time |
+| --- | --- | --- |
+| `make lint` | 5 min 26 s | 2 min 54 s |
+| `make elab` | 26 s | 17 s |
+| coverage harness build | 14 min 23 s | 10 min 17 s |
+| 90 top-level tests and the coverage summary | 24 min 24 s | 14 min 29 s |
+| mutant runs, 32 rows (`--jobs 1`) | 22 min 9 s | 14 min 19 s |
+| unit testbenches, their Verilator runs and `test-top-slice` | 20 min 9 s | 24 min 2 s |
+
+`make formal` was not run for this table. The processor times of its proofs in `doc/formal.rst` add up to
+about 15 minutes. With them the processor time of the whole run is about 81 minutes, so two idle cores need at
+least about 41 minutes, which misses the aim of half an hour. The full `.ci/run` has not been timed on this
+branch. The unit testbenches were not split further by target, so it is not known how much of their time goes
+to the Verilator builds that start them from a random state.
+
+Coverage joins the run without running a test twice, because each top-level test runs once, in the coverage
+harness, for both `make test` and `make coverage`. The coverage harness compiles its run-once set-up code
+without optimization, which took its build from 18 min 3 s to 10 min 17 s of processor time. Each mutant copy
+reuses the harness objects of the first build through the compiler cache (2 min 51 s for the first build of a
+run, about 26 s for each later one), and the mutant runs no longer rerun their tests on an unchanged copy.
+The longest tests are `sram-flips` (302 s in the run above), `recovery` (268 s) and the two retry tests (about
+135 s each). Their lengths were left as they are. Recovery keeps its 200,000 cycles for the target, and the
+others were not shortened because no run has shown that their checks and the coverage still hold with fewer
+cycles.
 
 The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
 sets and 4,096 snoop-filter sets. The layout build, used for place and route, has 256 and 512 from the same
