@@ -332,15 +332,13 @@ c_fence_set                     the first SLC set fenced after none was
 c_fence_all                     the whole SLC fenced
 c_sf_degrade                    an SF set marked degraded
 c_broadcast_all                 a request accepted under whole-filter broadcast
-c_stash_req_write_full,         each stash request with ``stash_nid_valid = 1``
-_write_ptl, _once_unique,
-_once_shared
-c_stash_write_pulled,           the target's answer to SnpUniqueStash, SnpStashUnique and SnpStashShared, with
-_write_refused, _unique_pulled, and without a data pull. Both write stashes send SnpUniqueStash, so their
-_unique_refused,                answers are counted together
-_shared_pulled, _shared_refused
-c_atomic_store_OP,              AtomicStore and AtomicLoad with each of the eight operations
-c_atomic_load_OP
+c_stash_req_TYPE                each stash request with ``stash_nid_valid = 1`` (TYPE ``write_full``,
+                                ``write_ptl``, ``once_unique``, ``once_shared``)
+c_stash_KIND_pulled, _refused   the target's answer to SnpUniqueStash, SnpStashUnique and SnpStashShared (KIND
+                                ``write``, ``unique``, ``shared``), with and without a data pull. Both write
+                                stashes send SnpUniqueStash, so their answers are counted together
+c_atomic_store_OP, _load_OP     AtomicStore and AtomicLoad with each of the eight operations (OP ``add``,
+                                ``clr``, ``eor``, ``set``, ``smax``, ``smin``, ``umax``, ``umin``)
 c_atomic_TYPE_sizeN             AtomicStore, AtomicLoad and AtomicSwap of 1 and 8 bytes, AtomicCompare of 2 and
                                 16 bytes
 c_excl_store_pass, _fail        the monitor's answer to an exclusive store, with and without EXOK
@@ -348,8 +346,9 @@ c_dct_used, c_dct_off           a forwarding snoop, and a read snoop of a tracke
 c_dmt_used, c_dmt_off           a memory read with another ``return_nid`` than the slice, and a memory read while
                                 DMT is off
 c_dwt_used, c_dwt_off           the same for memory writes and DWT
-c_wdog_snoop, _memory,          a tracker watchdog record with snoop responses, memory data, write data or
-_write_data, _comp_ack          CompAck awaited
+c_wdog_WAIT                     a tracker watchdog record with snoop responses, memory data, write data or
+                                CompAck awaited (WAIT ``snoop``, ``memory``, ``write_data``, ``comp_ack``, from
+                                INFO bits 16 to 19)
 c_wdog_victim                   a victim-buffer watchdog record
 c_scrub_corrected               a scrub access of the SLC data that corrected a granule
 c_mode_change_drained           a configuration change while the drain request has been held for a cycle
