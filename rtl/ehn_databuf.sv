@@ -131,6 +131,25 @@ module ehn_databuf
       .o_all_free         (all_free)
   );
 
+  // Lines let go of this cycle, freed or handed to a posted memory write
+  logic [DB_LINES-1:0] release_mask;
+
+  always_comb begin
+    release_mask = '0;
+    if (i_trk_free_valid) begin
+      release_mask[i_trk_free_line] = 1'b1;
+    end
+    if (i_vb_free_valid) begin
+      release_mask[i_vb_free_line] = 1'b1;
+    end
+    if (rel_valid) begin
+      release_mask[rel_line] = 1'b1;
+    end
+    if (handoff_valid_r) begin
+      release_mask[handoff_line_r] = 1'b1;
+    end
+  end
+
   // Inbound writes
   logic [DB_LINES-1:0][1:0] beat_any;
   logic [DB_LINES-1:0][1:0] line_err;
@@ -143,6 +162,7 @@ module ehn_databuf
   logic wr_beat;
   db_line_t wr_line;
   logic [DB_ROW_W-1:0] wr_row;
+  owner_t wr_owner;
   logic [ERR_IN-1:0] err_in_valid;
   err_rpt_t [ERR_IN-1:0] err_in;
   logic ce_merge;
@@ -175,6 +195,7 @@ module ehn_databuf
       .i_take_valid       (i_take_valid),
       .i_take_line        (o_take_line),
       .i_take_owner       (i_take_owner),
+      .i_release          (release_mask),
       .i_slc_wr_valid     (slc_wr),
       .i_slc_wr_line      (i_slc_wr_line),
       .i_alu_wr_valid     (alu_wr_valid),
@@ -192,6 +213,7 @@ module ehn_databuf
       .o_wr_beat          (wr_beat),
       .o_wr_line          (wr_line),
       .o_wr_row           (wr_row),
+      .o_wr_owner         (wr_owner),
       .o_evt_valid        (o_evt_valid),
       .o_evt              (o_evt),
       .o_chk              (o_chk),
@@ -462,6 +484,32 @@ module ehn_databuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    slc_wr != '0 |-> !(merge_rd_valid && merge_rd_line == i_slc_wr_line) &&
                    !(wr_valid && wr_line == i_slc_wr_line));
+
+`ifndef SYNTHESIS
+  // Holder of every line, kept apart from the pool for the check below
+  logic [DB_LINES-1:0] held_r;
+  owner_t [DB_LINES-1:0] holder_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_r <= '0;
+    end else begin
+      held_r <= held_r & ~release_mask;
+      for (int k = 0; k < 2; k++) begin
+        if (i_take_valid[k]) begin
+          held_r[o_take_line[k]]   <= 1'b1;
+          holder_r[o_take_line[k]] <= i_take_owner[k];
+        end
+      end
+    end
+  end
+
+  // Inbound data lands only in a line that its owner holds. A write in the
+  // cycle of the release still counts as held.
+  a_write_holder :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   wr_valid |-> held_r[wr_line] && holder_r[wr_line] == wr_owner);
+`endif
 
   a_send_not_written :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

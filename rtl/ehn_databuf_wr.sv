@@ -22,6 +22,9 @@ module ehn_databuf_wr
     input db_line_t [1:0] i_take_line,
     input owner_t [1:0] i_take_owner,
 
+    // Lines freed or handed off this cycle, one bit per line
+    input logic [DB_LINES-1:0] i_release,
+
     // Beats written whole by the SLC
     input logic [1:0] i_slc_wr_valid,
     input db_line_t i_slc_wr_line,
@@ -48,6 +51,7 @@ module ehn_databuf_wr
     output logic o_wr_beat,
     output db_line_t o_wr_line,
     output logic [DB_ROW_W-1:0] o_wr_row,
+    output owner_t o_wr_owner,
 
     // Data events
     output logic o_evt_valid,
@@ -233,6 +237,27 @@ module ehn_databuf_wr
     a_nxt.data = i_dat.data;
   end
 
+  // Drop a beat at any stage before its write once its line has been let go
+  // of. The owner link is cleared a cycle after the release, and a line may be
+  // taken again two cycles after it, so without this a beat looked up just
+  // before the release would be written into the next holder of the line.
+  logic [DB_LINES-1:0] release_r;
+  logic a_lost;
+  logic b_lost;
+  logic c_lost;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      release_r <= '0;
+    end else begin
+      release_r <= i_release;
+    end
+  end
+
+  assign a_lost = release_r[a_r.line];
+  assign b_lost = release_r[b_r.line];
+  assign c_lost = release_r[c_r.line];
+
   // Choose a direct write, a merge or no write (stage B)
   logic b_is_wr;
   logic b_is_ptl;
@@ -251,7 +276,7 @@ module ehn_databuf_wr
     b_mask = (b_is_wr || b_is_ptl) ? a_r.be : '1;
     b_old_any = any_r[a_r.line][a_r.beat];
     b_old_all = all_r[a_r.line][a_r.beat];
-    b_keep = a_r.route && a_r.has && (!b_snoop_data || i_chk_legal);
+    b_keep = a_r.route && a_r.has && !a_lost && (!b_snoop_data || i_chk_legal);
     b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
     b_class = b_is_wr ? 2'(CLASS_WRITE) :
         (a_r.opcode == DAT_COMP_DATA) ? 2'(CLASS_MEMORY) : 2'(CLASS_SNOOP);
@@ -419,9 +444,9 @@ module ehn_databuf_wr
   assign from_ram  = b_r.rmw && !hit_last && !hit_older;
 
   always_comb begin
-    c_nxt.write = b_r.write;
+    c_nxt.write = b_r.write && !b_lost;
     c_nxt.rmw = b_r.rmw;
-    c_nxt.keep = b_r.keep;
+    c_nxt.keep = b_r.keep && !b_lost;
     c_nxt.is_wr = b_r.is_wr;
     c_nxt.hit_last = hit_last;
     c_nxt.hit_older = hit_older;
@@ -556,10 +581,11 @@ module ehn_databuf_wr
       .o_check(wr_row[META_CHK_LSB+:DB_META_CHK_W])
   );
 
-  assign o_wr_valid = c_valid_r && c_r.write;
+  assign o_wr_valid = c_valid_r && c_r.write && !c_lost;
   assign o_wr_beat = c_r.beat;
   assign o_wr_line = c_r.line;
   assign o_wr_row = wr_row;
+  assign o_wr_owner = c_r.owner;
 
   // Raise the event in the cycle of the write
   assign o_evt_valid = c_valid_r;
@@ -571,7 +597,7 @@ module ehn_databuf_wr
     o_evt.resp_err = c_r.resp_err;
     o_evt.data_id = c_r.beat;
     o_evt.last = c_r.last;
-    o_evt.sunk = !c_r.keep;
+    o_evt.sunk = !c_r.keep || c_lost;
     o_evt.src_id = c_r.src_id;
   end
 
@@ -587,7 +613,7 @@ module ehn_databuf_wr
       a_valid_r  <= i_dat_valid;
       b_valid_r  <= a_valid_r && a_r.route;
       c_valid_r  <= b_valid_r;
-      w_valid_r  <= c_valid_r && c_r.write;
+      w_valid_r  <= o_wr_valid;
       w2_valid_r <= w_valid_r;
     end
   end
@@ -623,6 +649,11 @@ module ehn_databuf_wr
   a_bypass_source :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    c_valid_r && c_r.rmw && c_r.hit_older && !c_r.hit_last |-> w2_valid_r);
+
+  // A beat whose line was let go of after its lookup is never written
+  a_lost_not_written :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   c_valid_r && (c_lost || $past(b_lost) || $past(a_lost, 2)) |-> !o_wr_valid);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_dat_valid));

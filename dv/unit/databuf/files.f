@@ -1,0 +1,14 @@
+rtl/ehn_pkg.sv
+rtl/ehn_secded_pkg.sv
+rtl/ehn_fifo.sv
+rtl/ehn_err_merge.sv
+rtl/ehn_secded_enc.sv
+rtl/ehn_secded_dec.sv
+rtl/ehn_databuf_pool.sv
+rtl/ehn_databuf_row_dec.sv
+rtl/ehn_databuf_wr.sv
+rtl/ehn_databuf_tx.sv
+rtl/ehn_databuf_slc.sv
+rtl/ehn_databuf_alu.sv
+rtl/ehn_databuf.sv
+dv/unit/databuf/tb_databuf.sv

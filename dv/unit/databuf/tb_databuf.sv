@@ -1,0 +1,330 @@
+// Data-buffer inbound testbench
+
+module tb_databuf;
+
+  import ehn_pkg::*;
+
+  localparam int FIRST_OFFSET = -4;
+  localparam int LAST_OFFSET = 8;
+  localparam int FREE_AT = 6;
+  localparam int CASE_CYCLES = 24;
+  localparam owner_t OLD_OWNER = 3;
+  localparam owner_t NEW_OWNER = 9;
+  localparam int CLASSES = 3;
+
+  typedef logic [DATA_W-1:0] beat_data_t;
+
+  logic clk;
+  logic rst_n;
+  int   cycle;
+  int   errors;
+  int   checks;
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("tb_databuf: ERROR cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // Device under test
+  cfg_t cfg;
+  logic dat_valid;
+  dat_flit_t dat;
+  logic evt_valid;
+  db_evt_t evt;
+  logic [DB_LINE_W:0] free_count;
+  db_line_t [1:0] take_line;
+  logic [1:0] take_valid;
+  owner_t [1:0] take_owner;
+  line_addr_t [1:0] take_addr;
+  logic trk_free_valid;
+  db_line_t trk_free_line;
+  logic vb_free_valid;
+  db_line_t vb_free_line;
+  logic freed;
+  logic tsend_valid;
+  db_send_t tsend;
+  logic tsend_ready;
+  logic tsend_done_valid;
+  owner_t tsend_done_tag;
+  logic msend_ready;
+  logic msend_done_valid;
+  owner_t msend_done_tag;
+  logic txdat_valid;
+  dat_flit_t txdat;
+  logic slc_rd_ready;
+  slc_db_rdata_t slc_rd_data;
+  logic [1:0] slc_wr_ready;
+  logic [1:0] ram_re;
+  logic [1:0][DB_LINE_W-1:0] ram_raddr;
+  logic [1:0][DB_ROW_W-1:0] ram_rdata;
+  logic [1:0] ram_we;
+  logic [1:0][DB_LINE_W-1:0] ram_waddr;
+  logic [1:0][DB_ROW_W-1:0] ram_wdata;
+  logic err_valid;
+  err_rpt_t err;
+  logic [CE_SOURCES-1:0] ce;
+  logic idle;
+
+  ehn_databuf u_dut (
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_cfg             (cfg),
+      .i_node_id         (7'h05),
+      .i_dat_valid       (dat_valid),
+      .i_dat             (dat),
+      .o_evt_valid       (evt_valid),
+      .o_evt             (evt),
+      .o_chk             (),
+      .i_chk_legal       (1'b1),
+      .o_free_count      (free_count),
+      .o_take_line       (take_line),
+      .i_take_valid      (take_valid),
+      .i_take_owner      (take_owner),
+      .i_take_operand    ('0),
+      .i_take_addr       (take_addr),
+      .i_fence_valid     (1'b0),
+      .i_fence_line      ('0),
+      .i_trk_free_valid  (trk_free_valid),
+      .i_trk_free_line   (trk_free_line),
+      .i_vb_free_valid   (vb_free_valid),
+      .i_vb_free_line    (vb_free_line),
+      .i_handoff_valid   (1'b0),
+      .i_handoff_line    ('0),
+      .o_freed           (freed),
+      .i_tsend_valid     (tsend_valid),
+      .i_tsend           (tsend),
+      .o_tsend_ready     (tsend_ready),
+      .o_tsend_done_valid(tsend_done_valid),
+      .o_tsend_done_tag  (tsend_done_tag),
+      .i_msend_valid     (1'b0),
+      .i_msend           ('0),
+      .o_msend_ready     (msend_ready),
+      .o_msend_done_valid(msend_done_valid),
+      .o_msend_done_tag  (msend_done_tag),
+      .o_txdat_valid     (txdat_valid),
+      .o_txdat           (txdat),
+      .i_txdat_ready     (1'b1),
+      .i_slc_rd_valid    (1'b0),
+      .i_slc_rd_line     ('0),
+      .o_slc_rd_ready    (slc_rd_ready),
+      .o_slc_rd_data     (slc_rd_data),
+      .i_slc_wr_valid    ('0),
+      .i_slc_wr_line     ('0),
+      .i_slc_wr_data     ('0),
+      .o_slc_wr_ready    (slc_wr_ready),
+      .o_ram_re          (ram_re),
+      .o_ram_raddr       (ram_raddr),
+      .i_ram_rdata       (ram_rdata),
+      .o_ram_we          (ram_we),
+      .o_ram_waddr       (ram_waddr),
+      .o_ram_wdata       (ram_wdata),
+      .i_alu_cmd_valid   (1'b0),
+      .i_alu_cmd         ('0),
+      .o_alu_cmd_ready   (),
+      .o_alu_done_valid  (),
+      .o_alu_done        (),
+      .o_alu_valid       (),
+      .o_alu             (),
+      .i_alu_valid       (1'b0),
+      .i_alu             ('0),
+      .o_err_valid       (err_valid),
+      .o_err             (err),
+      .o_ce              (ce),
+      .o_idle            (idle)
+  );
+
+  // Beat banks, one read and one write port, read data one cycle later
+  logic [DB_ROW_W-1:0] ram[2][DB_LINES];
+  int ram_writes[2][DB_LINES];
+
+  always @(posedge clk) begin
+    for (int b = 0; b < 2; b++) begin
+      if (ram_re[b]) ram_rdata[b] <= ram[b][ram_raddr[b]];
+      if (ram_we[b]) begin
+        ram[b][ram_waddr[b]] <= ram_wdata[b];
+        ram_writes[b][ram_waddr[b]]++;
+      end
+    end
+  end
+
+  // Record the last write into the watched line and the watched beat's event
+  db_line_t watch_line;
+  int last_write_cycle;
+  bit evt_seen;
+  bit evt_sunk;
+  int ce_seen;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (ram_we[0] && ram_waddr[0] == watch_line) last_write_cycle <= cycle;
+      if (evt_valid && evt.owner == OLD_OWNER) begin
+        evt_seen <= 1'b1;
+        evt_sunk <= evt.sunk;
+      end
+      if (ce[CE_DB]) ce_seen++;
+    end
+  end
+
+  // Data of the beat portion of a row
+  function automatic beat_data_t row_data(input logic [DB_ROW_W-1:0] row);
+    beat_data_t data;
+    for (int g = 0; g < GRANS_PER_BEAT; g++) data[g*GRAN_W+:GRAN_W] = row[g*GRAN_ECC_W+:GRAN_W];
+    return data;
+  endfunction
+
+  function automatic dat_flit_t beat_flit(input int msg_class, input owner_t owner, input logic beat,
+                                          input beat_data_t data);
+    dat_flit_t f;
+    f = '0;
+    f.txn_id = txn_id_t'(owner);
+    f.data_id = beat;
+    f.be = '1;
+    f.data = data;
+    case (msg_class)
+      0: f.opcode = DAT_COMP_DATA;
+      1: f.opcode = DAT_NON_COPY_BACK_WR_DATA;
+      default: f.opcode = DAT_SNP_RESP_DATA;
+    endcase
+    return f;
+  endfunction
+
+  task automatic take(input owner_t owner, output db_line_t line);
+    line = take_line[0];
+    take_valid = 2'b01;
+    take_owner[0] = owner;
+    take_addr[0] = {$urandom(), $urandom()};
+    @(negedge clk);
+    take_valid = '0;
+  endtask
+
+  task automatic free_line(input db_line_t line);
+    trk_free_valid = 1'b1;
+    trk_free_line  = line;
+    @(negedge clk);
+    trk_free_valid = 1'b0;
+  endtask
+
+  task automatic send_beat(input dat_flit_t f);
+    dat = f;
+    dat_valid = 1'b1;
+    @(negedge clk);
+    dat_valid = 1'b0;
+  endtask
+
+  // One late beat of the old holder at an offset from the free, with the line
+  // taken again by a new holder as soon as it is offered
+  task automatic late_case(input int msg_class, input int offset, input bit by_vb, output bit written);
+    db_line_t line;
+    db_line_t again;
+    int free_cycle;
+    bit retaken;
+    beat_data_t new_data;
+
+    take(OLD_OWNER, line);
+    watch_line = line;
+    last_write_cycle = -1;
+    evt_seen = 1'b0;
+    retaken = 1'b0;
+    free_cycle = 0;
+    new_data = {8{$urandom()}};
+
+    for (int i = 0; i < CASE_CYCLES; i++) begin
+      dat_valid = (i == FREE_AT + offset);
+      dat = beat_flit(msg_class, OLD_OWNER, 1'b0, {8{32'h0bad_da7a}});
+      trk_free_valid = !by_vb && (i == FREE_AT);
+      trk_free_line = line;
+      vb_free_valid = by_vb && (i == FREE_AT);
+      vb_free_line = line;
+      if (i == FREE_AT) free_cycle = cycle;
+      take_valid = '0;
+      if (i > FREE_AT && !retaken && take_line[0] == line && free_count != '0) begin
+        take_valid = 2'b01;
+        take_owner[0] = NEW_OWNER;
+        retaken = 1'b1;
+      end
+      @(negedge clk);
+    end
+    dat_valid = 1'b0;
+    trk_free_valid = 1'b0;
+    vb_free_valid = 1'b0;
+    take_valid = '0;
+    expect_true(retaken, $sformatf("line %0d was not offered again", line));
+
+    written = (last_write_cycle >= 0);
+    expect_true(last_write_cycle <= free_cycle, $sformatf(
+                "class %0d offset %0d: late beat written in cycle %0d, line freed in cycle %0d",
+                msg_class, offset, last_write_cycle, free_cycle));
+    if (offset <= FIRST_OFFSET) begin
+      expect_true(written, $sformatf("class %0d offset %0d: beat of the holder not written",
+                                     msg_class, offset));
+    end
+    expect_true(evt_seen && (evt_sunk == !written), $sformatf(
+                "class %0d offset %0d: event seen %0d sunk %0d, written %0d", msg_class, offset,
+                evt_seen, evt_sunk, written));
+
+    // The new holder's own beat lands whole
+    send_beat(beat_flit(msg_class, NEW_OWNER, 1'b0, new_data));
+    repeat (5) @(negedge clk);
+    expect_true(row_data(ram[0][line]) == new_data, $sformatf(
+                "class %0d offset %0d: new holder's beat read back wrong", msg_class, offset));
+    again = line;
+    free_line(again);
+    repeat (3) @(negedge clk);
+  endtask
+
+  initial begin
+    bit written;
+    string pattern;
+    errors = 0;
+    checks = 0;
+    cycle = 0;
+    cfg = '0;
+    take_valid = '0;
+    take_owner = '0;
+    take_addr = '0;
+    trk_free_valid = 1'b0;
+    trk_free_line = '0;
+    vb_free_valid = 1'b0;
+    vb_free_line = '0;
+    tsend_valid = 1'b0;
+    tsend = '0;
+    dat = '0;
+    dat_valid = 1'b0;
+    watch_line = '0;
+    ce_seen = 0;
+    rst_n = 1'b0;
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    $display("tb_databuf: late beats from %0d to %0d cycles around the free, line taken again at once",
+             FIRST_OFFSET, LAST_OFFSET);
+    for (int msg_class = 0; msg_class < CLASSES; msg_class++) begin
+      for (int by_vb = 0; by_vb < 2; by_vb++) begin
+        pattern = "";
+        for (int offset = FIRST_OFFSET; offset <= LAST_OFFSET; offset++) begin
+          late_case(msg_class, offset, by_vb[0], written);
+          pattern = {pattern, written ? "W" : "-"};
+        end
+        $display("tb_databuf: class %0d, %s free: beats written by offset %s", msg_class,
+                 by_vb ? "victim" : "tracker", pattern);
+      end
+    end
+
+    if (errors == 0) begin
+      $display("tb_databuf: PASS, %0d checks", checks);
+    end else begin
+      $error("tb_databuf: FAIL, %0d errors in %0d checks", errors, checks);
+    end
+    $finish;
+  end
+
+endmodule
