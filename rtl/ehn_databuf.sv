@@ -355,10 +355,18 @@ module ehn_databuf
   );
 
   // RAM ports. An inbound merge reads first, then the atomic compute, then an
-  // SLC line read or a send. Inbound writes go first, then the atomic compute.
+  // SLC line read or a send. Inbound writes go first, then the atomic compute,
+  // then the SLC, and a corrected row is written back only in a free cycle.
   // A send or SLC read skips a beat that holds no data, since its row is stale.
   logic [1:0] send_beats;
   logic [1:0] slc_beats;
+  logic [1:0] busy_we;
+  logic [1:0][DB_LINE_W-1:0] busy_waddr;
+  logic [1:0][DB_ROW_W-1:0] busy_wdata;
+  logic [1:0] watch_rd;
+  logic [1:0] fix_we;
+  logic [1:0][DB_LINE_W-1:0] fix_waddr;
+  logic [1:0][DB_ROW_W-1:0] fix_wdata;
 
   assign send_beats = beat_any[send_rd_line];
   assign slc_beats  = beat_any[i_slc_rd_line];
@@ -375,18 +383,39 @@ module ehn_databuf
       end else if (slc_rd_grant) begin
         o_ram_raddr[b] = i_slc_rd_line;
       end
-      o_ram_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
-      o_ram_waddr[b] = i_slc_wr_line;
-      o_ram_wdata[b] = slc_wr_row[b];
+      busy_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
+      busy_waddr[b] = i_slc_wr_line;
+      busy_wdata[b] = slc_wr_row[b];
       if (inbound_wr[b]) begin
-        o_ram_waddr[b] = wr_line;
-        o_ram_wdata[b] = wr_row;
+        busy_waddr[b] = wr_line;
+        busy_wdata[b] = wr_row;
       end else if (alu_wr[b]) begin
-        o_ram_waddr[b] = alu_wr_line;
-        o_ram_wdata[b] = alu_wr_row;
+        busy_waddr[b] = alu_wr_line;
+        busy_wdata[b] = alu_wr_row;
       end
+      o_ram_we[b] = busy_we[b] || fix_we[b];
+      o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr[b];
+      o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata[b];
     end
   end
+
+  // Write back corrected rows of lines that stay held after the read. A merge
+  // rewrites the row it reads, so its reads are not watched.
+  assign watch_rd = merge_rd_valid ? 2'b00 : o_ram_re;
+
+  ehn_databuf_fix u_fix (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (watch_rd),
+      .i_rd_line   (o_ram_raddr),
+      .i_ram_rdata (i_ram_rdata),
+      .i_busy_we   (busy_we),
+      .i_busy_waddr(busy_waddr),
+      .i_release   (release_mask),
+      .o_we        (fix_we),
+      .o_waddr     (fix_waddr),
+      .o_wdata     (fix_wdata)
+  );
 
   // Keep the line address of every line from its take
   line_addr_t [DB_LINES-1:0] line_addr_r;
@@ -472,7 +501,8 @@ module ehn_databuf
 
   a_write_shared :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (inbound_wr & slc_wr) == '0 && (inbound_wr & alu_wr) == '0 && (alu_wr & slc_wr) == '0);
+                   (inbound_wr & slc_wr) == '0 && (inbound_wr & alu_wr) == '0 && (alu_wr & slc_wr) == '0 &&
+                   (busy_we & fix_we) == '0);
 
   // The lines of an atomic take no inbound data while it computes
   a_alu_line_alone :

@@ -47,6 +47,7 @@ rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
 rtl/ehn_databuf_alu.sv
+rtl/ehn_databuf_fix.sv
 rtl/ehn_databuf.sv
 rtl/ehn_atomic_mon.sv
 rtl/ehn_atomic_alu.sv

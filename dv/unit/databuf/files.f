@@ -10,5 +10,6 @@ rtl/ehn_databuf_wr.sv
 rtl/ehn_databuf_tx.sv
 rtl/ehn_databuf_slc.sv
 rtl/ehn_databuf_alu.sv
+rtl/ehn_databuf_fix.sv
 rtl/ehn_databuf.sv
 dv/unit/databuf/tb_databuf.sv

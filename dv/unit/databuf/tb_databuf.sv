@@ -1,4 +1,4 @@
-// Data-buffer inbound testbench
+// Data-buffer inbound and row write-back testbench
 
 module tb_databuf;
 
@@ -280,6 +280,79 @@ module tb_databuf;
     repeat (3) @(negedge clk);
   endtask
 
+  // Send a line, kept or released, and collect its two flits
+  dat_flit_t flits[$];
+  int fix_written;
+
+  always @(posedge clk) begin
+    if (rst_n && txdat_valid) flits.push_back(txdat);
+  end
+
+  task automatic send_line(input owner_t owner, input db_line_t line, input bit release_line);
+    tsend = '0;
+    tsend.tag = owner;
+    tsend.line = line;
+    tsend.opcode = DAT_COMP_DATA;
+    tsend.release_line = release_line;
+    tsend_valid = 1'b1;
+    flits.delete();
+    #1;
+    while (!tsend_ready) begin
+      @(negedge clk);
+      #1;
+    end
+    @(negedge clk);
+    tsend_valid = 1'b0;
+  endtask
+
+  // One bit flipped in a stored row of a line that is then sent. The row is
+  // written back only while the line stays held.
+  task automatic fix_case(input int kind, input int flip_bit);
+    db_line_t line;
+    beat_data_t [1:0] sent;
+    logic [DB_ROW_W-1:0] good_row;
+    int writes_before;
+    int ce_before;
+    bit rewritten;
+
+    take(OLD_OWNER, line);
+    for (int b = 0; b < 2; b++) begin
+      sent[b] = {8{$urandom()}};
+      send_beat(beat_flit(1, OLD_OWNER, b[0], sent[b]));
+    end
+    repeat (5) @(negedge clk);
+    good_row = ram[1][line];
+    ram[1][line][flip_bit] = !ram[1][line][flip_bit];
+    writes_before = ram_writes[1][line];
+    ce_before = ce_seen;
+
+    // Send kept, send released, or send kept and free the line at once
+    send_line(OLD_OWNER, line, kind == 1);
+    if (kind == 2) free_line(line);
+    repeat (8) @(negedge clk);
+    expect_true(flits.size() == 2 && flits[0].data == sent[0] && flits[1].data == sent[1],
+                $sformatf("kind %0d bit %0d: line sent wrong", kind, flip_bit));
+    expect_true(ce_seen == ce_before + 1, $sformatf("kind %0d bit %0d: %0d corrections counted",
+                                                    kind, flip_bit, ce_seen - ce_before));
+    rewritten = (ram_writes[1][line] != writes_before);
+    if (kind == 0) begin
+      expect_true(rewritten && ram[1][line] == good_row, $sformatf(
+                  "kind %0d bit %0d: corrected row not written back", kind, flip_bit));
+
+      // The next read finds nothing to correct
+      ce_before = ce_seen;
+      send_line(OLD_OWNER, line, 1'b1);
+      repeat (8) @(negedge clk);
+      expect_true(ce_seen == ce_before, $sformatf("kind %0d bit %0d: row corrected again", kind,
+                                                  flip_bit));
+      fix_written++;
+    end else begin
+      expect_true(!rewritten, $sformatf("kind %0d bit %0d: row of a released line written back",
+                                        kind, flip_bit));
+    end
+    repeat (3) @(negedge clk);
+  endtask
+
   initial begin
     bit written;
     string pattern;
@@ -318,6 +391,15 @@ module tb_databuf;
                  by_vb ? "victim" : "tracker", pattern);
       end
     end
+
+    $display("tb_databuf: single flips in a sent line, kept, released, and freed at once");
+    fix_written = 0;
+    for (int kind = 0; kind < 3; kind++) begin
+      for (int i = 0; i < 12; i++) begin
+        fix_case(kind, $urandom_range(DB_ROW_W - 1));
+      end
+    end
+    $display("tb_databuf: %0d rows written back, %0d corrections counted", fix_written, ce_seen);
 
     if (errors == 0) begin
       $display("tb_databuf: PASS, %0d checks", checks);
