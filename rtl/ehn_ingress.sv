@@ -36,7 +36,6 @@ module ehn_ingress
   localparam int NEED_W = COUNT_W + 2;
   localparam int OWED_W = TXN_ID_W + 1;
   localparam int STAMP_W = 16;
-  localparam int QUEUE_COUNT_W = $clog2(NUM_RN + 1);
   localparam logic [COUNT_W-1:0] ENTRIES = COUNT_W'(TRK_ENTRIES);
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
 
@@ -70,23 +69,6 @@ module ehn_ingress
 
   // Decode
   logic dec_load;
-  logic [NODE_ID_W-1:0] rnf_offset;
-  logic [NODE_ID_W-1:0] rni_offset;
-  logic src_rnf;
-  logic src_rni;
-  logic op_known;
-  logic op_io_ok;
-  logic excl_ok;
-  logic ack_must;
-  logic ack_never;
-  logic illegal;
-  logic mapped;
-
-  // The memory node of the region is looked up again by the memory interface
-  // verilator lint_off UNUSEDSIGNAL
-  node_id_t map_nid;
-  // verilator lint_on UNUSEDSIGNAL
-  logic misrouted;
   dec_t dec_nxt;
   logic dec_valid_r;
   dec_t dec_r;
@@ -137,8 +119,8 @@ module ehn_ingress
   logic [NUM_RN-1:0][CLASSES-1:0] owed_dec;
   logic retry_first;
   logic [CLASSES-1:0] grant_more;
-  logic [CLASSES-1:0] head_valid_r;
-  pair_t [CLASSES-1:0] head_r;
+  logic [CLASSES-1:0] head_valid;
+  pair_t [CLASSES-1:0] head;
   logic [CLASSES-1:0] queue_push;
   pair_t queue_push_data;
   logic [CLASSES-1:0] head_from_push;
@@ -146,14 +128,8 @@ module ehn_ingress
   pair_t held_r;
   logic [CLASSES-1:0] head_pop;
   logic [CLASSES-1:0] head_load;
-  logic [CLASSES-1:0] fifo_push;
-  logic [CLASSES-1:0] fifo_push_ready;
   logic [CLASSES-1:0] fifo_valid;
-  logic [CLASSES-1:0] fifo_pop;
   logic [CLASSES-1:0][PAIR_W-1:0] fifo_data;
-  // verilator lint_off UNUSEDSIGNAL
-  logic [CLASSES-1:0][QUEUE_COUNT_W-1:0] fifo_count;
-  // verilator lint_on UNUSEDSIGNAL
   stamp_t stamp_r;
   logic [CLASSES-1:0] eligible;
   logic [CLASSES-1:0][CLASSES-1:0] older;
@@ -220,83 +196,16 @@ module ehn_ingress
     return first[STAMP_W-1] ^ second[STAMP_W-1] ^ less[0];
   endfunction
 
-  // Decode the source ID
-  assign rnf_offset = i_req.src_id - i_cfg.rnf_base;
-  assign rni_offset = i_req.src_id - i_cfg.rni_base;
-  assign src_rnf = rnf_offset < NODE_ID_W'(NUM_RNF);
-  assign src_rni = rni_offset < NODE_ID_W'(NUM_RNI);
-
-  // Check opcode legality
-  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_ATOMIC_COMPARE]};
-  assign op_io_ok = i_req.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
-                                         REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
-                                         REQ_WRITE_NO_SNP_PTL, REQ_CLEAN_SHARED,
-                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
-                                         REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH,
-                                         REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED,
-                                         REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
-                                         REQ_ATOMIC_COMPARE};
-  assign excl_ok = src_rnf && (i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
-                                                    REQ_READ_NOT_SHARED_DIRTY, REQ_READ_NO_SNP,
-                                                    REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL,
-                                                    REQ_WRITE_NO_SNP_PTL});
-  assign ack_must = i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
-                                         REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
-                                         REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
-  assign ack_never = i_req.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
-                                          REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT,
-                                          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
-                                          REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
-
-  assign illegal = !op_known || !(src_rnf || src_rni) || (!src_rnf && !op_io_ok) ||
-      (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) ||
-      (i_req.excl && !excl_ok);
-
-  // Check the address map and the slice hash
-  always_comb begin
-    mapped = map_hit(i_cfg, i_req.addr, map_nid);
-  end
-
-  assign misrouted = i_cfg.hash_check_en && (slice_hash(i_req.addr) != i_slice_idx);
-
-  // Build the decoded request
-  always_comb begin
-    dec_nxt = '0;
-    dec_nxt.alloc.opcode = i_req.opcode;
-    dec_nxt.alloc.addr = i_req.addr;
-    dec_nxt.alloc.src_id = i_req.src_id;
-    dec_nxt.alloc.txn_id = i_req.txn_id;
-    dec_nxt.alloc.is_rnf = src_rnf;
-    if (src_rnf) begin
-      dec_nxt.alloc.rn = RN_IDX_W'(rnf_offset);
-    end else begin
-      dec_nxt.alloc.rn = RN_IDX_W'(NUM_RNF) + RN_IDX_W'(rni_offset);
-    end
-    dec_nxt.alloc.qos_class = i_req.qos[QOS_W-1-:2];
-    dec_nxt.alloc.qos = i_req.qos;
-    dec_nxt.alloc.size = i_req.size;
-    dec_nxt.alloc.exp_comp_ack = i_req.exp_comp_ack;
-    dec_nxt.alloc.excl = i_req.excl;
-    dec_nxt.alloc.lpid = i_req.lpid;
-    dec_nxt.alloc.atomic_op = i_req.atomic_op;
-    dec_nxt.alloc.return_nid = i_req.return_nid;
-    dec_nxt.alloc.return_txn_id = i_req.return_txn_id;
-    dec_nxt.alloc.stash_nid = i_req.stash_nid;
-    dec_nxt.alloc.stash_nid_valid = i_req.stash_nid_valid;
-    dec_nxt.alloc.with_credit = 1'b0;
-    if (illegal) begin
-      dec_nxt.alloc.err = REQ_ERR_ILLEGAL;
-    end else if (!mapped) begin
-      dec_nxt.alloc.err = REQ_ERR_UNMAPPED;
-    end else if (misrouted) begin
-      dec_nxt.alloc.err = REQ_ERR_MISROUTE;
-    end else begin
-      dec_nxt.alloc.err = REQ_ERR_NONE;
-    end
-    dec_nxt.allow_retry = i_req.allow_retry;
-    dec_nxt.pcrd_type = i_req.pcrd_type;
-    dec_nxt.rn_known = src_rnf || src_rni;
-  end
+  // Decode and check the request
+  ehn_ingress_decode u_decode (
+      .i_cfg        (i_cfg),
+      .i_slice_idx  (i_slice_idx),
+      .i_req        (i_req),
+      .o_alloc      (dec_nxt.alloc),
+      .o_allow_retry(dec_nxt.allow_retry),
+      .o_pcrd_type  (dec_nxt.pcrd_type),
+      .o_rn_known   (dec_nxt.rn_known)
+  );
 
   // Take a request while the decode register is free or being emptied
   assign o_req_ready = !i_drain_req && (!dec_valid_r || dec_done);
@@ -416,9 +325,9 @@ module ehn_ingress
         end else if (head_load[i] && head_load[j]) begin
           older_nxt[i][j] = stamp_before(load_stamp[i], load_stamp[j]);
         end else if (head_load[i]) begin
-          older_nxt[i][j] = stamp_before(load_stamp[i], head_r[j].stamp);
+          older_nxt[i][j] = stamp_before(load_stamp[i], head[j].stamp);
         end else if (head_load[j]) begin
-          older_nxt[i][j] = stamp_before(head_r[i].stamp, load_stamp[j]);
+          older_nxt[i][j] = stamp_before(head[i].stamp, load_stamp[j]);
         end else begin
           older_nxt[i][j] = older_r[i][j];
         end
@@ -441,7 +350,7 @@ module ehn_ingress
         older[i][j] = (i == j) || older_r[i][j];
       end
     end
-    eligible = head_valid_r & may_take;
+    eligible = head_valid & may_take;
     for (int i = 0; i < CLASSES; i++) begin
       oldest[i] = eligible[i];
       for (int j = 0; j < CLASSES; j++) begin
@@ -456,7 +365,7 @@ module ehn_ingress
         grant_class = qos_class_t'(i);
       end
     end
-    grant_rn = head_r[grant_class].rn;
+    grant_rn = head[grant_class].rn;
   end
 
   assign owed_may_take = |eligible;
@@ -567,7 +476,7 @@ module ehn_ingress
 
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
-      grant_more[c] = (owed_at(owed_r, head_r[c].rn, qos_class_t'(c)) > owed_t'(1));
+      grant_more[c] = (owed_at(owed_r, head[c].rn, qos_class_t'(c)) > owed_t'(1));
     end
   end
 
@@ -640,45 +549,24 @@ module ehn_ingress
 
   // Class queues, each with its head in a register
   for (genvar c = 0; c < CLASSES; c++) begin : g_queue
-    assign head_load[c] = !head_valid_r[c] || head_pop[c];
-    assign head_from_push[c] = head_load[c] && !fifo_valid[c] && !held_valid_r[c];
-    assign fifo_pop[c] = fifo_valid[c] && head_load[c];
-    assign fifo_push[c] = held_valid_r[c] && !(head_load[c] && !fifo_valid[c]);
-
-    ehn_fifo #(
+    ehn_ingress_queue #(
         .WIDTH(PAIR_W),
         .DEPTH(NUM_RN)
-    ) u_fifo (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_push_valid(fifo_push[c]),
-        .o_push_ready(fifo_push_ready[c]),
-        .i_push_data (held_r),
-        .o_pop_valid (fifo_valid[c]),
-        .i_pop_ready (fifo_pop[c]),
-        .o_pop_data  (fifo_data[c]),
-        .o_count     (fifo_count[c])
+    ) u_queue (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_push          (queue_push[c]),
+        .i_push_data     (queue_push_data),
+        .i_held_valid    (held_valid_r[c]),
+        .i_held          (held_r),
+        .o_head_from_push(head_from_push[c]),
+        .i_pop           (head_pop[c]),
+        .o_head_valid    (head_valid[c]),
+        .o_head          (head[c]),
+        .o_head_load     (head_load[c]),
+        .o_next_valid    (fifo_valid[c]),
+        .o_next          (fifo_data[c])
     );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        head_valid_r[c] <= 1'b0;
-      end else if (head_load[c]) begin
-        head_valid_r[c] <= fifo_valid[c] || held_valid_r[c] || queue_push[c];
-      end
-    end
-
-    always_ff @(posedge i_clk) begin
-      if (head_load[c]) begin
-        if (fifo_valid[c]) begin
-          head_r[c] <= pair_t'(fifo_data[c]);
-        end else if (held_valid_r[c]) begin
-          head_r[c] <= held_r;
-        end else begin
-          head_r[c] <= queue_push_data;
-        end
-      end
-    end
   end
 
   // Form RetryAck or PCrdGrant
@@ -810,20 +698,17 @@ module ehn_ingress
                      !resync |-> margin_r[c] == margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c])
                      - margin_t'(resv_r[c]));
 
-    a_queue_overflow :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) fifo_push[c] |-> fifo_push_ready[c]);
-
     a_stamp_span :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     head_valid_r[c] |-> (stamp_r - head_r[c].stamp) < stamp_t'(1 << (STAMP_W - 1)));
+                     head_valid[c] |-> (stamp_r - head[c].stamp) < stamp_t'(1 << (STAMP_W - 1)));
 
     for (genvar d = 0; d < CLASSES; d++) begin : g_age
       if (d != c) begin : g_pair
         a_age_order :
         assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                         head_valid_r[c] && head_valid_r[d] |->
+                         head_valid[c] && head_valid[d] |->
                          older_r[c][d] == stamp_before(
-            head_r[c].stamp, head_r[d].stamp
+            head[c].stamp, head[d].stamp
         ));
       end
     end

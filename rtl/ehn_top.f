@@ -7,6 +7,8 @@ rtl/ehn_err_merge.sv
 rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
 rtl/ehn_link.sv
+rtl/ehn_ingress_decode.sv
+rtl/ehn_ingress_queue.sv
 rtl/ehn_ingress.sv
 rtl/ehn_tracker_pkg.sv
 rtl/ehn_tracker_arb.sv

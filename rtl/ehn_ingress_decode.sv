@@ -1,0 +1,117 @@
+// Request decode and checks
+
+module ehn_ingress_decode
+  import ehn_pkg::*;
+(
+    // Only the requester bases, the address map and the hash check are read
+    // verilator lint_off UNUSEDSIGNAL
+    input cfg_t i_cfg,
+    // verilator lint_on UNUSEDSIGNAL
+    input logic [3:0] i_slice_idx,
+    // Requests are routed by the slice hash, so the target ID is not checked
+    // verilator lint_off UNUSEDSIGNAL
+    input req_flit_t i_req,
+    // verilator lint_on UNUSEDSIGNAL
+    output trk_alloc_t o_alloc,
+    output logic o_allow_retry,
+    output qos_class_t o_pcrd_type,
+    output logic o_rn_known
+);
+
+  logic [NODE_ID_W-1:0] rnf_offset;
+  logic [NODE_ID_W-1:0] rni_offset;
+  logic src_rnf;
+  logic src_rni;
+  logic op_known;
+  logic op_io_ok;
+  logic excl_ok;
+  logic ack_must;
+  logic ack_never;
+  logic illegal;
+  logic mapped;
+
+  // The memory node of the region is looked up again by the memory interface
+  // verilator lint_off UNUSEDSIGNAL
+  node_id_t map_nid;
+  // verilator lint_on UNUSEDSIGNAL
+  logic misrouted;
+
+  // Decode the source ID
+  assign rnf_offset = i_req.src_id - i_cfg.rnf_base;
+  assign rni_offset = i_req.src_id - i_cfg.rni_base;
+  assign src_rnf = rnf_offset < NODE_ID_W'(NUM_RNF);
+  assign src_rni = rni_offset < NODE_ID_W'(NUM_RNI);
+
+  // Check opcode legality
+  assign op_known = i_req.opcode inside {[REQ_READ_NO_SNP : REQ_ATOMIC_COMPARE]};
+  assign op_io_ok = i_req.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE, REQ_WRITE_UNIQUE_FULL,
+                                         REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
+                                         REQ_WRITE_NO_SNP_PTL, REQ_CLEAN_SHARED,
+                                         REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
+                                         REQ_WRITE_UNIQUE_PTL_STASH, REQ_WRITE_UNIQUE_FULL_STASH,
+                                         REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED,
+                                         REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                                         REQ_ATOMIC_COMPARE};
+  assign excl_ok = src_rnf && (i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
+                                                    REQ_READ_NOT_SHARED_DIRTY, REQ_READ_NO_SNP,
+                                                    REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL,
+                                                    REQ_WRITE_NO_SNP_PTL});
+  assign ack_must = i_req.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED,
+                                         REQ_READ_NOT_SHARED_DIRTY, REQ_READ_UNIQUE,
+                                         REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
+  assign ack_never = i_req.opcode inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL,
+                                          REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL, REQ_EVICT,
+                                          REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID,
+                                          REQ_STASH_ONCE_UNIQUE, REQ_STASH_ONCE_SHARED};
+
+  assign illegal = !op_known || !(src_rnf || src_rni) || (!src_rnf && !op_io_ok) ||
+      (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) ||
+      (i_req.excl && !excl_ok);
+
+  // Check the address map and the slice hash
+  always_comb begin
+    mapped = map_hit(i_cfg, i_req.addr, map_nid);
+  end
+
+  assign misrouted = i_cfg.hash_check_en && (slice_hash(i_req.addr) != i_slice_idx);
+
+  // Build the decoded request
+  always_comb begin
+    o_alloc = '0;
+    o_alloc.opcode = i_req.opcode;
+    o_alloc.addr = i_req.addr;
+    o_alloc.src_id = i_req.src_id;
+    o_alloc.txn_id = i_req.txn_id;
+    o_alloc.is_rnf = src_rnf;
+    if (src_rnf) begin
+      o_alloc.rn = RN_IDX_W'(rnf_offset);
+    end else begin
+      o_alloc.rn = RN_IDX_W'(NUM_RNF) + RN_IDX_W'(rni_offset);
+    end
+    o_alloc.qos_class = i_req.qos[QOS_W-1-:2];
+    o_alloc.qos = i_req.qos;
+    o_alloc.size = i_req.size;
+    o_alloc.exp_comp_ack = i_req.exp_comp_ack;
+    o_alloc.excl = i_req.excl;
+    o_alloc.lpid = i_req.lpid;
+    o_alloc.atomic_op = i_req.atomic_op;
+    o_alloc.return_nid = i_req.return_nid;
+    o_alloc.return_txn_id = i_req.return_txn_id;
+    o_alloc.stash_nid = i_req.stash_nid;
+    o_alloc.stash_nid_valid = i_req.stash_nid_valid;
+    o_alloc.with_credit = 1'b0;
+    if (illegal) begin
+      o_alloc.err = REQ_ERR_ILLEGAL;
+    end else if (!mapped) begin
+      o_alloc.err = REQ_ERR_UNMAPPED;
+    end else if (misrouted) begin
+      o_alloc.err = REQ_ERR_MISROUTE;
+    end else begin
+      o_alloc.err = REQ_ERR_NONE;
+    end
+    o_allow_retry = i_req.allow_retry;
+    o_pcrd_type = i_req.pcrd_type;
+    o_rn_known = src_rnf || src_rni;
+  end
+
+endmodule
