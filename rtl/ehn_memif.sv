@@ -41,10 +41,6 @@ module ehn_memif
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int ERR_IN = 3;
-  localparam int ISSUE_GROUP = 16;
-  localparam int ISSUE_GROUPS = (SLOTS + ISSUE_GROUP - 1) / ISSUE_GROUP;
-  localparam int ISSUE_GROUP_W = $clog2(ISSUE_GROUP);
-  localparam int ISSUE_GROUPS_W = (ISSUE_GROUPS > 1) ? $clog2(ISSUE_GROUPS) : 1;
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam logic [TXN_ID_W-MEM_WR_ID_W-1:0] WR_TXN_HIGH = TXN_MEMIF_BASE[TXN_ID_W-1:MEM_WR_ID_W];
 
@@ -298,61 +294,6 @@ module ehn_memif
   logic req_valid_r;
   req_flit_t req_r;
   logic req_load;
-
-  assign req_load = issue_any && (!req_valid_r || i_txreq_ready);
-
-  // Arbitrate round-robin in two levels, among the groups of 16 slots and
-  // within the picked group, because a single arbiter over all slots missed
-  // the clock in its priority update
-  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP-1:0] group_req;
-  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP-1:0] group_grant;
-  logic [ISSUE_GROUPS-1:0][ISSUE_GROUP_W-1:0] group_idx;
-  logic [ISSUE_GROUPS-1:0] group_valid;
-  logic [ISSUE_GROUPS-1:0] top_grant;
-  logic [ISSUE_GROUPS_W-1:0] top_idx;
-  logic [ISSUE_GROUP_W-1:0] issue_low;
-
-  assign group_req = (ISSUE_GROUPS * ISSUE_GROUP)'(issue_ready_r);
-
-  for (genvar g = 0; g < ISSUE_GROUPS; g++) begin : g_issue
-    ehn_rr_arb #(
-        .N(ISSUE_GROUP)
-    ) u_issue_group (
-        .i_clk      (i_clk),
-        .i_rst_n    (i_rst_n),
-        .i_req      (group_req[g]),
-        .i_advance  (req_load && top_grant[g]),
-        .o_valid    (group_valid[g]),
-        .o_grant    (group_grant[g]),
-        .o_grant_idx(group_idx[g])
-    );
-  end
-
-  ehn_rr_arb #(
-      .N(ISSUE_GROUPS)
-  ) u_issue_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (group_valid),
-      .i_advance  (req_load),
-      .o_valid    (issue_any),
-      .o_grant    (top_grant),
-      .o_grant_idx(top_idx)
-  );
-
-  // Select the picked group's grant and index with the one-hot group grant
-  always_comb begin
-    logic [ISSUE_GROUPS*ISSUE_GROUP-1:0] grant_all;
-    issue_low = '0;
-    for (int g = 0; g < ISSUE_GROUPS; g++) begin
-      grant_all[g*ISSUE_GROUP+:ISSUE_GROUP] = group_grant[g] & {ISSUE_GROUP{top_grant[g]}};
-      issue_low = issue_low | (group_idx[g] & {ISSUE_GROUP_W{top_grant[g]}});
-    end
-    issue_grant = grant_all[SLOTS-1:0];
-  end
-
-  assign issue_idx = SLOT_W'({top_idx, issue_low});
-
   req_flit_t req_nxt;
   logic issue_write;
   wr_slot_t issue_wr_slot;
@@ -363,23 +304,31 @@ module ehn_memif
   node_id_t issue_ret_nid;
   txn_id_t issue_ret_txn;
 
-  // Select the wide fields with the one-hot grant, which keeps the encoded index
-  // and its fanout off the path
-  always_comb begin
-    issue_addr = '0;
-    issue_tgt = '0;
-    issue_trk = '0;
-    issue_ret_nid = '0;
-    issue_ret_txn = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      issue_addr = issue_addr | (addr_r[s] & {LINE_ADDR_W{issue_grant[s]}});
-      issue_tgt = issue_tgt | (tgt_r[s] & {NODE_ID_W{issue_grant[s]}});
-      issue_trk = issue_trk | (trk_r[s] & {TRK_ID_W{issue_grant[s]}});
-      issue_ret_nid = issue_ret_nid | (ret_nid_r[s] & {NODE_ID_W{issue_grant[s]}});
-      issue_ret_txn = issue_ret_txn | (ret_txn_r[s] & {TXN_ID_W{issue_grant[s]}});
-    end
-    issue_direct = (direct_r & issue_grant) != '0;
-  end
+  assign req_load = issue_any && (!req_valid_r || i_txreq_ready);
+
+  ehn_memif_issue #(
+      .SLOTS(SLOTS)
+  ) u_issue (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_ready  (issue_ready_r),
+      .i_advance(req_load),
+      .o_valid  (issue_any),
+      .o_grant  (issue_grant),
+      .o_idx    (issue_idx),
+      .i_addr   (addr_r),
+      .i_tgt    (tgt_r),
+      .i_trk    (trk_r),
+      .i_ret_nid(ret_nid_r),
+      .i_ret_txn(ret_txn_r),
+      .i_direct (direct_r),
+      .o_addr   (issue_addr),
+      .o_tgt    (issue_tgt),
+      .o_trk    (issue_trk),
+      .o_ret_nid(issue_ret_nid),
+      .o_ret_txn(issue_ret_txn),
+      .o_direct (issue_direct)
+  );
 
   always_comb begin
     issue_write = (32'(issue_idx) >= RD_SLOTS);
@@ -433,12 +382,8 @@ module ehn_memif
 
   // Pick the next write whose data may go. An SLC victim write waits for its line to fill.
   logic [WR_SLOTS-1:0] send_ready;
-  logic send_any;
-  logic [WR_SLOTS-1:0] send_grant;
-  wr_slot_t send_idx;
-  logic send_valid_r;
-  db_send_t send_r;
   logic send_load;
+  wr_slot_t send_idx;
 
   always_comb begin
     for (int w = 0; w < WR_SLOTS; w++) begin
@@ -447,55 +392,22 @@ module ehn_memif
     end
   end
 
-  assign send_load = send_any && (!send_valid_r || i_send_ready);
-
-  ehn_rr_arb #(
-      .N(WR_SLOTS)
-  ) u_send_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (send_ready),
-      .i_advance  (send_load),
-      .o_valid    (send_any),
-      .o_grant    (send_grant),
-      .o_grant_idx(send_idx)
+  ehn_memif_send #(
+      .WR_SLOTS(WR_SLOTS)
+  ) u_send (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ready     (send_ready),
+      .i_line      (wr_line_r),
+      .i_tgt       (tgt_r[SLOTS-1:RD_SLOTS]),
+      .i_dbid      (wr_dbid_r),
+      .i_full      (wr_full_r),
+      .o_load      (send_load),
+      .o_idx       (send_idx),
+      .o_send_valid(o_send_valid),
+      .o_send      (o_send),
+      .i_send_ready(i_send_ready)
   );
-
-  db_send_t send_nxt;
-
-  always_comb begin
-    send_nxt = '0;
-    send_nxt.tag = owner_t'(send_idx);
-    send_nxt.line = wr_line_r[send_idx];
-    send_nxt.zero = 1'b0;
-    send_nxt.release_line = 1'b1;
-    send_nxt.tgt_id = tgt_r[RD_SLOTS+32'(send_idx)];
-    send_nxt.txn_id = wr_dbid_r[send_idx];
-    send_nxt.opcode = DAT_NON_COPY_BACK_WR_DATA;
-    send_nxt.resp = RESP_I;
-    send_nxt.resp_err = RESP_ERR_OK;
-    send_nxt.dbid = '0;
-    send_nxt.use_line_be = !wr_full_r[send_idx];
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      send_valid_r <= 1'b0;
-    end else if (send_load) begin
-      send_valid_r <= 1'b1;
-    end else if (i_send_ready) begin
-      send_valid_r <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (send_load) begin
-      send_r <= send_nxt;
-    end
-  end
-
-  assign o_send_valid = send_valid_r;
-  assign o_send = send_r;
 
   // Slot state update
   slot_vec_t busy_kept;
@@ -679,14 +591,14 @@ module ehn_memif
       .o_rpt  (o_err)
   );
 
-  assign o_idle = (busy_r == '0) && !req_valid_r && !send_valid_r;
+  assign o_idle = (busy_r == '0) && !req_valid_r && !o_send_valid;
 
   // Fields not used by this unit
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused_inputs;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign unused_inputs = ^{cmd_mapped, send_grant, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done};
+  assign unused_inputs = ^{cmd_mapped, i_rsp, i_dat_evt, i_send_done_tag, i_slc_done};
 
   // Assertions
   a_rd_slot_free :
@@ -729,12 +641,6 @@ module ehn_memif
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_txreq_valid && !i_txreq_ready |=> o_txreq_valid && $stable(
       o_txreq
-  ));
-
-  a_send_hold :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_send_valid && !i_send_ready |=> o_send_valid && $stable(
-      o_send
   ));
 
   a_free_count :

@@ -54,6 +54,8 @@ rtl/ehn_databuf.sv
 rtl/ehn_atomic_mon.sv
 rtl/ehn_atomic_alu.sv
 rtl/ehn_atomic.sv
+rtl/ehn_memif_issue.sv
+rtl/ehn_memif_send.sv
 rtl/ehn_memif.sv
 rtl/ehn_ras_csr.sv
 rtl/ehn_top.sv

@@ -14,7 +14,7 @@ bounded: smtbmc bitwuzla
 reach: smtbmc yices
 
 [script]
-read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_err_merge.sv ehn_memif.sv --top ehn_memif
+read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_err_merge.sv ehn_memif_issue.sv ehn_memif_send.sv ehn_memif.sv --top ehn_memif
 read_slang -DFORMAL ehn_pkg.sv ehn_memif_fv.sv --top ehn_memif_fv
 prep -top ehn_memif_fv
 
@@ -23,5 +23,7 @@ prep -top ehn_memif_fv
 ../../rtl/ehn_fifo.sv
 ../../rtl/ehn_rr_arb.sv
 ../../rtl/ehn_err_merge.sv
+../../rtl/ehn_memif_issue.sv
+../../rtl/ehn_memif_send.sv
 ../../rtl/ehn_memif.sv
 ehn_memif_fv.sv

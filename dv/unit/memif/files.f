@@ -2,5 +2,7 @@ rtl/ehn_pkg.sv
 rtl/ehn_fifo.sv
 rtl/ehn_rr_arb.sv
 rtl/ehn_err_merge.sv
+rtl/ehn_memif_issue.sv
+rtl/ehn_memif_send.sv
 rtl/ehn_memif.sv
 dv/unit/memif/tb_memif.sv
