@@ -65,6 +65,16 @@ module ehn_memif
     return result;
   endfunction
 
+  // Lowest set bit of a vector, kept one-hot
+  function automatic slot_vec_t lowest_onehot(input slot_vec_t value);
+    slot_vec_t below;
+    below = value;
+    for (int span = 1; span < SLOTS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return value & ~(below << 1);
+  endfunction
+
   // Slots that may be sent: taken, not yet sent, and behind no older operation
   // that is still in a slot. A dependency on a slot that has since freed is
   // void, and is cleared when that slot is taken again.
@@ -150,7 +160,9 @@ module ehn_memif
   // a direct write. Its response may never come, and the drain must not wait for
   // it. A late response then finds no slot and is dropped. The choice takes three
   // registered steps, which keep the entry lookup and the pick off the slot
-  // update; a slot that completes or is taken again in between is left out.
+  // update. The pick is made from registers alone: a slot that completes in the
+  // meantime is not busy when the pick applies, and it cannot be taken again
+  // before then, so neither completions nor commands of this cycle enter it.
   logic [TRK_ENTRIES-1:0] absorbing_r;
   slot_vec_t drop_want_r;
   slot_vec_t drop_pick_r;
@@ -251,17 +263,12 @@ module ehn_memif
   // Choose the slot to release
   slot_vec_t drop_want;
   slot_vec_t drop_live;
-  slot_vec_t alloc_now;
 
   always_comb begin
-    alloc_now = '0;
-    if (i_cmd_valid) begin
-      alloc_now[new_slot] = 1'b1;
-    end
     for (int s = 0; s < SLOTS; s++) begin
       drop_want[s] = busy_r[s] && ((s < RD_SLOTS) || direct_r[s]) && absorbing_r[trk_r[s]];
     end
-    drop_live = drop_want_r & busy_r & ~done_now & ~alloc_now;
+    drop_live = drop_want_r & busy_r & ~drop_pick_r;
   end
 
   always_ff @(posedge i_clk) begin
@@ -272,7 +279,7 @@ module ehn_memif
     end else begin
       absorbing_r <= i_trk_absorbing;
       drop_want_r <= drop_want & ~done_now & ~drop_pick_r;
-      drop_pick_r <= drop_live & ~(drop_live - SLOTS'(1)) & ~drop_pick_r;
+      drop_pick_r <= lowest_onehot(drop_live);
     end
   end
 
