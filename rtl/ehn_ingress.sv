@@ -480,13 +480,15 @@ module ehn_ingress
     end
   end
 
-  // Give every counter its own adder, so the grant pick drives only the enables
+  // Give every counter its own adder, so the grant pick drives only the enables.
+  // Each class column compares its own head, which keeps the head select of the
+  // grant pick off the enables.
   always_comb begin
     for (int r = 0; r < NUM_RN; r++) begin
       for (int c = 0; c < CLASSES; c++) begin
         owed_inc[r][c] = retry_fire && (dec_r.alloc.rn == rn_idx_t'(r)) &&
             (req_class == qos_class_t'(c)) && (owed_r[r][c] != OWED_MAX);
-        owed_dec[r][c] = grant_fire && (grant_rn == rn_idx_t'(r)) &&
+        owed_dec[r][c] = grant_fire && (head[c].rn == rn_idx_t'(r)) &&
             (grant_class == qos_class_t'(c));
       end
     end
