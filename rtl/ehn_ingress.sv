@@ -424,21 +424,29 @@ module ehn_ingress
     end
   end
 
+  // Step the entry and reservation counts by a choice among their values one up
+  // and one down, each added from the registers alone, so the late decisions
+  // only drive the select and no carry chain follows them
+  logic [CLASSES-1:0] occ_inc;
+  logic [CLASSES-1:0] resv_inc;
+  logic [CLASSES-1:0] resv_dec;
+
   always_comb begin
     for (int c = 0; c < CLASSES; c++) begin
+      occ_inc[c]  = (new_alloc || credit_alloc) && (req_class == qos_class_t'(c));
+      resv_inc[c] = grant_fire && (grant_class == qos_class_t'(c));
+      resv_dec[c] = credit_alloc && (req_class == qos_class_t'(c));
       occ_nxt[c]  = occ_r[c];
       resv_nxt[c] = resv_r[c];
-      if ((new_alloc || credit_alloc) && (req_class == qos_class_t'(c))) begin
-        occ_nxt[c] = occ_nxt[c] + 1'b1;
+      if (occ_inc[c] && !down[c]) begin
+        occ_nxt[c] = occ_r[c] + 1'b1;
+      end else if (down[c] && !occ_inc[c]) begin
+        occ_nxt[c] = occ_r[c] - 1'b1;
       end
-      if (down[c]) begin
-        occ_nxt[c] = occ_nxt[c] - 1'b1;
-      end
-      if (grant_fire && (grant_class == qos_class_t'(c))) begin
-        resv_nxt[c] = resv_nxt[c] + 1'b1;
-      end
-      if (credit_alloc && (req_class == qos_class_t'(c))) begin
-        resv_nxt[c] = resv_nxt[c] - 1'b1;
+      if (resv_inc[c] && !resv_dec[c]) begin
+        resv_nxt[c] = resv_r[c] + 1'b1;
+      end else if (resv_dec[c] && !resv_inc[c]) begin
+        resv_nxt[c] = resv_r[c] - 1'b1;
       end
       if (recalc) begin
         margin_nxt[c] = margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c]) - margin_t'(resv_r[c]) +
