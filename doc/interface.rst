@@ -927,10 +927,12 @@ victim-buffer watchdog expiry        see `Victim-buffer watchdog`_
 protocol error (unexpected response) logged and dropped. See `Unexpected responses`_
 ==================================== ================================================================================
 
-A data-buffer row with a corrected single-bit error is written back in a free cycle of the buffer's write
-port when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic operand).
-The write-back is dropped when the row is rewritten or the line is freed first. The error is counted once, at
-the read that found it.
+A data-buffer row with a corrected single-bit error is written back in a cycle in which no other source writes
+its bank, when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic
+operand). A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
+the row is rewritten or the line is freed first. At most one corrected row per bank waits for its write-back,
+so a second one found in that bank meanwhile is corrected and counted but not written back, and a read of a
+waiting row counts its error again.
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
@@ -968,9 +970,12 @@ at once, so a memory response that is lost does not hold the drain or the line's
 response that arrives later is dropped. It keeps its IDs and way locks until the clear, so no new transaction
 uses its IDs and its line stays blocked. Messages that arrive later for its IDs are dropped: a CompAck reaches
 the entry, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
-a protocol error (see `Unexpected responses`_). This holds for a memory beat or a write-data beat that arrives
-in any cycle after the entry released its data-buffer line, also once another entry holds that line: a
-data-buffer line takes inbound data only for the transaction that holds it. A snoop command that is still waiting in the tag pipe at expiry
+a protocol error (see `Unexpected responses`_). A data-buffer line takes inbound data only for the transaction that
+holds it. A memory beat that arrives after the expiry but before the entry has sent its completion may still
+be written into the entry's own line, which is freed unread. A memory, write-data or snoop beat that arrives
+once the line is freed, or once another entry holds it, is written into no line. Inbound data is written
+three cycles after it arrives, and a beat whose line is freed in its arrival cycle or in either of the two
+cycles after is dropped, so a freed line is offered again as early as a line freed with no beat in flight. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
 completes at once through the error flow without a further log, and every other line is served. The drain
 counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.

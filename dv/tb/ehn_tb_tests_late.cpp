@@ -313,12 +313,14 @@ struct LateBeatTest : StepTest {
     });
   }
 
-  // A beat that reached the input once the interrupt was out came after the expiry, so its data must be
-  // written into no data-buffer line. The memory read of an expired entry is released at once, so for
-  // memory beats this holds for every write of the data after the old request.
+  // A write-data beat that reached the input once the interrupt was out came after the expiry, and a memory
+  // beat that reached it once the expired read's completion had left came after its line was let go of.
+  // Either must be written into no data-buffer line. A memory beat ahead of the completion may still land in
+  // the expired entry's own line, which is freed unread.
   bool after_expiry(const Stray& st) const {
-    if (kind == LateKind::MEMORY) return true;
-    return expired_at && arrivals.size() > (size_t)st.beat && arrivals[st.beat] >= expired_at;
+    if (arrivals.size() <= (size_t)st.beat) return true;
+    if (kind == LateKind::MEMORY) return completed_at && arrivals[st.beat] >= completed_at;
+    return expired_at && arrivals[st.beat] >= expired_at;
   }
 
   void check_strays() {
@@ -339,7 +341,7 @@ struct LateBeatTest : StepTest {
       }
     }
     if (any && deferred_failure.empty())
-      deferred_failure = "a late beat after the expiry was written into a data-buffer line (first in round " +
+      deferred_failure = "a late beat after the release was written into a data-buffer line (first in round " +
                          std::to_string(round) + ")";
     stray_rounds += any;
   }
