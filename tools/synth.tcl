@@ -31,14 +31,23 @@ proc write_text {path text} {
   close $channel
 }
 
-# Read the file list, one path a line
-set sources {}
-foreach line [split [read_text [dict get $opt files]] "\n"] {
-  set line [string trim $line]
-  if {$line ne "" && ![regexp {^(#|//)} $line]} {
-    lappend sources $line
+# Read the file list, one path a line, following nested -f lists
+proc read_file_list {path} {
+  set paths {}
+  foreach line [split [read_text $path] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [regexp {^(#|//)} $line]} {
+      continue
+    }
+    if {[regexp {^-f\s+(\S+)$} $line -> nested]} {
+      lappend paths {*}[read_file_list $nested]
+    } else {
+      lappend paths $line
+    }
   }
+  return $paths
 }
+set sources [read_file_list [dict get $opt files]]
 
 # Keep every unit that the top instantiates, so cells are counted per unit
 set top_source [lsearch -inline -glob $sources "*$top.sv"]
