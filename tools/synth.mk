@@ -49,7 +49,8 @@ synth-slice:
 	@echo "synth-slice: $(SLICE) $(PARAMS_layout), log in $(SLICE_SYNTH_DIR)/synth.log"
 	$(SYNTH) tools/synth.tcl top=$(SLICE) files=$(SLICE_FILES) sdc=$(SYNTH_SDC) out=$(SLICE_SYNTH_DIR) \
 	  reset=i_rst_n threads=$(SYNTH_THREADS) "libs=$(SYNTH_LIBS) $(SLICE_MACRO_LIBS)" \
-	  "dont_use=$(SYNTH_DONT_USE)" "params=$(PARAMS_layout:-G%=%)" 2>&1 | tee $(SLICE_SYNTH_DIR)/synth.log
+	  "dont_use=$(SYNTH_DONT_USE)" "params=$(PARAMS_layout:-G%=%)" stages=$(SLICE_SYNTH_DIR)/stages \
+	  2>&1 | tee $(SLICE_SYNTH_DIR)/synth.log
 	@estimate=$$(grep -m1 'FLOW-040' $(SLICE_SYNTH_DIR)/synth.log) || \
 	  { echo "synth-slice: no layout estimate in $(SLICE_SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	  echo "Layout estimate: $${estimate#*] }" | tee -a $(SLICE_SYNTH_DIR)/summary.txt

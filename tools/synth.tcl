@@ -1,7 +1,7 @@
 # Slice synthesis with gatesyn
 
 # Parse the name=value words
-set opt [dict create threads 1 dont_use {} reset {} params {}]
+set opt [dict create threads 1 dont_use {} reset {} params {} stages {}]
 foreach word $argv {
   if {![regexp {^(\w+)=(.*)$} $word -> name value]} {
     error "synth: expected name=value, got '$word'"
@@ -86,7 +86,11 @@ read_sdc [dict get $opt sdc]
 
 # Synthesize
 puts "synth: synthesizing $top with [dict get $opt threads] threads"
-synthesize
+if {[dict get $opt stages] ne ""} {
+  synthesize -stages [dict get $opt stages]
+} else {
+  synthesize
+}
 write_netlist $out/$top.v
 puts "synth: wrote $out/$top.v"
 

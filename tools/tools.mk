@@ -3,6 +3,10 @@
 # Simulator
 SIM_RUN := poppy sim
 SIM_VERILATE := poppy verilate
+# Netlist runs with the kit's cell models: timing paths and checks off, and no
+# lint stop on the models' text
+SIM_GATE_FLAGS := -nospecify
+SIM_GATE_VFLAGS := -Wno-lint -Wno-style --no-timing
 
 # Synthesis, and its lint for latches, loops and bad drivers
 SYNTH := gatesyn
@@ -15,8 +19,9 @@ SYNTH_LINT_CHECK := tools/synth_lint_check.sh
 # Router
 PNR := laypnr
 
-# Equivalence checker
+# Equivalence checker, and the script that writes the reference and proves a netlist against it
 EQUIV := eqcheck
+EQUIV_RUN := tools/equiv.sh
 
 # Tools that lint, test and elab need
 CI_TOOLS := poppy gatesyn
