@@ -117,3 +117,86 @@ known-fail: | $(PASS_TESTS) $(patsubst test-top-%,$(COV_DIR)/runs/%.dat,$(filter
 
 clean:
 	rm -rf $(BUILD)
+
+# Layout of the slice at both corners, its checks and its equivalence with the RTL (outside CI)
+LAYOUT_CONFIG := syn/layout/config.mk
+PNR_DIR := $(BUILD)/pnr
+PNR_WORK := $(PNR_DIR)/flow
+PNR_RESULTS := $(PNR_WORK)/results/asap7/$(SLICE)/base
+PNR_REPORTS := $(PNR_WORK)/reports/asap7/$(SLICE)/base
+PNR_LOGS := $(PNR_WORK)/logs/asap7/$(SLICE)/base
+PNR_THREADS ?= 4
+PNR_NETLIST := $(SLICE_SYNTH_DIR)/$(SLICE).v
+PNR_FLOW = env -u MAKEFLAGS -u MAKELEVEL $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(abspath $(LAYOUT_CONFIG)) WORK_HOME=$(abspath $(PNR_WORK)) \
+  OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_THREADS) SYNTH_NETLIST_FILES=$(abspath $(PNR_NETLIST))
+
+.PHONY: pnr pnr-flow pnr-check pnr-equiv
+
+pnr: synth-slice
+	$(MAKE) --no-print-directory pnr-flow
+	$(MAKE) --no-print-directory pnr-check
+	$(MAKE) --no-print-directory pnr-equiv
+	@echo "pnr: done, figures in $(PNR_DIR)/figures.txt"
+
+# Place and route the synthesized netlist, timing it with the slice constraints as they are
+pnr-flow:
+	@test -f $(PNR_NETLIST) || { echo "pnr-flow: no netlist $(PNR_NETLIST), run make synth-slice" >&2; exit 1; }
+	@rm -rf $(PNR_WORK)
+	@mkdir -p $(PNR_RESULTS) $(PNR_DIR)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
+	@echo "pnr-flow: $(SLICE) from $(PNR_NETLIST) with $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
+	@start=$$(date +%s); \
+	  $(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish \
+	    2>&1 | tee $(PNR_DIR)/flow.log; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/runtime_s
+	@echo "pnr-flow: routed in $$(cat $(PNR_DIR)/runtime_s) s"
+
+# Read the figures off the routed layout and fail on any violation
+pnr-check:
+	@test -f $(PNR_RESULTS)/6_final.odb || { echo "pnr-check: no routed layout, run make pnr-flow" >&2; exit 1; }
+	$(PNR_FLOW) run RUN_SCRIPT=$(abspath syn/layout/figures.tcl) RUN_LOG_NAME_STEM=figures > /dev/null
+	python3 syn/layout/check_layout.py --figures $(PNR_LOGS)/figures.log --drc $(PNR_REPORTS)/5_route_drc.rpt \
+	  --runtime $(PNR_DIR)/runtime_s --out $(PNR_DIR)/figures.txt
+
+# Prove the routed netlist equal to the RTL
+pnr-equiv:
+	$(EQUIV_RUN) $(PNR_DIR)/equiv $(SLICE) $(SLICE_FILES) $(PNR_RESULTS)/6_final.v $(SLICE_SYNTH_DIR)/stages \
+	  "$(PARAMS_layout:-G%=%)" "$(SLICE_MACRO_LIBS)" "$(SYNTH_LIBS) $(SLICE_MACRO_LIBS)"
+
+# Gate-level runs of the synthesized slice (outside CI): a reset from an unknown state with the kit's cell
+# models, and one top-level test in the harness
+GATE_DIR := $(BUILD)/gate-level
+GATE_NETLIST := $(SLICE_SYNTH_DIR)/$(SLICE).v
+GATE_CELL_DIR := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELLS := $(wildcard $(GATE_CELL_DIR)/asap7sc7p5t_*_RVT_*.v) $(GATE_CELL_DIR)/empty.v
+GATE_CELLS_2STATE := $(filter-out %_SEQ_RVT_TT_220101.v,$(GATE_CELLS)) $(GATE_CELL_DIR)/dff.v
+GATE_TEST ?= random
+GATE_SEED ?= $(TOP_SEED_$(GATE_TEST))
+GATE_BIN := $(GATE_DIR)/harness/Vehn_top
+GATE_VFLAGS := $(subst --top-module ehn_top,--top-module $(SLICE),$(TB_VFLAGS)) --prefix Vehn_top \
+  -CFLAGS "$(TB_SLICE_CFLAGS)" $(SIM_GATE_VFLAGS)
+
+.PHONY: gate-level gate-reset gate-test
+
+gate-level: gate-reset gate-test
+	@echo "gate-level: done"
+
+gate-reset:
+	@test -f $(GATE_NETLIST) || { echo "gate-reset: no netlist $(GATE_NETLIST), run make synth-slice" >&2; exit 1; }
+	@mkdir -p $(GATE_DIR)/reset
+	@echo "gate-reset: $(GATE_NETLIST) from an unknown state with the kit's cell models"
+	$(SIM_RUN) $(SIM_GATE_FLAGS) --top ehn_gate_reset_tb $(GATE_CELLS) $(MACRO_MODEL_FILES) $(GATE_NETLIST) \
+	  dv/gate/ehn_gate_reset_tb.sv 2>&1 | tee $(GATE_DIR)/reset/run.log
+	@grep -q '^gate-reset: PASS' $(GATE_DIR)/reset/run.log || { echo "gate-reset: FAIL" >&2; exit 1; }
+
+$(GATE_BIN): $(GATE_NETLIST) $(TB_SRCS) $(TB_HDRS) dv/gate/ehn_gate_observers.sv
+	@mkdir -p $(GATE_DIR)/harness
+	@echo "gate-test: building the harness around the netlist of $(SLICE)"
+	$(SIM_VERILATE) $(GATE_VFLAGS) -Mdir $(GATE_DIR)/harness rtl/ehn_pkg.sv $(GATE_CELLS_2STATE) \
+	  $(MACRO_MODEL_FILES) $(GATE_NETLIST) dv/gate/ehn_gate_observers.sv $(abspath $(TB_SRCS)) -o Vehn_top
+
+gate-test: $(GATE_BIN)
+	@echo "gate-test: $(GATE_TEST) on the netlist of $(SLICE), seed $(GATE_SEED)"
+	$(GATE_BIN) --test $(GATE_TEST) --seed $(GATE_SEED) 2>&1 | tee $(GATE_DIR)/test.log
