@@ -48,10 +48,10 @@ gatesyn "${ref_args[@]}" -f "$file_list" 2>&1 | tee "$dir/ref.log"
 
 # An x in the RTL is a don't-care, so the netlist may put any value there
 golden_x=free
-if grep -Eqw 'x|undriven|full_case|parallel_case' "$dir/findings.txt"; then
+if grep -Eq '^(x|undriven|full_case|parallel_case) ' "$dir/findings.txt"; then
   golden_x=dont_care
   echo "equiv: the findings name x or undriven nets, so golden_x is dont_care:"
-  grep -Ew 'x|undriven|full_case|parallel_case' "$dir/findings.txt" | head -n 20
+  grep -E '^(x|undriven|full_case|parallel_case) ' "$dir/findings.txt" | head -n 20
 fi
 
 # Write the job

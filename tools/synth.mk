@@ -30,7 +30,7 @@ synth:
 	$(SYNTH) tools/synth.tcl top=$(TOP) files=$(TOP_FILES) sdc=$(SYNTH_SDC) out=$(SYNTH_DIR) \
 	  reset=i_rst_n threads=$(SYNTH_THREADS) "libs=$(SYNTH_LIBS)" "dont_use=$(SYNTH_DONT_USE)" \
 	  2>&1 | tee $(SYNTH_DIR)/synth.log
-	@estimate=$$(grep -m1 'FLOW-040' $(SYNTH_DIR)/synth.log) || \
+	@estimate=$$(grep -m1 '\[FLOW-040\]' $(SYNTH_DIR)/synth.log) || \
 	  { echo "synth: no layout estimate in $(SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	  echo "Layout estimate: $${estimate#*] }" | tee -a $(SYNTH_DIR)/summary.txt
 	@echo "synth: done, see $(SYNTH_DIR)/summary.txt"
@@ -51,7 +51,7 @@ synth-slice:
 	  reset=i_rst_n threads=$(SYNTH_THREADS) "libs=$(SYNTH_LIBS) $(SLICE_MACRO_LIBS)" \
 	  "dont_use=$(SYNTH_DONT_USE)" "params=$(PARAMS_layout:-G%=%)" stages=$(SLICE_SYNTH_DIR)/stages \
 	  2>&1 | tee $(SLICE_SYNTH_DIR)/synth.log
-	@estimate=$$(grep -m1 'FLOW-040' $(SLICE_SYNTH_DIR)/synth.log) || \
+	@estimate=$$(grep -m1 '\[FLOW-040\]' $(SLICE_SYNTH_DIR)/synth.log) || \
 	  { echo "synth-slice: no layout estimate in $(SLICE_SYNTH_DIR)/synth.log" >&2; exit 1; }; \
 	  echo "Layout estimate: $${estimate#*] }" | tee -a $(SLICE_SYNTH_DIR)/summary.txt
 	@echo "synth-slice: done, see $(SLICE_SYNTH_DIR)/summary.txt"
