@@ -191,11 +191,13 @@ gate-reset:
 	  dv/gate/ehn_gate_reset_tb.sv 2>&1 | tee $(GATE_DIR)/reset/run.log
 	@grep -q '^gate-reset: PASS' $(GATE_DIR)/reset/run.log || { echo "gate-reset: FAIL" >&2; exit 1; }
 
-$(GATE_BIN): $(GATE_NETLIST) $(TB_SRCS) $(TB_HDRS) dv/gate/ehn_gate_observers.sv
+$(GATE_BIN): $(GATE_NETLIST) $(TB_SRCS) $(TB_HDRS) dv/gate/ehn_gate_observers.sv dv/gate/gate_vb_bind.py
 	@mkdir -p $(GATE_DIR)/harness
+	python3 dv/gate/gate_vb_bind.py $(GATE_NETLIST) $(GATE_DIR)/ehn_gate_vb_bind.sv
 	@echo "gate-test: building the harness around the netlist of $(SLICE)"
 	$(SIM_VERILATE) $(GATE_VFLAGS) -Mdir $(GATE_DIR)/harness rtl/ehn_pkg.sv $(GATE_CELLS_2STATE) \
-	  $(MACRO_MODEL_FILES) $(GATE_NETLIST) dv/gate/ehn_gate_observers.sv $(abspath $(TB_SRCS)) -o Vehn_top
+	  $(MACRO_MODEL_FILES) $(GATE_NETLIST) dv/gate/ehn_gate_observers.sv $(GATE_DIR)/ehn_gate_vb_bind.sv \
+	  $(abspath $(TB_SRCS)) -o Vehn_top
 
 gate-test: $(GATE_BIN)
 	@echo "gate-test: $(GATE_TEST) on the netlist of $(SLICE), seed $(GATE_SEED)"

@@ -29,20 +29,37 @@ module ehn_gate_sf_observer
 
 endmodule
 
-// Victim-buffer and stall-counter reads, which need internal nets that the netlist lacks. A test that
-// reads them stops here rather than seeing made-up values.
-module ehn_gate_no_probes;
+// Victim-buffer entries, bound by the file that gate_vb_bind.py writes from the netlist's flip-flops
+module ehn_gate_vb_observer
+  import ehn_pkg::*;
+(
+    input logic [VB_ENTRIES-1:0] i_valid,
+    input line_addr_t [VB_ENTRIES-1:0] i_addr,
+    input rnf_vec_t [VB_ENTRIES-1:0] i_presence
+);
+
+  import "DPI-C" context function void ehn_tb_vb_register();
 
   export "DPI-C" function ehn_tb_vb_entry;
-  export "DPI-C" function ehn_tb_perf_count;
 
+  // Read one live entry
   function automatic void ehn_tb_vb_entry(input int index, output bit valid, output longint addr,
                                           output int presence);
-    $fatal(1, "gate-level: the victim buffer is not visible in the netlist");
-    valid = 1'b0;
-    addr = 0;
-    presence = 0;
+    valid = i_valid[index];
+    addr = 64'(i_addr[index]);
+    presence = int'(i_presence[index]);
   endfunction
+
+  // Give the testbench this scope
+  initial ehn_tb_vb_register();
+
+endmodule
+
+// Stall-counter reads, which need internal nets that the netlist lacks. A test that reads them stops here
+// rather than seeing made-up values.
+module ehn_gate_no_probes;
+
+  export "DPI-C" function ehn_tb_perf_count;
 
   function automatic longint ehn_tb_perf_count(input int index);
     $fatal(1, "gate-level: the stall counters are not visible in the netlist");

@@ -10,7 +10,7 @@ if {[file exists $spef]} {
   read_spef $spef
   puts "figure parasitics extracted"
 } else {
-  estimate_parasitics -global_routing
+  estimate_parasitics -placement
   puts "figure parasitics estimated"
 }
 
