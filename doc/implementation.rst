@@ -164,3 +164,122 @@ libraries. It has not been run on the present RTL.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
+
+Layout
+------
+
+``make pnr`` lays out ``ehn_slice`` in the layout build (256 SLC sets and 512 snoop-filter sets) as one
+block. It runs ``make synth-slice`` first, and then the stock OpenROAD-flow-scripts flow on the ASAP7 platform
+from that netlist, with the router that ``tools/README.rst`` names. The flow's own synthesis step is skipped.
+The netlist and ``syn/ehn_top.sdc`` are copied in as its results, so the layout is timed against the same
+constraints as synthesis, with no exception added. Every stage of the flow runs again on each call, with four
+threads (``PNR_THREADS``). The flow's files are written under ``build/pnr/flow``, and its log is
+``build/pnr/flow.log``.
+
+The layout's settings are in ``syn/layout/``:
+
+========================= =============================================================================
+File                      Contents
+========================= =============================================================================
+``config.mk``             the flow's design configuration
+``figures.tcl``           reads the routed layout and prints its figures, one ``figure`` line each
+``check_layout.py``       prints the figures and fails the target on a violation
+========================= =============================================================================
+
+The RAM wrappers place 162 macros of five kinds in this build (fakeram7_128x64, fakeram7_256x256,
+fakeram7_64x256, fakeregfile_128x64 and fakeregfile_64x64). Their LEF and Liberty files come in through
+``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The kit gives one timing view per macro, which is used at both
+corners. The macros have no layout in the kit, so ``GDS_ALLOW_EMPTY`` matches them. The macro halo is 2 um on
+each side. The die is sized for 40 % utilization of the core by cells and macros together, with a placement
+density of 0.60.
+
+Both corners are timed: ``WC`` (SS, 0.63 V, 100 °C) and ``BC`` (FF), each with its cell libraries and the
+macros' Liberty files. Hold is repaired with a margin of 20 ps.
+
+Checks
+~~~~~~
+
+``make pnr`` runs three checks after the flow, and fails at the first that fails:
+
+- ``pnr-check`` runs ``figures.tcl`` in the flow on ``6_final.odb`` with the extracted parasitics of
+  ``6_final.spef``, then ``check_layout.py``. The script fails when the figures' log or the router's DRC
+  report ``5_route_drc.rpt`` is missing, when a ``figure`` line or a line of the DRC report cannot be read,
+  when a figure is missing, and on any unrouted signal net, DRC violation, negative setup or hold slack at
+  either corner, or a layout with no macro. It writes the figures to ``build/pnr/figures.txt``.
+- ``pnr-equiv`` proves the routed netlist ``6_final.v`` equal to the RTL of ``ehn_slice`` at the layout
+  parameters, with the macros compared at their pins. Only the checker's exit 0 passes, and a result of no
+  answer fails like a difference. The synthesis run's inner stages guide the proof. The RTL holds an x from an
+  out-of-range index and from an x constant, so the proof lets the netlist put any value where the RTL gives
+  an x.
+
+``pnr-flow``, ``pnr-check`` and ``pnr-equiv`` can be run one at a time on the files of an earlier run.
+
+Gate-level runs
+~~~~~~~~~~~~~~~
+
+``make gate-level`` runs the netlist of ``make synth-slice`` in the simulator twice:
+
+- ``gate-reset`` starts ``dv/gate/ehn_gate_reset_tb.sv`` from unknown values, with the kit's cell models
+  and with timing checks off. It holds reset for 4 cycles with every input idle, then checks for 612 cycles
+  that every control output is known: the three credit returns, the four flit valids, ``o_pready``,
+  ``o_pslverr``, ``o_err_irq``, and the enables of every RAM at the inputs of the RAM wrappers. It also
+  checks that exactly 16 credits are returned on each inbound channel, the REQ credits only after the
+  512-cycle initialization walk. Run with ``RESET_CYCLES`` at 0, the same bench fails on both checks.
+- ``gate-test`` builds the top-level harness around the netlist, in the same way as ``tb-slice``, and runs
+  one test (``GATE_TEST``, by default ``random`` with its seed of the top-level suite). The kit's flip-flop
+  models are written as tables that this build cannot read, so it takes the flow's plain flip-flop models
+  instead. The harness reads the snoop-filter writes at the inputs of the RAM wrappers and the victim-buffer
+  entries from the netlist's flip-flops, through ``dv/gate/ehn_gate_observers.sv`` and a bind that
+  ``dv/gate/gate_vb_bind.py`` writes from the netlist. The stall counters are not visible in the netlist, so
+  a test that reads them stops with an error.
+
+Results
+~~~~~~~
+
+The figures below come from one run of ``make synth-slice``, one of ``make gate-level`` and one of the flow
+of ``make pnr`` on the same netlist, each on a machine shared with other jobs. The flow had not finished
+routing when these figures were taken, so the rows after placement give the last stage that it reached.
+
+=================================================== ======================================= ==================
+Figure                                              Value                                   Measured by
+=================================================== ======================================= ==================
+cells after synthesis                               478,105 (92,507 registers)              ``make synth-slice``
+cell area after synthesis                           255,327 um² with the macros             ``make synth-slice``
+worst setup slack after synthesis, slow corner      −551.3 ps (1,083 failing endpoints)     ``make synth-slice``
+synthesis's layout estimate, slow corner            +48 ps                                  ``make synth-slice``
+die                                                 809.2 × 809.2 um (0.655 mm²)            ``make pnr``
+core area                                           647,994 um²                             ``make pnr``
+utilization of the core by cells and macros         40.1 %                                  ``make pnr``
+standard cells after floorplan                      482,984                                 ``make pnr``
+macros                                              162                                     ``make pnr``
+worst setup slack at WC after detailed placement    −330.8 ps (ideal clock)                 ``make pnr``
+total negative setup slack at WC, same stage        −20,697 ps                              ``make pnr``
+worst setup and hold slack at BC                    not reached                             ``make pnr``
+worst hold slack at WC                              not reached                             ``make pnr``
+router DRC violations                               not reached                             ``make pnr``
+flow run time to detailed placement, four threads   51 min                                  ``make pnr``
+gate-level test ``random`` (seed 11) on the netlist pass after 41,879 cycles                    ``make gate-level``
+control outputs after reset from unknown values     all known in 612 cycles, 16 credits     ``make gate-level``
+                                                    returned on each inbound channel
+=================================================== ======================================= ==================
+
+The worst setup path after detailed placement runs inside the snoop filter (``ehn_sf``), from the set index
+of S2 (``u_sf.set_s2_r[1]``) to the syndrome register of S3 (``u_sf.syndrome_s3_r[116]``), through a
+buffer tree of about 130 cells that carries the set index to its loads. At global placement, before the
+design was repaired, the worst path ran from the data buffer's write stage (``u_databuf.u_wr.a_r[306]``) to
+the read enable of a data-buffer macro, at −438.9 ps. Both are to be shortened in the RTL.
+
+Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
+placement 22.2, resizing 3.9 and detailed placement about 4. The machine was shared with other jobs
+throughout, so these times are longer than on a quiet machine.
+
+What was run and what was not:
+
+- ``make synth-slice`` ran once on this RTL, with four threads.
+- ``make gate-level`` ran both parts on the netlist of that run, and both passed.
+- The flow of ``make pnr`` ran on the whole slice from the same netlist. It had reached clock tree synthesis
+  when these figures were taken. ``pnr-check`` and ``pnr-equiv`` have not run on a routed layout.
+- The equivalence script ran on the synthesized netlist (not the routed one) against the RTL, to try the job.
+  It had not finished within 2,640 s when these figures were taken.
+- The unit-by-unit layout has not been tried. ``ehn_top`` holds 466,072 of the 478,105 cells, so laying out
+  the RAM wrappers apart from it would not shorten the run.
