@@ -233,7 +233,7 @@ Gate-level runs
   ``dv/gate/gate_vb_bind.py`` writes from the netlist. The stall counters are not visible in the netlist, so
   a test that reads them stops with an error.
 
-Results
+Figures
 ~~~~~~~
 
 The figures below come from one run of ``make synth-slice``, one of ``make gate-level`` and one of the flow
