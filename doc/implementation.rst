@@ -254,10 +254,15 @@ standard cells after floorplan                      482,984                     
 macros                                              162                                     ``make pnr``
 worst setup slack at WC after detailed placement    −330.8 ps (ideal clock)                 ``make pnr``
 total negative setup slack at WC, same stage        −20,697 ps                              ``make pnr``
+clock tree                                          92,585 sinks, 3,746 buffers, latency    ``make pnr``
+                                                    498 to 772 ps, skew 274 ps
+worst setup slack at WC after the clock tree        −427.4 ps (737 endpoints), repair       ``make pnr``
+                                                    still running
 worst setup and hold slack at BC                    not reached                             ``make pnr``
 worst hold slack at WC                              not reached                             ``make pnr``
 router DRC violations                               not reached                             ``make pnr``
-flow run time to detailed placement, four threads   51 min                                  ``make pnr``
+flow run time to the clock tree, four threads       about 56 min                            ``make pnr``
+synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh``
 gate-level test ``random`` (seed 11) on the netlist pass after 41,879 cycles                    ``make gate-level``
 control outputs after reset from unknown values     all known in 612 cycles, 16 credits     ``make gate-level``
                                                     returned on each inbound channel
@@ -267,19 +272,30 @@ The worst setup path after detailed placement runs inside the snoop filter (``eh
 of S2 (``u_sf.set_s2_r[1]``) to the syndrome register of S3 (``u_sf.syndrome_s3_r[116]``), through a
 buffer tree of about 130 cells that carries the set index to its loads. At global placement, before the
 design was repaired, the worst path ran from the data buffer's write stage (``u_databuf.u_wr.a_r[306]``) to
-the read enable of a data-buffer macro, at −438.9 ps. Both are to be shortened in the RTL.
+the read enable of a data-buffer macro, at −438.9 ps. Once the clock tree is built, the worst endpoint is
+the port ``o_pslverr``, which the register block (``ehn_ras_csr``) drives from logic
+(``write && mode_addr && !drained``) rather than from a register, so the clock tree's latency of up to
+772 ps and the port's 30 % output budget leave too little for that logic. All three are to be shortened in
+the RTL.
 
 Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
-placement 22.2, resizing 3.9 and detailed placement about 4. The machine was shared with other jobs
+placement 22.2, resizing 3.9, detailed placement about 4 and clock tree synthesis 4.3 before its timing
+repair. The machine was shared with other jobs
 throughout, so these times are longer than on a quiet machine.
 
 What was run and what was not:
 
 - ``make synth-slice`` ran once on this RTL, with four threads.
 - ``make gate-level`` ran both parts on the netlist of that run, and both passed.
-- The flow of ``make pnr`` ran on the whole slice from the same netlist. It had reached clock tree synthesis
-  when these figures were taken. ``pnr-check`` and ``pnr-equiv`` have not run on a routed layout.
-- The equivalence script ran on the synthesized netlist (not the routed one) against the RTL, to try the job.
-  It had not finished within 2,640 s when these figures were taken.
+- The flow of ``make pnr`` ran on the whole slice from the same netlist, in one attempt. It was in the
+  timing repair after clock tree synthesis when these figures were taken, and had not reached routing.
+  ``pnr-check`` and ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no
+  hold or fast-corner figure yet.
+- ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
+  should on unrouted nets and negative slack, and ``check_layout.py`` ran on a DRC report with a line that
+  it cannot read, and failed.
+- The equivalence script ran on the synthesized netlist (not the routed one) against the RTL with two
+  threads, and the checker proved them equal (exit 0). The proof took 58 minutes, so a proof of the routed
+  netlist will take about as long again after the flow.
 - The unit-by-unit layout has not been tried. ``ehn_top`` holds 466,072 of the 478,105 cells, so laying out
   the RAM wrappers apart from it would not shorten the run.
