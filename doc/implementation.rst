@@ -258,8 +258,10 @@ clock tree                                          92,585 sinks, 3,746 buffers,
                                                     498 to 772 ps, skew 274 ps
 worst setup slack at WC after the clock tree        −427.4 ps (737 endpoints), repair       ``make pnr``
                                                     still running
-worst setup and hold slack at BC                    not reached                             ``make pnr``
-worst hold slack at WC                              not reached                             ``make pnr``
+worst hold slack after the clock tree, both corners −687.0 ps (14,794 endpoints before       ``make pnr``
+                                                    repair, 64,112 hold buffers inserted)
+worst setup slack at BC, routed                     not reached                             ``make pnr``
+worst setup and hold slack at WC and BC, routed     not reached                             ``make pnr``
 router DRC violations                               not reached                             ``make pnr``
 flow run time to the clock tree, four threads       about 56 min                            ``make pnr``
 synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh``
@@ -277,6 +279,14 @@ the port ``o_pslverr``, which the register block (``ehn_ras_csr``) drives from l
 (``write && mode_addr && !drained``) rather than from a register, so the clock tree's latency of up to
 772 ps and the port's 30 % output budget leave too little for that logic. All three are to be shortened in
 the RTL.
+
+The hold repair after the clock tree could not mend its worst endpoint, the RX DAT link register
+(``u_link.rxdat_r[339]``), which takes its data straight from ``i_rxdat_flit``. The port delays of
+``syn/ehn_top.sdc`` count from the clock at the port, with a minimum input delay of 20 ps, while the clock
+reaches the slice's registers 498 to 772 ps later through its own tree. Every input register therefore
+needs about as much delay on its data as the tree's latency, and every output loses as much of its budget.
+The constraints do not yet say how the partner's clock tree relates to this one. That is for the owner of
+the constraints to settle, without widening the port budgets.
 
 Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
 placement 22.2, resizing 3.9, detailed placement about 4 and clock tree synthesis 4.3 before its timing
