@@ -29,7 +29,7 @@ module ehn_gate_sf_observer
 
 endmodule
 
-// Victim-buffer entries, bound by the file that gate_vb_bind.py writes from the netlist's flip-flops
+// Victim-buffer entries, bound by the file that gate_vb_bind.py writes from the netlist
 module ehn_gate_vb_observer
   import ehn_pkg::*;
 (
@@ -55,8 +55,8 @@ module ehn_gate_vb_observer
 
 endmodule
 
-// Stall-counter reads, which need internal nets that the netlist lacks. A test that reads them stops here
-// rather than seeing made-up values.
+// Stall-counter reads, which need internal nets that the netlist lacks. A test that reads them
+// stops here rather than seeing made-up values.
 module ehn_gate_no_probes;
 
   export "DPI-C" function ehn_tb_perf_count;
@@ -72,10 +72,16 @@ bind ehn_slice ehn_gate_sf_observer #(
     .BANK_AW(7)
 ) u_gate_sf_observer (
     .i_ce({
-      \g_tag_bank[3].u_sf .i_ce, \g_tag_bank[2].u_sf .i_ce, \g_tag_bank[1].u_sf .i_ce, \g_tag_bank[0].u_sf .i_ce
+      \g_tag_bank[3].u_sf .i_ce,
+      \g_tag_bank[2].u_sf .i_ce,
+      \g_tag_bank[1].u_sf .i_ce,
+      \g_tag_bank[0].u_sf .i_ce
     }),
     .i_we({
-      \g_tag_bank[3].u_sf .i_we, \g_tag_bank[2].u_sf .i_we, \g_tag_bank[1].u_sf .i_we, \g_tag_bank[0].u_sf .i_we
+      \g_tag_bank[3].u_sf .i_we,
+      \g_tag_bank[2].u_sf .i_we,
+      \g_tag_bank[1].u_sf .i_we,
+      \g_tag_bank[0].u_sf .i_we
     }),
     .i_addr({
       \g_tag_bank[3].u_sf .i_addr,

@@ -66,39 +66,61 @@ module ehn_gate_reset_tb #(
       .o_err_irq    (err_irq)
   );
 
-  // Gather the control outputs, and the RAM enables at the inputs of the RAM wrappers, which the netlist keeps
+  // Gather the control outputs, and the RAM enables at the RAM wrappers, which the netlist keeps
   wire [9:0] port_controls = {
-    rxreq_lcrdv, rxrsp_lcrdv, rxdat_lcrdv, txreq_flitv, txrsp_flitv, txsnp_flitv, txdat_flitv, pready, pslverr,
+    rxreq_lcrdv,
+    rxrsp_lcrdv,
+    rxdat_lcrdv,
+    txreq_flitv,
+    txrsp_flitv,
+    txsnp_flitv,
+    txdat_flitv,
+    pready,
+    pslverr,
     err_irq
   };
   wire [3:0] sf_ce = {
-    dut.\g_tag_bank[3].u_sf .i_ce, dut.\g_tag_bank[2].u_sf .i_ce,
-    dut.\g_tag_bank[1].u_sf .i_ce, dut.\g_tag_bank[0].u_sf .i_ce
+    dut.\g_tag_bank[3].u_sf .i_ce,
+    dut.\g_tag_bank[2].u_sf .i_ce,
+    dut.\g_tag_bank[1].u_sf .i_ce,
+    dut.\g_tag_bank[0].u_sf .i_ce
   };
   wire [3:0] sf_we = {
-    dut.\g_tag_bank[3].u_sf .i_we, dut.\g_tag_bank[2].u_sf .i_we,
-    dut.\g_tag_bank[1].u_sf .i_we, dut.\g_tag_bank[0].u_sf .i_we
+    dut.\g_tag_bank[3].u_sf .i_we,
+    dut.\g_tag_bank[2].u_sf .i_we,
+    dut.\g_tag_bank[1].u_sf .i_we,
+    dut.\g_tag_bank[0].u_sf .i_we
   };
   wire [3:0] slct_ce = {
-    dut.\g_tag_bank[3].u_slct .i_ce, dut.\g_tag_bank[2].u_slct .i_ce,
-    dut.\g_tag_bank[1].u_slct .i_ce, dut.\g_tag_bank[0].u_slct .i_ce
+    dut.\g_tag_bank[3].u_slct .i_ce,
+    dut.\g_tag_bank[2].u_slct .i_ce,
+    dut.\g_tag_bank[1].u_slct .i_ce,
+    dut.\g_tag_bank[0].u_slct .i_ce
   };
   wire [3:0] slct_we = {
-    dut.\g_tag_bank[3].u_slct .i_we, dut.\g_tag_bank[2].u_slct .i_we,
-    dut.\g_tag_bank[1].u_slct .i_we, dut.\g_tag_bank[0].u_slct .i_we
+    dut.\g_tag_bank[3].u_slct .i_we,
+    dut.\g_tag_bank[2].u_slct .i_we,
+    dut.\g_tag_bank[1].u_slct .i_we,
+    dut.\g_tag_bank[0].u_slct .i_we
   };
   wire [3:0] slcd_ce = {
-    dut.\g_data_bank[3].u_slcd .i_ce, dut.\g_data_bank[2].u_slcd .i_ce,
-    dut.\g_data_bank[1].u_slcd .i_ce, dut.\g_data_bank[0].u_slcd .i_ce
+    dut.\g_data_bank[3].u_slcd .i_ce,
+    dut.\g_data_bank[2].u_slcd .i_ce,
+    dut.\g_data_bank[1].u_slcd .i_ce,
+    dut.\g_data_bank[0].u_slcd .i_ce
   };
   wire [3:0] slcd_we = {
-    dut.\g_data_bank[3].u_slcd .i_we, dut.\g_data_bank[2].u_slcd .i_we,
-    dut.\g_data_bank[1].u_slcd .i_we, dut.\g_data_bank[0].u_slcd .i_we
+    dut.\g_data_bank[3].u_slcd .i_we,
+    dut.\g_data_bank[2].u_slcd .i_we,
+    dut.\g_data_bank[1].u_slcd .i_we,
+    dut.\g_data_bank[0].u_slcd .i_we
   };
   wire [1:0] db_re = {dut.\g_db_bank[1].u_db .i_re, dut.\g_db_bank[0].u_db .i_re};
   wire [1:0] db_we = {dut.\g_db_bank[1].u_db .i_we, dut.\g_db_bank[0].u_db .i_we};
   wire [3:0] plru_enables = {dut.u_sfp.i_re, dut.u_sfp.i_we, dut.u_slcp.i_re, dut.u_slcp.i_we};
-  wire [31:0] ram_enables = {sf_ce, sf_we, slct_ce, slct_we, slcd_ce, slcd_we, db_re, db_we, plru_enables};
+  wire [31:0] ram_enables = {
+    sf_ce, sf_we, slct_ce, slct_we, slcd_ce, slcd_we, db_re, db_we, plru_enables
+  };
 
   int unknown_cycles = 0;
   int req_credits = 0;
@@ -115,8 +137,9 @@ module ehn_gate_reset_tb #(
       @(negedge clk);
       if ($isunknown({port_controls, ram_enables})) begin
         if (unknown_cycles < 10) begin
-          $display("gate-reset: cycle %0d after reset: unknown control output, ports %b, RAM enables %b", cycle,
-                   port_controls, ram_enables);
+          $display(
+              "gate-reset: cycle %0d after reset: unknown control output, ports %b, RAM enables %b",
+              cycle, port_controls, ram_enables);
         end
         unknown_cycles++;
       end
@@ -124,23 +147,25 @@ module ehn_gate_reset_tb #(
       rsp_credits += int'(rxrsp_lcrdv === 1'b1);
       dat_credits += int'(rxdat_lcrdv === 1'b1);
       if (cycle % 128 == 0) begin
-        $display("gate-reset: cycle %0d, credits REQ %0d RSP %0d DAT %0d", cycle, req_credits, rsp_credits,
-                 dat_credits);
+        $display("gate-reset: cycle %0d, credits REQ %0d RSP %0d DAT %0d", cycle, req_credits,
+                 rsp_credits, dat_credits);
       end
     end
 
-    $display("gate-reset: %0d cycles with an unknown control output, credits REQ %0d RSP %0d DAT %0d",
-             unknown_cycles, req_credits, rsp_credits, dat_credits);
+    $display(
+        "gate-reset: %0d cycles with an unknown control output, credits REQ %0d RSP %0d DAT %0d",
+        unknown_cycles, req_credits, rsp_credits, dat_credits);
 
     // Check the outputs and the credits that the walk releases
     if (unknown_cycles > 0) begin
       $error("gate-reset: control outputs unknown in %0d cycles after reset", unknown_cycles);
     end
     if (req_credits != CREDITS || rsp_credits != CREDITS || dat_credits != CREDITS) begin
-      $error("gate-reset: credits REQ %0d RSP %0d DAT %0d, expected %0d each", req_credits, rsp_credits,
-             dat_credits, CREDITS);
+      $error("gate-reset: credits REQ %0d RSP %0d DAT %0d, expected %0d each", req_credits,
+             rsp_credits, dat_credits, CREDITS);
     end
-    if (unknown_cycles == 0 && req_credits == CREDITS && rsp_credits == CREDITS && dat_credits == CREDITS) begin
+    if (unknown_cycles == 0 && req_credits == CREDITS && rsp_credits == CREDITS &&
+        dat_credits == CREDITS) begin
       $display("gate-reset: PASS");
     end
     $finish;
