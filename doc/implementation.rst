@@ -260,11 +260,10 @@ worst setup slack at WC after the clock tree        −368.4 ps (339 endpoints),
                                                     −26,686 ps
 worst hold slack after the clock tree, both corners +2.9 ps, after 64,112 hold buffers          ``make pnr``
                                                     (−687.0 ps on 14,794 endpoints before)
-worst setup slack at BC, routed                     not reached                             ``make pnr``
 worst setup and hold slack at WC and BC, routed     not reached                             ``make pnr``
 router DRC violations                               not reached                             ``make pnr``
 flow run time to global routing, four threads       about 71 min                            ``make pnr``
-synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh``
+synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh`` by hand
 gate-level test ``random`` (seed 11) on the netlist pass after 41,879 cycles                    ``make gate-level``
 control outputs after reset from unknown values     all known in 612 cycles, 16 credits     ``make gate-level``
                                                     returned on each inbound channel
@@ -274,8 +273,8 @@ The worst setup path after detailed placement runs inside the snoop filter (``eh
 of S2 (``u_sf.set_s2_r[1]``) to the syndrome register of S3 (``u_sf.syndrome_s3_r[116]``), through a
 buffer tree of about 130 cells that carries the set index to its loads. At global placement, before the
 design was repaired, the worst path ran from the data buffer's write stage (``u_databuf.u_wr.a_r[306]``) to
-the read enable of a data-buffer macro, at −438.9 ps. Once the clock tree is built and repaired, the worst path
-runs from a tracker entry's ``u_resp.cdata_busy_r`` (entry 58) to the port ``o_pslverr``, which the
+the read enable of a data-buffer macro, at −438.9 ps. Once the clock tree is built and repaired, the worst
+path runs from a tracker entry's ``u_resp.cdata_busy_r`` (entry 58) to the port ``o_pslverr``, which the
 register block (``ehn_ras_csr``) drives from logic (``write && mode_addr && !drained``) rather than from a
 register. The clock tree's latency of up to 772 ps and the port's 30 % output budget leave too little for
 that logic. All three are to be shortened in the RTL.
@@ -284,27 +283,27 @@ Before its hold repair, the worst hold path ended at the RX DAT link register (`
 which takes its data straight from ``i_rxdat_flit``. The port delays of ``syn/ehn_top.sdc`` count from the
 clock at the port, with a minimum input delay of 20 ps, while the clock reaches the slice's registers 498
 to 772 ps later through its own tree. Every input register therefore needs about as much delay on its data
-as the tree's latency, and every output loses as much of its budget. The constraints do not yet say how the partner's clock tree relates to this one. That is for the
-owner of the constraints to settle, without widening the port budgets.
+as the tree's latency, and every output loses as much of its budget. The constraints do not yet say how the
+partner's clock tree relates to this one. That is for the owner of the constraints to settle, without
+widening the port budgets.
 
 Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
 placement 22.2, resizing 3.9, detailed placement about 4, and clock tree synthesis with its timing repair
-19.6. The machine was shared with other jobs
-throughout, so these times are longer than on a quiet machine.
+19.6. The machine was shared with other jobs throughout, so these times are longer than on a quiet
+machine.
 
 What was run and what was not:
 
 - ``make synth-slice`` ran once on this RTL, with four threads.
 - ``make gate-level`` ran both parts on the netlist of that run, and both passed.
 - The flow of ``make pnr`` ran on the whole slice from the same netlist, in one attempt. It was in global
-  routing when these figures were taken, and had not reached detailed routing.
-  ``pnr-check`` and ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no
-  timing from routed wires yet.
+  routing when these figures were taken, and had not reached detailed routing. ``pnr-check`` and
+  ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no timing from routed
+  wires yet.
 - ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
   should on unrouted nets and negative slack, and ``check_layout.py`` ran on a DRC report with a line that
   it cannot read, and failed.
 - The equivalence script ran on the synthesized netlist (not the routed one) against the RTL with two
-  threads, and the checker proved them equal (exit 0). The proof took 58 minutes, so a proof of the routed
-  netlist will take about as long again after the flow.
+  threads, and the checker proved them equal (exit 0) in 58 minutes.
 - The unit-by-unit layout has not been tried. ``ehn_top`` holds 466,072 of the 478,105 cells, so laying out
   the RAM wrappers apart from it would not shorten the run.
