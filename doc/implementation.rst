@@ -260,9 +260,13 @@ worst setup slack at WC after the clock tree        −368.4 ps (339 endpoints),
                                                     −26,686 ps
 worst hold slack after the clock tree, both corners +2.9 ps, after 64,112 hold buffers          ``make pnr``
                                                     (−687.0 ps on 14,794 endpoints before)
+worst setup slack at WC after global routing        −357.0 ps, total −22,391 ps             ``make pnr``
+worst hold slack after global routing, both corners +4.0 ps                                 ``make pnr``
+global routing overflow                             778 tracks on 768 gcell edges           ``make pnr``
 worst setup and hold slack at WC and BC, routed     not reached                             ``make pnr``
-router DRC violations                               not reached                             ``make pnr``
-flow run time to global routing, four threads       about 71 min                            ``make pnr``
+router DRC violations                               not reached (63,584 before the first    ``make pnr``
+                                                    repair pass of detailed routing)
+flow run time to detailed routing, four threads     about 78 min                            ``make pnr``
 synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh`` by hand
 gate-level test ``random`` (seed 11) on the netlist pass after 41,879 cycles                    ``make gate-level``
 control outputs after reset from unknown values     all known in 612 cycles, 16 credits     ``make gate-level``
@@ -288,16 +292,16 @@ partner's clock tree relates to this one. That is for the owner of the constrain
 widening the port budgets.
 
 Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
-placement 22.2, resizing 3.9, detailed placement about 4, and clock tree synthesis with its timing repair
-19.6. The machine was shared with other jobs throughout, so these times are longer than on a quiet
-machine.
+placement 22.2, resizing 3.9, detailed placement about 4, clock tree synthesis with its timing repair
+19.6, and global routing with its repair 7.3. The machine was shared with other jobs throughout, so these
+times are longer than on a quiet machine.
 
 What was run and what was not:
 
 - ``make synth-slice`` ran once on this RTL, with four threads.
 - ``make gate-level`` ran both parts on the netlist of that run, and both passed.
-- The flow of ``make pnr`` ran on the whole slice from the same netlist, in one attempt. It was in global
-  routing when these figures were taken, and had not reached detailed routing. ``pnr-check`` and
+- The flow of ``make pnr`` ran on the whole slice from the same netlist, in one attempt. It was in the
+  first pass of detailed routing when these figures were taken. ``pnr-check`` and
   ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no timing from routed
   wires yet.
 - ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
