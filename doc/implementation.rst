@@ -305,8 +305,9 @@ What was run and what was not:
   ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no timing from routed
   wires yet.
 - ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
-  should on unrouted nets and negative slack, and ``check_layout.py`` ran on a DRC report with a line that
-  it cannot read, and failed.
+  should on unrouted nets and negative slack. ``check_layout.py`` read the router's DRC report of this
+  run's first routing pass with no line left unread, and failed on a DRC report with a line that it cannot
+  read.
 - The equivalence script ran on the synthesized netlist (not the routed one) against the RTL with two
   threads, and the checker proved them equal (exit 0) in 58 minutes.
 - The unit-by-unit layout has not been tried. ``ehn_top`` holds 466,072 of the 478,105 cells, so laying out
