@@ -237,8 +237,8 @@ Figures
 ~~~~~~~
 
 The figures below come from one run of ``make synth-slice``, one of ``make gate-level`` and one of the flow
-of ``make pnr`` on the same netlist, each on a machine shared with other jobs. The flow had not finished
-routing when these figures were taken, so the rows after placement give the last stage that it reached.
+of ``make pnr`` on the same netlist, each on a machine shared with other jobs. The flow stopped at the end
+of detailed routing with nets left unrouted, so the timing rows give the last stage that reported them.
 
 =================================================== ======================================= ==================
 Figure                                              Value                                   Measured by
@@ -264,9 +264,8 @@ worst setup slack at WC after global routing        −357.0 ps, total −22,391
 worst hold slack after global routing, both corners +4.0 ps                                 ``make pnr``
 global routing overflow                             778 tracks on 768 gcell edges           ``make pnr``
 worst setup and hold slack at WC and BC, routed     not reached                             ``make pnr``
-router DRC violations                               not reached (63,584 before the first    ``make pnr``
-                                                    repair pass of detailed routing)
-flow run time to detailed routing, four threads     about 78 min                            ``make pnr``
+router DRC violations after detailed routing        444, with nets left unrouted            ``make pnr``
+flow run time to the end of detailed routing        about 81 min on four threads            ``make pnr``
 synthesized netlist equal to the RTL                yes (exit 0), in 58 min on two threads  ``tools/equiv.sh`` by hand
 gate-level test ``random`` (seed 11) on the netlist pass after 41,879 cycles                    ``make gate-level``
 control outputs after reset from unknown values     all known in 612 cycles, 16 credits     ``make gate-level``
@@ -293,17 +292,18 @@ widening the port budgets.
 
 Stage times of the run, in minutes: floorplan with its first timing repair 4.3, macro placement 8.2, global
 placement 22.2, resizing 3.9, detailed placement about 4, clock tree synthesis with its timing repair
-19.6, and global routing with its repair 7.3. The machine was shared with other jobs throughout, so these
+19.6, global routing with its repair 7.3, and detailed routing 4.8. The machine was shared with other jobs throughout, so these
 times are longer than on a quiet machine.
 
 What was run and what was not:
 
 - ``make synth-slice`` ran once on this RTL, with four threads.
 - ``make gate-level`` ran both parts on the netlist of that run, and both passed.
-- The flow of ``make pnr`` ran on the whole slice from the same netlist, in one attempt. It was in the
-  first pass of detailed routing when these figures were taken. ``pnr-check`` and
-  ``pnr-equiv`` have not run on a routed layout, so the layout has no DRC count and no timing from routed
-  wires yet.
+- The flow of ``make pnr`` ran once on the whole slice from the same netlist. Detailed routing left 444
+  violations after four rounds, because their count no longer fell, and the flow stopped there on unrouted
+  nets. By kind they are 173 metal spacing, 122 shorts, 92 end-of-line keep-out, 29 end-of-line spacing,
+  22 corner spacing, 5 cut spacing and 1 open. ``pnr-check`` and ``pnr-equiv`` have not run, because there
+  is no final layout. A second attempt did not fit in the time.
 - ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
   should on unrouted nets and negative slack. ``check_layout.py`` read the router's DRC report of this
   run's first routing pass with no line left unread, and failed on a DRC report with a line that it cannot
