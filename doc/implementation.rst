@@ -305,9 +305,9 @@ What was run and what was not:
   22 corner spacing, 5 cut spacing and 1 open. ``pnr-check`` and ``pnr-equiv`` have not run, because there
   is no final layout. A second attempt did not fit in the time.
 - ``figures.tcl`` and ``check_layout.py`` ran on the floorplan of this run, where the check failed as it
-  should on unrouted nets and negative slack. ``check_layout.py`` read the router's DRC report of this
-  run's first routing pass with no line left unread, and failed on a DRC report with a line that it cannot
-  read.
+  should on unrouted nets and negative slack. ``check_layout.py`` read the router's DRC reports of this
+  run, from its first pass and from its end (444 violations), with no line left unread. It failed on a DRC
+  report with a line that it cannot read.
 - The equivalence script ran on the synthesized netlist (not the routed one) against the RTL with two
   threads, and the checker proved them equal (exit 0) in 58 minutes.
 - The unit-by-unit layout has not been tried. ``ehn_top`` holds 466,072 of the 478,105 cells, so laying out
