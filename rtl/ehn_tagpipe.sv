@@ -162,9 +162,12 @@ module ehn_tagpipe
   logic snpq_valid;
   logic s3_fenced;
   look_t s3_look;
+  prep_t s3_prep;
 
   // S4 to S6
   look_t s4_look_r;
+  prep_t s4_prep_r;
+  copy_t s4_copy_r;
   act_t s4_act;
   upd_t s4_upd;
   logic [1:0] s5_take_count;
@@ -331,12 +334,33 @@ module ehn_tagpipe
       .i_vb_valid     (i_vb_valid),
       .i_vb_addr      (i_vb_addr),
       .i_fenced       (s3_fenced),
-      .o_look         (s3_look)
+      .o_look         (s3_look),
+      .i_memrd_free   (i_memrd_free),
+      .i_memwr_free   (i_memwr_free),
+      .i_db_free_count(i_db_free_count),
+      .i_s5_take_count(s5_take_count),
+      .i_s5_vb_alloc  (s5_vb_alloc),
+      .i_s5_mem_rd    (s5_mem_rd),
+      .i_s5_mem_wr    (s5_mem_wr),
+      .o_prep         (s3_prep)
   );
 
   always_ff @(posedge i_clk) begin
     s4_look_r <= s3_look;
+    s4_prep_r <= s3_prep;
     s5_slc_bad_r <= s4_look_r.slc_bad;
+  end
+
+  // Copy the context and opcode once for the stash unit and once for the decision
+  // table. Each copy drives one group of readers, and the block is kept so that
+  // synthesis does not merge the copies back into s4_r.
+  (* keep *)
+  always_ff @(posedge i_clk) begin
+    s4_copy_r.stash_ctx <= s3_r.pass.ctx;
+    s4_copy_r.stash_opcode <= s3_r.pass.opcode;
+    s4_copy_r.table_ctx <= s3_r.pass.ctx;
+    s4_copy_r.table_opcode <= table_opcode(s3_r.pass.opcode);
+    s4_copy_r.table_excl <= s3_r.pass.excl && !(s3_r.stash_write || s3_r.stash_once);
   end
 
   // S4 decide
@@ -352,22 +376,16 @@ module ehn_tagpipe
   ) u_s4 (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_bcast_all      (i_cfg.bcast_all),
-      .i_dct_en         (i_cfg.dct_en),
-      .i_dmt_en         (i_cfg.dmt_en),
-      .i_dwt_en         (i_cfg.dwt_en),
       .i_rnf_base       (i_cfg.rnf_base),
       .i_stash_en       (i_cfg.stash_en),
       .i_alu_room       (alu_room),
       .i_valid          (s4_valid_r),
       .i_stage          (s4_r),
       .i_look           (s4_look_r),
+      .i_prep           (s4_prep_r),
+      .i_copy           (s4_copy_r),
       .i_resv           (i_resv),
       .i_victim_wr_claim(victim_wr_claim),
-      .i_memrd_free     (i_memrd_free),
-      .i_memwr_free     (i_memwr_free),
-      .i_db_free_count  (i_db_free_count),
-      .i_vb_valid       (i_vb_valid),
       .i_s5_take_count  (s5_take_count),
       .i_s5_vb_alloc    (s5_vb_alloc),
       .i_s5_mem_rd      (s5_mem_rd),

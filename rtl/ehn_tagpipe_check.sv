@@ -32,7 +32,17 @@ module ehn_tagpipe_check
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_fenced,
-    output look_t o_look
+    output look_t o_look,
+
+    // S3: free resources, less what the pass in S5 takes now
+    input logic [5:0] i_memrd_free,
+    input logic [4:0] i_memwr_free,
+    input logic [DB_LINE_W:0] i_db_free_count,
+    input logic [1:0] i_s5_take_count,
+    input logic i_s5_vb_alloc,
+    input logic i_s5_mem_rd,
+    input logic i_s5_mem_wr,
+    output prep_t o_prep
 );
 
   // S2
@@ -84,6 +94,12 @@ module ehn_tagpipe_check
   way_t s3_alloc_way;
   logic [PLRU_W-1:0] s3_slcp_base;
   logic [PLRU_W-1:0] unused_s3_slc_tree;
+  flow_ctx_t s3_ctx;
+  logic s3_stash;
+  logic [DB_LINE_W:0] s3_db_base;
+  logic [5:0] s3_memrd_base;
+  logic [4:0] s3_memwr_base;
+  logic [VB_ID_W:0] s3_vb_base;
 
   // S2 read
 
@@ -275,10 +291,68 @@ module ehn_tagpipe_check
     o_look.sd_vec = rnf_vec_t'(1) << i_s3.pass.snp.sd_owner;
   end
 
+  // S3 decode for S4
+
+  assign s3_ctx   = i_s3.pass.ctx;
+  assign s3_stash = i_s3.stash_write || i_s3.stash_once;
+
+  // Count what is left once the S5 pass has taken its share. Takes come only from S5,
+  // so a count one cycle later can only be larger, and each shortage is worked out for
+  // every take of the pass now in S4.
+  assign s3_db_base = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
+  assign s3_memrd_base = i_memrd_free - 6'(i_s5_mem_rd);
+  assign s3_memwr_base = i_memwr_free - 5'(i_s5_mem_wr);
+  assign s3_vb_base = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
+
+  always_comb begin
+    o_prep = '0;
+
+    // Classify the pass
+    o_prep.first = (s3_ctx.phase == CTX_FIRST) && !s3_ctx.fill;
+    o_prep.excl_load = i_s3.pass.excl && is_read(i_s3.pass.opcode);
+    o_prep.grant_op = i_s3.pass.is_rnf &&
+        (i_s3.pass.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY});
+    o_prep.fwd_unique = !o_prep.first && s3_ctx.fwd && i_s3.pass.snp_valid &&
+        i_s3.pass.snp.fwded && (i_s3.pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
+    o_prep.is_request = (i_s3.pass.kind == PASS_REQUEST);
+    o_prep.may_claim = !(i_s3.pass.kind inside {PASS_RESULT, PASS_VICTIM});
+    o_prep.atomic = is_atomic(i_s3.pass.opcode);
+    o_prep.cmo = i_s3.pass.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
+    o_prep.read_unique = (i_s3.pass.opcode == REQ_READ_UNIQUE);
+    o_prep.clean_shared = (i_s3.pass.opcode == REQ_CLEAN_SHARED);
+    o_prep.make_invalid = (i_s3.pass.opcode == REQ_MAKE_INVALID);
+    o_prep.snp_data = i_s3.pass.snp_valid && i_s3.pass.snp.got_data;
+
+    // A ReadUnique whose memory read went with the snoops holds memory data when no snoop
+    // data came back
+    o_prep.fill_now = s3_ctx.fill || (o_prep.read_unique && !o_prep.first && s3_ctx.mem_rd &&
+                                      !o_prep.snp_data);
+
+    // Decode the SF trust, the direct transfers and the SLC policy
+    o_prep.untrusted = o_look.degraded || o_look.sf_double || i_cfg.bcast_all;
+    o_prep.dct_ok = i_cfg.dct_en && !o_look.fenced && !s3_stash;
+    o_prep.dmt_ok = i_cfg.dmt_en && !o_look.fenced && !s3_stash;
+    o_prep.dwt_ok = i_cfg.dwt_en && !o_look.fenced && !s3_stash;
+    o_prep.may_alloc_read = (o_look.policy == ALLOC_ALL) && o_look.allow_any && !o_look.fenced;
+    o_prep.may_alloc_dirty = (o_look.policy != ALLOC_NONE) && o_look.allow_any &&
+        !o_look.fenced;
+
+    // Find each shortage
+    for (int take = 0; take < 4; take++) begin
+      for (int lines = 1; lines <= 4; lines++) begin
+        o_prep.db_short[take][lines-1] = (32'(s3_db_base) < take + lines);
+      end
+    end
+    for (int take = 0; take < 2; take++) begin
+      o_prep.memrd_short[take] = (32'(s3_memrd_base) <= take);
+      o_prep.memwr_short[take] = (32'(s3_memwr_base) <= take);
+      o_prep.vb_short[take] = (32'(s3_vb_base) <= take);
+    end
+  end
 
   // Fields that other stages use
   logic unused_fields;
-  assign unused_fields = ^{i_cfg, i_s3};
+  assign unused_fields = ^{i_cfg, i_s3, s3_ctx};
 
   // Assertions
 

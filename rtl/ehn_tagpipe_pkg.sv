@@ -63,6 +63,44 @@ package ehn_tagpipe_pkg;
     line_addr_t alloc_addr;
   } look_t;
 
+  // Facts about the pass and the free resources, worked out in S3 and registered, so
+  // that S4 only selects. The shortages are conservative: a resource freed while the
+  // pass is in S3 is not counted.
+  typedef struct packed {
+    logic first;  // the request pass of the flow, not a fill
+    logic excl_load;
+    logic grant_op;  // an RN-F read that grants UC when it sends its data
+    logic fwd_unique;  // the owner forwarded the line in UC
+    logic is_request;
+    logic may_claim;  // may take a write slot claimed by a victim pass
+    logic atomic;
+    logic cmo;
+    logic read_unique;
+    logic clean_shared;
+    logic make_invalid;
+    logic fill_now;  // the pass holds memory data for the SLC
+    logic snp_data;  // the snoop result carries data
+    logic untrusted;
+    logic dct_ok;
+    logic dmt_ok;
+    logic dwt_ok;
+    logic may_alloc_read;
+    logic may_alloc_dirty;
+    logic [3:0][3:0] db_short;  // by the lines the S5 pass takes, then by lines needed less one
+    logic [1:0] memrd_short;  // by the memory read of the S5 pass
+    logic [1:0] memwr_short;  // by the memory write of the S5 pass
+    logic [1:0] vb_short;  // by the victim move of the S5 pass
+  } prep_t;
+
+  // Copies of the pass fields that most S4 logic reads, one for each group of readers
+  typedef struct packed {
+    flow_ctx_t stash_ctx;
+    req_op_e stash_opcode;
+    flow_ctx_t table_ctx;
+    req_op_e table_opcode;
+    logic table_excl;
+  } copy_t;
+
   // SLC decision for one pass. The allocation is an alternative that S4 takes only when
   // its resources are free; the rest is part of the pass.
   typedef struct packed {
@@ -193,6 +231,17 @@ package ehn_tagpipe_pkg;
     logic slc_wr;
     slc_tag_entry_t [WAYS-1:0] slc_row;
   } wr_t;
+
+  // Opcode that the decision table sees for a stash request, the plain request it extends
+  function automatic req_op_e table_opcode(input req_op_e op);
+    case (op)
+      REQ_WRITE_UNIQUE_FULL_STASH: return REQ_WRITE_UNIQUE_FULL;
+      REQ_WRITE_UNIQUE_PTL_STASH: return REQ_WRITE_UNIQUE_PTL;
+      REQ_STASH_ONCE_SHARED: return REQ_READ_SHARED;
+      REQ_STASH_ONCE_UNIQUE: return REQ_READ_UNIQUE;
+      default: return op;
+    endcase
+  endfunction
 
   // Lowest set bit of a way mask
   function automatic way_t first_way(input way_mask_t mask);

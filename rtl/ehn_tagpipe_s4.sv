@@ -11,22 +11,16 @@ module ehn_tagpipe_s4
 ) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic i_bcast_all,
-    input logic i_dct_en,
-    input logic i_dmt_en,
-    input logic i_dwt_en,
     input node_id_t i_rnf_base,
     input rnf_vec_t i_stash_en,
     input logic i_alu_room,
     input logic i_valid,
     input stage_t i_stage,
     input look_t i_look,
+    input prep_t i_prep,
+    input copy_t i_copy,
     input logic [3:0] i_resv,
     input logic i_victim_wr_claim,
-    input logic [5:0] i_memrd_free,
-    input logic [4:0] i_memwr_free,
-    input logic [DB_LINE_W:0] i_db_free_count,
-    input logic [VB_ENTRIES-1:0] i_vb_valid,
     input logic [1:0] i_s5_take_count,
     input logic i_s5_vb_alloc,
     input logic i_s5_mem_rd,
@@ -37,7 +31,8 @@ module ehn_tagpipe_s4
 );
 
   logic trk;
-  logic untrusted;
+  pass_req_t stash_pass;
+  pass_req_t decide_pass;
   logic [SF_TAG_W-1:0] tag;
   logic dec_valid;
   flow_dec_t table_dec;
@@ -50,11 +45,8 @@ module ehn_tagpipe_s4
   logic table_others_any;
   logic table_owner_other;
   pass_req_t slc_pass;
-  logic direct_ok;
-  logic slc_takes_read;
   logic excl_load;
   logic excl_load_done;
-  logic fwd_done;
   logic read_grant;
   logic alu_short;
   logic touch_any;
@@ -67,8 +59,7 @@ module ehn_tagpipe_s4
   logic is_request;
   logic claimed;
   logic [2:0] lines;
-  logic [DB_LINE_W:0] db_left;
-  logic [VB_ID_W:0] vb_left;
+  logic [3:0] db_short;
   logic [3:0] lack;
   logic [1:0][3:0] lack_by_move;
   logic [3:0] lack_alloc;
@@ -96,19 +87,29 @@ module ehn_tagpipe_s4
   // Fields that S1 and S5 use
   logic unused_fields;
   assign unused_fields = ^{i_stage.arrays, i_stage.may_write, i_stage.vb, i_look.slc_hit,
-                           i_look.slc_fix, i_look.slc_row, dec.exp_mem};
+                           i_look.slc_fix, i_look.slc_row, dec.exp_mem, stash};
   assign victim_pass = i_valid && !i_stage.trk && !i_stage.maint;
   assign tag = SF_TAG_W'(i_stage.pass.addr[LINE_ADDR_W-1:SF_SET_W]);
 
-  // Trust no SF entry in a degraded set, in a row with a way lost now, or under broadcast
-  assign untrusted = i_look.degraded || i_look.sf_double || i_bcast_all;
   assign dec_valid = trk;
 
-  // Keep direct transfers out of fenced sets; the SLC would take a read under ALLOC_ALL
-  assign direct_ok = !i_look.fenced;
-  assign slc_takes_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
+  // Give the stash unit its own copy of the context and opcode
+  always_comb begin
+    stash_pass = i_stage.pass;
+    stash_pass.ctx = i_copy.stash_ctx;
+    stash_pass.opcode = i_copy.stash_opcode;
+  end
 
-  // Stash requests show the table the plain request they extend, and never go direct
+  // Stash requests show the table the plain request they extend, and never go direct.
+  // The table reads the context, opcode and exclusive flag from copies that hold what
+  // the stash unit passes on.
+  always_comb begin
+    decide_pass = table_pass;
+    decide_pass.ctx = i_copy.table_ctx;
+    decide_pass.opcode = i_copy.table_opcode;
+    decide_pass.excl = i_copy.table_excl;
+  end
+
   ehn_stash u_stash (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -117,9 +118,9 @@ module ehn_tagpipe_s4
       .i_stash_en         (i_stash_en),
       .i_stash_write      (i_stage.stash_write),
       .i_stash_once       (i_stage.stash_once),
-      .i_pass             (i_stage.pass),
+      .i_pass             (stash_pass),
       .i_look             (i_look),
-      .i_untrusted        (untrusted),
+      .i_untrusted        (i_prep.untrusted),
       .i_tag              (tag),
       .o_stash            (stash),
       .o_table_pass       (table_pass),
@@ -137,21 +138,21 @@ module ehn_tagpipe_s4
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_valid        (dec_valid),
-      .i_pass         (table_pass),
+      .i_pass         (decide_pass),
       .i_hit          (i_look.hit_any),
       .i_entry        (table_entry),
-      .i_untrusted    (untrusted),
+      .i_untrusted    (i_prep.untrusted),
       .i_tag          (tag),
       .i_req_bit      (table_req_bit),
       .i_others_any   (table_others_any),
       .i_owner_other  (table_owner_other),
       .i_owner_vec    (table_owner_vec),
       .i_sd_vec       (i_look.sd_vec),
-      .i_dct_ok       (i_dct_en && direct_ok && !stash),
-      .i_dmt_ok       (i_dmt_en && direct_ok && !stash),
-      .i_dwt_ok       (i_dwt_en && direct_ok && !stash),
+      .i_dct_ok       (i_prep.dct_ok),
+      .i_dmt_ok       (i_prep.dmt_ok),
+      .i_dwt_ok       (i_prep.dwt_ok),
       .i_slc_hit      (i_look.slc_hit_any),
-      .i_slc_alloc    (slc_takes_read),
+      .i_slc_alloc    (i_prep.may_alloc_read),
       .o_need_line    (table_dec.need_line),
       .o_need_operand (table_dec.need_operand),
       .o_snp_valid    (table_dec.snp_valid),
@@ -200,6 +201,7 @@ module ehn_tagpipe_s4
       .i_m            (i_stage.m),
       .i_pass         (slc_pass),
       .i_look         (i_look),
+      .i_prep         (i_prep),
       .i_mem_rd       (dec.mem_rd),
       .i_mem_wr       (dec.mem_wr),
       .i_mem_full     (dec.mem_full),
@@ -213,17 +215,13 @@ module ehn_tagpipe_s4
   );
 
   // An exclusive load is decided by the pass that sends its CompData
-  assign excl_load = i_stage.pass.excl && is_read(i_stage.pass.opcode);
+  assign excl_load = i_prep.excl_load;
   assign excl_load_done = excl_load && slc.then_compdata;
 
   // A read that grants UC or UD empties the line's other monitor slots, in the pass that
   // sends its CompData or sees the owner's SnpRespFwded
-  assign fwd_done = !(i_stage.pass.ctx.phase == CTX_FIRST && !i_stage.pass.ctx.fill) &&
-      i_stage.pass.ctx.fwd && i_stage.pass.snp_valid && i_stage.pass.snp.fwded;
-  assign read_grant = trk && i_stage.pass.is_rnf &&
-      (i_stage.pass.opcode inside {REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY}) &&
-      (slc.then_compdata ? (dec.resp[1:0] == RESP_UC[1:0]) :
-                           (fwd_done && i_stage.pass.snp.fwd_state[1:0] == RESP_UC[1:0]));
+  assign read_grant = trk && i_prep.grant_op &&
+      (slc.then_compdata ? (dec.resp[1:0] == RESP_UC[1:0]) : i_prep.fwd_unique);
 
   // Check resources and way locks. The lack is worked out both with and without a
   // victim move, and the late allocation decision only picks one of them.
@@ -233,10 +231,10 @@ module ehn_tagpipe_s4
     victim_held = !i_look.free_valid && i_look.victim_valid && i_look.held[i_look.victim_way];
     alloc = trk && !i_look.hit_any && (dec.entry.state != SF_INVALID);
     victim_move = alloc && victim_held;
-    is_request = (i_stage.pass.kind == PASS_REQUEST);
+    is_request = i_prep.is_request;
 
     // Requests and replays leave a write slot to a victim pass that waits or is under way
-    claimed = !(i_stage.pass.kind inside {PASS_RESULT, PASS_VICTIM}) && i_victim_wr_claim;
+    claimed = i_prep.may_claim && i_victim_wr_claim;
 
     // Resources the pass needs, against what is left after the pass in S5. The SLC
     // allocation is tried on its own and dropped when it does not fit.
@@ -245,8 +243,7 @@ module ehn_tagpipe_s4
     slc_lines = slc.write_back;
     slc_cmds = 2'(slc.cmd_valid);
     cmds_short = (slc_cmds > i_cmd_room);
-    db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
-    vb_left = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
+    db_short = i_prep.db_short[i_s5_take_count];
     for (int move = 0; move < 2; move++) begin
       lines = 3'(dec.need_line && !i_stage.pass.has_line) + 3'(dec.need_operand) + 3'(move) +
           3'(slc_lines);
@@ -256,11 +253,11 @@ module ehn_tagpipe_s4
       need[LACK_MEMRD] = mem_rd;
       need[LACK_MEMWR] = mem_wr;
       lack_by_move[move] = '0;
-      lack_by_move[move][LACK_VB] = need[LACK_VB] && (vb_left == '0);
-      lack_by_move[move][LACK_DB] = need[LACK_DB] && (db_left < (DB_LINE_W + 1)'(lines));
-      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && (i_memrd_free <= 6'(i_s5_mem_rd));
+      lack_by_move[move][LACK_VB] = need[LACK_VB] && i_prep.vb_short[i_s5_vb_alloc];
+      lack_by_move[move][LACK_DB] = need[LACK_DB] && db_short[2'(lines-3'd1)];
+      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && i_prep.memrd_short[i_s5_mem_rd];
       lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] &&
-          ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
+          (i_prep.memwr_short[i_s5_mem_wr] || claimed);
       if (is_request) begin
         lack_by_move[move] = lack_by_move[move] | (need & i_resv);
       end
@@ -273,10 +270,10 @@ module ehn_tagpipe_s4
     alloc_cmds = 2'd1 + 2'(i_look.alloc_dirty);
     alloc_lines = 2'(dec.need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
     lack_slc_alloc = '0;
-    lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && (db_left < (DB_LINE_W + 1)'(alloc_lines));
-    lack_slc_alloc[LACK_MEMRD] = mem_rd && (i_memrd_free <= 6'(i_s5_mem_rd));
+    lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && db_short[alloc_lines-2'd1];
+    lack_slc_alloc[LACK_MEMRD] = mem_rd && i_prep.memrd_short[i_s5_mem_rd];
     lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty &&
-        ((i_memwr_free <= 5'(i_s5_mem_wr)) || claimed);
+        (i_prep.memwr_short[i_s5_mem_wr] || claimed);
     if (is_request || victim_pass) begin
       lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
       lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||

@@ -15,6 +15,7 @@ module ehn_tagpipe_slcdec
     input slc_maint_t i_m,
     input pass_req_t i_pass,
     input look_t i_look,
+    input prep_t i_prep,
     input logic i_mem_rd,
     input logic i_mem_wr,
     input logic i_mem_full,
@@ -35,7 +36,6 @@ module ehn_tagpipe_slcdec
   logic [SLC_TAG_W-1:0] tag;
   logic [SLC_TAG_W-1:0] maint_tag;
   logic data_valid;
-  logic read_fill;
   logic fill_now;
   logic may_alloc_read;
   logic may_alloc_dirty;
@@ -44,7 +44,7 @@ module ehn_tagpipe_slcdec
   logic atomic;
 
   assign ctx = i_pass.ctx;
-  assign first = (ctx.phase == CTX_FIRST) && !ctx.fill;
+  assign first = i_prep.first;
   assign hit = i_look.slc_hit_any;
   assign hit_entry = i_look.slc_hit_entry;
   assign tag = SLC_TAG_W'(i_pass.addr[LINE_ADDR_W-1:SLC_SET_W]);
@@ -53,21 +53,19 @@ module ehn_tagpipe_slcdec
 
   // Fields the table does not read
   logic unused_fields;
-  assign unused_fields = ^{i_m, i_pass, i_look, ctx};
+  assign unused_fields = ^{i_m, i_pass, i_look, ctx, i_prep};
 
   // Classify the data of the pass
   assign data_valid = i_pass.wdata_valid && (i_pass.wdata.resp[1:0] != RESP_I[1:0]);
   assign copy_back = is_copy_back(i_pass.opcode);
-  assign atomic = is_atomic(i_pass.opcode);
-  assign cmo = i_pass.opcode inside {REQ_CLEAN_SHARED, REQ_CLEAN_INVALID, REQ_MAKE_INVALID};
-  assign may_alloc_read = (i_look.policy == ALLOC_ALL) && i_look.allow_any && !i_look.fenced;
-  assign may_alloc_dirty = (i_look.policy != ALLOC_NONE) && i_look.allow_any && !i_look.fenced;
 
-  // A ReadUnique whose memory read went with the snoops holds memory data when no snoop
-  // data came back
-  assign read_fill = (i_pass.opcode == REQ_READ_UNIQUE) && !first && ctx.mem_rd &&
-      !(i_pass.snp_valid && i_pass.snp.got_data);
-  assign fill_now = ctx.fill || read_fill;
+  // The stash unit turns a stash request into a copy-back at most, so these classes of
+  // the pass as it entered S4 still hold
+  assign atomic = i_prep.atomic;
+  assign cmo = i_prep.cmo;
+  assign may_alloc_read = i_prep.may_alloc_read;
+  assign may_alloc_dirty = i_prep.may_alloc_dirty;
+  assign fill_now = i_prep.fill_now;
 
   // Change the decision where the SLC holds the line or may take it
   always_comb begin
@@ -163,12 +161,12 @@ module ehn_tagpipe_slcdec
       end else if (cmo && i_then_comp) begin
         o_dec.row_valid = hit;
         o_dec.row_entry = '0;
-        if (i_pass.opcode == REQ_CLEAN_SHARED && !i_mem_wr) begin
+        if (i_prep.clean_shared && !i_mem_wr) begin
           o_dec.row_valid = hit && hit_entry.dirty;
           o_dec.row_entry = hit_entry;
           o_dec.row_entry.dirty = 1'b0;
         end
-        if (hit && hit_entry.dirty && !i_mem_wr && (i_pass.opcode != REQ_MAKE_INVALID)) begin
+        if (hit && hit_entry.dirty && !i_mem_wr && !i_prep.make_invalid) begin
           o_dec.write_back = 1'b1;
           o_dec.cmd_valid = 1'b1;
           o_dec.cmd_op = SLC_DCMD_VICTIM;
@@ -198,8 +196,7 @@ module ehn_tagpipe_slcdec
 
       // Memory may hold a stale copy of a line lost with a tag, so its data is not trusted
       o_dec.poisoned = i_look.fenced && o_dec.then_compdata && (o_dec.mem_rd || fill_now);
-      o_dec.alu_poisoned = atomic && i_look.fenced && !hit &&
-          !(i_pass.snp_valid && i_pass.snp.got_data);
+      o_dec.alu_poisoned = atomic && i_look.fenced && !hit && !i_prep.snp_data;
     end
   end
 
