@@ -293,7 +293,7 @@ module ehn_tagpipe_check
 
   // S3 decode for S4
 
-  assign s3_ctx   = i_s3.pass.ctx;
+  assign s3_ctx = i_s3.pass.ctx;
   assign s3_stash = i_s3.stash_write || i_s3.stash_once;
 
   // Count what is left once the S5 pass has taken its share. Takes come only from S5,
@@ -334,8 +334,7 @@ module ehn_tagpipe_check
     o_prep.dmt_ok = i_cfg.dmt_en && !o_look.fenced && !s3_stash;
     o_prep.dwt_ok = i_cfg.dwt_en && !o_look.fenced && !s3_stash;
     o_prep.may_alloc_read = (o_look.policy == ALLOC_ALL) && o_look.allow_any && !o_look.fenced;
-    o_prep.may_alloc_dirty = (o_look.policy != ALLOC_NONE) && o_look.allow_any &&
-        !o_look.fenced;
+    o_prep.may_alloc_dirty = (o_look.policy != ALLOC_NONE) && o_look.allow_any && !o_look.fenced;
 
     // Find each shortage
     for (int take = 0; take < 4; take++) begin

@@ -106,6 +106,8 @@ module ehn_tagpipe_dispatch
 
   act_t s5_act_r;
   upd_t s5_upd_r;
+  act_t s5_act;
+  upd_t s5_upd;
   wr_t s5_wr;
   way_mask_t s5_ways;
   logic s5_touch;
@@ -172,6 +174,45 @@ module ehn_tagpipe_dispatch
   end
 
   // S5 dispatch
+
+  // Turn the commands and the SLC row update into the allocation that S4 chose: the
+  // line's own WRITE, and for a dirty victim a VICTIM ahead of it
+  always_comb begin
+    s5_act = s5_act_r;
+    s5_upd = s5_upd_r;
+
+    // Apply the outcome's late bits: the lack counts only for a replay, and the SF way
+    // only if the pass touches a way
+    s5_act.out.lack = s5_act_r.out.replay ? s5_act_r.out.lack : '0;
+    s5_act.taken.sf_lock = s5_upd_r.sfp_touch;
+    s5_upd.sf_ways = s5_upd_r.sfp_touch ? s5_upd_r.sf_ways : '0;
+
+    if (s5_act_r.slc_alloc) begin
+      s5_act.cmd_count = 2'd1 + 2'(s5_act_r.alloc_dirty);
+      for (int c = 0; c < 2; c++) begin
+        s5_act.cmd[c].way = s5_act_r.alloc_way;
+      end
+      s5_act.cmd[0].op = s5_act_r.alloc_dirty ? SLC_DCMD_VICTIM : SLC_DCMD_WRITE;
+      s5_act.cmd[0].trk_valid = i_s5.trk && !s5_act_r.alloc_dirty;
+      s5_act.cmd[0].addr = s5_act_r.alloc_dirty ? s5_act_r.alloc_addr : i_s5.pass.addr;
+      s5_act.cmd[0].poison = s5_act_r.alloc_dirty ? s5_act_r.alloc_poison : '0;
+      s5_act.cmd[1].op = SLC_DCMD_WRITE;
+      s5_act.cmd[1].trk_valid = i_s5.trk;
+      s5_act.taken.line_handed = 1'b0;
+      s5_act.taken.exp_slc = 1'b1;
+      s5_act.taken.slc_lock = 1'b1;
+      s5_act.taken.slc_way = s5_act_r.alloc_way;
+      s5_upd.slcp_touch = 1'b1;
+      s5_upd.slcp_way = s5_act_r.alloc_way;
+      s5_upd.slc_way_valid = 1'b1;
+      s5_upd.slc_way = s5_act_r.alloc_way;
+      s5_upd.slc_entry = s5_upd_r.slc_alloc_entry;
+    end
+  end
+
+  // Fields that no allocation changes are read from the registers
+  logic unused_resolved;
+  assign unused_resolved = ^{s5_act, s5_upd};
 
   // Act on a tracker pass only if it goes; victim and maintenance passes always act
   assign s5_acts = i_s5_valid && (s5_act_r.go || !i_s5.trk);
@@ -279,12 +320,12 @@ module ehn_tagpipe_dispatch
   // reads into the SLC victim's line, every other command uses the entry's line.
   always_comb begin
     for (int c = 0; c < 2; c++) begin
-      s5_cmd[c] = s5_act_r.cmd[c];
-      s5_cmd[c].line = (s5_act_r.cmd[c].op == SLC_DCMD_VICTIM) ? s5_slc_line : s5_entry_line;
+      s5_cmd[c] = s5_act.cmd[c];
+      s5_cmd[c].line = (s5_act.cmd[c].op == SLC_DCMD_VICTIM) ? s5_slc_line : s5_entry_line;
     end
   end
 
-  assign o_s5_cmd_count = s5_acts ? s5_act_r.cmd_count : '0;
+  assign o_s5_cmd_count = s5_acts ? s5_act.cmd_count : '0;
   assign o_dq_count = dq_count_r;
   assign dq_bypass = (dq_count_r == '0) && i_slc_dcmd_ready && (o_s5_cmd_count != '0);
   assign dq_pop = (dq_count_r != '0) && i_slc_dcmd_ready;
@@ -347,7 +388,7 @@ module ehn_tagpipe_dispatch
   // Build the rows that S6 writes. The row changes when the new entry differs from
   // the way it replaces, which holds the current entry on a hit and an invalid entry
   // or another line on an allocation.
-  assign s5_ways = s5_act_r.go ? s5_upd_r.sf_ways : '0;
+  assign s5_ways = s5_act_r.go ? s5_upd.sf_ways : '0;
   assign s5_touch = s5_act_r.go && s5_upd_r.sfp_touch;
 
   always_comb begin
@@ -368,19 +409,18 @@ module ehn_tagpipe_dispatch
     s5_wr.plru_ce = s5_upd_r.plru_ce;
 
     // Write the SLC row only where the pass changed a way or a bit was corrected
-    s5_slc_replaced = s5_upd_r.slc_row[s5_upd_r.slc_way];
+    s5_slc_replaced = s5_upd_r.slc_row[s5_upd.slc_way];
     s5_wr.slc_row = s5_upd_r.slc_row;
     if (s5_slc_way_valid) begin
-      s5_wr.slc_row[s5_upd_r.slc_way] = s5_upd_r.slc_entry;
+      s5_wr.slc_row[s5_upd.slc_way] = s5_upd.slc_entry;
     end
-    s5_wr.slc_wr = s5_upd_r.slc_fix ||
-        (s5_slc_way_valid && (s5_upd_r.slc_entry != s5_slc_replaced));
+    s5_wr.slc_wr = s5_upd_r.slc_fix || (s5_slc_way_valid && (s5_upd.slc_entry != s5_slc_replaced));
     s5_wr.slcp_wr = s5_upd_r.slcp_wr || s5_slc_touch;
     s5_wr.slcp_tree = s5_slcp_tree;
   end
 
-  assign s5_slc_way_valid = s5_acts && s5_upd_r.slc_way_valid;
-  assign s5_slc_touch = s5_acts && s5_upd_r.slcp_touch;
+  assign s5_slc_way_valid = s5_acts && s5_upd.slc_way_valid;
+  assign s5_slc_touch = s5_acts && s5_upd.slcp_touch;
 
   // Turn the SLC pLRU tree away from the way a hit or an allocation used
   ehn_tagpipe_plru u_slc_touch (
@@ -392,7 +432,7 @@ module ehn_tagpipe_dispatch
       .o_victim_valid(unused_slc_victim_valid),
       .o_victim      (unused_slc_victim),
       .i_touch_valid (s5_slc_touch),
-      .i_touch_way   (s5_upd_r.slcp_way),
+      .i_touch_way   (s5_upd.slcp_way),
       .o_tree        (s5_slcp_tree)
   );
 
@@ -416,7 +456,7 @@ module ehn_tagpipe_dispatch
       s6_out_r <= '0;
       s6_upd_r <= '0;
     end else begin
-      s6_out_r <= s5_act_r.go ? s5_act_r.taken : s5_act_r.out;
+      s6_out_r <= s5_act_r.go ? s5_act.taken : s5_act.out;
       if (i_s5_valid && s5_act_r.go) begin
         s6_out_r.has_line <= (i_s5.pass.has_line || s5_takes_entry) && !s5_act_r.mem_wr;
         s6_out_r.line <= s5_entry_line;
@@ -434,12 +474,12 @@ module ehn_tagpipe_dispatch
     if (!i_rst_n) begin
       s6_vb_slc_r <= 1'b0;
     end else begin
-      s6_vb_slc_r <= s5_acts && !i_s5.trk && !i_s5.maint && (s5_act_r.cmd_count != '0);
+      s6_vb_slc_r <= s5_acts && !i_s5.trk && !i_s5.maint && (s5_act.cmd_count != '0);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    s6_vb_way_r <= s5_upd_r.slc_way;
+    s6_vb_way_r <= s5_upd.slc_way;
   end
 
   // S6 write

@@ -187,6 +187,11 @@ package ehn_tagpipe_pkg;
     alu_cmd_t alu;
     logic [1:0] cmd_count;
     slc_dcmd_t [1:0] cmd;  // command 0 leaves first
+    logic slc_alloc;  // S5 turns the commands and the SLC row update into an allocation
+    way_t alloc_way;
+    logic alloc_dirty;
+    line_addr_t alloc_addr;
+    logic [GRANS_PER_LINE-1:0] alloc_poison;
     pass_out_t out;  // outcome of a pass cancelled or replayed
     pass_out_t taken;  // outcome of a pass that goes
   } act_t;
@@ -213,6 +218,7 @@ package ehn_tagpipe_pkg;
     logic slc_way_valid;
     way_t slc_way;
     slc_tag_entry_t slc_entry;
+    slc_tag_entry_t slc_alloc_entry;
     slc_tag_entry_t [WAYS-1:0] slc_row;
   } upd_t;
 

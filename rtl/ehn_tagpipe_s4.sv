@@ -80,7 +80,6 @@ module ehn_tagpipe_s4
   logic mem_rd;
   logic mem_wr;
   logic cmds_short;
-  way_t slc_way;
 
   assign trk = i_valid && i_stage.trk;
 
@@ -272,8 +271,7 @@ module ehn_tagpipe_s4
     lack_slc_alloc = '0;
     lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && db_short[alloc_lines-2'd1];
     lack_slc_alloc[LACK_MEMRD] = mem_rd && i_prep.memrd_short[i_s5_mem_rd];
-    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty &&
-        (i_prep.memwr_short[i_s5_mem_wr] || claimed);
+    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty && (i_prep.memwr_short[i_s5_mem_wr] || claimed);
     if (is_request || victim_pass) begin
       lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
       lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
@@ -282,7 +280,6 @@ module ehn_tagpipe_s4
     alloc_fits = i_look.alloc_valid && !alloc && (lack_slc_alloc == '0) &&
         (alloc_cmds <= i_cmd_room);
     slc_alloc = slc.alloc_want && alloc_fits;
-    slc_way = slc_alloc ? i_look.alloc_way : slc.cmd_way;
 
     // An atomic compute that finds the data buffer's port taken replays at once
     alu_short = dec.alu_valid && !i_alu_room;
@@ -352,40 +349,40 @@ module ehn_tagpipe_s4
     o_act.victim.owner = i_look.row[i_look.victim_way].owner;
     o_act.victim.state = i_look.row[i_look.victim_way].state;
 
-    // SLC data commands, a VICTIM ahead of the WRITE that replaces its line
+    // SLC data commands. An allocation is applied in S5, so that its choice is off the
+    // wide select of the commands here.
     o_act.slc_wr_mem = slc.write_back || (slc_alloc && i_look.alloc_dirty);
     o_act.take_slc_line = o_act.slc_wr_mem;
     o_act.slc_wb_addr = slc.write_back ? i_stage.pass.addr : i_look.alloc_addr;
     for (int c = 0; c < 2; c++) begin
       o_act.cmd[c].trk  = i_stage.pass.trk;
       o_act.cmd[c].set  = SLC_SET_W_MAX'(i_stage.pass.addr[SLC_SET_W-1:0]);
-      o_act.cmd[c].way  = slc_way;
+      o_act.cmd[c].way  = slc.cmd_way;
       o_act.cmd[c].addr = i_stage.pass.addr;
     end
-    if (slc_alloc) begin
-      o_act.cmd_count = alloc_cmds;
-      o_act.cmd[0].op = i_look.alloc_dirty ? SLC_DCMD_VICTIM : SLC_DCMD_WRITE;
-      o_act.cmd[0].trk_valid = i_stage.trk && !i_look.alloc_dirty;
-      o_act.cmd[0].addr = i_look.alloc_dirty ? i_look.alloc_addr : i_stage.pass.addr;
-      o_act.cmd[0].poison = i_look.alloc_dirty ? i_look.slc_row[i_look.alloc_way].poison : '0;
-      o_act.cmd[1].op = SLC_DCMD_WRITE;
-      o_act.cmd[1].trk_valid = i_stage.trk;
-    end else begin
-      // A scrub step with no room in the command queue is skipped, as for a locked way
-      o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
-      o_act.cmd[0].op = slc.cmd_op;
-      o_act.cmd[0].trk_valid = i_stage.trk && (slc.cmd_op != SLC_DCMD_VICTIM);
 
-      // A write merges into the poison bits that S6 writes, a read delivers the bits it found
-      o_act.cmd[0].poison = (slc.cmd_op == SLC_DCMD_WRITE || i_stage.maint) ?
-          slc.row_entry.poison : i_look.slc_hit_entry.poison;
-      if (i_stage.maint) begin
-        o_act.cmd[0].set = i_stage.m.set;
-        o_act.cmd[0].addr = line_addr_t'({
-          i_look.slc_row[i_stage.m.way].tag, i_stage.m.set[SLC_SET_W-1:0]
-        });
-      end
+    // A scrub step with no room in the command queue is skipped, as for a locked way
+    o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
+    o_act.cmd[0].op = slc.cmd_op;
+    o_act.cmd[0].trk_valid = i_stage.trk && (slc.cmd_op != SLC_DCMD_VICTIM);
+
+    // A write merges into the poison bits that S6 writes, a read delivers the bits it found
+    o_act.cmd[0].poison = (slc.cmd_op == SLC_DCMD_WRITE || i_stage.maint) ?
+        slc.row_entry.poison : i_look.slc_hit_entry.poison;
+    if (i_stage.maint) begin
+      o_act.cmd[0].set = i_stage.m.set;
+      o_act.cmd[0].addr = line_addr_t'({
+        i_look.slc_row[i_stage.m.way].tag, i_stage.m.set[SLC_SET_W-1:0]
+      });
     end
+
+    // Allocation in place of the memory write: the line's own WRITE, and for a dirty
+    // victim a VICTIM ahead of it
+    o_act.slc_alloc = slc_alloc;
+    o_act.alloc_way = i_look.alloc_way;
+    o_act.alloc_dirty = i_look.alloc_dirty;
+    o_act.alloc_addr = i_look.alloc_addr;
+    o_act.alloc_poison = i_look.slc_row[i_look.alloc_way].poison;
 
     // Outcome for the tracker, and the one that S5 sends instead if the pass goes
     o_act.out.kind = i_stage.pass.kind;
@@ -397,7 +394,7 @@ module ehn_tagpipe_s4
     o_act.out.vb_wait = vb_wait;
     o_act.out.vb_idx = first_vb(i_look.vb_match);
     o_act.out.replay = replay;
-    o_act.out.lack = replay ? lack : '0;
+    o_act.out.lack = lack;
     o_act.taken.exp_snoop = dec.exp_snoop;
     o_act.taken.exp_mem = mem_rd || (dec.dwt && dec.mem_wr);
     o_act.taken.exp_wdata = dec.exp_wdata;
@@ -418,11 +415,10 @@ module ehn_tagpipe_s4
     o_act.taken.has_operand = i_stage.pass.has_operand;
     o_act.taken.operand_line = i_stage.pass.operand_line;
     o_act.taken.ctx = slc.ctx;
-    o_act.taken.line_handed = slc.mem_wr && !slc_alloc;
-    o_act.taken.exp_slc = slc.exp_slc || slc_alloc;
-    o_act.taken.slc_lock = slc.lock || slc_alloc;
-    o_act.taken.slc_way = slc_alloc ? i_look.alloc_way : slc.lock_way;
-    o_act.taken.sf_lock = i_look.hit_any || alloc;
+    o_act.taken.line_handed = slc.mem_wr;
+    o_act.taken.exp_slc = slc.exp_slc;
+    o_act.taken.slc_lock = slc.lock;
+    o_act.taken.slc_way = slc.lock_way;
     o_act.taken.sf_way = touch_way;
 
     // Row and pLRU updates, built into rows in S5 where the way takes the new entry
@@ -430,7 +426,7 @@ module ehn_tagpipe_s4
     o_upd = '0;
     o_upd.sf_fix = i_valid && (i_look.sf_single || i_look.sf_double);
     for (int w = 0; w < WAYS; w++) begin
-      o_upd.sf_ways[w] = touch_any && (touch_way == way_t'(w));
+      o_upd.sf_ways[w] = (touch_way == way_t'(w));
     end
     o_upd.sf_entry = dec.entry;
     o_upd.sf_row = i_look.row;
@@ -447,12 +443,13 @@ module ehn_tagpipe_s4
     o_upd.slcp_double = i_valid && i_look.slcp_double;
     o_upd.slcp_wr = i_valid && (i_look.slcp_single || i_look.slcp_double);
     o_upd.plru_ce = i_valid ? (2'(i_look.sfp_single) + 2'(i_look.slcp_single)) : 2'd0;
-    o_upd.slcp_touch = (trk || victim_pass) && (slc.touch || slc_alloc);
-    o_upd.slcp_way = slc_way;
+    o_upd.slcp_touch = (trk || victim_pass) && slc.touch;
+    o_upd.slcp_way = slc.cmd_way;
     o_upd.slc_fix = i_valid && i_look.slc_fix;
-    o_upd.slc_way_valid = slc.row_valid || slc_alloc;
-    o_upd.slc_way = slc_alloc ? i_look.alloc_way : slc.row_way;
-    o_upd.slc_entry = slc_alloc ? slc.alloc_entry : slc.row_entry;
+    o_upd.slc_way_valid = slc.row_valid;
+    o_upd.slc_way = slc.row_way;
+    o_upd.slc_entry = slc.row_entry;
+    o_upd.slc_alloc_entry = slc.alloc_entry;
     o_upd.slc_row = i_look.slc_row;
   end
 
