@@ -335,13 +335,6 @@ module ehn_tagpipe
       .i_vb_addr      (i_vb_addr),
       .i_fenced       (s3_fenced),
       .o_look         (s3_look),
-      .i_memrd_free   (i_memrd_free),
-      .i_memwr_free   (i_memwr_free),
-      .i_db_free_count(i_db_free_count),
-      .i_s5_take_count(s5_take_count),
-      .i_s5_vb_alloc  (s5_vb_alloc),
-      .i_s5_mem_rd    (s5_mem_rd),
-      .i_s5_mem_wr    (s5_mem_wr),
       .o_prep         (s3_prep)
   );
 
@@ -386,6 +379,10 @@ module ehn_tagpipe
       .i_copy           (s4_copy_r),
       .i_resv           (i_resv),
       .i_victim_wr_claim(victim_wr_claim),
+      .i_memrd_free     (i_memrd_free),
+      .i_memwr_free     (i_memwr_free),
+      .i_db_free_count  (i_db_free_count),
+      .i_vb_valid       (i_vb_valid),
       .i_s5_take_count  (s5_take_count),
       .i_s5_vb_alloc    (s5_vb_alloc),
       .i_s5_mem_rd      (s5_mem_rd),

@@ -33,15 +33,6 @@ module ehn_tagpipe_check
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_fenced,
     output look_t o_look,
-
-    // S3: free resources, less what the pass in S5 takes now
-    input logic [5:0] i_memrd_free,
-    input logic [4:0] i_memwr_free,
-    input logic [DB_LINE_W:0] i_db_free_count,
-    input logic [1:0] i_s5_take_count,
-    input logic i_s5_vb_alloc,
-    input logic i_s5_mem_rd,
-    input logic i_s5_mem_wr,
     output prep_t o_prep
 );
 
@@ -96,10 +87,6 @@ module ehn_tagpipe_check
   logic [PLRU_W-1:0] unused_s3_slc_tree;
   flow_ctx_t s3_ctx;
   logic s3_stash;
-  logic [DB_LINE_W:0] s3_db_base;
-  logic [5:0] s3_memrd_base;
-  logic [4:0] s3_memwr_base;
-  logic [VB_ID_W:0] s3_vb_base;
 
   // S2 read
 
@@ -293,16 +280,8 @@ module ehn_tagpipe_check
 
   // S3 decode for S4
 
-  assign s3_ctx = i_s3.pass.ctx;
+  assign s3_ctx   = i_s3.pass.ctx;
   assign s3_stash = i_s3.stash_write || i_s3.stash_once;
-
-  // Count what is left once the S5 pass has taken its share. Takes come only from S5,
-  // so a count one cycle later can only be larger, and each shortage is worked out for
-  // every take of the pass now in S4.
-  assign s3_db_base = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
-  assign s3_memrd_base = i_memrd_free - 6'(i_s5_mem_rd);
-  assign s3_memwr_base = i_memwr_free - 5'(i_s5_mem_wr);
-  assign s3_vb_base = count_free(i_vb_valid) - (VB_ID_W + 1)'(i_s5_vb_alloc);
 
   always_comb begin
     o_prep = '0;
@@ -335,18 +314,6 @@ module ehn_tagpipe_check
     o_prep.dwt_ok = i_cfg.dwt_en && !o_look.fenced && !s3_stash;
     o_prep.may_alloc_read = (o_look.policy == ALLOC_ALL) && o_look.allow_any && !o_look.fenced;
     o_prep.may_alloc_dirty = (o_look.policy != ALLOC_NONE) && o_look.allow_any && !o_look.fenced;
-
-    // Find each shortage
-    for (int take = 0; take < 4; take++) begin
-      for (int lines = 1; lines <= 4; lines++) begin
-        o_prep.db_short[take][lines-1] = (32'(s3_db_base) < take + lines);
-      end
-    end
-    for (int take = 0; take < 2; take++) begin
-      o_prep.memrd_short[take] = (32'(s3_memrd_base) <= take);
-      o_prep.memwr_short[take] = (32'(s3_memwr_base) <= take);
-      o_prep.vb_short[take] = (32'(s3_vb_base) <= take);
-    end
   end
 
   // Fields that other stages use

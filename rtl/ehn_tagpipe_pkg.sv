@@ -63,9 +63,7 @@ package ehn_tagpipe_pkg;
     line_addr_t alloc_addr;
   } look_t;
 
-  // Facts about the pass and the free resources, worked out in S3 and registered, so
-  // that S4 only selects. The shortages are conservative: a resource freed while the
-  // pass is in S3 is not counted.
+  // Facts about the pass, worked out in S3 and registered, so that S4 only selects
   typedef struct packed {
     logic first;  // the request pass of the flow, not a fill
     logic excl_load;
@@ -86,10 +84,6 @@ package ehn_tagpipe_pkg;
     logic dwt_ok;
     logic may_alloc_read;
     logic may_alloc_dirty;
-    logic [3:0][3:0] db_short;  // by the lines the S5 pass takes, then by lines needed less one
-    logic [1:0] memrd_short;  // by the memory read of the S5 pass
-    logic [1:0] memwr_short;  // by the memory write of the S5 pass
-    logic [1:0] vb_short;  // by the victim move of the S5 pass
   } prep_t;
 
   // Copies of the pass fields that most S4 logic reads, one for each group of readers

@@ -21,6 +21,10 @@ module ehn_tagpipe_s4
     input copy_t i_copy,
     input logic [3:0] i_resv,
     input logic i_victim_wr_claim,
+    input logic [5:0] i_memrd_free,
+    input logic [4:0] i_memwr_free,
+    input logic [DB_LINE_W:0] i_db_free_count,
+    input logic [VB_ENTRIES-1:0] i_vb_valid,
     input logic [1:0] i_s5_take_count,
     input logic i_s5_vb_alloc,
     input logic i_s5_mem_rd,
@@ -59,12 +63,18 @@ module ehn_tagpipe_s4
   logic is_request;
   logic claimed;
   logic [2:0] lines;
+  logic [DB_LINE_W:0] db_left;
   logic [3:0] db_short;
+  logic memrd_short;
+  logic memwr_short;
+  logic vb_short;
   logic [3:0] lack;
   logic [1:0][3:0] lack_by_move;
   logic [3:0] lack_alloc;
   logic [3:0] need;
   logic blocked;
+  logic blocked_alloc;
+  logic blocked_keep;
   logic vb_wait;
   logic replay;
   logic go;
@@ -222,6 +232,18 @@ module ehn_tagpipe_s4
   assign read_grant = trk && i_prep.grant_op &&
       (slc.then_compdata ? (dec.resp[1:0] == RESP_UC[1:0]) : i_prep.fwd_unique);
 
+  // Find each shortage against what is left after the pass in S5. These come from
+  // registers only, so the late needs of the pass just pick one.
+  always_comb begin
+    db_left = i_db_free_count - (DB_LINE_W + 1)'(i_s5_take_count);
+    for (int count = 1; count <= 4; count++) begin
+      db_short[count-1] = (db_left < (DB_LINE_W + 1)'(count));
+    end
+    memrd_short = (i_memrd_free <= 6'(i_s5_mem_rd));
+    memwr_short = (i_memwr_free <= 5'(i_s5_mem_wr));
+    vb_short = (count_free(i_vb_valid) <= (VB_ID_W + 1)'(i_s5_vb_alloc));
+  end
+
   // Check resources and way locks. The lack is worked out both with and without a
   // victim move, and the late allocation decision only picks one of them.
   always_comb begin
@@ -242,7 +264,6 @@ module ehn_tagpipe_s4
     slc_lines = slc.write_back;
     slc_cmds = 2'(slc.cmd_valid);
     cmds_short = (slc_cmds > i_cmd_room);
-    db_short = i_prep.db_short[i_s5_take_count];
     for (int move = 0; move < 2; move++) begin
       lines = 3'(dec.need_line && !i_stage.pass.has_line) + 3'(dec.need_operand) + 3'(move) +
           3'(slc_lines);
@@ -252,11 +273,10 @@ module ehn_tagpipe_s4
       need[LACK_MEMRD] = mem_rd;
       need[LACK_MEMWR] = mem_wr;
       lack_by_move[move] = '0;
-      lack_by_move[move][LACK_VB] = need[LACK_VB] && i_prep.vb_short[i_s5_vb_alloc];
+      lack_by_move[move][LACK_VB] = need[LACK_VB] && vb_short;
       lack_by_move[move][LACK_DB] = need[LACK_DB] && db_short[2'(lines-3'd1)];
-      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && i_prep.memrd_short[i_s5_mem_rd];
-      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] &&
-          (i_prep.memwr_short[i_s5_mem_wr] || claimed);
+      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && memrd_short;
+      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] && (memwr_short || claimed);
       if (is_request) begin
         lack_by_move[move] = lack_by_move[move] | (need & i_resv);
       end
@@ -270,27 +290,27 @@ module ehn_tagpipe_s4
     alloc_lines = 2'(dec.need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
     lack_slc_alloc = '0;
     lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && db_short[alloc_lines-2'd1];
-    lack_slc_alloc[LACK_MEMRD] = mem_rd && i_prep.memrd_short[i_s5_mem_rd];
-    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty && (i_prep.memwr_short[i_s5_mem_wr] || claimed);
+    lack_slc_alloc[LACK_MEMRD] = mem_rd && memrd_short;
+    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty && (memwr_short || claimed);
     if (is_request || victim_pass) begin
       lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
       lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
           (i_look.alloc_dirty && i_resv[LACK_MEMWR]);
     end
-    alloc_fits = i_look.alloc_valid && !alloc && (lack_slc_alloc == '0) &&
-        (alloc_cmds <= i_cmd_room);
-    slc_alloc = slc.alloc_want && alloc_fits;
+    alloc_fits = i_look.alloc_valid && (lack_slc_alloc == '0) && (alloc_cmds <= i_cmd_room);
+    slc_alloc = slc.alloc_want && alloc_fits && !alloc;
 
     // An atomic compute that finds the data buffer's port taken replays at once
     alu_short = dec.alu_valid && !i_alu_room;
 
+    // Work out the block both with and without an SF allocation, which the decision
+    // table settles last, and pick one at the end. An SLC allocation is tried only
+    // without one, and clears the block.
     vb_wait = trk && (i_look.vb_match != '0);
-    if (slc_alloc) begin
-      blocked = 1'b0;
-    end else begin
-      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) ||
-          cmds_short || alu_short;
-    end
+    blocked_alloc = (lack_alloc != '0) || !alloc_ok || cmds_short || alu_short;
+    blocked_keep = !(slc.alloc_want && alloc_fits) &&
+        ((lack_by_move[0] != '0) || cmds_short || alu_short);
+    blocked = alloc ? blocked_alloc : blocked_keep;
     replay = trk && !vb_wait && blocked;
     go = trk && !vb_wait && !replay;
     touch_any = i_look.hit_any || alloc;
