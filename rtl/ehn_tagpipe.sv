@@ -344,10 +344,8 @@ module ehn_tagpipe
     s5_slc_bad_r <= s4_look_r.slc_bad;
   end
 
-  // Copy the context and opcode once for the stash unit and once for the decision
-  // table. Each copy drives one group of readers, and the block is kept so that
-  // synthesis does not merge the copies back into s4_r.
-  (* keep *)
+  // Copy the context and opcode for the stash unit and for the decision table, whose
+  // opcode and exclusive flag are decoded here as the stash unit passes them on
   always_ff @(posedge i_clk) begin
     s4_copy_r.stash_ctx <= s3_r.pass.ctx;
     s4_copy_r.stash_opcode <= s3_r.pass.opcode;

@@ -73,8 +73,6 @@ module ehn_tagpipe_s4
   logic [3:0] lack_alloc;
   logic [3:0] need;
   logic blocked;
-  logic blocked_alloc;
-  logic blocked_keep;
   logic vb_wait;
   logic replay;
   logic go;
@@ -297,20 +295,20 @@ module ehn_tagpipe_s4
       lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
           (i_look.alloc_dirty && i_resv[LACK_MEMWR]);
     end
-    alloc_fits = i_look.alloc_valid && (lack_slc_alloc == '0) && (alloc_cmds <= i_cmd_room);
-    slc_alloc = slc.alloc_want && alloc_fits && !alloc;
+    alloc_fits = i_look.alloc_valid && !alloc && (lack_slc_alloc == '0) &&
+        (alloc_cmds <= i_cmd_room);
+    slc_alloc = slc.alloc_want && alloc_fits;
 
     // An atomic compute that finds the data buffer's port taken replays at once
     alu_short = dec.alu_valid && !i_alu_room;
 
-    // Work out the block both with and without an SF allocation, which the decision
-    // table settles last, and pick one at the end. An SLC allocation is tried only
-    // without one, and clears the block.
     vb_wait = trk && (i_look.vb_match != '0);
-    blocked_alloc = (lack_alloc != '0) || !alloc_ok || cmds_short || alu_short;
-    blocked_keep = !(slc.alloc_want && alloc_fits) &&
-        ((lack_by_move[0] != '0) || cmds_short || alu_short);
-    blocked = alloc ? blocked_alloc : blocked_keep;
+    if (slc_alloc) begin
+      blocked = 1'b0;
+    end else begin
+      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) ||
+          cmds_short || alu_short;
+    end
     replay = trk && !vb_wait && blocked;
     go = trk && !vb_wait && !replay;
     touch_any = i_look.hit_any || alloc;
