@@ -13,7 +13,7 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions --blackboxed-module ehn_secded_dec ehn_pkg.sv ehn_secded_pkg.sv ehn_tagpipe_pkg.sv ehn_secded_enc.sv ehn_secded_dec.sv ehn_fifo.sv ehn_tagpipe_plru.sv ehn_tagpipe_slcdec.sv ehn_stash.sv ehn_tagpipe_decide.sv ehn_tagpipe_s4.sv ehn_tagpipe_dispatch.sv ehn_tagpipe_issue.sv ehn_tagpipe_check.sv ehn_tagpipe_fence.sv ehn_tagpipe.sv ehn_tagpipe_m33_fv.sv --top ehn_tagpipe_m33_probe
+read_slang --ignore-assertions --blackboxed-module ehn_secded_dec ehn_pkg.sv ehn_secded_pkg.sv ehn_tagpipe_pkg.sv ehn_secded_enc.sv ehn_secded_dec.sv ehn_fifo.sv ehn_tagpipe_plru.sv ehn_tagpipe_slcdec.sv ehn_stash.sv ehn_tagpipe_decide_line.sv ehn_tagpipe_decide.sv ehn_tagpipe_s4.sv ehn_tagpipe_dispatch.sv ehn_tagpipe_issue.sv ehn_tagpipe_check.sv ehn_tagpipe_fence.sv ehn_tagpipe.sv ehn_tagpipe_m33_fv.sv --top ehn_tagpipe_m33_probe
 read_slang -DFORMAL ehn_pkg.sv ehn_tagpipe_m33_fv.sv --top ehn_tagpipe_m33_fv
 hierarchy -top ehn_tagpipe_m33_fv
 flatten
@@ -34,6 +34,7 @@ prove: chformal -cover -remove
 ../../rtl/ehn_tagpipe_plru.sv
 ../../rtl/ehn_tagpipe_slcdec.sv
 ../../rtl/ehn_stash.sv
+../../rtl/ehn_tagpipe_decide_line.sv
 ../../rtl/ehn_tagpipe_decide.sv
 ../../rtl/ehn_tagpipe_s4.sv
 ../../rtl/ehn_tagpipe_dispatch.sv
