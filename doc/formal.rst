@@ -3,8 +3,9 @@ Formal proofs
 
 SymbiYosys proves a small set of properties on the units where simulation is weakest: order through the
 shared FIFO, progress through the round-robin arbiter, lines handed out once by the data-buffer pool, one
-memory operation per line in the memory interface, protocol credits in ingress, and the pass or fail of
-exclusive stores in the exclusive monitor. The same properties
+memory operation per line in the memory interface, protocol credits in ingress, the pass or fail of
+exclusive stores in the exclusive monitor, the order of requests to one line in the tracker, and one entry per
+line in the victim buffer. The same properties
 run as concurrent assertions in the simulator, under random traffic, so that a property that holds only
 because of a proof assumption shows up there.
 
@@ -58,6 +59,9 @@ Wrapper                       Registers read
                               hierarchical name; ``rsp_want`` and ``alloc_en`` are made cut points
 ``ehn_tagpipe_m33_fv``        ``s1.pass.addr``, read by hierarchical name; ``init_start_r`` and
                               ``init_busy_r`` are made cut points
+``ehn_tracker_order_fv``      ``alloc_en``, ``live``, ``retire_sel``, ``has_next``, ``line_addr`` and
+                              ``next_id`` of ``ehn_tracker``, and each entry's ``state_r``, ``absorb`` and
+                              ``err_flow``, by hierarchical name
 ============================  ===========================================================================
 
 Results
@@ -114,6 +118,15 @@ Unit                    Size                      Property                      
 ``ehn_tagpipe``         full, initialization      mutant M33 drives the same SLC tag read command     unbounded           24 s
                         walk free                 as the RTL in every cycle                           (k-induction,
                                                                                                       depth 2)
+``ehn_sf_vb``           full, lines of 2 address  no two valid entries hold one line, a valid entry   unbounded           7 s
+                        bits                      keeps its line, an entry that leaves is reported    (k-induction,
+                                                  on ``o_freed`` in that cycle, an allocation takes   depth 2)
+                                                  a free entry
+``ehn_tracker``         full, allocations held    at most one active entry per line, an entry starts  bounded, depth 12   345 s
+                        to entries 0 to 3, lines  only after every older live entry to its line has
+                        of 2 address bits,        started, a chained entry leaves the chain no later
+                        events tied off, watchdog than 3 cycles after the entry ahead of it retires
+                        off
 ======================  ========================  ==================================================  ==================  =====
 
 The mutant proofs are described with their rows in the mutant documentation. Their times are processor
@@ -121,6 +134,15 @@ times, as the wall-clock time depended on the load of the machine. Each also has
 M29 it reaches a cycle in which the two copies differ inside (step 1 for M15, step 2 for M29). For M33 it
 reaches, at step 1, an SLC tag read whose set has its top bit set, in 26 seconds. The M33 proof holds for
 the full build only. With the layout build's sizes the same miter fails at step 1.
+
+An entry is active on its line from the cycle it leaves the new and chained states until it is freed, unless
+it completes through the error flow or is absorbed. The victim-buffer proof assumes that every allocation goes
+into a free entry and names a line that no valid entry holds, which the snoop filter and the tag pipe
+guarantee and no proof here covers. The tracker proof uses the ABC bmc3 engine and has no cover task. With the
+absence of a chained start asserted in a copy, the engine finds one at step 8, so depth 12 spans a full chain
+hand-off and the 3-cycle bound. Expiry and absorbing entries are left to the simulation, which binds the same
+checker to the tracker's unit testbench, whose traffic includes every event and absorbing entries, and fails
+when no chained request starts.
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 8, and the bounded ingress run reaches a PCrdGrant at step 6. Both
