@@ -7,8 +7,8 @@ snoop engine and memory interface also have unit testbenches (``dv/unit``), and 
 own. The snoop engine's testbench answers forwarding snoops with every legal SnpRespFwded and with SnpResp I, and
 the memory interface's runs DMT reads and DWT writes among posted traffic, so both work before the requester and
 memory models of the harness serve direct transfers. ``test-snoop-udp`` runs the snoop testbench with the gather
-built to accept partial data from UDP owners, which the slice does not use yet. ``test-snoop`` checks that the
-slice's build drops every SnpRespDataPtl as a protocol error. This page lists the tests.
+built to accept partial data from UDP owners, as the slice is built, and ``test-snoop`` the other way, checking
+that every SnpRespDataPtl is then dropped as a protocol error. This page lists the tests.
 
 Top-level tests
 ---------------
@@ -248,6 +248,68 @@ register-map                    unused addresses, read-only and pulse registers,
                                 register, refusals under every strobe, interrupt enables and corrected-error
                                 counts
 =============================== ===============================================================================
+
+Partial dirty lines
+-------------------
+
+These tests are written from the specification's rules for UDP, SnpRespDataPtl and partial snoop data. With the
+``allow_udp`` knob on, a caching requester model takes UCE with CleanUnique from I, enters UDP with a partial
+store and UD once all 64 bytes are written. It answers snoops by the UDP table, answers a forwarding snoop as the
+snoop that it extends, refuses a stash snoop with SnpResp UC, and writes the line back with WriteBackPtl. Expected
+data come from the reference model, which completes the line from the owner's bytes and the home copy. Memory
+reads and writes are counted per line by the memory model, and a write is told apart as full or partial.
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+udp-writeback-hit        WriteBackPtl of a UDP line whose home copy is in the SLC: no memory write, and a later
+                         ReadShared takes the merged line from the SLC with UC
+udp-writeback-miss       WriteBackPtl of a UDP line that misses: one partial memory write, memory equal to the
+                         reference
+udp-read-once            ReadOnce and ReadNoSnp of a UDP line: SnpOnce, CompData I from the slice, the owner
+                         keeps its bytes in UDP and stays the unique owner, no memory write
+udp-read-clean           ReadClean of a UDP line: SnpClean, CompData UC, the owner's bytes in one partial memory
+                         write, memory equal to the reference, the requester listed as owner
+udp-read-dirty           ReadShared and ReadUnique of a UDP line: CompData UD_PD with the completed line, no
+                         memory write
+udp-clean-shared         CleanShared over a UDP owner: SnpCleanShared, the owner ends in I, one full-line
+                         memory write
+udp-clean-invalid        CleanInvalid over a UDP owner: SnpCleanInvalid, one full-line memory write
+udp-write-unique-ptl     WriteUniquePtl over a UDP owner with overlapping bytes: the requester's bytes win, one
+                         partial memory write with the union
+udp-atomic               AtomicLoad and AtomicCompare over UDP owners: SnpUnique, results from the completed line
+udp-stash-owner          StashOnceShared with a UDP owner other than the target: SnpShared, one full-line memory
+                         write, the target pulls the completed line with UC
+udp-stash-target         StashOnceShared whose target holds the line in UDP: SnpResp UC without a pull, the
+                         target stays the owner, no memory write
+udp-dct                  SnpSharedFwd, SnpOnceFwd and SnpCleanFwd to a UDP owner: no forward, CompData UD_PD, I
+                         and UC from the slice, the ReadClean's bytes written home as a partial write
+udp-poison-fill          the home part of a completed line comes from poisoned memory: poison per granule from
+                         any source of its bytes, RespErr DERR on both beats
+udp-empty-beat           SnpRespDataPtl with a beat that enables no byte, for ReadUnique, ReadOnce and
+                         CleanInvalid
+udp-random               8 RN-F and 2 RN-I with UDP, DCT and stash on, against the reference model and every
+                         invariant, then the final memory check
+partial-random           random traffic with caches in UDP, written with the decision table's partial-data rows
+======================== =====================================================================================
+
+Late beats and data-buffer rows
+-------------------------------
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+late-beat-memory         a memory CompData beat of an expired read swept from four cycles before to ten after the
+                         expired read's last CompData beat, with next owners (misses, SLC hits and WriteUnique)
+                         issued one a cycle around it and checked against the reference model. No data-buffer
+                         write may carry a beat that arrived once the completion had left
+late-beat-write-data     the same sweep for a requester write-data beat, around the error interrupt
+late-beat-retire         the same sweep with the old read retiring normally. It prints the next owner's read
+                         latency at each offset and fails if one is more than 2 cycles slower than far from the free
+db-row-writeback         one bit flipped in a data-buffer row of an SLC fill line: the corrected row is written
+                         back, the next read of the row finds nothing to correct, and the data-buffer
+                         corrected-error counter rises once
+======================== =====================================================================================
 
 Recovery test
 -------------
