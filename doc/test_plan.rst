@@ -290,7 +290,7 @@ udp-empty-beat           SnpRespDataPtl with a beat that enables no byte, for Re
                          CleanInvalid
 udp-random               8 RN-F and 2 RN-I with UDP, DCT and stash on, against the reference model and every
                          invariant, then the final memory check
-partial-random           random traffic with caches in UDP, written with the decision table's partial-data rows
+partial-random           random traffic with caches in UDP and with DCT, ReadOnce, ReadNoSnp and ReadClean off
 ======================== =====================================================================================
 
 Late beats and data-buffer rows
