@@ -56,6 +56,13 @@ module ehn_atomic_alu
     return granule >> (8 * offset[2:0]);
   endfunction
 
+  function automatic chunk_t extract_chunk(input beat_t beat, input offset_t offset,
+                                           input int chunk);
+    value_t value;
+    value = extract(beat, offset);
+    return value[CHUNK_W*chunk+:CHUNK_W];
+  endfunction
+
   // Bytes of an operand, and of an AtomicCompare window of twice that
   function automatic logic [7:0] operand_bytes(input width_t width);
     return 8'((16'd1 << (1 << width)) - 16'd1);
@@ -77,6 +84,12 @@ module ehn_atomic_alu
   logic request_valid_r;
   alu_req_t request_r;
 
+  // Copies of the offset, one for each chunk of each extract, kept apart so
+  // that no offset bit drives the shifts of all three operands
+  (* keep *) offset_t [CHUNKS-1:0] old_offset_r;
+  (* keep *) offset_t [CHUNKS-1:0] arg_offset_r;
+  (* keep *) offset_t [CHUNKS-1:0] swap_base_r;
+
   // Decode
   kind_e decode_kind;
   logic decode_known;
@@ -84,7 +97,7 @@ module ehn_atomic_alu
   width_t decode_width;
   offset_t decode_low_bits;
   logic decode_aligned;
-  offset_t decode_swap_offset;
+  logic [1:0] decode_swap_granule;
   byte_mask_t decode_mask;
   byte_mask_t decode_window;
   byte_mask_t decode_expected_be;
@@ -169,6 +182,9 @@ module ehn_atomic_alu
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
       request_r <= i_req;
+      old_offset_r <= {CHUNKS{i_req.offset}};
+      arg_offset_r <= {CHUNKS{i_req.offset}};
+      swap_base_r <= {CHUNKS{i_req.offset}};
     end
   end
 
@@ -196,7 +212,7 @@ module ehn_atomic_alu
 
   assign decode_low_bits = (offset_t'(1) << decode_width) - offset_t'(1);
   assign decode_aligned = (request_r.offset & decode_low_bits) == '0;
-  assign decode_swap_offset = request_r.offset ^ (offset_t'(1) << decode_width);
+  assign decode_swap_granule = request_r.offset[4:3] ^ {1'b0, decode_width == 2'd3};
   assign decode_mask = byte_mask_t'(operand_bytes(decode_width)) << request_r.offset;
   assign decode_window = byte_mask_t'(window_bytes(
       decode_width
@@ -211,9 +227,15 @@ module ehn_atomic_alu
                          request_r.op inside {ATOMIC_SMAX, ATOMIC_SMIN};
   assign decode_value_bits = value_bits(decode_width);
   assign decode_extend = ~decode_value_bits;
-  assign decode_old = extract(request_r.old_data, request_r.offset);
-  assign decode_arg = extract(request_r.data, request_r.offset);
-  assign decode_swap = extract(request_r.data, decode_swap_offset);
+
+  // Extract each chunk with its own offset copies
+  for (genvar k = 0; k < CHUNKS; k++) begin : g_extract
+    offset_t swap_offset;
+    assign swap_offset = swap_base_r[k] ^ (offset_t'(1) << decode_width);
+    assign decode_old[CHUNK_W*k+:CHUNK_W] = extract_chunk(request_r.old_data, old_offset_r[k], k);
+    assign decode_arg[CHUNK_W*k+:CHUNK_W] = extract_chunk(request_r.data, arg_offset_r[k], k);
+    assign decode_swap[CHUNK_W*k+:CHUNK_W] = extract_chunk(request_r.data, swap_offset, k);
+  end
 
   always_comb begin
     unique case (decode_width)
@@ -241,7 +263,7 @@ module ehn_atomic_alu
     decode_control.full_granule = decode_width == 2'd3;
     decode_control.old_poisoned = request_r.old_poison[request_r.offset[4:3]];
     decode_control.arg_poisoned = request_r.poison[request_r.offset[4:3]];
-    decode_control.swap_poisoned = request_r.poison[decode_swap_offset[4:3]];
+    decode_control.swap_poisoned = request_r.poison[decode_swap_granule];
   end
 
   always_ff @(posedge i_clk) begin
