@@ -141,6 +141,13 @@ module ehn_tagpipe_slcdec
           o_dec.cmd_op = SLC_DCMD_READ;
           o_dec.exp_slc = 1'b1;
           o_dec.touch = 1'b1;
+
+          // Drop a line that leaves with PassDirty after the read. The way stays locked
+          // until the read has filled the data-buffer line.
+          if (i_then_compdata && i_resp[2]) begin
+            o_dec.row_valid = 1'b1;
+            o_dec.row_entry = '0;
+          end
         end
 
         // Fill a miss in a result pass once memory has returned the data
@@ -217,6 +224,12 @@ module ehn_tagpipe_slcdec
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && o_dec.ctx.fill && !i_pass.ctx.fill |-> o_dec.mem_rd && o_dec.then_result)
   else $error("fill asked for without a memory read");
+
+  a_pass_dirty_drops_copy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && !i_maint && !i_victim && hit && o_dec.then_compdata && i_resp[2] |->
+                   o_dec.row_valid && !o_dec.row_entry.valid)
+  else $error("SLC copy kept valid beside a PassDirty grant");
 
   a_no_write_and_memory :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
