@@ -29,7 +29,11 @@ export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
-export MACRO_PLACE_HALO = 2 2
+
+# Keep 5 um around macros. A register-file macro has all of its pins on one
+# edge, on M4 between its own supply stripes, and with 2 um to the next macro
+# the router could not reach them all.
+export MACRO_PLACE_HALO = 5 5
 
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 20
