@@ -100,67 +100,61 @@ ports that carry the same net (the four snoop-filter banks share their write dat
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,810     1,485.2
-ehn_ingress   35,291    4,686.2
-ehn_tracker   137,134   18,126.0
-ehn_tagpipe   40,939    5,796.0
-ehn_sf        42,557    5,877.4
-ehn_slc       42,595    6,364.0
-ehn_snoop     50,037    6,957.5
-ehn_databuf   65,169    9,019.9
-ehn_atomic    23,322    3,344.4
-ehn_memif     32,827    4,551.2
-ehn_ras_csr   9,323     1,240.6
-ehn_err_merge 1,697     248.2
-top level     8,342     634.5
-**Total**     499,043   68,331.1
+ehn_link      9,850     1,478.0
+ehn_ingress   35,061    4,630.0
+ehn_tracker   138,538   18,307.2
+ehn_tagpipe   43,478    5,971.0
+ehn_sf        42,465    5,861.5
+ehn_slc       43,713    6,469.1
+ehn_snoop     51,816    7,113.3
+ehn_databuf   74,331    10,212.4
+ehn_atomic    25,908    3,595.6
+ehn_memif     32,679    4,549.5
+ehn_ras_csr   9,339     1,243.2
+ehn_err_merge 1,696     248.0
+top level     8,343     631.7
+**Total**     517,217   70,310.5
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       93,476
-worst setup slack                               −88.4 ps
-total negative setup slack                      −1,695.9 ps
-failing endpoints                               45
-worst setup slack from ``i_rst_n``              +35.4 ps
-worst setup slack, layout estimate              +4 ps
+registers                                       95,289
+worst setup slack                               +11.3 ps
+total negative setup slack                      0 ps
+failing endpoints                               0
+worst setup slack from ``i_rst_n``              −33.1 ps
+worst setup slack, layout estimate              −82 ps
 =============================================== =================
+
+Two runs in a row on this RTL gave the same figures. The worst path runs 36 levels from the tag pipe's
+``s4_look_r`` (S4) into the dispatch's ``s5_upd_r`` (S5). The layout estimate's worst path runs from the
+register block's ``rnf_base_r`` to the ``o_db_re`` port.
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
 Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
-slack of another by up to about 150 ps between runs. Runs on nearly the same RTL in the course of this work
-gave between 11 and 152 failing endpoints.
+slack of another by about 100 ps. A run on the RTL one commit earlier (before the SLC copy drop on a
+PassDirty grant was added to the tag pipe's SLC decision) failed 41 endpoints by up to 99.7 ps: 39 of them
+from the tag pipe's S4 registers into the S5 dispatch registers, and 2 from the data buffer's inbound stage
+through the snoop check into the row write-back queue (−51.8 ps). The margin of the S4-to-S5 paths is
+therefore small.
 
-The failing endpoints fall into these groups. Each row gives the worst path of its group:
-
-======== ======= ============================================= =========================================
-Slack    Levels  Start                                         End
-======== ======= ============================================= =========================================
-−88.4    30      ``u_tagpipe`` ``s4_r`` flow context (S4)      ``u_tagpipe`` dispatch ``s5_upd_r`` (S5)
-−44.2    29      ``u_tagpipe`` ``s4_r`` opcode (S4)            ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
-−41.7    39      ``u_tagpipe`` ``s4_look_r`` (S4)              ``u_tagpipe`` dispatch ``s5_act_r`` (S5)
-−12.7    25      ``u_tagpipe`` ``s5_valid_r`` (S5)             ``u_memif`` ``drop_pick_r``
-======== ======= ============================================= =========================================
-
-Levels count the cells between the start register or port and the end register. The three tag-pipe groups
-are the decision from S4 into S5. Their worst paths begin at registers that drive 40 to 120 loads without
-buffers (a bit of the flow context drives 53 loads and takes 242 ps, and the inverter after it 232 ps), which
-the layout estimate buffers. The run before this one, on the RTL before the stash opcode classes were decoded
-at S1, failed the same S4-to-S5 groups by up to 82.4 ps on 62 endpoints. The SLC's paths of the
-earlier runs (the tag check from S3 into S4, the check of a data-buffer line read for the SLC) now meet the
-clock: the tag row is corrected in S2 and registered, and the data-buffer rows are registered with their
-syndromes before they are corrected. Paths that other runs showed failing, and that this run meets, are the
-snoop gather's SD-owner register (down to −62.9 ps), the tag pipe's S6 outcome into the tracker entries
-(−29.7 ps), the exclusive monitor's slot update (−5.0 ps), the memory interface's write-response registers
-(down to −261.9 ps in one run), the data buffer's send check from ``i_db_rdata`` (down to −99.4 ps) and one
-ingress path into ``owed_r`` (down to −39.3 ps). These are to be shortened in the RTL. The clock period and
-the port budgets stay as given.
+The S4 decision is short because S3 decodes the pass classes, the snoop-filter trust, the direct-transfer
+enables and the SLC policy into registers, S4 picks each resource shortage from threshold flags on the
+registered counts, and the SLC allocation, the replay's lack mask and the snoop-filter way touch are applied
+in S5 from registers that S4 fills. The atomic ALU gives each operand chunk its own copy of the offset
+register. Paths that earlier runs showed failing and that this run meets are the snoop gather's SD-owner
+register, the tag pipe's S6 outcome into the tracker entries, the exclusive monitor's slot update, the memory
+interface's write-response registers and ``drop_pick_r``, the data buffer's send check from ``i_db_rdata``,
+and ingress's ``owed_r`` and ``resv_r``.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. It has not been run on the present RTL.
+libraries. On the RTL before this section's last changes (the tag pipe's S3 decode, the partial snoop data
+and the data buffer's write-back) it gave 478,105 cells and 92,507 registers, with a worst setup slack of
+−551.3 ps on 1,083 endpoints, the worst from the victim buffer's ``valid_r`` into a snoop-filter macro's
+address pins. The layout estimate of that run met the clock by 48 ps.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.

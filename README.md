@@ -43,11 +43,14 @@ path, and protects every array with SECDED.
   sets (after a double-bit error) in which every request snoops all caching requesters.
 - Snoop engine with multicast issue at one flit per cycle, forwarding snoops for DCT, response gather, and a
   check of every response against the legal responses of its snoop.
+- Caches may hold lines in the partial dirty state UDP. The slice takes their SnpRespDataPtl, completes the
+  line from the SLC or memory under the owner's bytes before it uses it, and serves WriteBackPtl of a UDP line.
 - Direct transfers, each with its enable: DCT (the owner forwards the line to the requester), DMT (memory sends
   the data to the requester and ReadReceipt to the slice) and DWT (the requester writes memory directly). None
   is used in a fenced SLC set, a degraded set or under whole-filter broadcast.
-- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage, a line port for the
-  SLC, and both beats checked before the first is sent.
+- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage with corrected rows
+  written back, a line port for the SLC, both beats checked before the first is sent, and inbound data written
+  only into a line that its transaction still holds.
 - Memory interface with 32 reads and 16 writes in flight, ordered per line, DMT reads and DWT writes under the
   tracker entry's ID, and memory errors and poison passed through.
 - APB4 registers with the drain handshake, error records, corrected-error counters, fence and absorbing
@@ -92,11 +95,13 @@ make lint test elab formal coverage
 | `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` and `ehn_slice`, and on `ehn_atomic` |
 | `make test` | unit testbenches, the top-level tests and the mutant runs |
 | `make elab` | synthesis lint of both builds of `ehn_top` and `ehn_slice` and of `ehn_atomic`: no latch, loop, undriven or multiply driven net, and no array read that can pass the end of its array |
-| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits and the exclusive monitor, and the equivalence proofs of mutants M15, M29 and M33 |
+| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits, the exclusive monitor, the tracker's same-line order and the victim buffer's one entry per line, and the equivalence proofs of mutants M15, M29 and M33 |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests. It fails when a unit has less than 90 % of its lines or branches, or a cover point of the test plan was never hit |
 | `make model` | the Murphi models of the protocol and the tag pipe (outside CI, needs rumur) |
 | `make synth` | full-size synthesis of `ehn_top` at the ASAP7 slow corner (outside CI) |
 | `make synth-slice` | synthesis of `ehn_slice` in the layout build, with the RAM macros (outside CI) |
+| `make pnr` | synthesis of `ehn_slice` in the layout build, place and route on ASAP7 at both corners, the check of the layout's reports and the equivalence proof of the routed netlist (outside CI) |
+| `make gate-level` | the synthesized `ehn_slice` from unknown values through reset with the kit's cell models, and the top-level test `random` on the netlist (outside CI) |
 
 The top-level harness is built once, by Verilator with coverage, and each top-level test runs once in it. The
 run gives the test's verdict to `make test` and its coverage data to `make coverage`, and prints the test's
@@ -153,39 +158,42 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | read with one DCT snoop, REQ accepted to SNP flit, idle | 9 cycles | ≤ 10 | `make test-top-latency-dct` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
-| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged, 22 data-buffer rows written back | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
 | line and branch coverage of the top-level tests, lowest unit | lines 90.6 % (snoop), branches 94.0 % (registers) | ≥ 90 % | `make coverage` |
-| cells, full build | 499,043 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −88.4 ps (45 endpoints) | ≥ 0 | `make synth` |
+| cells, full build | 517,217 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | +11.3 ps (0 failing endpoints) | ≥ 0 | `make synth` |
+| worst setup slack, layout build after global routing, slow corner | −357.0 ps | ≥ 0 | `make pnr` |
+| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles | pass | `make gate-level` |
 
-The coverage figures come from 89 top-level tests on the present RTL (`test-top-stash-pull-derr` was added after
-that run). The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
+The coverage figures come from a run of 90 top-level tests on the RTL before the partial dirty lines, the
+data buffer's row write-back and the tag pipe's S3 decode were added. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The partial dirty state UDP and SnpRespDataPtl are not supported. Caches must not use UDP with this slice.
-  The snoop engine's gather accepts partial data behind a parameter that the slice leaves off, because the
-  decision table does not yet merge it.
-- A late memory or write data beat for an absorbing entry that is looked up just before its line is freed can
-  be written two to four cycles later into the line's next owner. Snoop data is checked before it is written
-  and cannot. Found by reading the RTL; no test covers it.
-- Data-buffer rows corrected on a send or an SLC read are counted but not written back (about 36 in the
-  recovery run), because inbound data always takes the write port first and most lines are freed right after.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Setup timing misses 1,739 ps at the slow corner by 88.4 ps on 45 endpoints (`make synth`), nearly all from
-  the tag pipe's S4 decision registers into the S5 dispatch registers, whose worst paths start at registers
-  that drive 40 to 120 loads unbuffered. One path from S5 into the memory interface's `drop_pick_r` fails by
-  12.7 ps. The run before, on the RTL before the stash opcode classes were decoded at S1, failed the same
-  S4-to-S5 groups by up to 82.4 ps on 62 endpoints. Earlier runs also failed other groups by up to 145.3 ps,
-  which pass in these two runs. `doc/implementation.rst` lists the groups. The layout estimate, which buffers
-  such nets, meets the clock by 4 ps.
-- `ehn_tracker_entry.sv` and `ehn_tracker.sv` hold about 830 and 730 lines of logic, past the house limit of
-  about 600.
+- Setup margin is small. `make synth` meets 1,739 ps at the slow corner with +11.3 ps, but a run on the RTL one
+  commit earlier failed 41 endpoints by up to 99.7 ps, nearly all from the tag pipe's S4 decision into the S5
+  dispatch registers, and synthesis's own layout estimate misses the clock by 82 ps on a path from the register
+  block to the `o_db_re` port. `doc/implementation.rst` gives the figures.
+- `make pnr` has not given a clean layout. It lays out the whole `ehn_slice` (478,105 cells and 162 macros in
+  the layout build), because `ehn_top` holds 97 % of its cells, so a unit-by-unit layout would not be shorter.
+  Its first run ended detailed routing with 444 router violations and nets unrouted, and missed setup at the
+  slow corner by 357.0 ps after global routing, because the port delays did not yet count the clock tree's
+  latency. No routed timing, clean DRC or equivalence proof of a routed netlist exists yet.
+- At most one corrected data-buffer row per bank waits for its write-back. A second single-bit error found in
+  that bank meanwhile is corrected and counted but not written back, and a read of a waiting row counts its
+  error again. The recovery run wrote back 22 rows and saw neither case.
+- The tracker's order proof is bounded (depth 12) and runs with allocations held to four entries, events tied
+  off and the watchdog off. Expiry and absorbing entries are checked only in simulation. One case found by
+  reading and not checked: if an entry chained behind another expires and is absorbed while the entry ahead is
+  still in the pipe, and software issues the absorb clear before that entry is absorbed too, a new request to
+  the line could start while the older pass is still in flight.
+- Cover point `c_wdog_comp_ack` is never hit, because no test lets a tracker watchdog expire while the entry
+  waits only for CompAck. It is listed in `dv/known_fail.mk` and does not fail `make coverage`.
 - Mutants M14 (register block) and M42 (stash unit) are waived, each with its reason in the mutant table and
   `doc/mutants.rst`. M15, M29 and M33 are proved equivalent (`make formal`), M33 only in the full build.
-- Place and route (`make pnr`) is not yet part of the flow.
