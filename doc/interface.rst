@@ -412,7 +412,8 @@ completed line, with these differences:
   unique owner. Memory is not written.
 - WriteUniquePtl, WriteNoSnpPtl and WriteUniquePtlStash may use the snoop data without completing it, as for
   dirty SnpRespData, with the union of the byte enables. The requester's bytes still win over the snoop
-  data's. CleanShared and CleanInvalid complete the line first, so memory gets the whole line.
+  data's. CleanShared and CleanInvalid complete the line first, so memory gets the whole line. An owner in
+  UDP that answers SnpCleanShared ends in I and is removed from the presence vector.
 
 The owner's WriteBackPtl of a UDP line is served as in `Flows`_: merged into the SLC line on a hit, otherwise
 a partial write to memory under its byte enables.
