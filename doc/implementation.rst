@@ -57,7 +57,11 @@ Constraints
 -----------
 
 ``syn/ehn_top.sdc`` serves synthesis and layout alike. It defines one clock, ``i_clk``, with a period of
-1,739 ps. Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries. Every input but the
+1,739 ps. The port delays count from a virtual clock of the same period, ``io_clk``, which reaches the
+partners' flops 600 ps after the clock port, the expected latency of the slice's own clock tree (the first
+layout's tree reached its registers 498 to 772 ps after the port). ``i_clk`` has the same latency while it is
+ideal, and its propagated tree replaces that figure after clock-tree synthesis, so an output does not lose the
+tree's latency from its budget. Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries. Every input but the
 clock is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries 4 fF.
 
 Every port except the clock has its own maximum and minimum delay:
@@ -100,46 +104,50 @@ ports that carry the same net (the four snoop-filter banks share their write dat
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,850     1,478.0
-ehn_ingress   35,061    4,630.0
-ehn_tracker   138,538   18,307.2
-ehn_tagpipe   43,478    5,971.0
-ehn_sf        42,465    5,861.5
-ehn_slc       43,713    6,469.1
-ehn_snoop     51,816    7,113.3
-ehn_databuf   74,331    10,212.4
-ehn_atomic    25,908    3,595.6
-ehn_memif     32,679    4,549.5
-ehn_ras_csr   9,339     1,243.2
-ehn_err_merge 1,696     248.0
-top level     8,343     631.7
-**Total**     517,217   70,310.5
+ehn_link      9,886     1,497.6
+ehn_ingress   36,192    4,701.9
+ehn_tracker   141,517   18,557.5
+ehn_tagpipe   42,919    5,969.1
+ehn_sf        42,258    5,860.0
+ehn_slc       43,963    6,472.4
+ehn_snoop     52,348    7,151.0
+ehn_databuf   74,934    10,234.1
+ehn_atomic    26,164    3,606.3
+ehn_memif     33,355    4,597.9
+ehn_ras_csr   9,401     1,246.9
+ehn_err_merge 1,699     248.8
+top level     8,316     631.3
+**Total**     522,952   70,774.7
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
 registers                                       95,289
-worst setup slack                               +11.3 ps
-total negative setup slack                      0 ps
-failing endpoints                               0
-worst setup slack from ``i_rst_n``              −33.1 ps
-worst setup slack, layout estimate              −82 ps
+worst setup slack                               −158.7 ps
+total negative setup slack                      −3,940.2 ps
+failing endpoints                               53
+worst setup slack from ``i_rst_n``              +214.0 ps
+worst setup slack, layout estimate              +44 ps
 =============================================== =================
 
-Two runs in a row on this RTL gave the same figures. The worst path runs 36 levels from the tag pipe's
-``s4_look_r`` (S4) into the dispatch's ``s5_upd_r`` (S5). The layout estimate's worst path runs from the
-register block's ``rnf_base_r`` to the ``o_db_re`` port.
+Every failing endpoint is in the tag pipe. The paths start at the S4 stage register ``s4_r`` and end in the
+dispatch's S5 registers ``s5_upd_r`` (43 endpoints) and ``s5_act_r`` (10), the worst through 30 levels.
+
+The same RTL met the clock under the constraints as they were before the port delays were moved to a virtual
+clock with the clock tree's latency (see `Constraints`_). Two runs in a row then gave the same figures: 517,217
+cells, a worst setup slack of +11.3 ps and no failing endpoint, the worst path running 36 levels from the tag
+pipe's ``s4_look_r`` (S4) into ``s5_upd_r`` (S5), and a layout estimate that missed the clock by 82 ps on a
+path from the register block's ``rnf_base_r`` to the ``o_db_re`` port. That change leaves every path between
+registers as it was, so the difference comes from how synthesis spends its effort. A run on the RTL one
+commit earlier (before the SLC copy drop on a PassDirty grant was added to the tag pipe's SLC decision), under
+the earlier constraints, failed 41 endpoints by up to 99.7 ps: 39 of them from S4 into S5, and 2 from the data
+buffer's inbound stage through the snoop check into the row write-back queue (−51.8 ps). The S4-to-S5 paths
+therefore have no margin, and a change anywhere can move them by about 150 ps.
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
 tree that placement is expected to build. Neither is a sign-off figure, which only the routed layout gives.
-Synthesis trades spare time for area across the whole netlist, so a change in one unit can move the worst
-slack of another by about 100 ps. A run on the RTL one commit earlier (before the SLC copy drop on a
-PassDirty grant was added to the tag pipe's SLC decision) failed 41 endpoints by up to 99.7 ps: 39 of them
-from the tag pipe's S4 registers into the S5 dispatch registers, and 2 from the data buffer's inbound stage
-through the snoop check into the row write-back queue (−51.8 ps). The margin of the S4-to-S5 paths is
-therefore small.
 
 The S4 decision is short because S3 decodes the pass classes, the snoop-filter trust, the direct-transfer
 enables and the SLC policy into registers, S4 picks each resource shortage from threshold flags on the

@@ -160,8 +160,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged, 22 data-buffer rows written back | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
 | line and branch coverage of the top-level tests, lowest unit | lines 90.6 % (snoop), branches 94.0 % (registers) | ≥ 90 % | `make coverage` |
-| cells, full build | 517,217 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | +11.3 ps (0 failing endpoints) | ≥ 0 | `make synth` |
+| cells, full build | 522,952 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −158.7 ps (53 endpoints) | ≥ 0 | `make synth` |
 | worst setup slack, layout build after global routing, slow corner | −357.0 ps | ≥ 0 | `make pnr` |
 | gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles | pass | `make gate-level` |
 
@@ -176,10 +176,11 @@ Each line gives the issue and its reason.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- Setup margin is small. `make synth` meets 1,739 ps at the slow corner with +11.3 ps, but a run on the RTL one
-  commit earlier failed 41 endpoints by up to 99.7 ps, nearly all from the tag pipe's S4 decision into the S5
-  dispatch registers, and synthesis's own layout estimate misses the clock by 82 ps on a path from the register
-  block to the `o_db_re` port. `doc/implementation.rst` gives the figures.
+- Setup timing misses 1,739 ps at the slow corner by 158.7 ps on 53 endpoints (`make synth`), all from the tag
+  pipe's S4 stage register into the S5 dispatch registers. The same RTL met the clock with +11.3 ps in two runs
+  under the constraints before the port delays were moved to a virtual clock, a change that leaves the paths
+  between registers as they were. These paths have no margin, and synthesis moves them by about 150 ps from
+  one change to the next. `doc/implementation.rst` gives the figures.
 - `make pnr` has not given a clean layout. It lays out the whole `ehn_slice` (478,105 cells and 162 macros in
   the layout build), because `ehn_top` holds 97 % of its cells, so a unit-by-unit layout would not be shorter.
   Its first run ended detailed routing with 444 router violations and nets unrouted, and missed setup at the
