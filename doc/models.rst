@@ -51,10 +51,10 @@ WriteUniqueFull stays as the store that empties the slots without a grant. The s
 out WriteUniqueFull, whose flow WriteUniqueFullStash follows up to the stash snoop. Every cover of
 each run is still reached.
 
-The runs below were made with ``make model``, one at a time, on a shared machine of 8 cores whose
-load average stayed between 17 and 27 while they ran. Their times are wall-clock times, which is
-what the limit measures. The pipe model was run by hand with the generate and compile commands of
-``make model`` and without the limit, so that its processor time (201 s) could be measured too.
+The runs below were made with one ``make model``, on the specification with partial dirty lines, on a
+shared machine of 8 cores that was also running the CI checks and a layout. Their times are wall-clock times,
+which is what the limit measures. Partial dirty lines are not modelled (see below), so the specification's
+UDP rules were not checked by the models.
 The constants at the top of each model set its size.
 
 .. list-table:: Results of the model checks (one core)
@@ -68,27 +68,27 @@ The constants at the top of each model set its size.
    * - ehn_protocol, flows
      - 3 RN-F, 2 lines, SF of 1 way, 1 victim entry, 1 tracker entry, one request outstanding
      - 762,826
-     - 162 s
+     - 174 s
      - no error, every cover reached
    * - ehn_protocol, exclusive
      - the same, with the common set cut as above
      - 498,533
-     - 141 s
+     - 109 s
      - no error, every cover reached
    * - ehn_protocol, stash-write
      - the same, with the common set cut as above
      - 300,992
-     - 69 s
+     - 67 s
      - no error, every cover reached
    * - ehn_protocol, stash-once
      - the same, with the common set cut as above
      - 203,526
-     - 43 s
+     - 45 s
      - no error, every cover reached
    * - ehn_pipe
      - S1 to S6, 2 sets of 2 ways, 1 bank, 3 tracker entries, 1 victim entry, 2 buffer lines
      - 3,355,742
-     - 218 s
+     - 216 s
      - no error, every cover reached
 
 Message model
@@ -104,7 +104,8 @@ Requesters issue ReadShared, ReadUnique, CleanUnique, MakeUnique, Evict, WriteBa
 WriteCleanFull, ReadOnce and WriteUniqueFull, and in the runs that switch them on the exclusive
 forms of ReadShared and CleanUnique and the four stash requests (WriteUniqueFullStash,
 WriteUniquePtlStash, StashOnceShared and StashOnceUnique). Caches hold
-I, SC, SD, UC and UD. UCE and UDP are folded. A CleanUnique whose copy was lost meanwhile leaves
+I, SC, SD, UC and UD. UCE and UDP are folded, so a cache never holds part of a line, and
+SnpRespDataPtl and the completion of partial snoop data are left out. A CleanUnique whose copy was lost meanwhile leaves
 the line in UCE, which the cache writes whole (UD), and a MakeUnique requester always writes the
 whole line. Dropping a UCE line instead would match a silent drop of a clean line. A UC line may
 become UD or I without a request. A stash target may accept or refuse, within the rules below.
