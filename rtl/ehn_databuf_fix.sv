@@ -134,11 +134,18 @@ module ehn_databuf_fix
     assign o_wdata[b] = fix_row_r;
 
     // Assertions
+    logic fix_due_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        fix_due_r <= 1'b0;
+      end else begin
+        fix_due_r <= raw_valid_r && !fix_valid_r && correctable && !raw_lost;
+      end
+    end
+
     a_fix_clean :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) raw_valid_r && !fix_valid_r && correctable |=>
-                     fix_valid_r || $past(
-        raw_lost
-    ));
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_due_r |-> fix_valid_r);
   end
 
   // The write-back never takes the port from another write
