@@ -35,6 +35,9 @@ export PLACE_DENSITY ?= 0.60
 # the router could not reach them all.
 export MACRO_PLACE_HALO = 5 5
 
+# Move the register files onto the M5 tracks once the macros are placed
+export POST_MACRO_PLACE_TCL = $(abspath $(LAYOUT_DIR)/align_macros.tcl)
+
 # Timing repair
 export HOLD_SLACK_MARGIN ?= 20
 export SETUP_SLACK_MARGIN ?= 0
