@@ -10,10 +10,13 @@ create_clock -name i_clk -period $clock_period [get_ports i_clk]
 # The port delays count from a virtual clock that reaches the partners' flops
 # as late as the clock tree reaches this slice's own, so an output does not
 # lose the tree's latency from its budget and an input does not need as much
-# hold delay. The first layout's tree reached its registers 498 to 772 ps after
-# the clock port. The clock gets the same latency while it is ideal, and its
-# propagated tree replaces that figure once the tree is built.
-set clock_latency 600
+# hold delay. The tree of the layout build reaches its registers 537 to 632 ps
+# after the clock port at the slow corner and 322 to 388 ps after it at the
+# fast one. One latency serves both corners, so it lies where the inputs meet
+# hold at the slow corner and the outputs meet it at the fast one. The clock
+# gets the same latency while it is ideal, and its propagated tree replaces
+# that figure once the tree is built.
+set clock_latency 485
 create_clock -name io_clk -period $clock_period
 set_clock_latency -source $clock_latency [get_clocks io_clk]
 set_clock_latency $clock_latency [get_clocks i_clk]
