@@ -30,9 +30,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 
-# Keep 5 um around macros. A register-file macro has all of its pins on one
-# edge, on M4 between its own supply stripes, and with 2 um to the next macro
-# the router could not reach them all.
+# Keep 5 um around macros, for the wires into the pins along their edges
 export MACRO_PLACE_HALO = 5 5
 
 # Move the register files onto the M5 tracks once the macros are placed
