@@ -307,6 +307,8 @@ worst setup and hold slack at WC, port clock 485 ps +144.2 ps and +12.2 ps      
 worst setup and hold slack at BC, port clock 485 ps +445.7 ps and +9.2 ps                   ``make pnr-check``
 ``pnr-check`` with the present constraints          pass                                    ``make pnr-check``
 detailed routing and the last stages                5.9 min on six threads                  by hand
+routed netlist equal to the RTL                     yes (exit 0), in 20.5 min on five       ``make pnr-equiv``
+                                                    threads
 =================================================== ======================================= ====================
 
 After detailed placement, under the ideal clock, the worst setup path runs from a tracker entry's
@@ -345,7 +347,8 @@ What was run and what was not:
 - ``make pnr-check`` ran on that layout twice, once with the constraints that the flow had written and once
   with ``syn/ehn_top.sdc`` at 485 ps in place of them. The first failed on hold at ``BC``, and the second
   passed.
-- ``make pnr-equiv`` has not finished on the routed netlist of that layout.
+- ``make pnr-equiv`` ran on the routed netlist of that layout, with five threads (``EQUIV_THREADS``), and the
+  checker proved it equal to the RTL (exit 0).
 - A complete ``make pnr`` with the present settings (``align_macros.tcl`` after macro placement and the port
   clock at 485 ps) has not been run. Its placement and repairs will differ from the layout above.
 - The final GDS merge was not reached in either layout.
