@@ -199,10 +199,10 @@ corners. The macros have no layout in the kit, so ``GDS_ALLOW_EMPTY`` matches th
 each side. The die is sized for 40 % utilization of the core by cells and macros together, with a placement
 density of 0.60.
 
-The register files (fakeregfile_128x64 and fakeregfile_64x64) have all their pins on one edge on M4, as
-little as 24 nm from their own supply stripes. The router reaches such a pin cleanly only when the nearest M5
-track passes just outside the pin edge. Where that track crossed the pin, it left tens of violations at the
-macro, whatever the gap to the next macro. ``align_macros.tcl`` runs after macro placement
+The register files have all their pins on one edge on M4, and in fakeregfile_128x64 each pin lies 24 nm from
+the macro's own supply stripes. The router reached those pins cleanly only where the nearest M5 track passed
+just outside the pin edge. Where that track crossed the pins, it left tens of violations at the macro,
+whatever the gap to the next macro. ``align_macros.tcl`` runs after macro placement
 (``POST_MACRO_PLACE_TCL``) and moves each register file by less than half a track pitch, so that an M5 track
 passes 9 nm outside its pin edge. Its track offset and pitch are those of the platform's M5 tracks, so it
 must change with them.
@@ -229,7 +229,9 @@ Checks
   out-of-range index and from an x constant, so the proof lets the netlist put any value where the RTL gives
   an x.
 
-``pnr-flow``, ``pnr-check`` and ``pnr-equiv`` can be run one at a time on the files of an earlier run.
+``pnr-flow``, ``pnr-check`` and ``pnr-equiv`` can be run one at a time on the files of an earlier run. They
+work in the folder that ``PNR_DIR`` names (``build/pnr`` by default), so you can point the checks at a copy of
+a layout, for example ``make pnr-check PNR_DIR=build/pnr-trial``.
 
 Gate-level runs
 ~~~~~~~~~~~~~~~
