@@ -351,6 +351,8 @@ What was run and what was not:
   passed.
 - ``make pnr-equiv`` ran on the routed netlist of that layout, with five threads (``EQUIV_THREADS``), and the
   checker proved it equal to the RTL (exit 0).
+- Macro placement alone ran again on the floorplan of that run with the present ``config.mk``, to try
+  ``align_macros.tcl`` in its place after macro placement. It moved the 17 register files there too.
 - A complete ``make pnr`` with the present settings (``align_macros.tcl`` after macro placement and the port
   clock at 485 ps) has not been run. Its placement and repairs will differ from the layout above.
 - The final GDS merge was not reached in either layout.
