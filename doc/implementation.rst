@@ -257,7 +257,7 @@ Figures
 
 The slice has been laid out twice. The figures below come from the second layout, of the RTL at commit
 ``a4c6bd9``, on a machine shared with other jobs. ``make pnr`` ran once, with six threads and the settings of
-commit ``e1740d0``, which had neither ``align_macros.tcl`` nor the port clock latency of 485 ps. Its detailed
+commit ``ab47268``, which had neither ``align_macros.tcl`` nor the port clock latency of 485 ps. Its detailed
 routing left violations at the register files. Detailed routing was then run again by hand on the same global
 routing, with ``align_macros.tcl`` run just before it, and the flow's last stages ran on that result. The
 second table gives the figures of that layout. The detailed placement figure is timed under the ideal clock.
