@@ -92,13 +92,13 @@ Findings
        target and prints the pipe's bank-port stall cycles (0.4 % of cycles).
    * - R10. The layout build is well past 40,000 cells.
      - high
-     - ``make pnr`` lays out the whole ``ehn_slice`` from ``syn/layout/config.mk`` and ``syn/ehn_top.sdc``,
-       because ``ehn_top`` holds 97 % of its cells and a unit-by-unit layout would not be shorter. It checks the
-       routed layout's reports and proves the routed netlist equal to the RTL. ``make gate-level`` runs the
-       synthesized netlist from X through reset and in one top-level test.
-     - ``make pnr``: open. Its first run ended detailed routing with 444 router violations and nets unrouted,
-       and missed setup at the slow corner by 357.0 ps after global routing. ``make gate-level`` passes, and the
-       synthesized netlist of ``ehn_slice`` is proved equal to the RTL.
+     - ``make pnr`` lays out the whole ``ehn_slice`` from ``syn/layout/config.mk`` and ``syn/ehn_top.sdc`` in
+       about 25 minutes on six threads, so no unit-by-unit layout is needed. It checks the routed layout's
+       reports and proves the routed netlist equal to the RTL. ``make gate-level`` runs the synthesized netlist
+       from X through reset and in one top-level test.
+     - ``make pnr``: not passed in one run. Its second run left 773 router violations at five register files.
+       Detailed routing run again with the register files on the M5 tracks left none, ``make pnr-check``
+       passed at both corners and ``make pnr-equiv`` passed. ``make gate-level`` passes.
    * - 1. After a DMT read or forwarding snoop, a watchdog error completion lets late data reach the requester
        under a reused TxnID as good data.
      - high
