@@ -113,35 +113,12 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. The pieces below were each run once with `make -j2` on
-this branch, one after another, on a shared machine of 8 cores whose load average stayed between 20 and 28
-from other work. Their wall-clock times are therefore inflated, and the processor time (user and system,
-children included) is the better guide: two idle cores need at least half of it.
-
-| Piece | Wall clock | Processor time |
-| --- | --- | --- |
-| `make lint` | 5 min 26 s | 2 min 54 s |
-| `make elab` | 26 s | 17 s |
-| coverage harness build | 14 min 23 s | 10 min 17 s |
-| 90 top-level tests and the coverage summary | 24 min 24 s | 14 min 29 s |
-| mutant runs, 32 rows (`--jobs 1`) | 22 min 9 s | 14 min 19 s |
-| unit testbenches, their Verilator runs and `test-top-slice` | 20 min 9 s | 24 min 2 s |
-
-`make formal` was not run for this table. The processor times of its proofs in `doc/formal.rst` add up to
-about 15 minutes. With them the processor time of the whole run is about 81 minutes, so two idle cores need at
-least about 41 minutes, which misses the aim of half an hour. The full `.ci/run` has not been timed on this
-branch. The unit testbenches were not split further by target, so it is not known how much of their time goes
-to the Verilator builds that start them from a random state.
-
-Coverage joins the run without running a test twice, because each top-level test runs once, in the coverage
-harness, for both `make test` and `make coverage`. The coverage harness compiles its run-once set-up code
-without optimization, which took its build from 18 min 3 s to 10 min 17 s of processor time. Each mutant copy
-reuses the harness objects of the first build through the compiler cache (2 min 51 s for the first build of a
-run, about 26 s for each later one), and the mutant runs no longer rerun their tests on an unchanged copy.
-The longest tests are `sram-flips` (302 s in the run above), `recovery` (268 s) and the two retry tests (about
-135 s each). Their lengths were left as they are. Recovery keeps its 200,000 cycles for the target, and the
-others were not shortened because no run has shown that their checks and the coverage still hold with fewer
-cycles.
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone with an empty `HOME` and
+`make -j2`, took 34 min 43 s of wall-clock time and 79 min of processor time, on a machine of 8 cores that was
+running a layout at the same time. The top-level tests run once, in the coverage harness, and the mutant
+copies reuse the harness objects of the first build through the compiler cache. The longest top-level tests
+are `sram-flips`, `recovery` and the two retry tests. Their lengths were left as they are, because no run has
+shown that their checks and the coverage still hold with fewer cycles.
 
 The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
 sets and 4,096 snoop-filter sets. The layout build, used for place and route, has 256 and 512 from the same
@@ -159,7 +136,9 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged, 22 data-buffer rows written back | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
-| line and branch coverage of the top-level tests, lowest unit | lines 90.6 % (snoop), branches 94.0 % (registers) | ≥ 90 % | `make coverage` |
+| line and branch coverage of the top-level tests, lowest unit | lines 91.2 % (snoop), branches 94.0 % (registers) | ≥ 90 % | `make coverage` |
+| cover points of the test plan hit by the top-level tests | 73 of 74 | every point | `make coverage` |
+| planted faults (mutants) killed | 32 of 32 runnable rows | every row killed, proved equivalent or waived | `make test` |
 | cells, full build | 522,952 | | `make synth` |
 | worst setup slack at 1,739 ps, slow corner | −158.7 ps (53 endpoints) | ≥ 0 | `make synth` |
 | router DRC violations, layout build of `ehn_slice` | 773 in `make pnr`; 0 after detailed routing again with the register files on the M5 tracks | 0 | `make pnr` |
@@ -167,8 +146,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | routed netlist equal to the RTL | yes | yes | `make pnr-equiv` |
 | gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles | pass | `make gate-level` |
 
-The coverage figures come from a run of 90 top-level tests on the RTL before the partial dirty lines, the
-data buffer's row write-back and the tag pipe's S3 decode were added. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
+The coverage figures come from the 110 top-level tests of the last CI run. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
 
 ## Known issues
@@ -200,5 +178,7 @@ Each line gives the issue and its reason.
   the line could start while the older pass is still in flight.
 - Cover point `c_wdog_comp_ack` is never hit, because no test lets a tracker watchdog expire while the entry
   waits only for CompAck. It is listed in `dv/known_fail.mk` and does not fail `make coverage`.
+- `.ci/run` took 34 min 43 s on two jobs in its last run, against the aim of half an hour, on a machine that
+  was running a layout at the same time.
 - Mutants M14 (register block) and M42 (stash unit) are waived, each with its reason in the mutant table and
   `doc/mutants.rst`. M15, M29 and M33 are proved equivalent (`make formal`), M33 only in the full build.
