@@ -165,7 +165,10 @@ interface's write-response registers and ``drop_pick_r``, the data buffer's send
 and ingress's ``owed_r`` and ``resv_r``.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. Its figures on the present RTL are given with the layout's, below.
+libraries. On the present RTL it gives 488,852 cells and 94,335 registers, and a worst setup slack of
+−510.9 ps on 874 endpoints, the worst from the victim buffer's ``valid_r`` into a snoop-filter macro's address
+pins through unbuffered fan-out. Its layout estimate meets the clock by 80 ps. The figures of the run that the
+second layout used are given with the layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
