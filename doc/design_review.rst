@@ -93,12 +93,12 @@ Findings
    * - R10. The layout build is well past 40,000 cells.
      - high
      - ``make pnr`` lays out the whole ``ehn_slice`` from ``syn/layout/config.mk`` and ``syn/ehn_top.sdc`` in
-       about 25 minutes on six threads, so no unit-by-unit layout is needed. It checks the routed layout's
+       about 36 minutes on four threads, so no unit-by-unit layout is needed. It checks the routed layout's
        reports and proves the routed netlist equal to the RTL. ``make gate-level`` runs the synthesized netlist
        from X through reset and in one top-level test.
-     - ``make pnr``: not passed in one run. Its second run left 773 router violations at five register files.
-       Detailed routing run again with the register files on the M5 tracks left none, ``make pnr-check``
-       passed at both corners and ``make pnr-equiv`` passed. ``make gate-level`` passes.
+     - ``make pnr``: not passed. Its last run routes with no violation but misses setup at WC by 36.3 ps
+       and hold at BC by 55.5 ps. The second layout, rerouted by hand with the register files on the M5
+       tracks, passed ``make pnr-check`` at both corners and ``make pnr-equiv``. ``make gate-level`` passes.
    * - 1. After a DMT read or forwarding snoop, a watchdog error completion lets late data reach the requester
        under a reused TxnID as good data.
      - high

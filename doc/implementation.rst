@@ -258,7 +258,31 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The slice has been laid out twice. The figures below come from the second layout, of the RTL at commit
+The slice has been laid out three times. The third ``make pnr`` ran on the present RTL with the present
+settings (``align_macros.tcl`` and the port clock latency of 485 ps), with four threads, in 36 minutes. Its
+detailed routing converged with no violation and no unrouted net, but ``pnr-check`` failed on timing, so the
+equivalence proof did not run:
+
+=================================================== ======================================= ====================
+Figure                                              Value                                   Measured by
+=================================================== ======================================= ====================
+die                                                 811.6 × 811.6 um (0.659 mm²)            ``make pnr-check``
+core area                                           651,951 um²                             ``make pnr-check``
+utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
+standard cells and macros                           564,928 and 162                         ``make pnr-check``
+router DRC violations and unrouted nets             0 and 0                                 ``make pnr-check``
+worst setup and hold slack at WC, extracted         −36.3 ps and +49.5 ps                   ``make pnr-check``
+worst setup and hold slack at BC, extracted         +342.5 ps and −55.5 ps                  ``make pnr-check``
+flow run time                                       31.1 min on four threads                ``make pnr``
+=================================================== ======================================= ====================
+
+The worst setup path at WC ends in the link's inbound DAT register (``u_link.rxdat_r``), whose enable comes
+from ``i_rxdat_flitv`` through a buffer tree of about 20 stages. The worst hold paths at BC end at outputs
+(``o_txrsp_flitv``, ``o_txsnp_flit``, ``o_txreq_flitv``), whose clock tree at the fast corner is shorter than
+the port clock latency. One latency cannot serve both corners here, so the outputs need hold delay at BC or
+the port clock a latency per corner. These are fixes for the next layout, not made in this one.
+
+The second layout's figures follow. They come from the second layout, of the RTL at commit
 ``a4c6bd9``, on a machine shared with other jobs. ``make pnr`` ran once, with six threads and the settings of
 commit ``ab47268``, which had neither ``align_macros.tcl`` nor the port clock latency of 485 ps. Its detailed
 routing left violations at the register files. Detailed routing was then run again by hand on the same global

@@ -141,9 +141,9 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | planted faults (mutants) killed | 32 of 32 runnable rows | every row killed, proved equivalent or waived | `make test` |
 | cells, full build | 522,952 | | `make synth` |
 | worst setup slack at 1,739 ps, slow corner | −158.7 ps (53 endpoints) | ≥ 0 | `make synth` |
-| router DRC violations, layout build of `ehn_slice` | 773 in `make pnr`; 0 after detailed routing again with the register files on the M5 tracks | 0 | `make pnr` |
-| worst setup and hold slack of that routed slice, extracted | WC +144.2 / +12.2 ps, BC +445.7 / +9.2 ps | ≥ 0 | `make pnr-check` |
-| routed netlist equal to the RTL | yes | yes | `make pnr-equiv` |
+| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr` |
+| worst setup and hold slack of the routed slice, extracted | WC −36.3 / +49.5 ps, BC +342.5 / −55.5 ps | ≥ 0 | `make pnr-check` |
+| routed netlist equal to the RTL | yes, for the second layout (rerouted by hand); not run on the last | yes | `make pnr-equiv` |
 | gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles | pass | `make gate-level` |
 
 The coverage figures come from the 110 top-level tests of the last CI run. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
@@ -161,13 +161,13 @@ Each line gives the issue and its reason.
   under the constraints before the port delays were moved to a virtual clock, a change that leaves the paths
   between registers as they were. These paths have no margin, and synthesis moves them by about 150 ps from
   one change to the next. `doc/implementation.rst` gives the figures.
-- `make pnr` has not passed in one run. It lays out the whole `ehn_slice` (162 macros), because `ehn_top`
-  holds 97 % of its cells, so a unit-by-unit layout would not be shorter. In its second run, on the RTL before
-  the last tag-pipe and atomic ALU changes, detailed routing left 773 violations at five register-file macros
-  and extraction refused the layout. With the register files moved onto the M5 tracks and detailed routing
-  run again on the same global routing, the router left none, `make pnr-check` passed at both corners with
-  the present constraints, and the routed netlist was proved equal to the RTL. `doc/implementation.rst` gives
-  the figures.
+- `make pnr` has not passed. It lays out the whole `ehn_slice` (162 macros), because `ehn_top` holds 97 % of
+  its cells, so a unit-by-unit layout would not be shorter. Its last run, on the present RTL and settings,
+  routed with no DRC violation and no unrouted net, but missed setup at the slow corner by 36.3 ps (into the
+  link's inbound DAT register, whose enable fans out from `i_rxdat_flitv`) and hold at the fast corner by
+  55.5 ps (at outputs, because one port clock latency serves both corners). The routed netlist of the second
+  layout, rerouted by hand with the same settings, passed the layout check at both corners and was proved
+  equal to the RTL. `doc/implementation.rst` gives the figures.
 - At most one corrected data-buffer row per bank waits for its write-back. A second single-bit error found in
   that bank meanwhile is corrected and counted but not written back, and a read of a waiting row counts its
   error again. The recovery run wrote back 22 rows and saw neither case.
