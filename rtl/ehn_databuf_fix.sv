@@ -41,15 +41,19 @@ module ehn_databuf_fix
     row_t fix_row_r;
 
     // Drop a row once its line is rewritten or let go of
+    function automatic logic lost(input line_t line);
+      return (i_busy_we[b] && i_busy_waddr[b] == line) || i_release[line];
+    endfunction
+
     logic look_lost;
     logic raw_lost;
     logic fix_lost;
     logic read_lost;
 
-    assign read_lost = (i_busy_we[b] && i_busy_waddr[b] == i_rd_line[b]) || i_release[i_rd_line[b]];
-    assign look_lost = (i_busy_we[b] && i_busy_waddr[b] == look_line_r) || i_release[look_line_r];
-    assign raw_lost = (i_busy_we[b] && i_busy_waddr[b] == raw_line_r) || i_release[raw_line_r];
-    assign fix_lost = (i_busy_we[b] && i_busy_waddr[b] == fix_line_r) || i_release[fix_line_r];
+    assign read_lost = lost(i_rd_line[b]);
+    assign look_lost = lost(look_line_r);
+    assign raw_lost = lost(raw_line_r);
+    assign fix_lost = lost(fix_line_r);
 
     // Check the registered row
     logic [GRANS_PER_BEAT-1:0][GRAN_CHK_W-1:0] syndrome;
