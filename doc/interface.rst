@@ -931,9 +931,8 @@ protocol error (unexpected response) logged and dropped. See `Unexpected respons
 A data-buffer row with a corrected single-bit error is written back in a cycle in which no other source writes
 its bank, when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic
 operand). A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
-the row is rewritten or the line is freed first. At most one corrected row per bank waits for its write-back,
-so a second one found in that bank meanwhile is corrected and counted but not written back, and a read of a
-waiting row counts its error again.
+the row is rewritten or the line is freed first. Every corrected row is counted once, however many reads find
+it before its write-back, and there is no limit on how many rows may wait for write-back at one time.
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
@@ -982,7 +981,9 @@ completes at once through the error flow without a further log, and every other 
 counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.
 Absorbing entries leave only on reset or on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires
 each of them and releases its line address, way locks and IDs. Issue the clear only when no late message for
-them can still arrive, because their IDs are used again.
+them can still arrive, because their IDs are used again. After the clear, a new request to a line that another
+entry still holds waits behind that entry, or completes through the error flow while that entry is absorbing,
+so two entries of one line are never active at once, in whatever order the entries of the line expired.
 
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~
