@@ -336,11 +336,13 @@ A set whose snoop-filter entry was lost to a double-bit error is degraded (see `
 and everywhere while whole-filter broadcast is selected, the slice does not trust the snoop filter for the
 line. Every flow that would snoop a listed holder, read memory or complete without a snoop instead snoops all
 32 RN-Fs except the requester, with ``ret_to_src = 1`` to every target wherever the flow needs data. It reads
-memory only after the gather has returned no data, never in parallel with the snoops. Because at most one cache
+memory only after the gather has returned no data or partial data (which memory then completes), never in
+parallel with the snoops. Because at most one cache
 can hold the line dirty, every data response carries the same value, and the slice uses the first. The entry is
 then rebuilt from the responses. The caches listed as keeping the line are exactly those whose response state
-is not I. The owner is the cache whose response, with or without data, left it in SD, or the cache that
-passed dirty data. A sharer is never named owner. Evict and the copy-backs in a degraded set follow the data flit's own state: a
+is not I. The owner is the cache whose response, with or without data, left it in UC, UD, UDP or SD, or the
+requester granted PassDirty. A sharer is never named owner, and a cache that passed its dirty data and ended
+in I is not listed. Evict and the copy-backs in a degraded set follow the data flit's own state: a
 copy-back whose data carries PassDirty is written to memory even when its requester is not listed.
 
 The snoop filter is not exact in a degraded set. Degraded sets stay degraded until reset, or until you clear
@@ -373,6 +375,9 @@ SnpStashUnique,   ``data_pull`` (see `Stash requests`_). A target in UDP answers
 SnpStashShared    ``data_pull = 0``.
 ================= ============================================================================================
 
+A cache in UCE holds no data. It answers every snoop as a cache that does not hold the line, with SnpResp I,
+and ends in I.
+
 An owner in UDP answers with SnpRespDataPtl, two beats whose byte enables mark its valid bytes (a beat may
 have none), in place of SnpRespData:
 
@@ -400,8 +405,9 @@ Partial snoop data
 The slice completes a line from SnpRespDataPtl before it uses it. The bytes that the snoop data does not enable
 come from the SLC on a hit, otherwise from memory, and the snoop data's bytes win whatever the order of
 arrival. On an SLC hit the snoop bytes are merged into the SLC line (which becomes dirty) and the line is then
-read back. On a miss memory fills the line under the snoop bytes. A granule is poisoned when any source of its bytes marks it poisoned, and RespErr is the worse of the
-two sources'. The flow then goes on as if the owner had answered SnpRespData with the same resp and the
+read back. On a miss memory fills the line under the snoop bytes. A granule is poisoned when any source of its bytes marks it poisoned. RespErr is the worse of the
+errors of the sources that supplied bytes of the line, so a memory beat whose bytes are all overwritten by
+snoop data adds no error. The flow then goes on as if the owner had answered SnpRespData with the same resp and the
 completed line, with these differences:
 
 - ReadClean (SnpClean or SnpCleanFwd to an owner in UDP): the snoop bytes are written home first, merged into
@@ -466,7 +472,8 @@ the data instead (see `System-level cache`_), and where a flow writes memory, an
 
 ``MakeUnique``
   SnpMakeInvalid to every other listed cache, then Comp UC. The requester becomes the only holder. CompAck
-  follows.
+  follows. The requester must write all 64 bytes of the line and ends in UD. It never enters UDP from
+  MakeUnique, because the bytes that it does not write were discarded by the other caches.
 
 ``Evict``
   The requester is removed from the presence vector (and as owner). Comp I. No snoop, no CompAck.
@@ -763,7 +770,9 @@ set. When no way is invalid, the victim
 is chosen by pseudo-LRU among ways whose line has no live transaction. The victim moves to one of the 8
 victim-buffer entries, which sends SnpCleanInvalid (``ret_to_src = 0``) to every cache listed for it. Dirty
 data returned updates the SLC line on a hit, is allocated in the SLC under the group of the cache that returned
-it (see `Allocation`_), or is written to memory. When the victim buffer, a data-buffer line or a memory slot is not free,
+it (see `Allocation`_), or is written to memory. Partial data (SnpRespDataPtl from an owner in UDP) is merged
+into the SLC line on a hit. On a miss it is never allocated, and it is written to memory as a partial write
+under its byte enables. When the victim buffer, a data-buffer line or a memory slot is not free,
 the read is replayed later. A request to a line held in the victim buffer waits until that entry has
 finished.
 
@@ -787,8 +796,9 @@ Hits and data sources
 
 A read that hits the SLC takes its data from the SLC instead of memory, whenever the flows under `Requests`_
 would read memory: when no owner is listed, or after the owner has been snooped and returned no data. The
-grant is the one the flow gives for memory data. The SLC line keeps its dirty bit, and no cache is ever given
-PassDirty for SLC data. A hit updates the set's pseudo-LRU state.
+grant is the one the flow gives for memory data. The SLC line keeps its dirty bit, and no cache is given PassDirty
+for SLC data. The one exception is a line completed from the owner's partial data on a hit (see `Partial
+snoop data`_), whose grant follows the owner's answer. A hit updates the set's pseudo-LRU state.
 
 Data that the slice takes in updates the SLC copy whenever the line hits:
 
@@ -937,7 +947,8 @@ it before its write-back, and there is no limit on how many rows may wait for wr
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
 zeroed and poisoned, with RespErr DERR on both beats. Data that the slice itself marks DERR (a read that
-misses in a fenced SLC set, or snoop data returned with DERR) is delivered with every granule poisoned. Both beats of a line are checked before the first is
+misses in a fenced SLC set, or snoop data returned with DERR) is delivered with every granule that takes bytes
+from it poisoned. Both beats of a line are checked before the first is
 sent, so the first beat's RespErr already reflects an error in the second.
 
 Memory or snoop data that arrives with RespErr DERR but without poison bits is kept as it came for a requester.
@@ -948,12 +959,24 @@ bad granules.
 Watchdog expiry
 ~~~~~~~~~~~~~~~
 
-Each tracker entry has a watchdog. When it expires, the entry's address and state are logged and the interrupt
-is raised, and the entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response
-that is already due is still sent. If no completion has been sent or is due, and no data can still reach the
-requester from elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a
-DMT read or a forwarding snoop has been sent, until SnpResp without forwarding has shown otherwise. Such an
-entry completes nobody and only logs, interrupts and absorbs.
+Each tracker entry has a watchdog. It counts the slice's watchdog tick, one every 256 cycles, from the entry's
+allocation, and expires in the cycle after the tick that brings its count to ``WDOG_LIMIT``. Entries allocated
+between the same two ticks therefore expire in the same cycle, and a younger entry never expires before an
+older one. When it expires, the entry's address and state are logged and the interrupt is raised, and the
+entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response that is already
+due is still sent. If no completion has been sent or is due, and no data can still reach the requester from
+elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a DMT read or a
+forwarding snoop has been decided, until the owner's answer without forwarding (SnpResp, SnpRespData or
+SnpRespDataPtl) has been taken. Such an entry completes nobody and only logs, interrupts and absorbs. A snoop
+that has been decided but not yet sent is still sent, and its answer is dropped.
+
+A snoop of the entry that has been decided and not yet answered at expiry leaves the line's state unknown to the
+slice: the caches may have changed state, passed the line on (DCT), or answer with dirty data that is then
+dropped. Before such an entry absorbs, it sends a containment pass through the tag pipe, which marks the
+line's snoop-filter set degraded (see `Degraded sets and broadcast`_), fences its SLC set (see `Errors`_) and
+drops the line's SLC copy without writing it back. Later requests to the line therefore snoop every cache, and
+a read that finds no cached copy is delivered poisoned with DERR. An entry whose snoops have all been answered
+sends no containment pass.
 
 ========================================== ===========================================================
 Request                                    Completion on expiry
@@ -983,7 +1006,10 @@ Absorbing entries leave only on reset or on the absorb clear command (``ABSORB_C
 each of them and releases its line address, way locks and IDs. Issue the clear only when no late message for
 them can still arrive, because their IDs are used again. After the clear, a new request to a line that another
 entry still holds waits behind that entry, or completes through the error flow while that entry is absorbing,
-so two entries of one line are never active at once, in whatever order the entries of the line expired.
+so two entries of one line are never active at once, in whatever order the entries of the line expired. An
+entry that completes through the error flow holds no line. A request to an absorbed line that reaches the
+slice within 8 cycles after the APB access phase of the clear may complete through the error flow or be
+served. Every later one is served.
 
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~
