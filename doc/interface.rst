@@ -992,7 +992,7 @@ line once its completion has been sent. The memory interface releases a read of 
 at once, so a memory response that is lost does not hold the drain or the line's memory order. A memory
 response that arrives later is dropped. It keeps its IDs and way locks until the clear, so no new transaction
 uses its IDs and its line stays blocked. Messages that arrive later for its IDs are dropped: a CompAck reaches
-the entry, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
+the entry and is dropped without a record, data is written into no data-buffer line, and a snoop response finds no open gather and is logged as
 a protocol error (see `Unexpected responses`_). A data-buffer line takes inbound data only for the transaction that
 holds it. A memory beat that arrives after the expiry but before the entry has sent its completion may still
 be written into the entry's own line, which is freed unread. A memory, write-data or snoop beat that arrives
@@ -1000,16 +1000,19 @@ once the line is freed, or once another entry holds it, is written into no line.
 three cycles after it arrives, and a beat whose line is freed in its arrival cycle or in either of the two
 cycles after is dropped, so a freed line is offered again as early as a line freed with no beat in flight. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
-completes at once through the error flow without a further log, and every other line is served. The drain
+completes at once through the error flow without a further log, and every other line is served. Entries that
+expire in the same cycle each log, so the record holds one of them and counts the others in its overflow. The drain
 counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.
 Absorbing entries leave only on reset or on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires
 each of them and releases its line address, way locks and IDs. Issue the clear only when no late message for
 them can still arrive, because their IDs are used again. After the clear, a new request to a line that another
 entry still holds waits behind that entry, or completes through the error flow while that entry is absorbing,
 so two entries of one line are never active at once, in whatever order the entries of the line expired. An
-entry that completes through the error flow holds no line. A request to an absorbed line that reaches the
-slice within 8 cycles after the APB access phase of the clear may complete through the error flow or be
-served. Every later one is served.
+entry that completes through the error flow holds no line, before or after its own expiry: no request to the
+line completes through the error flow because of it, and a request to the line may be served while it waits
+for its CompAck. A clear within 8 cycles of an expiry may take effect before or after it, and a request to an
+absorbed line that reaches the slice within 8 cycles after the APB access phase of the clear may complete
+through the error flow or be served. Every later one is served.
 
 Unexpected responses
 ~~~~~~~~~~~~~~~~~~~~
