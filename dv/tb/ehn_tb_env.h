@@ -301,6 +301,9 @@ class Requester {
   std::function<void(const SnpFlit&, const SnpAnswer&, uint64_t at)> snoop_answered;
   std::function<int(const Txn&)> wdata_delay;
   std::function<int(const Txn&)> req_delay;
+  // CompAck delay of a transaction in cycles (-1 keeps the model's choice), and the release of held CompAcks
+  std::function<int(const Txn&)> comp_ack_delay;
+  void release_comp_acks(uint64_t line);
   std::function<int(const RspFlit&)> rsp_hold;
   // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
   std::function<bool(const RspFlit&)> rsp_take;

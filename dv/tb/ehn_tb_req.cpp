@@ -444,10 +444,17 @@ void Requester::send_comp_ack(Txn& t) {
   f.txn_id = t.ack_dbid;
   f.opcode = RSP_COMP_ACK;
   uint64_t at = env_.now + rng_.below(env_.cfg.comp_ack_delay_max + 1);
+  int hold = comp_ack_delay ? comp_ack_delay(t) : -1;
+  if (hold >= 0) at = env_.now + (uint64_t)hold;
   debug("RN %u CompAck txn %02x line %llx due %llu", node_id, f.txn_id, (unsigned long long)t.line,
         (unsigned long long)at);
   delayed_.push_back({at, CH_RSP, f.pack(), t.line, true});
   acks_in_flight[t.line]++;
+}
+
+void Requester::release_comp_acks(uint64_t line) {
+  for (auto& d : delayed_)
+    if (d.is_ack && d.line == line && d.at > env_.now) d.at = env_.now;
 }
 
 void Requester::set_write_poison(int txn_id, uint8_t poison) {
