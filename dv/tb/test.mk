@@ -178,6 +178,12 @@ TOP_SEED_udp-poison-fill := 163
 TOP_SEED_udp-empty-beat := 164
 TOP_SEED_udp-random := 165
 
+# Watchdog expiry waiting for CompAck
+TOP_TESTS += wdog-compack-read wdog-compack-dataless wdog-compack-snoop
+TOP_SEED_wdog-compack-read := 181
+TOP_SEED_wdog-compack-dataless := 182
+TOP_SEED_wdog-compack-snoop := 183
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
