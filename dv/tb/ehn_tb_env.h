@@ -155,6 +155,7 @@ struct Txn {
   int pcrd_type = 0;
   bool with_credit = false;
   bool expect_error = false;
+  bool maybe_error = false;  // a read that may complete through the error flow instead
   bool waiting_credit = false;
   uint64_t first_issue = 0;
   uint64_t issue = 0;
@@ -270,6 +271,8 @@ class Requester {
   void set_write_data(int txn_id, const LineData& data, uint64_t mask);
   // An atomic whose inputs are poisoned completes with DERR
   void set_want_derr(int txn_id);
+  // A read whose outcome is open between normal data and the error flow, as in a race with an absorb clear
+  void set_maybe_error(int txn_id);
   // A write that the slice will drop: its data is sent but not given to the reference model
   void mark_dropped(int txn_id);
   const Txn* txn(int txn_id) const;
@@ -304,6 +307,7 @@ class Requester {
   // CompAck delay of a transaction in cycles (-1 keeps the model's choice), and the release of held CompAcks
   std::function<int(const Txn&)> comp_ack_delay;
   void release_comp_acks(uint64_t line);
+  void discard_comp_acks(uint64_t line);
   std::function<int(const RspFlit&)> rsp_hold;
   // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
   std::function<bool(const RspFlit&)> rsp_take;

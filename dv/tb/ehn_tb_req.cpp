@@ -457,6 +457,17 @@ void Requester::release_comp_acks(uint64_t line) {
     if (d.is_ack && d.line == line && d.at > env_.now) d.at = env_.now;
 }
 
+void Requester::discard_comp_acks(uint64_t line) {
+  for (auto it = delayed_.begin(); it != delayed_.end();) {
+    if (it->is_ack && it->line == line) {
+      it = delayed_.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  acks_in_flight.erase(line);
+}
+
 void Requester::set_write_poison(int txn_id, uint8_t poison) {
   auto it = txns_.find(txn_id);
   if (it == txns_.end() || it->second.data_sent) {
@@ -483,6 +494,15 @@ void Requester::set_want_derr(int txn_id) {
     return;
   }
   it->second.want_derr = 1;
+}
+
+void Requester::set_maybe_error(int txn_id) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end() || !is_read_op(it->second.op) || it->second.beat_seen[0] || it->second.beat_seen[1]) {
+    fail("RN %u: no read txn %02x waiting for data", node_id, txn_id);
+    return;
+  }
+  it->second.maybe_error = true;
 }
 
 void Requester::mark_dropped(int txn_id) {
@@ -1179,6 +1199,9 @@ void Requester::on_dat(const DatFlit& f) {
   if (!(t.beat_seen[0] && t.beat_seen[1])) return;
   debug("RN%s%d CompData txn %02x line %llx resp %s dbid %02x err %d from %u", caching ? "F" : "I", index, t.id,
         (unsigned long long)t.line, resp_name(t.rresp), t.dbid, t.rerr, t.data_src);
+
+  // Take NDERR from the slice as the error flow where either outcome is legal
+  if (t.maybe_error && t.rerr == ERR_NDERR && !direct) t.expect_error = true;
 
   if (f.dbid >= TRK_ENTRIES) fail("RN %u: CompData DBID %02x outside the tracker range", node_id, f.dbid);
   t.ack_dbid = t.dbid;
