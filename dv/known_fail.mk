@@ -5,6 +5,14 @@
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
 
+# A ReadShared chained behind an error-flow entry that waits for its CompAck is served with data when that
+# entry expires, instead of completing through the error flow while the entry absorbs.
+KNOWN_FAIL += test-top-wdog-clear-younger
+
+# After the absorb clear retires an expired entry, a new request to the line is served at once although an
+# error-flow entry of the line still waits for its CompAck, so two entries of the line are active together.
+KNOWN_FAIL += test-top-wdog-clear-older
+
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
 # No top-level test lets a tracker watchdog expire while the entry waits only for CompAck.

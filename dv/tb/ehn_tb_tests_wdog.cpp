@@ -1,4 +1,4 @@
-// Watchdog expiry waiting for CompAck
+// Watchdog expiry waiting for CompAck, and the absorb clear
 
 #include "ehn_tb_watchdog.h"
 
@@ -288,8 +288,369 @@ struct CompAckSnoopTest : CompAckWatchdogTest {
   }
 };
 
+// The absorb clear while another entry of the line is still live. The older request is a ReadOnce held at
+// memory, or a ReadShared whose CompAck is lost where the clear comes too close to its expiry for a late memory
+// response. The younger is a ReadUnique whose CompAck is lost, so it stays live in the error flow after the
+// older one expires, and then expires itself. The clear is issued at a set offset from one of the two expiries,
+// and a new request to the line follows.
+struct AbsorbClearTest : WatchdogStepTest {
+  enum Kind { MEASURE, AROUND_OLDER, AROUND_YOUNGER, SAME_UNIT, THREE };
+  struct Round {
+    int kind;
+    int offset;
+    uint64_t line = 0;
+    uint64_t older_at = 0, older_irq = 0, younger_irq = 0, clear_at = 0;
+    uint64_t newer_at = 0;
+    int newer_txn = -1;
+    bool younger_error = true;
+  };
+  std::vector<Round> rounds;
+  uint64_t held_line = 0;
+  bool hold = false, read_seen = false;
+  bool irq_before = false;
+  std::vector<uint64_t> irq_rises;
+  uint64_t phase = 0;
+  bool phase_known = false;
+  uint32_t status_read = 0, info_read = 0;
+  int current = -1;
+  bool clear_sent = false;
+  static constexpr uint64_t UNIT = 256;
+  static constexpr int WINDOW = 16;  // offsets inside it may land on either side of the expiry
+
+  void configure(Config& cfg) override {
+    WatchdogStepTest::configure(cfg);
+    cfg.num_rnf = 7;
+    cfg.mem_lat_max = 120;
+    for (size_t r = 0; r < rounds.size(); r++) rounds[r].line = spare_line(cfg, 10 + (int)r);
+  }
+
+  // The older requester forgets its lost CompAck once the clear has been sent and the entry has expired, so that
+  // the model accepts a snoop for the line after that point
+  bool step(Env& env) override {
+    bool irq = env.irq();
+    if (irq && !irq_before) irq_rises.push_back(env.now);
+    irq_before = irq;
+    if (current >= 0 && lost_ack(current) && clear_sent && rise_after(rounds[current].older_at))
+      env.rnf[3]->discard_comp_acks(rounds[current].line);
+    return StepTest::step(env);
+  }
+
+  uint64_t rise_after(uint64_t cycle) const {
+    for (uint64_t c : irq_rises)
+      if (c > cycle) return c;
+    return 0;
+  }
+
+  void issue(Requester* rn, int op, uint64_t line, bool ack, bool error) {
+    if (rn->issue(op, line, ack, 0, error) < 0)
+      fail("RN %u: %s to line %llx not issued", rn->node_id, req_op_name(op), (unsigned long long)line);
+  }
+
+  // Check the tracker watchdog record against the line, the opcode and the wait bits, then clear it
+  void check_record(size_t r, int op, uint32_t waits, const char* who) {
+    act("", [this, r](Env& e) {
+      e.apb.push_read(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), &status_read);
+      e.apb.push_read(EHN_ERR_INFO(EHN_ERR_SRC_WDOG), &info_read);
+      uint64_t addr = e.line_addr(rounds[r].line);
+      e.apb.push_check(EHN_ERR_ADDR_LO(EHN_ERR_SRC_WDOG), ~0u, (uint32_t)addr);
+      e.apb.push_check(EHN_ERR_ADDR_HI(EHN_ERR_SRC_WDOG), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+    act("", [this, r, op, waits, who](Env&) {
+      uint32_t overflow = status_read >> EHN_ERR_STATUS_OVF_SHIFT & EHN_ERR_STATUS_OVF_MASK;
+      uint32_t opcode = info_read >> WDOG_INFO_OPCODE_SHIFT & WDOG_INFO_OPCODE_MASK;
+      uint32_t want = waits;
+      if (op == REQ_READ_UNIQUE && !rounds[r].younger_error) want &= ~(1u << 15);
+      note("%s: watchdog record INFO %08x, overflow %u", who, info_read, overflow);
+      char text[160];
+      if (!(status_read & EHN_ERR_STATUS_VALID)) {
+        std::snprintf(text, sizeof text, "%s: no watchdog record", who);
+        defer(r, text);
+      }
+      if (op < 0) return;
+      if (overflow != 0) {
+        std::snprintf(text, sizeof text, "%s: record overflow %u after one expiry", who, overflow);
+        defer(r, text);
+      }
+      if ((int)opcode != op) {
+        std::snprintf(text, sizeof text, "%s: record opcode %02x, expected %s", who, opcode, req_op_name(op));
+        defer(r, text);
+      }
+      if ((info_read & WDOG_INFO_WAITS_MASK) != want) {
+        std::snprintf(text, sizeof text, "%s: record wait bits %08x, expected %08x", who,
+                      info_read & WDOG_INFO_WAITS_MASK, want);
+        defer(r, text);
+      }
+    });
+  }
+
+  // Issue the absorb clear once the cycle is reached, and note where it fell
+  void clear_at(size_t r, std::function<uint64_t()> target, const char* what) {
+    wait_for("", [target](Env& e) { return e.now + 1 >= target(); }, 4 * UNIT * limit);
+    act("", [this](Env& e) {
+      e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
+      clear_sent = true;
+    });
+    wait_apb();
+    act("", [this, r, target, what](Env& e) {
+      rounds[r].clear_at = e.now;
+      note("absorb clear %+lld cycles from the %s expiry", (long long)(e.now - target()) + rounds[r].offset, what);
+    });
+  }
+
+  // Wait for the older request's expiry and check its record
+  void older_expiry(size_t r, Requester* older) {
+    wait_for("the older request's expiry", [this, r](Env&) { return rise_after(rounds[r].older_at) != 0; },
+             4 * UNIT * limit);
+    act("", [this, r, older](Env& e) {
+      Round& w = rounds[r];
+      w.older_irq = rise_after(w.older_at);
+      if (lost_ack(r)) {
+        older->discard_comp_acks(w.line);
+      } else {
+        hold = false;
+        note("memory answers the absorbing entry late");
+      }
+      uint64_t waited = w.older_irq - w.older_at;
+      note("older ReadOnce expired %llu cycles after its issue", (unsigned long long)waited);
+      if (waited < UNIT * (limit - 1)) fail("the watchdog expired before its limit");
+      if (!phase_known) {
+        phase = w.older_irq % UNIT;
+        phase_known = true;
+      }
+      (void)e;
+    });
+    if (rounds[r].kind == SAME_UNIT) {
+      wait_cycles(2 * UNIT);
+      check_record(r, -1, 0, "both requests");
+    } else if (lost_ack(r)) {
+      check_record(r, REQ_READ_SHARED, WDOG_INFO_COMP_ACK, "older ReadShared");
+    } else {
+      check_record(r, REQ_READ_ONCE, 1u << 17, "older ReadOnce");
+      wait_for("the older ReadOnce completes with NDERR",
+               [older, this, r](Env&) { return !older->busy(rounds[r].line); }, 400);
+    }
+  }
+
+  // The older request is a ReadShared whose CompAck is lost, instead of a ReadOnce held at memory
+  bool lost_ack(size_t r) const { return rounds[r].kind == AROUND_OLDER || rounds[r].kind == SAME_UNIT; }
+
+  void younger_expiry(size_t r) {
+    wait_for("the younger request's expiry",
+             [this, r](Env&) { return rise_after(rounds[r].older_irq + UNIT / 2) != 0; }, 4 * UNIT * limit);
+    act("", [this, r](Env&) {
+      Round& w = rounds[r];
+      w.younger_irq = rise_after(w.older_irq + UNIT / 2);
+      note("younger ReadUnique expired %llu cycles after the older one", (unsigned long long)(w.younger_irq - w.older_irq));
+    });
+    check_record(r, REQ_READ_UNIQUE, 1u << 15 | WDOG_INFO_COMP_ACK, "younger ReadUnique");
+  }
+
+  // A ReadShared after the last clear is served normally with the data that the reference model holds
+  void served_again(size_t r, Requester* newer) {
+    act("absorb clear; ReadShared served normally", [](Env& e) {
+      e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
+    });
+    wait_apb();
+    act("", [this, r, newer](Env&) { issue(newer, REQ_READ_SHARED, rounds[r].line, true, false); });
+    wait_for("the ReadShared after the clear", [this, r, newer](Env&) { return !newer->busy(rounds[r].line); },
+             4000);
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+  }
+
+  void round(size_t r, Env& env) {
+    Requester* older = env.rnf[3].get();
+    Requester* younger = env.rnf[4].get();
+    Requester* newer = env.rnf[5].get();
+    Requester* third = env.rnf[6].get();
+    static const char* names[] = {"alone", "clear around the older expiry", "clear around the younger expiry",
+                                  "both in one watchdog unit", "chain of three"};
+    Round& w = rounds[r];
+    std::string label = std::string("round ") + std::to_string(r) + ": " + names[w.kind];
+    if (w.kind == AROUND_OLDER || w.kind == AROUND_YOUNGER) label += ", offset " + std::to_string(w.offset);
+
+    // Issue the older request early in a watchdog unit
+    if (phase_known || r > 0)
+      wait_for("", [this](Env& e) { return (e.now + UNIT - phase) % UNIT == 64; }, 2 * UNIT);
+    act(label, [this, r, older](Env& e) {
+      Round& x = rounds[r];
+      x.older_at = e.now;
+      current = (int)r;
+      clear_sent = false;
+      if (lost_ack(r)) {
+        issue(older, REQ_READ_SHARED, x.line, true, false);
+        return;
+      }
+      held_line = x.line;
+      hold = true;
+      read_seen = false;
+      issue(older, REQ_READ_ONCE, x.line, false, true);
+    });
+    if (lost_ack(r)) {
+      wait_for("the older ReadShared", [this, r, older](Env&) { return !older->busy(rounds[r].line); }, 1000);
+    } else {
+      wait_for("the older read at memory", [this](Env&) { return read_seen; }, 1000);
+    }
+
+    // Chain the younger requests behind it
+    if (w.kind != MEASURE) {
+      uint64_t gap = w.kind == SAME_UNIT ? 40 : UNIT;
+      wait_for("", [this, r, gap](Env& e) { return e.now >= rounds[r].older_at + gap; }, 2 * UNIT);
+      act("", [this, r, younger](Env&) {
+        int id = younger->issue(REQ_READ_UNIQUE, rounds[r].line, true, 0, false);
+        if (id < 0) fail("ReadUnique not issued");
+        younger->set_maybe_error(id);
+      });
+    }
+    if (w.kind == THREE) {
+      wait_cycles(UNIT);
+      act("", [this, r, third](Env&) { issue(third, REQ_CLEAN_SHARED, rounds[r].line, false, true); });
+    }
+
+    auto older_due = [this, r]() { return rounds[r].older_at - 64 + UNIT * limit; };
+    if (w.kind == AROUND_OLDER) {
+      clear_at(r, [older_due, this, r]() { return older_due() + rounds[r].offset; }, "older");
+      // Issue the new request once both the clear and the older expiry are past
+      wait_for("", [older_due](Env& e) { return e.now >= older_due() + 64; }, 4 * UNIT);
+      act("", [this, r, newer](Env& e) { issue_newer(r, newer, e); });
+    }
+    older_expiry(r, older);
+    if (w.kind != MEASURE) {
+      wait_for("the younger ReadUnique", [this, r, younger](Env&) { return !younger->busy(rounds[r].line); },
+               4 * UNIT * limit);
+      act("", [this, r, younger](Env&) {
+        const Txn* t = last(younger, rounds[r].line);
+        if (!t) {
+          fail("no completion recorded for the younger ReadUnique");
+          return;
+        }
+        rounds[r].younger_error = t->expect_error;
+        note("younger ReadUnique %s", t->expect_error ? "completed through the error flow" : "served with data");
+        // A clear that meets the older expiry may retire the older entry before the younger one is failed
+        bool near = rounds[r].kind == AROUND_OLDER && rounds[r].offset > -WINDOW && rounds[r].offset < WINDOW;
+        if (!t->expect_error && !near) defer(r, "the ReadUnique chained behind the expired entry was served with data");
+      });
+    }
+    if (w.kind == THREE)
+      wait_for("the CleanShared completes with NDERR",
+               [this, r, third](Env&) { return !third->busy(rounds[r].line); }, 400);
+
+    if (w.kind == AROUND_YOUNGER || w.kind == THREE) {
+      clear_at(r, [this, r]() { return rounds[r].older_irq + UNIT + rounds[r].offset; }, "younger");
+      act("", [this, r, newer](Env& e) { issue_newer(r, newer, e); });
+    }
+    if (w.kind != MEASURE && w.kind != SAME_UNIT) younger_expiry(r);
+    act("", [this, r, younger](Env&) { younger->discard_comp_acks(rounds[r].line); });
+    if (w.kind == AROUND_OLDER || w.kind == AROUND_YOUNGER || w.kind == THREE) {
+      wait_for("the new ReadShared", [this, r, newer](Env&) { return !newer->busy(rounds[r].line); },
+               4 * UNIT * limit);
+      act("", [this, r, newer](Env&) { check_newer(r, newer); });
+    }
+    served_again(r, newer);
+  }
+
+  // The new request after the clear may see either outcome when the clear falls close to an expiry
+  void issue_newer(size_t r, Requester* newer, Env& e) {
+    Round& x = rounds[r];
+    x.newer_at = e.now;
+    x.newer_txn = newer->issue(REQ_READ_SHARED, x.line, true, 0, false);
+    if (x.newer_txn < 0) {
+      fail("ReadShared not issued");
+      return;
+    }
+    newer->set_maybe_error(x.newer_txn);
+  }
+
+  // Compare the new request's outcome with the one that the clear's offset decides
+  void check_newer(size_t r, Requester* newer) {
+    Round& x = rounds[r];
+    const Txn* t = last(newer, x.line);
+    if (!t) {
+      fail("no completion recorded for the new ReadShared");
+      return;
+    }
+    bool waited = t->done_at >= x.younger_irq;
+    bool error = t->expect_error;
+    note("new ReadShared %s, %s the younger expiry", error ? "through the error flow" : "served with data",
+         waited ? "after" : "before");
+    bool before = x.offset <= -WINDOW, after = x.offset >= WINDOW;
+    if (x.kind == AROUND_OLDER) {
+      // The older entry absorbs, or after the clear the younger one holds the line until its own expiry
+      if (!error) defer(r, "the new request was served with data while an expired entry held the line");
+      if (before && waited) defer(r, "the new request waited although the older entry was absorbing");
+      if (after && !waited) defer(r, "the new request completed before the younger entry expired");
+      return;
+    }
+    if (!waited) defer(r, "the new request completed before the younger entry expired");
+    if (before && !error) defer(r, "the new request was served with data behind the absorbing younger entry");
+    if (after && error) defer(r, "the new request took the error flow after the clear had released the line");
+  }
+
+  const Txn* last(Requester* rn, uint64_t line) const {
+    auto it = done.find(rn);
+    return it != done.end() && it->second.line == line ? &it->second : nullptr;
+  }
+
+  // A broken rule is reported at the end, so that the later rounds still run
+  void defer(size_t r, const char* what) {
+    char text[200];
+    std::snprintf(text, sizeof text, "round %zu (offset %d): %s", r, rounds[r].offset, what);
+    note("ERROR (reported at the end): %s", text);
+    if (deferred_failure.empty()) deferred_failure = text;
+  }
+
+  std::map<Requester*, Txn> done;
+
+  void build(Env& env) override {
+    env.mem->read_gate = [this](uint64_t line, uint32_t) {
+      if (line != held_line) return true;
+      read_seen = true;
+      return !hold;
+    };
+    env.rnf[4]->comp_ack_delay = [](const Txn& t) { return t.op == REQ_READ_UNIQUE ? ACK_HOLD : -1; };
+    env.rnf[3]->comp_ack_delay = [this](const Txn& t) {
+      for (auto& w : rounds)
+        if (w.line == t.line && t.op == REQ_READ_SHARED && !w.older_irq) return ACK_HOLD;
+      return -1;
+    };
+    for (int i = 3; i < 7; i++) {
+      Requester* rn = env.rnf[i].get();
+      rn->on_done = [this, rn](const Txn& t) { done[rn] = t; };
+    }
+    prologue(0);
+    act("traffic starts", [this](Env& e) { traffic(e, true); });
+    wait_cycles(1000);
+    for (size_t r = 0; r < rounds.size(); r++) round(r, env);
+    act("traffic stops", [this](Env& e) { traffic(e, false); });
+    wait_quiet();
+    epilogue();
+  }
+};
+
+// The clear around the younger entry's expiry, with the new request behind it
+struct AbsorbClearYoungerTest : AbsorbClearTest {
+  AbsorbClearYoungerTest() {
+    rounds.push_back({MEASURE, 0});
+    for (int d : {-64, -8, -4, -2, -1, 0, 1, 2, 4, 8, 64}) rounds.push_back({AROUND_YOUNGER, d});
+  }
+};
+
+// The clear around the older entry's expiry, both expiring in one unit, and a chain of three
+struct AbsorbClearOlderTest : AbsorbClearTest {
+  AbsorbClearOlderTest() {
+    rounds.push_back({MEASURE, 0});
+    for (int d : {-64, -4, -2, 0, 2, 4, 64}) rounds.push_back({AROUND_OLDER, d});
+    rounds.push_back({SAME_UNIT, 0});
+    rounds.push_back({THREE, -64});
+  }
+};
+
 TestRegistration reg_wdog_compack_read("wdog-compack-read", maker<CompAckReadTest>());
 TestRegistration reg_wdog_compack_dataless("wdog-compack-dataless", maker<CompAckDatalessTest>());
 TestRegistration reg_wdog_compack_snoop("wdog-compack-snoop", maker<CompAckSnoopTest>());
+TestRegistration reg_wdog_clear_younger("wdog-clear-younger", maker<AbsorbClearYoungerTest>());
+TestRegistration reg_wdog_clear_older("wdog-clear-older", maker<AbsorbClearOlderTest>());
 
 }  // namespace ehn

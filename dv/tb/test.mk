@@ -184,6 +184,11 @@ TOP_SEED_wdog-compack-read := 181
 TOP_SEED_wdog-compack-dataless := 182
 TOP_SEED_wdog-compack-snoop := 183
 
+# The absorb clear against the other entries of the line
+TOP_TESTS += wdog-clear-younger wdog-clear-older
+TOP_SEED_wdog-clear-younger := 184
+TOP_SEED_wdog-clear-older := 185
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
