@@ -302,6 +302,72 @@ struct ReadDirtyTest : UdpCase {
   }
 };
 
+// ReadShared and ReadUnique of a UDP line that hits the SLC: the snoop bytes are merged into the SLC line, the
+// completed line passes as UD_PD, and the SLC copy is dropped. With allocation then off, the new owner's
+// write-back must go to memory, and a third requester's read must come from memory with the written data.
+struct PassDirtySlcTest : UdpCase {
+  void build(Env&) override {
+    quiet_modes(0, policy_all(EHN_POLICY_ALL));
+    const int ops[2] = {REQ_READ_SHARED, REQ_READ_UNIQUE};
+    for (int k = 0; k < 2; k++) {
+      uint64_t line = lines[k];
+      int op = ops[k];
+      act("ReadShared allocates the line in the SLC, then Evict", [line](Env& e) {
+        e.rnf[READER]->issue(REQ_READ_SHARED, line, true, 0);
+      });
+      wait_quiet();
+      act("", [line](Env& e) { e.rnf[READER]->issue(REQ_EVICT, line, false, 0); });
+      wait_quiet();
+      clear_counts(line);
+      act("ReadOnce must hit the SLC", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_ONCE, line, false, 0); });
+      wait_quiet();
+      act("", [this, line](Env&) {
+        if (mem_reads[line]) fail("ReadOnce of line %llx read memory, so the line is not in the SLC", (unsigned long long)line);
+      });
+      take_udp(OWNER, line, MASK_SPREAD);
+      clear_counts(line);
+      act(std::string(req_op_name(op)) + " of the UDP line, completed from the SLC", [line, op](Env& e) {
+        e.rnf[READER]->issue(op, line, true, 0);
+      });
+      wait_quiet();
+      expect_snoop(OWNER, line, op == REQ_READ_SHARED ? SNP_SHARED : SNP_UNIQUE);
+      expect_read(READER, false, line, op, RESP_UD_PD);
+      expect_state(OWNER, line, LS_I);
+      expect_state(READER, line, LS_UD);
+      expect_owner(READER, line);
+      expect_mem_writes(line, 0, -1);
+      act("", [this, line](Env&) {
+        if (mem_reads[line]) fail("line %llx was completed from memory, not from the SLC", (unsigned long long)line);
+      });
+    }
+
+    // Allocation off, so that a write-back that still found the SLC copy would be seen not to write memory
+    set_modes(0, policy_all(EHN_POLICY_NONE));
+    for (int k = 0; k < 2; k++) {
+      uint64_t line = lines[k];
+      clear_counts(line);
+      act("the new owner stores and writes the line back", [line](Env& e) {
+        e.rnf[READER]->store(line, true);
+        e.rnf[READER]->issue(REQ_WRITE_BACK_FULL, line, false, 0);
+      });
+      wait_quiet();
+      expect_state(READER, line, LS_I);
+      expect_mem_writes(line, 1, 1);
+      expect_memory_current(line, "the write-back after UD_PD");
+      clear_counts(line);
+      act("a third requester reads the line", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_SHARED, line, true, 0); });
+      wait_quiet();
+      expect_read(TARGET, false, line, REQ_READ_SHARED, RESP_UC);
+      act("", [this, line](Env&) {
+        if (mem_reads[line] != 1)
+          fail("the read of line %llx after the write-back made %d memory reads, expected 1 (no SLC copy)",
+               (unsigned long long)line, mem_reads[line]);
+      });
+    }
+    finish();
+  }
+};
+
 // CleanShared and CleanInvalid: the owner passes its bytes, and memory gets the whole completed line
 struct CleanTest : UdpCase {
   int op = REQ_CLEAN_SHARED;
@@ -666,6 +732,7 @@ TestRegistration reg_dct("udp-dct", maker<DctTest>());
 TestRegistration reg_poison_fill("udp-poison-fill", maker<PoisonFillTest>());
 TestRegistration reg_empty_beat("udp-empty-beat", maker<EmptyBeatTest>());
 TestRegistration reg_random("udp-random", maker<RandomUdpTest>());
+TestRegistration reg_passdirty_slc("udp-passdirty-slc", maker<PassDirtySlcTest>());
 
 }  // namespace
 

@@ -189,6 +189,10 @@ TOP_TESTS += wdog-clear-younger wdog-clear-older
 TOP_SEED_wdog-clear-younger := 184
 TOP_SEED_wdog-clear-older := 185
 
+# UD_PD after a partial line completed on an SLC hit
+TOP_TESTS += udp-passdirty-slc
+TOP_SEED_udp-passdirty-slc := 166
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
