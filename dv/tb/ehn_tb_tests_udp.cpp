@@ -322,7 +322,8 @@ struct PassDirtySlcTest : UdpCase {
       act("ReadOnce must hit the SLC", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_ONCE, line, false, 0); });
       wait_quiet();
       act("", [this, line](Env&) {
-        if (mem_reads[line]) fail("ReadOnce of line %llx read memory, so the line is not in the SLC", (unsigned long long)line);
+        if (mem_reads[line])
+          fail("ReadOnce of line %llx read memory, so the line is not in the SLC", (unsigned long long)line);
       });
       take_udp(OWNER, line, MASK_SPREAD);
       clear_counts(line);

@@ -13,7 +13,7 @@ constexpr uint32_t WDOG_INFO_OPCODE_MASK = 0x3Fu;
 constexpr uint32_t WDOG_INFO_WAITS_MASK = 0x7F8000u;
 constexpr uint32_t WDOG_INFO_COMP_ACK = 1u << 19;
 
-// A withheld CompAck stays back until the test releases it
+// A withheld CompAck stays back until the test releases or discards it
 constexpr int ACK_HOLD = 1 << 30;
 
 }  // namespace
@@ -156,7 +156,8 @@ struct CompAckWatchdogTest : WatchdogStepTest {
     if (behind) {
       wait_idle(what + ": CompData NDERR to the ReadUnique behind it", behind, line, 400);
       act("", [this, behind](Env&) {
-        if (finished_at[behind] < irq_at) fail("the ReadUnique behind the withheld CompAck completed before the expiry");
+        if (finished_at[behind] < irq_at)
+          fail("the ReadUnique behind the withheld CompAck completed before the expiry");
       });
     }
   }
@@ -403,7 +404,7 @@ struct AbsorbClearTest : WatchdogStepTest {
   void older_expiry(size_t r, Requester* older) {
     wait_for("the older request's expiry", [this, r](Env&) { return rise_after(rounds[r].older_at) != 0; },
              4 * UNIT * limit);
-    act("", [this, r, older](Env& e) {
+    act("", [this, r, older](Env&) {
       Round& w = rounds[r];
       w.older_irq = rise_after(w.older_at);
       if (lost_ack(r)) {
@@ -419,7 +420,6 @@ struct AbsorbClearTest : WatchdogStepTest {
         phase = w.older_irq % UNIT;
         phase_known = true;
       }
-      (void)e;
     });
     if (rounds[r].kind == SAME_UNIT) {
       wait_cycles(2 * UNIT);
@@ -442,7 +442,8 @@ struct AbsorbClearTest : WatchdogStepTest {
     act("", [this, r](Env&) {
       Round& w = rounds[r];
       w.younger_irq = rise_after(w.older_irq + UNIT / 2);
-      note("younger ReadUnique expired %llu cycles after the older one", (unsigned long long)(w.younger_irq - w.older_irq));
+      note("younger ReadUnique expired %llu cycles after the older one",
+           (unsigned long long)(w.younger_irq - w.older_irq));
     });
     check_record(r, REQ_READ_UNIQUE, 1u << 15 | WDOG_INFO_COMP_ACK, "younger ReadUnique");
   }
@@ -472,7 +473,7 @@ struct AbsorbClearTest : WatchdogStepTest {
     if (w.kind == AROUND_OLDER || w.kind == AROUND_YOUNGER) label += ", offset " + std::to_string(w.offset);
 
     // Issue the older request early in a watchdog unit
-    if (phase_known || r > 0)
+    if (r > 0)
       wait_for("", [this](Env& e) { return (e.now + UNIT - phase) % UNIT == 64; }, 2 * UNIT);
     act(label, [this, r, older](Env& e) {
       Round& x = rounds[r];
