@@ -32,7 +32,7 @@ struct CompAckWatchdogTest : WatchdogStepTest {
   };
   std::vector<Held> held;
   uint64_t irq_at = 0, done_before = 0;
-  uint32_t info_read = 0;
+  uint32_t info_read = 0, slice_nid = 0;
   std::map<Requester*, uint64_t> finished_at;
 
   Held* held_for(const Requester* rn, uint64_t line) {
@@ -54,7 +54,8 @@ struct CompAckWatchdogTest : WatchdogStepTest {
   }
 
   // Hold back the CompAck of the watched requests, and fail on anything sent for their lines later
-  void hook(Requester* rn) {
+  void hook(Requester* rn, Env& env) {
+    slice_nid = env.cfg.slice_nid;
     rn->comp_ack_delay = [this, rn](const Txn& t) {
       Held* h = held_for(rn, t.line);
       return h && h->op == t.op && h->entry < 0 ? ACK_HOLD : -1;
@@ -71,17 +72,50 @@ struct CompAckWatchdogTest : WatchdogStepTest {
       bool credit = f.opcode == RSP_RETRY_ACK || f.opcode == RSP_PCRD_GRANT;
       if (!credit && stray(rn, f.txn_id))
         fail("RN %u: %s txn %02x after the expiry of its entry", rn->node_id, rsp_op_name(f.opcode), f.txn_id);
+      if (f.src_id == slice_nid && dbid_carried(f.opcode)) check_id(f.dbid, rsp_op_name(f.opcode));
       return false;
     };
     rn->dat_seen = [this, rn](const DatFlit& f) {
       if (stray(rn, f.txn_id))
         fail("RN %u: DAT opcode %u txn %02x after the expiry of its entry", rn->node_id, f.opcode, f.txn_id);
+      check_id(f.dbid, "CompData");
     };
     rn->snoop_override = [this, rn](const SnpFlit& f) {
       if (watched(f.addr >> 3))
         fail("RN %u: %s txn %02x after the expiry of its entry", rn->node_id, snp_op_name(f.opcode), f.txn_id);
+      check_id(f.txn_id, snp_op_name(f.opcode));
       return false;
     };
+  }
+
+  // An entry keeps its IDs from its completion until the clear: none of its DBIDs, snoop TxnIDs or memory-read
+  // TxnIDs may be seen meanwhile
+  void check_id(uint32_t id, const char* what) {
+    for (auto& h : held)
+      if (h.watching && h.entry == (int)id) fail("%s under ID %02x, which the expired entry still holds", what, id);
+  }
+
+  void watch_ids(Env& env) {
+    std::vector<Requester*> all;
+    for (auto& r : env.rnf) all.push_back(r.get());
+    for (auto& r : env.rni) all.push_back(r.get());
+    for (Requester* rn : all) {
+      if (rn->dat_seen) continue;
+      rn->dat_seen = [this](const DatFlit& f) { check_id(f.dbid, "CompData"); };
+      rn->rsp_take = [this, &env](const RspFlit& f) {
+        if (f.src_id == env.cfg.slice_nid && dbid_carried(f.opcode)) check_id(f.dbid, rsp_op_name(f.opcode));
+        return false;
+      };
+      if (rn->caching) rn->snoop_override = [this](const SnpFlit& f) {
+        check_id(f.txn_id, snp_op_name(f.opcode));
+        return false;
+      };
+    }
+    env.mem->on_read = [this](uint64_t, uint32_t txn, DatFlit*) { check_id(txn, "memory read"); };
+  }
+
+  static bool dbid_carried(uint32_t opcode) {
+    return opcode == RSP_COMP || opcode == RSP_COMP_DBID_RESP || opcode == RSP_DBID_RESP;
   }
 
   // Record when a requester's last transaction finished
@@ -232,7 +266,8 @@ struct CompAckReadTest : CompAckWatchdogTest {
     Requester* holder = env.rnf[3].get();
     Requester* other = env.rnf[4].get();
     uint64_t line = spare_line(env.cfg, 0);
-    hook(holder);
+    hook(holder, env);
+    watch_ids(env);
     start_traffic();
     expire_waiting(holder, REQ_READ_SHARED, line, nullptr);
     error_flow(other, env.rni[0].get(), line);
@@ -248,7 +283,8 @@ struct CompAckDatalessTest : CompAckWatchdogTest {
     Requester* other = env.rnf[4].get();
     uint64_t make_line = spare_line(env.cfg, 1);
     uint64_t clean_line = spare_line(env.cfg, 2);
-    hook(holder);
+    hook(holder, env);
+    watch_ids(env);
     holder->snoop_pick = [](const SnpFlit&, const std::vector<SnpAnswer>& answers) {
       for (size_t i = 0; i < answers.size(); i++)
         if (answers[i].next == LS_SC) return (int)i;
@@ -280,7 +316,8 @@ struct CompAckSnoopTest : CompAckWatchdogTest {
     Requester* holder = env.rnf[3].get();
     Requester* other = env.rnf[4].get();
     uint64_t line = spare_line(env.cfg, 3);
-    hook(holder);
+    hook(holder, env);
+    watch_ids(env);
     start_traffic();
     expire_waiting(holder, REQ_READ_SHARED, line, other);
     error_flow(other, env.rni[0].get(), line);
