@@ -353,7 +353,7 @@ struct AbsorbClearTest : WatchdogStepTest {
   int current = -1;
   bool clear_sent = false;
   static constexpr uint64_t UNIT = 256;
-  static constexpr int WINDOW = 16;  // offsets inside it may land on either side of the expiry
+  static constexpr int WINDOW = 16;  // a clear this close to an expiry may land on either side of it
 
   void configure(Config& cfg) override {
     WatchdogStepTest::configure(cfg);
@@ -567,7 +567,7 @@ struct AbsorbClearTest : WatchdogStepTest {
         rounds[r].younger_error = t->expect_error;
         note("younger ReadUnique %s", t->expect_error ? "completed through the error flow" : "served with data");
         // A clear that meets the older expiry may retire the older entry before the younger one is failed
-        bool near = rounds[r].kind == AROUND_OLDER && rounds[r].offset > -WINDOW && rounds[r].offset < WINDOW;
+        bool near = rounds[r].kind == AROUND_OLDER && near_expiry(rounds[r].clear_at, rounds[r].older_irq);
         if (!t->expect_error && !near) defer(r, "the ReadUnique chained behind the expired entry was served with data");
       });
     }
@@ -611,9 +611,11 @@ struct AbsorbClearTest : WatchdogStepTest {
     }
     bool waited = t->done_at >= x.younger_irq;
     bool error = t->expect_error;
-    note("new ReadShared %s, %s the younger expiry", error ? "through the error flow" : "served with data",
-         waited ? "after" : "before");
-    bool before = x.offset <= -WINDOW, after = x.offset >= WINDOW;
+    uint64_t expiry = x.kind == AROUND_OLDER ? x.older_irq : x.younger_irq;
+    long long offset = (long long)x.clear_at - (long long)expiry;
+    note("new ReadShared %s, %s the younger expiry; the clear came %+lld cycles from the interrupt",
+         error ? "through the error flow" : "served with data", waited ? "after" : "before", offset);
+    bool before = offset <= -WINDOW, after = offset >= WINDOW;
     if (x.kind == AROUND_OLDER) {
       // The older entry absorbs, or after the clear the younger one holds the line until its own expiry
       if (!error) defer(r, "the new request was served with data while an expired entry held the line");
@@ -624,6 +626,12 @@ struct AbsorbClearTest : WatchdogStepTest {
     if (!waited) defer(r, "the new request completed before the younger entry expired");
     if (before && !error) defer(r, "the new request was served with data behind the absorbing younger entry");
     if (after && error) defer(r, "the new request took the error flow after the clear had released the line");
+  }
+
+  // The order of a clear and an expiry within a few cycles of each other is not known from the ports
+  static bool near_expiry(uint64_t clear, uint64_t expiry) {
+    long long offset = (long long)clear - (long long)expiry;
+    return offset > -WINDOW && offset < WINDOW;
   }
 
   const Txn* last(Requester* rn, uint64_t line) const {
