@@ -27,7 +27,6 @@ struct CompAckWatchdogTest : WatchdogStepTest {
     uint64_t line = 0;
     int entry = -1;
     uint64_t issued_at = 0;
-    uint64_t done_at = 0;
     bool watching = false;
   };
   std::vector<Held> held;
@@ -64,7 +63,6 @@ struct CompAckWatchdogTest : WatchdogStepTest {
       Held* h = held_for(rn, t.line);
       if (!h || h->op != t.op || h->entry >= 0) return;
       h->entry = t.ack_dbid;
-      h->done_at = t.done_at;
       note("RN %u: %s line %llx complete on entry %d, CompAck withheld", rn->node_id, req_op_name(t.op),
            (unsigned long long)t.line, t.ack_dbid);
     };
@@ -338,7 +336,6 @@ struct AbsorbClearTest : WatchdogStepTest {
     int offset;
     uint64_t line = 0;
     uint64_t older_at = 0, older_irq = 0, younger_irq = 0, clear_at = 0;
-    uint64_t newer_at = 0;
     int newer_txn = -1;
     bool younger_error = true;
   };
@@ -552,7 +549,7 @@ struct AbsorbClearTest : WatchdogStepTest {
       clear_at(r, [older_due, this, r]() { return older_due() + rounds[r].offset; }, "older");
       // Issue the new request once both the clear and the older expiry are past
       wait_for("", [older_due](Env& e) { return e.now >= older_due() + 64; }, 4 * UNIT);
-      act("", [this, r, newer](Env& e) { issue_newer(r, newer, e); });
+      act("", [this, r, newer](Env&) { issue_newer(r, newer); });
     }
     older_expiry(r, older);
     if (w.kind != MEASURE) {
@@ -577,7 +574,7 @@ struct AbsorbClearTest : WatchdogStepTest {
 
     if (w.kind == AROUND_YOUNGER || w.kind == THREE) {
       clear_at(r, [this, r]() { return rounds[r].older_irq + UNIT + rounds[r].offset; }, "younger");
-      act("", [this, r, newer](Env& e) { issue_newer(r, newer, e); });
+      act("", [this, r, newer](Env&) { issue_newer(r, newer); });
     }
     if (w.kind != MEASURE && w.kind != SAME_UNIT) younger_expiry(r);
     act("", [this, r, younger](Env&) { younger->discard_comp_acks(rounds[r].line); });
@@ -590,9 +587,8 @@ struct AbsorbClearTest : WatchdogStepTest {
   }
 
   // The new request after the clear may see either outcome when the clear falls close to an expiry
-  void issue_newer(size_t r, Requester* newer, Env& e) {
+  void issue_newer(size_t r, Requester* newer) {
     Round& x = rounds[r];
-    x.newer_at = e.now;
     x.newer_txn = newer->issue(REQ_READ_SHARED, x.line, true, 0, false);
     if (x.newer_txn < 0) {
       fail("ReadShared not issued");
