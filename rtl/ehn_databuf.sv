@@ -355,34 +355,40 @@ module ehn_databuf
   );
 
   // RAM ports. An inbound merge reads first, then the atomic compute, then an
-  // SLC line read or a send. Inbound writes go first, then the atomic compute,
-  // then the SLC, and a corrected row is written back only in a free cycle.
-  // A send or SLC read skips a beat that holds no data, since its row is stale.
+  // SLC line read or a send, and a waiting row is re-read only in a free
+  // cycle. Inbound writes go first, then the atomic compute, then the SLC, and
+  // a corrected row is written back only in a free cycle. A send or SLC read
+  // skips a beat that holds no data, since its row is stale.
   logic [1:0] send_beats;
   logic [1:0] slc_beats;
+  logic [1:0] busy_re;
+  logic [1:0][DB_LINE_W-1:0] busy_raddr;
   logic [1:0] busy_we;
   logic [1:0][DB_LINE_W-1:0] busy_waddr;
   logic [1:0][DB_ROW_W-1:0] busy_wdata;
-  logic [1:0] watch_rd;
+  logic [1:0] fix_re;
+  logic [DB_LINE_W-1:0] fix_raddr;
   logic [1:0] fix_we;
-  logic [1:0][DB_LINE_W-1:0] fix_waddr;
-  logic [1:0][DB_ROW_W-1:0] fix_wdata;
+  logic [DB_LINE_W-1:0] fix_waddr;
+  logic [DB_ROW_W-1:0] fix_wdata;
 
   assign send_beats = beat_any[send_rd_line];
   assign slc_beats  = beat_any[i_slc_rd_line];
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin
-      o_ram_re[b] = (send_rd_valid && send_beats[b]) || (slc_rd_grant && slc_beats[b]) ||
+      busy_re[b] = (send_rd_valid && send_beats[b]) || (slc_rd_grant && slc_beats[b]) ||
           (merge_rd_valid && (merge_rd_beat == b[0])) || (alu_rd_enable && (alu_rd_beat == b[0]));
-      o_ram_raddr[b] = send_rd_line;
+      busy_raddr[b] = send_rd_line;
       if (merge_rd_valid) begin
-        o_ram_raddr[b] = merge_rd_line;
+        busy_raddr[b] = merge_rd_line;
       end else if (alu_rd_valid) begin
-        o_ram_raddr[b] = alu_rd_line;
+        busy_raddr[b] = alu_rd_line;
       end else if (slc_rd_grant) begin
-        o_ram_raddr[b] = i_slc_rd_line;
+        busy_raddr[b] = i_slc_rd_line;
       end
+      o_ram_re[b] = busy_re[b] || fix_re[b];
+      o_ram_raddr[b] = busy_re[b] ? busy_raddr[b] : fix_raddr;
       busy_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
       busy_waddr[b] = i_slc_wr_line;
       busy_wdata[b] = slc_wr_row[b];
@@ -394,27 +400,44 @@ module ehn_databuf
         busy_wdata[b] = alu_wr_row;
       end
       o_ram_we[b] = busy_we[b] || fix_we[b];
-      o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr[b];
-      o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata[b];
+      o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr;
+      o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata;
     end
   end
 
-  // Write back corrected rows of lines that stay held after the read. A merge
-  // rewrites the row it reads, so its reads are not watched.
-  assign watch_rd = merge_rd_valid ? 2'b00 : o_ram_re;
+  // Corrected errors found by each reader, per beat bank. A merge or an
+  // atomic compute reads one bank, the one that it then writes.
+  logic [1:0] found_early;
+
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      found_early[b] = ce_send[b] || (ce_alu && (alu_rd_beat == b[0])) ||
+          (ce_merge && (wr_beat == b[0]));
+    end
+  end
+
+  // Count each corrected row once and write it back while its line stays
+  // held. A merge or an atomic compute rewrites the row that it reads, which
+  // cancels the write-back.
+  logic [1:0] ce_row;
 
   ehn_databuf_fix u_fix (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_rd_valid  (watch_rd),
-      .i_rd_line   (o_ram_raddr),
-      .i_ram_rdata (i_ram_rdata),
-      .i_busy_we   (busy_we),
-      .i_busy_waddr(busy_waddr),
-      .i_release   (release_mask),
-      .o_we        (fix_we),
-      .o_waddr     (fix_waddr),
-      .o_wdata     (fix_wdata)
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_rd_valid   (busy_re),
+      .i_rd_line    (busy_raddr),
+      .i_found_early(found_early),
+      .i_found_late (ce_slc),
+      .i_busy_we    (busy_we),
+      .i_busy_waddr (busy_waddr),
+      .i_release    (release_mask),
+      .o_re         (fix_re),
+      .o_raddr      (fix_raddr),
+      .i_ram_rdata  (i_ram_rdata),
+      .o_we         (fix_we),
+      .o_waddr      (fix_waddr),
+      .o_wdata      (fix_wdata),
+      .o_count      (ce_row)
   );
 
   // Keep the line address of every line from its take
@@ -455,8 +478,7 @@ module ehn_databuf
       .o_rpt  (o_err)
   );
 
-  // Count every row read with a corrected error. A line read checks two rows
-  // at once, so the pulses are queued and sent one per cycle.
+  // Send the counts one per cycle, since both banks may count at once
   localparam int CE_OWED_W = 4;
 
   logic [CE_OWED_W-1:0] ce_owed_r;
@@ -465,9 +487,8 @@ module ehn_databuf
   logic ce_pulse_r;
 
   always_comb begin
-    ce_owed_sum = (CE_OWED_W + 1)'(ce_owed_r) + (CE_OWED_W + 1)'(ce_merge) +
-        (CE_OWED_W + 1)'(ce_alu) + (CE_OWED_W + 1)'(ce_send[0]) + (CE_OWED_W + 1)'(ce_send[1]) +
-        (CE_OWED_W + 1)'(ce_slc[0]) + (CE_OWED_W + 1)'(ce_slc[1]);
+    ce_owed_sum = (CE_OWED_W + 1)'(ce_owed_r) + (CE_OWED_W + 1)'(ce_row[0]) +
+        (CE_OWED_W + 1)'(ce_row[1]);
     ce_owed_sat = ce_owed_sum[CE_OWED_W] ? '1 : ce_owed_sum[CE_OWED_W-1:0];
   end
 
