@@ -10,6 +10,10 @@ module tb_databuf;
   localparam int CASE_CYCLES = 24;
   localparam owner_t OLD_OWNER = 3;
   localparam owner_t NEW_OWNER = 9;
+  localparam owner_t BUSY_OWNER = 40;
+  localparam owner_t ROW_OWNER = 20;
+  localparam int STREAM_CYCLES = 40;
+  localparam int RACE_OFFSETS = 14;
   localparam int CLASSES = 3;
 
   typedef logic [DATA_W-1:0] beat_data_t;
@@ -161,15 +165,20 @@ module tb_databuf;
   bit evt_seen;
   bit evt_sunk;
   int ce_seen;
+  int err_count;
+
+  int watch_writes[$];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (ram_we[1] && ram_waddr[1] == watch_line) watch_writes.push_back(cycle);
       if (ram_we[0] && ram_waddr[0] == watch_line) last_write_cycle <= cycle;
       if (evt_valid && evt.owner == OLD_OWNER) begin
         evt_seen <= 1'b1;
         evt_sunk <= evt.sunk;
       end
       if (ce[CE_DB]) ce_seen++;
+      if (err_valid) err_count++;
     end
   end
 
@@ -180,8 +189,8 @@ module tb_databuf;
     return data;
   endfunction
 
-  function automatic dat_flit_t beat_flit(input int msg_class, input owner_t owner, input logic beat,
-                                          input beat_data_t data);
+  function automatic dat_flit_t beat_flit(input int msg_class, input owner_t owner,
+                                          input logic beat, input beat_data_t data);
     dat_flit_t f;
     f = '0;
     f.txn_id = txn_id_t'(owner);
@@ -221,7 +230,8 @@ module tb_databuf;
 
   // One late beat of the old holder at an offset from the free, with the line
   // taken again by a new holder as soon as it is offered
-  task automatic late_case(input int msg_class, input int offset, input bit by_vb, output bit written);
+  task automatic late_case(input int msg_class, input int offset, input bit by_vb,
+                           output bit written);
     db_line_t line;
     db_line_t again;
     int free_cycle;
@@ -261,14 +271,23 @@ module tb_databuf;
     written = (last_write_cycle >= 0);
     expect_true(last_write_cycle <= free_cycle, $sformatf(
                 "class %0d offset %0d: late beat written in cycle %0d, line freed in cycle %0d",
-                msg_class, offset, last_write_cycle, free_cycle));
+                msg_class,
+                offset,
+                last_write_cycle,
+                free_cycle
+                ));
     if (offset <= FIRST_OFFSET) begin
-      expect_true(written, $sformatf("class %0d offset %0d: beat of the holder not written",
-                                     msg_class, offset));
+      expect_true(written, $sformatf(
+                  "class %0d offset %0d: beat of the holder not written", msg_class, offset));
     end
     expect_true(evt_seen && (evt_sunk == !written), $sformatf(
-                "class %0d offset %0d: event seen %0d sunk %0d, written %0d", msg_class, offset,
-                evt_seen, evt_sunk, written));
+                "class %0d offset %0d: event seen %0d sunk %0d, written %0d",
+                msg_class,
+                offset,
+                evt_seen,
+                evt_sunk,
+                written
+                ));
 
     // The new holder's own beat lands whole
     send_beat(beat_flit(msg_class, NEW_OWNER, 1'b0, new_data));
@@ -332,8 +351,8 @@ module tb_databuf;
     repeat (8) @(negedge clk);
     expect_true(flits.size() == 2 && flits[0].data == sent[0] && flits[1].data == sent[1],
                 $sformatf("kind %0d bit %0d: line sent wrong", kind, flip_bit));
-    expect_true(ce_seen == ce_before + 1, $sformatf("kind %0d bit %0d: %0d corrections counted",
-                                                    kind, flip_bit, ce_seen - ce_before));
+    expect_true(ce_seen == ce_before + 1, $sformatf(
+                "kind %0d bit %0d: %0d corrections counted", kind, flip_bit, ce_seen - ce_before));
     rewritten = (ram_writes[1][line] != writes_before);
     if (kind == 0) begin
       expect_true(rewritten && ram[1][line] == good_row, $sformatf(
@@ -343,13 +362,250 @@ module tb_databuf;
       ce_before = ce_seen;
       send_line(OLD_OWNER, line, 1'b1);
       repeat (8) @(negedge clk);
-      expect_true(ce_seen == ce_before, $sformatf("kind %0d bit %0d: row corrected again", kind,
-                                                  flip_bit));
+      expect_true(ce_seen == ce_before, $sformatf(
+                  "kind %0d bit %0d: row corrected again", kind, flip_bit));
       fix_written++;
     end else begin
-      expect_true(!rewritten, $sformatf("kind %0d bit %0d: row of a released line written back",
-                                        kind, flip_bit));
+      expect_true(!rewritten, $sformatf(
+                  "kind %0d bit %0d: row of a released line written back", kind, flip_bit));
     end
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Take a line and fill both of its beats
+  task automatic fill_line(input owner_t owner, output db_line_t line,
+                           output beat_data_t [1:0] data);
+    take(owner, line);
+    for (int b = 0; b < 2; b++) begin
+      data[b] = {8{$urandom()}};
+      send_beat(beat_flit(1, owner, b[0], data[b]));
+    end
+    repeat (5) @(negedge clk);
+  endtask
+
+  // Keep one bank's write port busy with whole beats into a line of its own
+  task automatic stream(input logic beat, input int cycles);
+    for (int i = 0; i < cycles; i++) begin
+      dat = beat_flit(1, BUSY_OWNER, beat, {8{$urandom()}});
+      dat_valid = 1'b1;
+      @(negedge clk);
+    end
+    dat_valid = 1'b0;
+  endtask
+
+  // Several corrected rows of one bank wait together while inbound writes
+  // hold the write port, then every one is written back
+  task automatic many_case(input int rows);
+    db_line_t busy_line;
+    db_line_t line[8];
+    beat_data_t [1:0] data;
+    logic [DB_ROW_W-1:0] good_row[8];
+    int writes_before[8];
+    int ce_before;
+    int flip_bit;
+
+    take(BUSY_OWNER, busy_line);
+    for (int r = 0; r < rows; r++) begin
+      fill_line(ROW_OWNER + owner_t'(r), line[r], data);
+      good_row[r] = ram[1][line[r]];
+      flip_bit = $urandom_range(DB_ROW_W - 1);
+      ram[1][line[r]][flip_bit] = !ram[1][line[r]][flip_bit];
+      writes_before[r] = ram_writes[1][line[r]];
+    end
+    ce_before = ce_seen;
+
+    fork
+      stream(1'b1, STREAM_CYCLES);
+      begin
+        @(negedge clk);
+        for (int r = 0; r < rows; r++) send_line(ROW_OWNER + owner_t'(r), line[r], 1'b0);
+      end
+    join
+    for (int r = 0; r < rows; r++) begin
+      expect_true(ram_writes[1][line[r]] == writes_before[r], $sformatf(
+                  "%0d rows: row of line %0d written while the port was busy", rows, line[r]));
+    end
+    expect_true(ce_seen == ce_before + rows, $sformatf(
+                "%0d rows: %0d corrections counted", rows, ce_seen - ce_before));
+
+    repeat (8 * rows + 8) @(negedge clk);
+    for (int r = 0; r < rows; r++) begin
+      expect_true(ram[1][line[r]] == good_row[r], $sformatf(
+                  "%0d rows: row of line %0d not written back", rows, line[r]));
+      expect_true(ram_writes[1][line[r]] == writes_before[r] + 1, $sformatf(
+                  "%0d rows: row of line %0d written %0d times",
+                  rows,
+                  line[r],
+                  ram_writes[1][line[r]] - writes_before[r]
+                  ));
+    end
+    expect_true(ce_seen == ce_before + rows, $sformatf(
+                "%0d rows: %0d corrections counted", rows, ce_seen - ce_before));
+
+    for (int r = 0; r < rows; r++) free_line(line[r]);
+    free_line(busy_line);
+    repeat (3) @(negedge clk);
+  endtask
+
+  // A flipped row read several times before its write-back is counted once
+  task automatic reread_case(input int reads, input bit hold_port);
+    db_line_t busy_line;
+    db_line_t line;
+    beat_data_t [1:0] data;
+    logic [DB_ROW_W-1:0] good_row;
+    int ce_before;
+    int flip_bit;
+
+    take(BUSY_OWNER, busy_line);
+    fill_line(OLD_OWNER, line, data);
+    good_row = ram[0][line];
+    flip_bit = $urandom_range(DB_ROW_W - 1);
+    ram[0][line][flip_bit] = !ram[0][line][flip_bit];
+    ce_before = ce_seen;
+
+    fork
+      if (hold_port) stream(1'b0, STREAM_CYCLES);
+      for (int i = 0; i < reads; i++) send_line(OLD_OWNER, line, 1'b0);
+    join
+    repeat (16) @(negedge clk);
+    expect_true(
+        ce_seen == ce_before + 1, $sformatf(
+        "%0d reads, port held %0d: %0d corrections counted", reads, hold_port, ce_seen - ce_before
+        ));
+    expect_true(ram[0][line] == good_row, $sformatf(
+                "%0d reads, port held %0d: row not written back", reads, hold_port));
+
+    // The next read finds nothing to correct
+    ce_before = ce_seen;
+    send_line(OLD_OWNER, line, 1'b1);
+    repeat (8) @(negedge clk);
+    expect_true(flits.size() == 2 && flits[0].data == data[0] && flits[1].data == data[1],
+                $sformatf("%0d reads, port held %0d: line sent wrong", reads, hold_port));
+    expect_true(ce_seen == ce_before, $sformatf(
+                "%0d reads, port held %0d: row counted again", reads, hold_port));
+    free_line(busy_line);
+    repeat (3) @(negedge clk);
+  endtask
+
+  // A rewrite of the row, or a free of its line and a new holder's write, at
+  // an offset from the read that found the error. The row ends with the new
+  // data, and nothing writes it after the cycle of the free until the new
+  // holder's beat. A write in the cycle of the free is allowed, as for
+  // inbound data.
+  task automatic race_case(input bit by_free, input int offset);
+    db_line_t line;
+    beat_data_t [1:0] data;
+    beat_data_t new_data;
+    int flip_bit;
+    int ce_before;
+    int free_cycle;
+    bit retaken;
+
+    fill_line(OLD_OWNER, line, data);
+    watch_line = line;
+    flip_bit = $urandom_range(DB_ROW_W - 1);
+    ram[1][line][flip_bit] = !ram[1][line][flip_bit];
+    new_data = {8{$urandom()}};
+    ce_before = ce_seen;
+
+    send_line(OLD_OWNER, line, 1'b0);
+    repeat (offset) @(negedge clk);
+    watch_writes.delete();
+    if (!by_free) begin
+      send_beat(beat_flit(1, OLD_OWNER, 1'b1, new_data));
+    end else begin
+      free_cycle = cycle;
+      free_line(line);
+      retaken = 1'b0;
+      for (int i = 0; i < CASE_CYCLES && !retaken; i++) begin
+        if (take_line[0] == line && free_count != '0) begin
+          take(NEW_OWNER, line);
+          retaken = 1'b1;
+        end else begin
+          @(negedge clk);
+        end
+      end
+      expect_true(retaken, $sformatf("offset %0d: line %0d was not offered again", offset, line));
+      repeat (4) @(negedge clk);
+      while (watch_writes.size() != 0 && watch_writes[0] <= free_cycle)
+      void'(watch_writes.pop_front());
+      expect_true(watch_writes.size() == 0, $sformatf(
+                  "offset %0d: row of a freed line written in cycle %0d, freed in cycle %0d",
+                  offset,
+                  watch_writes.size() ? watch_writes[0] : 0,
+                  free_cycle
+                  ));
+      send_beat(beat_flit(1, NEW_OWNER, 1'b1, new_data));
+    end
+    repeat (20) @(negedge clk);
+    expect_true(
+        row_data(ram[1][line]) == new_data, $sformatf(
+        "%s at offset %0d: row does not hold the new data", by_free ? "free" : "rewrite", offset));
+    expect_true(ce_seen == ce_before + 1, $sformatf(
+                "%s at offset %0d: %0d corrections counted",
+                by_free ? "free" : "rewrite",
+                offset,
+                ce_seen - ce_before
+                ));
+
+    // The new data reads back clean
+    ce_before = ce_seen;
+    send_line(by_free ? NEW_OWNER : OLD_OWNER, line, 1'b1);
+    repeat (8) @(negedge clk);
+    expect_true(flits.size() == 2 && flits[1].data == new_data && flits[1].poison == '0, $sformatf(
+                "%s at offset %0d: new data sent wrong", by_free ? "free" : "rewrite", offset));
+    expect_true(
+        ce_seen == ce_before, $sformatf(
+        "%s at offset %0d: new data counted as corrected", by_free ? "free" : "rewrite", offset));
+    repeat (3) @(negedge clk);
+  endtask
+
+  // A second flip in the granule of a waiting row, before the write-back
+  // reads it, leaves the row uncorrectable. It is never written back, and the
+  // next read poisons the granule and logs the error without counting again.
+  task automatic double_case();
+    db_line_t line;
+    beat_data_t [1:0] data;
+    logic [DB_ROW_W-1:0] bad_row;
+    int granule;
+    int first_bit;
+    int second_bit;
+    int writes_before;
+    int ce_before;
+    int errors_before;
+
+    fill_line(OLD_OWNER, line, data);
+    granule   = $urandom_range(GRANS_PER_BEAT - 1);
+    first_bit = granule * GRAN_ECC_W + $urandom_range(GRAN_W - 1);
+    do
+      second_bit = granule * GRAN_ECC_W + $urandom_range(GRAN_W - 1);
+    while (second_bit == first_bit);
+    ram[0][line][first_bit] = !ram[0][line][first_bit];
+    writes_before = ram_writes[0][line];
+    ce_before = ce_seen;
+
+    send_line(OLD_OWNER, line, 1'b0);
+    ram[0][line][second_bit] = !ram[0][line][second_bit];
+    bad_row = ram[0][line];
+    repeat (20) @(negedge clk);
+    expect_true(ram_writes[0][line] == writes_before && ram[0][line] == bad_row, $sformatf(
+                "granule %0d bits %0d and %0d: uncorrectable row written back",
+                granule,
+                first_bit,
+                second_bit
+                ));
+    expect_true(ce_seen == ce_before + 1, $sformatf(
+                "granule %0d: %0d corrections counted", granule, ce_seen - ce_before));
+
+    ce_before = ce_seen;
+    errors_before = err_count;
+    send_line(OLD_OWNER, line, 1'b1);
+    repeat (10) @(negedge clk);
+    expect_true(flits.size() == 2 && flits[0].poison[granule] && flits[0].resp_err == RESP_ERR_DERR,
+                $sformatf("granule %0d: uncorrectable granule not poisoned", granule));
+    expect_true(err_count == errors_before + 1, $sformatf(
+                "granule %0d: %0d errors logged", granule, err_count - errors_before));
+    expect_true(ce_seen == ce_before, $sformatf("granule %0d: row counted again", granule));
     repeat (3) @(negedge clk);
   endtask
 
@@ -373,13 +629,15 @@ module tb_databuf;
     dat_valid = 1'b0;
     watch_line = '0;
     ce_seen = 0;
+    err_count = 0;
     rst_n = 1'b0;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
 
-    $display("tb_databuf: late beats from %0d to %0d cycles around the free, line taken again at once",
-             FIRST_OFFSET, LAST_OFFSET);
+    $display(
+        "tb_databuf: late beats from %0d to %0d cycles around the free, line taken again at once",
+        FIRST_OFFSET, LAST_OFFSET);
     for (int msg_class = 0; msg_class < CLASSES; msg_class++) begin
       for (int by_vb = 0; by_vb < 2; by_vb++) begin
         pattern = "";
@@ -400,6 +658,25 @@ module tb_databuf;
       end
     end
     $display("tb_databuf: %0d rows written back, %0d corrections counted", fix_written, ce_seen);
+
+    $display("tb_databuf: corrected rows of one bank waiting together behind inbound writes");
+    for (int rows = 1; rows <= 6; rows++) many_case(rows);
+
+    $display("tb_databuf: a flipped row read several times before its write-back");
+    for (int reads = 2; reads <= 4; reads++) begin
+      reread_case(reads, 1'b0);
+      reread_case(reads, 1'b1);
+    end
+
+    $display(
+        "tb_databuf: a rewrite or a free racing the write-back, 0 to %0d cycles after the read",
+        RACE_OFFSETS - 1);
+    for (int by_free = 0; by_free < 2; by_free++) begin
+      for (int offset = 0; offset < RACE_OFFSETS; offset++) race_case(by_free[0], offset);
+    end
+
+    $display("tb_databuf: a second flip in a row waiting for its write-back");
+    for (int i = 0; i < 8; i++) double_case();
 
     if (errors == 0) begin
       $display("tb_databuf: PASS, %0d checks", checks);
