@@ -161,7 +161,8 @@ module ehn_databuf
   logic wr_valid;
   logic wr_beat;
   db_line_t wr_line;
-  logic [DB_ROW_W-1:0] wr_row;
+  logic [DATA_W-1:0] wr_data;
+  db_meta_t wr_meta;
   owner_t wr_owner;
   logic [ERR_IN-1:0] err_in_valid;
   err_rpt_t [ERR_IN-1:0] err_in;
@@ -180,7 +181,8 @@ module ehn_databuf
   logic alu_wr_valid;
   logic alu_wr_beat;
   db_line_t alu_wr_line;
-  logic [DB_ROW_W-1:0] alu_wr_row;
+  logic [DATA_W-1:0] alu_wr_data;
+  db_meta_t alu_wr_meta;
 
   ehn_databuf_wr u_wr (
       .i_clk              (i_clk),
@@ -212,7 +214,8 @@ module ehn_databuf
       .o_wr_valid         (wr_valid),
       .o_wr_beat          (wr_beat),
       .o_wr_line          (wr_line),
-      .o_wr_row           (wr_row),
+      .o_wr_data          (wr_data),
+      .o_wr_meta          (wr_meta),
       .o_wr_owner         (wr_owner),
       .o_evt_valid        (o_evt_valid),
       .o_evt              (o_evt),
@@ -317,7 +320,8 @@ module ehn_databuf
       .o_wr_valid  (alu_wr_valid),
       .o_wr_beat   (alu_wr_beat),
       .o_wr_line   (alu_wr_line),
-      .o_wr_row    (alu_wr_row),
+      .o_wr_data   (alu_wr_data),
+      .o_wr_meta   (alu_wr_meta),
       .o_done_valid(o_alu_done_valid),
       .o_done      (o_alu_done),
       .o_err_valid (err_in_valid[4]),
@@ -353,6 +357,40 @@ module ehn_databuf
       .o_err       (err_in[3]),
       .o_ce        (ce_slc)
   );
+
+  // Encode the row of an inbound or atomic write, one encoder per bank
+  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
+  localparam int META_CHK_LSB = META_LSB + DB_META_W;
+
+  logic [1:0][DB_ROW_W-1:0] coded_row;
+
+  for (genvar b = 0; b < 2; b++) begin : g_encode
+    logic [DATA_W-1:0] data;
+    db_meta_t meta;
+
+    assign data = inbound_wr[b] ? wr_data : alu_wr_data;
+    assign meta = inbound_wr[b] ? wr_meta : alu_wr_meta;
+
+    for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_gran
+      assign coded_row[b][g*GRAN_ECC_W+:GRAN_W] = data[g*GRAN_W+:GRAN_W];
+
+      ehn_secded_enc #(
+          .DATA_W(GRAN_W)
+      ) u_enc (
+          .i_data (data[g*GRAN_W+:GRAN_W]),
+          .o_check(coded_row[b][g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W])
+      );
+    end
+
+    assign coded_row[b][META_LSB+:DB_META_W] = meta;
+
+    ehn_secded_enc #(
+        .DATA_W(DB_META_W)
+    ) u_enc_meta (
+        .i_data (meta),
+        .o_check(coded_row[b][META_CHK_LSB+:DB_META_CHK_W])
+    );
+  end
 
   // RAM ports. An inbound merge reads first, then the atomic compute, then an
   // SLC line read or a send, and a waiting row is re-read only in a free
@@ -391,14 +429,12 @@ module ehn_databuf
       o_ram_raddr[b] = busy_re[b] ? busy_raddr[b] : fix_raddr;
       busy_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
       busy_waddr[b] = i_slc_wr_line;
-      busy_wdata[b] = slc_wr_row[b];
       if (inbound_wr[b]) begin
         busy_waddr[b] = wr_line;
-        busy_wdata[b] = wr_row;
       end else if (alu_wr[b]) begin
         busy_waddr[b] = alu_wr_line;
-        busy_wdata[b] = alu_wr_row;
       end
+      busy_wdata[b] = (inbound_wr[b] || alu_wr[b]) ? coded_row[b] : slc_wr_row[b];
       o_ram_we[b] = busy_we[b] || fix_we[b];
       o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr;
       o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata;

@@ -33,7 +33,8 @@ module ehn_databuf_alu
     output logic o_wr_valid,
     output logic o_wr_beat,
     output db_line_t o_wr_line,
-    output logic [DB_ROW_W-1:0] o_wr_row,
+    output logic [DATA_W-1:0] o_wr_data,
+    output db_meta_t o_wr_meta,
 
     // Compute finished, both rows written
     output logic o_done_valid,
@@ -47,8 +48,6 @@ module ehn_databuf_alu
     output logic o_idle
 );
 
-  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
-  localparam int META_CHK_LSB = META_LSB + DB_META_W;
   localparam int CMD_DEPTH = 2;
   localparam int CMD_W = $bits(alu_cmd_t);
   localparam logic [1:0] KIND_MERGE = 2'd2;
@@ -313,34 +312,14 @@ module ehn_databuf_alu
     end
   end
 
-  logic [DB_ROW_W-1:0] put_row;
-
-  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_enc
-    assign put_row[g*GRAN_ECC_W+:GRAN_W] = put.data[g*GRAN_W+:GRAN_W];
-    ehn_secded_enc #(
-        .DATA_W(GRAN_W)
-    ) u_enc (
-        .i_data (put.data[g*GRAN_W+:GRAN_W]),
-        .o_check(put_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W])
-    );
-  end
-
-  assign put_row[META_LSB+:DB_META_W] = {put.poison, put.be};
-
-  ehn_secded_enc #(
-      .DATA_W(DB_META_W)
-  ) u_enc_meta (
-      .i_data ({put.poison, put.be}),
-      .o_check(put_row[META_CHK_LSB+:DB_META_CHK_W])
-  );
-
   logic wr_fire;
 
   assign o_wr_valid = ((state_r == ST_WRITE_LINE) || (state_r == ST_WRITE_OPERAND)) &&
       !i_wr_busy[beat];
   assign o_wr_beat = beat;
   assign o_wr_line = (state_r == ST_WRITE_OPERAND) ? cmd_r.operand_line : cmd_r.line;
-  assign o_wr_row = put_row;
+  assign o_wr_data = put.data;
+  assign o_wr_meta = {put.poison, put.be};
   assign wr_fire = o_wr_valid;
 
   // Tell the tracker once both rows are in the RAM

@@ -50,7 +50,8 @@ module ehn_databuf_wr
     output logic o_wr_valid,
     output logic o_wr_beat,
     output db_line_t o_wr_line,
-    output logic [DB_ROW_W-1:0] o_wr_row,
+    output logic [DATA_W-1:0] o_wr_data,
+    output db_meta_t o_wr_meta,
     output owner_t o_wr_owner,
 
     // Data events
@@ -72,8 +73,6 @@ module ehn_databuf_wr
 );
 
   localparam int GRAN_BYTES = GRAN_W / 8;
-  localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
-  localparam int META_CHK_LSB = META_LSB + DB_META_W;
   localparam logic [TXN_ID_W-1:0] OWNER_LIMIT = TXN_ID_W'(OWNERS);
   localparam logic [1:0] KIND_MERGE = 2'd2;
   localparam logic [1:0] KIND_ROUTE = 2'd3;
@@ -559,33 +558,13 @@ module ehn_databuf_wr
     end
   end
 
-  // Encode and write the row
-  logic [DB_ROW_W-1:0] wr_row;
-
-  for (genvar g = 0; g < GRANS_PER_BEAT; g++) begin : g_enc
-    assign wr_row[g*GRAN_ECC_W+:GRAN_W] = merged.data[g*GRAN_W+:GRAN_W];
-    ehn_secded_enc #(
-        .DATA_W(GRAN_W)
-    ) u_enc (
-        .i_data (merged.data[g*GRAN_W+:GRAN_W]),
-        .o_check(wr_row[g*GRAN_ECC_W+GRAN_W+:GRAN_CHK_W])
-    );
-  end
-
-  assign wr_row[META_LSB+:DB_META_W] = {merged.poison, merged.be};
-
-  ehn_secded_enc #(
-      .DATA_W(DB_META_W)
-  ) u_enc_meta (
-      .i_data ({merged.poison, merged.be}),
-      .o_check(wr_row[META_CHK_LSB+:DB_META_CHK_W])
-  );
-
-  assign o_wr_valid = c_valid_r && c_r.write && !c_lost;
-  assign o_wr_beat = c_r.beat;
-  assign o_wr_line = c_r.line;
-  assign o_wr_row = wr_row;
-  assign o_wr_owner = c_r.owner;
+  // Write the row
+  assign o_wr_valid  = c_valid_r && c_r.write && !c_lost;
+  assign o_wr_beat   = c_r.beat;
+  assign o_wr_line   = c_r.line;
+  assign o_wr_data   = merged.data;
+  assign o_wr_meta   = {merged.poison, merged.be};
+  assign o_wr_owner  = c_r.owner;
 
   // Raise the event in the cycle of the write
   assign o_evt_valid = c_valid_r;
@@ -652,8 +631,11 @@ module ehn_databuf_wr
 
   // A beat whose line was let go of after its lookup is never written
   a_lost_not_written :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   c_valid_r && (c_lost || $past(b_lost) || $past(a_lost, 2)) |-> !o_wr_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && (c_lost || $past(
+      b_lost
+  ) || $past(
+      a_lost, 2
+  )) |-> !o_wr_valid);
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(i_dat_valid));
