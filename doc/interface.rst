@@ -942,7 +942,9 @@ A data-buffer row with a corrected single-bit error is written back in a cycle i
 its bank, when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic
 operand). A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
 the row is rewritten or the line is freed first. Every corrected row is counted once, however many reads find
-it before its write-back, and there is no limit on how many rows may wait for write-back at one time.
+it before its write-back, and there is no limit on how many rows may wait for write-back at one time. The row
+is read again just before its write-back. A row that this read finds uncorrectable (a second flip) is not
+written back, and is logged as uncorrectable by the next read of its line.
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good
 granules are delivered and the bad ones poisoned, with RespErr DERR. In error mode the whole line is delivered
