@@ -99,6 +99,7 @@ module ehn_tracker
   entry_vec_t chain_err;
   entry_vec_t absorbing;
   entry_vec_t close_want;
+  entry_vec_t held;
   entry_vec_t drop_want;
   db_line_t drop_lines[N];
   entry_vec_t busy;
@@ -170,7 +171,9 @@ module ehn_tracker
       .i_line_addr  (line_addr),
       .i_tail       (tail),
       .i_absorbing  (absorbing),
+      .i_held       (held),
       .i_retire_sel (retire_sel),
+      .i_keep       (keep),
       .i_vb_valid   (i_vb_valid),
       .i_vb_addr    (i_vb_addr),
       .i_vb_freed   (i_vb_freed),
@@ -555,6 +558,7 @@ module ehn_tracker
         .o_chain_err    (chain_err[gi]),
         .o_absorbing    (absorbing[gi]),
         .o_close_want   (close_want[gi]),
+        .o_held         (held[gi]),
         .o_drop_want    (drop_want[gi]),
         .o_drop_line    (drop_lines[gi]),
         .o_busy         (busy[gi]),

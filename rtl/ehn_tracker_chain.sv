@@ -13,6 +13,7 @@ module ehn_tracker_chain
     input logic i_in_chain,
     input logic i_set_next,
     input logic i_wake,
+    input logic i_wake_err,
     input logic i_retire,
     input logic i_err_new,
     input logic i_err_wake,
@@ -43,7 +44,8 @@ module ehn_tracker_chain
     output logic o_absorbing,
     output logic o_snp_open,
     output logic o_snp_queued,
-    output logic o_close_want
+    output logic o_close_want,
+    output logic o_held
 );
 
   logic tail_r;
@@ -52,6 +54,7 @@ module ehn_tracker_chain
   logic released_r;
   logic releasing_r;
   logic cleared_r;
+  logic clear_pend_r;
   logic chained_r;
   logic line_err_r;
   logic snp_open_r;
@@ -66,6 +69,7 @@ module ehn_tracker_chain
       released_r <= 1'b0;
       releasing_r <= 1'b0;
       cleared_r <= 1'b0;
+      clear_pend_r <= 1'b0;
       chained_r <= 1'b0;
       line_err_r <= 1'b0;
     end else if (i_alloc) begin
@@ -75,6 +79,7 @@ module ehn_tracker_chain
       released_r <= 1'b0;
       releasing_r <= 1'b0;
       cleared_r <= 1'b0;
+      clear_pend_r <= 1'b0;
       chained_r <= 1'b0;
       line_err_r <= 1'b0;
     end else begin
@@ -97,11 +102,16 @@ module ehn_tracker_chain
         released_r <= 1'b1;
       end
 
-      // Absorb on expiry and wait for the software clear
+      // Absorb on expiry and wait for the software clear. A clear that comes
+      // before the entry has released its chain waits for the release, so the
+      // entries behind it always take the error flow.
       if (i_absorb_go) begin
         absorb_r <= 1'b1;
       end
-      if (absorb_r && i_absorb_clear) begin
+      if (absorb_r && i_absorb_clear && !released_r) begin
+        clear_pend_r <= 1'b1;
+      end
+      if (absorb_r && released_r && (i_absorb_clear || clear_pend_r)) begin
         cleared_r <= 1'b1;
       end
       if (i_absorb_go) begin
@@ -109,7 +119,10 @@ module ehn_tracker_chain
       end else if (i_wake) begin
         chained_r <= 1'b0;
       end
-      if (i_err_wake) begin
+
+      // Carry the error flow of the line on. An absorbed entry that the entry ahead
+      // wakes as absorbing passes the error on to a request linked behind it.
+      if (i_err_wake || (absorb_r && i_wake && i_wake_err)) begin
         line_err_r <= 1'b1;
       end
     end
@@ -121,6 +134,11 @@ module ehn_tracker_chain
   assign o_keep = (absorb_r || line_err_r) && !released_r;
   assign o_chain_err = line_err_r || (absorb_r && !cleared_r);
   assign o_absorbing = i_live && absorb_r && !cleared_r;
+
+  // Hold the line for new requests once cleared while the entry ahead is still
+  // live, because the released entry is no longer the chain tail. A new request
+  // links behind it and starts only after the entry ahead has gone.
+  assign o_held = i_live && absorb_r && cleared_r && chained_r && !has_next_r && !i_wake;
 
   assign o_tail = tail_r;
   assign o_has_next = has_next_r;
@@ -179,6 +197,10 @@ module ehn_tracker_chain
 
   a_snoop_command_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_cmd_en |-> !snp_open_r);
+
+  a_cleared_released :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cleared_r |-> released_r)
+  else $error("absorbing entry cleared before it released its chain");
 
   a_close_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_close_taken |-> o_close_want);

@@ -91,6 +91,7 @@ module ehn_tracker_entry
     output logic o_chain_err,
     output logic o_absorbing,
     output logic o_close_want,
+    output logic o_held,
     output logic o_drop_want,
     output db_line_t o_drop_line,
     output logic o_busy,
@@ -224,16 +225,16 @@ module ehn_tracker_entry
   assign comp_now = run_then && (then_step == THEN_COMP);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
 
-  // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
-  // stops at expiry, and it completes its requester with an error where nothing
-  // has completed it yet. After a DMT read or a forwarding snoop the data may still
+  // Absorb an expired entry once no pass of it is offered or in the pipe, and not
+  // in the cycle it retires. Its flow stops at expiry, and it completes its
+  // requester with an error where nothing has completed it yet. After a DMT read or a forwarding snoop the data may still
   // reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode);
   assign wdata_op = has_wdata(opcode);
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
-  assign absorb_go = expired && !absorb && out_of_pipe;
+  assign absorb_go = expired && !absorb && out_of_pipe && !(i_retire && !o_keep);
   assign completes = owe && !direct;
   assign absorb_cdata = absorb_go && completes && rdata_op;
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
@@ -480,6 +481,7 @@ module ehn_tracker_entry
       .i_in_chain    (state_r == ST_CHAIN),
       .i_set_next    (i_set_next),
       .i_wake        (i_wake),
+      .i_wake_err    (i_wake_err),
       .i_retire      (i_retire),
       .i_err_new     (err_new),
       .i_err_wake    (err_wake),
@@ -504,7 +506,8 @@ module ehn_tracker_entry
       .o_absorbing   (o_absorbing),
       .o_snp_open    (snp_open),
       .o_snp_queued  (snp_queued),
-      .o_close_want  (o_close_want)
+      .o_close_want  (o_close_want),
+      .o_held        (o_held)
   );
 
   // Count watchdog ticks while live

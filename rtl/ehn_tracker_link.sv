@@ -18,7 +18,9 @@ module ehn_tracker_link
     input line_addr_t i_line_addr[N],
     input entry_vec_t i_tail,
     input entry_vec_t i_absorbing,
+    input entry_vec_t i_held,
     input entry_vec_t i_retire_sel,
+    input entry_vec_t i_keep,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic [VB_ENTRIES-1:0] i_vb_freed,
@@ -42,7 +44,10 @@ module ehn_tracker_link
 
   // Compare the new line against every chain tail and every victim entry. The
   // registered results already leave out a line that is absorbed, to keep that
-  // compare off the new entry's link and issue in the next cycle.
+  // compare off the new entry's link and issue in the next cycle. A line with no
+  // tail may still be held by a cleared entry that waits behind an older one. The
+  // entry of the last cycle is no tail when it completes behind an absorbed line,
+  // because a clear may have come between the two compares.
   logic new_valid_r;
   trk_id_t new_id_r;
   line_addr_t new_line_r;
@@ -55,6 +60,7 @@ module ehn_tracker_link
   pass_req_t fresh_r;
   entry_vec_t line_eq;
   entry_vec_t tail_hit;
+  entry_vec_t held_hit;
   entry_vec_t match_nxt;
   logic [VB_ENTRIES-1:0] vb_hit;
   vb_id_t vb_hit_idx;
@@ -62,13 +68,17 @@ module ehn_tracker_link
 
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      line_eq[i]  = (i_line_addr[i] == alloc_line);
-      tail_hit[i] = i_tail[i] && !i_retire_sel[i] && line_eq[i];
+      line_eq[i] = (i_line_addr[i] == alloc_line);
+      tail_hit[i] = i_tail[i] && !i_retire_sel[i] && line_eq[i] &&
+          !(new_absorb_r && new_id_r == trk_id_t'(i));
+      held_hit[i] = i_held[i] && line_eq[i];
     end
-    if (new_valid_r && new_line_r == alloc_line) begin
+    if (new_valid_r && !new_absorb_r && new_line_r == alloc_line) begin
       match_nxt = entry_vec_t'(1) << new_id_r;
-    end else begin
+    end else if (tail_hit != '0) begin
       match_nxt = tail_hit;
+    end else begin
+      match_nxt = held_hit;
     end
     absorb_hit = ((i_absorbing & line_eq) != '0);
     vb_hit_idx = '0;
@@ -128,10 +138,11 @@ module ehn_tracker_link
   end
 
   // Resolve the new entry: complete it through the error flow when its line is
-  // absorbed, else link it behind a tail that is not retiring now
+  // absorbed, else link it behind a tail that is not retiring now. A tail that
+  // only releases its chain stays live and takes the link.
   entry_vec_t pred;
 
-  assign pred = new_match_r & ~i_retire_sel;
+  assign pred = new_match_r & ~(i_retire_sel & ~i_keep);
   assign o_link = |pred;
   assign o_vb_wait = new_vb_hit_r;
   assign o_go = new_free_r && !o_link;

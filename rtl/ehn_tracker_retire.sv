@@ -46,7 +46,6 @@ module ehn_tracker_retire
   entry_vec_t retire_sel_r;
   logic retire_any_r;
   trk_id_t retire_id_r;
-  logic retire_keep_r;
   logic retired_r;
   trk_id_t retired_id_r;
   logic retired_keep_r;
@@ -71,15 +70,16 @@ module ehn_tracker_retire
   end
 
   always_ff @(posedge i_clk) begin
-    retire_id_r   <= encode(retire_pick);
-    retire_keep_r <= (retire_pick & i_keep) != '0;
+    retire_id_r <= encode(retire_pick);
   end
 
   assign o_retire_sel = retire_sel_r;
 
   // The entry is freed in the cycle it retires. Its chain link, class and line
   // stay in its registers until it is written again, so the wake-up and the
-  // reports use them one cycle later.
+  // reports use them one cycle later. Whether it only releases its chain is read
+  // in that cycle too, because the entry may expire between the pick and the
+  // retirement.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retired_r <= 1'b0;
@@ -90,13 +90,13 @@ module ehn_tracker_retire
 
   always_ff @(posedge i_clk) begin
     retired_id_r   <= retire_id_r;
-    retired_keep_r <= retire_keep_r;
+    retired_keep_r <= (retire_sel_r & i_keep) != '0;
   end
 
   assign o_retired = retired_r;
 
-  // Wake the next entry of the retired entry's line. Behind an absorbed line the
-  // next entry completes through the error flow.
+  // Wake the next entry of the retired entry's line. Behind an absorbed line, and
+  // after every release, the next entry completes through the error flow.
   entry_vec_t wake_nxt;
   entry_vec_t wake_err_nxt;
   entry_vec_t wake_err_r;
@@ -107,7 +107,7 @@ module ehn_tracker_retire
     if (retired_r && i_has_next[retired_id_r]) begin
       wake_nxt[i_next_id[retired_id_r]] = 1'b1;
     end
-    wake_err_nxt = i_chain_err[retired_id_r] ? wake_nxt : '0;
+    wake_err_nxt = (retired_keep_r || i_chain_err[retired_id_r]) ? wake_nxt : '0;
   end
 
   // Register the wake and its error flag per entry to keep the chain lookup off
