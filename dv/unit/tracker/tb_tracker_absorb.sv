@@ -1,0 +1,590 @@
+// Tracker absorb clear and expiry testbench
+
+module tb_tracker_absorb;
+
+  import ehn_pkg::*;
+
+  localparam int N = TRK_ENTRIES;
+  localparam node_id_t HOME_ID = 7'h50;
+  localparam int PIPE_DELAY = 6;
+  localparam int SEND_DONE_DELAY = 3;
+  localparam logic [11:0] WDOG_LIMIT = 12'd2;
+  localparam int TICK_CYCLES = 256;
+  localparam int EXPIRY_WAIT = (int'(WDOG_LIMIT) + 3) * TICK_CYCLES;
+
+  // Entry states of the RTL that the order check reads
+  localparam logic [2:0] STATE_NEW = 3'd1;
+  localparam logic [2:0] STATE_CHAIN = 3'd2;
+  localparam logic [2:0] STATE_PASS = 3'd6;
+
+  // DUT signals
+  logic clk;
+  logic rst_n;
+  cfg_t cfg;
+  logic alloc_valid;
+  trk_alloc_t alloc;
+  logic retire_valid;
+  qos_class_t retire_class;
+  logic irsp_ready;
+  logic pres_valid;
+  pass_req_t pres;
+  logic preq_valid;
+  pass_req_t preq;
+  logic out_valid;
+  pass_out_t out;
+  way_mask_t lock_sf_mask;
+  way_mask_t lock_slc_mask;
+  logic [3:0] resv;
+  logic rsp_valid;
+  rsp_flit_t rsp;
+  logic txrsp_valid;
+  rsp_flit_t txrsp;
+  logic send_valid;
+  db_send_t send;
+  logic send_done_valid;
+  owner_t send_done_tag;
+  logic free_valid;
+  db_line_t free_line;
+  logic close_valid;
+  owner_t close_owner;
+  logic err_valid;
+  err_rpt_t err;
+  logic proto_valid;
+  err_rpt_t proto;
+  logic absorb_clear;
+  logic [N-1:0] absorbing;
+  logic idle;
+
+  ehn_tracker u_dut (
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_cfg            (cfg),
+      .i_node_id        (HOME_ID),
+      .i_alloc_valid    (alloc_valid),
+      .i_alloc          (alloc),
+      .o_retire_valid   (retire_valid),
+      .o_retire_class   (retire_class),
+      .i_irsp_valid     (1'b0),
+      .i_irsp           ('0),
+      .o_irsp_ready     (irsp_ready),
+      .i_vb_valid       ('0),
+      .i_vb_addr        ('0),
+      .i_vb_freed       ('0),
+      .o_pres_valid     (pres_valid),
+      .o_pres           (pres),
+      .i_pres_ready     (1'b1),
+      .o_preq_valid     (preq_valid),
+      .o_preq           (preq),
+      .i_preq_ready     (1'b1),
+      .i_out_valid      (out_valid),
+      .i_out            (out),
+      .i_lock_sf_set    ('0),
+      .o_lock_sf_mask   (lock_sf_mask),
+      .i_lock_slc_set   ('0),
+      .o_lock_slc_mask  (lock_slc_mask),
+      .o_resv           (resv),
+      .i_db_freed       (1'b0),
+      .i_memrd_freed    (1'b0),
+      .i_memwr_freed    (1'b0),
+      .i_snp_cmd_valid  (1'b0),
+      .i_snp_cmd_owner  ('0),
+      .i_snp_done_valid (1'b0),
+      .i_snp_done       ('0),
+      .i_rsp_valid      (rsp_valid),
+      .i_rsp            (rsp),
+      .i_dat_evt_valid  (1'b0),
+      .i_dat_evt        ('0),
+      .i_mem_done_valid (1'b0),
+      .i_mem_done_trk   ('0),
+      .i_slc_done_valid (1'b0),
+      .i_slc_done       ('0),
+      .i_monitor_valid  (1'b0),
+      .i_monitor        ('0),
+      .i_alu_done_valid (1'b0),
+      .i_alu_done       ('0),
+      .o_txrsp_valid    (txrsp_valid),
+      .o_txrsp          (txrsp),
+      .i_txrsp_ready    (1'b1),
+      .o_send_valid     (send_valid),
+      .o_send           (send),
+      .i_send_ready     (1'b1),
+      .i_send_done_valid(send_done_valid),
+      .i_send_done_tag  (send_done_tag),
+      .o_free_valid     (free_valid),
+      .o_free_line      (free_line),
+      .o_close_valid    (close_valid),
+      .o_close_owner    (close_owner),
+      .o_err_valid      (err_valid),
+      .o_err            (err),
+      .o_proto_err_valid(proto_valid),
+      .o_proto_err      (proto),
+      .i_absorb_clear   (absorb_clear),
+      .o_absorbing      (absorbing),
+      .o_idle           (idle)
+  );
+
+  // Same-line order properties on the entries' chain state
+  logic [N-1:0][2:0] state;
+  line_addr_t [N-1:0] entry_line;
+  logic [N-1:0] absorb;
+  logic [N-1:0] err_flow;
+  trk_id_t [N-1:0] next;
+  logic [N-1:0] fired;
+  logic [N-1:0] ack_wait;
+
+  for (genvar e = 0; e < N; e++) begin : g_tap
+    assign state[e] = u_dut.g_entry[e].u_entry.state_r;
+    assign entry_line[e] = u_dut.line_addr[e];
+    assign absorb[e] = u_dut.g_entry[e].u_entry.absorb;
+    assign err_flow[e] = u_dut.g_entry[e].u_entry.err_flow;
+    assign next[e] = u_dut.next_id[e];
+    assign fired[e] = u_dut.g_entry[e].u_entry.wdog_fired;
+    assign ack_wait[e] = u_dut.g_entry[e].u_entry.ack_wait;
+  end
+
+  ehn_tracker_order_fv u_order (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_alloc      (u_dut.alloc_en),
+      .i_live       (u_dut.live),
+      .i_state      (state),
+      .i_line       (entry_line),
+      .i_absorb     (absorb),
+      .i_err_flow   (err_flow),
+      .i_retire     (u_dut.retire_sel),
+      .i_has_next   (u_dut.has_next),
+      .i_next       (next),
+      .o_chain_start(),
+      .o_chain_wake ()
+  );
+
+  // Requests of the test, indexed by their TxnID
+  typedef struct {
+    int trk;
+    line_addr_t line;
+    req_op_e opcode;
+    bit exp_ack;
+    bit hold;
+    int passes;
+    int comps;
+    resp_err_e comp_err;
+    int cdatas;
+    resp_err_e cdata_err;
+    bit cdata_released;
+  } req_t;
+
+  req_t reqs[int];
+  int next_txn;
+  int cyc;
+  int checks;
+  int errors;
+  int pair_cycles;
+  int wdog_reports;
+  int wdog_ack_reports;
+  int proto_errors;
+  int frees[$];
+  int pipe_due[N];
+  logic [31:0] wdog_info[N];
+  int send_done_due[$];
+  owner_t send_done_tags[$];
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Count a check and report a failure
+  function automatic void expect_true(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("tb_tracker_absorb: cycle %0d: FAIL: %s", cyc, what);
+    end
+  endfunction
+
+  // Newest request served by an entry
+  function automatic int txn_of_trk(input int trk);
+    int found;
+    found = -1;
+    foreach (reqs[t]) begin
+      if (reqs[t].trk == trk) found = t;
+    end
+    return found;
+  endfunction
+
+  // Outcome of a request's single pass: CompData from a data-buffer line for a
+  // read, Comp for a dataless request
+  function automatic pass_out_t outcome_of(input int trk);
+    pass_out_t o;
+    int t;
+    t = txn_of_trk(trk);
+    o = '0;
+    o.kind = PASS_REQUEST;
+    o.trk = trk_id_t'(trk);
+    if (t >= 0 && has_rdata(reqs[t].opcode)) begin
+      o.then_compdata = 1'b1;
+      o.resp = RESP_SC;
+      o.has_line = 1'b1;
+      o.line = db_line_t'(trk);
+    end else begin
+      o.then_comp = 1'b1;
+      o.resp = RESP_I;
+    end
+    o.resp_err = RESP_ERR_OK;
+    return o;
+  endfunction
+
+  // Pairs of live entries of one line that are both active, read from the RTL
+  function automatic int active_pairs();
+    int count;
+    bit active[N];
+    count = 0;
+    for (int e = 0; e < N; e++) begin
+      active[e] = u_dut.live[e] && !(state[e] inside {STATE_NEW, STATE_CHAIN}) && !absorb[e] &&
+          !err_flow[e];
+    end
+    for (int e = 0; e < N; e++) begin
+      for (int f = e + 1; f < N; f++) begin
+        if (active[e] && active[f] && entry_line[e] == entry_line[f]) count++;
+      end
+    end
+    return count;
+  endfunction
+
+  // One cycle: read what the tracker did in the cycle that ends now, then drive
+  // the next one. Inputs change at the falling edge.
+  task automatic step();
+    int t;
+    @(negedge clk);
+    cyc++;
+
+    // Check one active entry per line
+    if (active_pairs() != 0) begin
+      pair_cycles++;
+      expect_true(1'b0, "two entries of one line active");
+    end
+
+    // Passes taken by the pipe model
+    if (preq_valid || pres_valid) begin
+      pass_req_t p;
+      p = preq_valid ? preq : pres;
+      t = txn_of_trk(int'(p.trk));
+      expect_true(t >= 0, $sformatf("pass of entry %0d, which serves no request", p.trk));
+      if (t >= 0) begin
+        reqs[t].passes++;
+        if (!reqs[t].hold) pipe_due[p.trk] = cyc + PIPE_DELAY;
+      end
+    end
+
+    // Completions on RSP and CompData sends
+    if (txrsp_valid && txrsp.opcode == RSP_COMP) begin
+      t = int'(txrsp.txn_id);
+      expect_true(reqs.exists(t), $sformatf("Comp for TxnID %0d", t));
+      if (reqs.exists(t)) begin
+        reqs[t].comps++;
+        reqs[t].comp_err = txrsp.resp_err;
+      end
+    end
+    if (send_valid) begin
+      t = int'(send.txn_id);
+      expect_true(reqs.exists(t) && send.opcode == DAT_COMP_DATA, $sformatf(
+                  "CompData for TxnID %0d", t));
+      if (reqs.exists(t)) begin
+        reqs[t].cdatas++;
+        reqs[t].cdata_err = send.resp_err;
+        reqs[t].cdata_released = send.release_line;
+      end
+      send_done_due.push_back(cyc + SEND_DONE_DELAY);
+      send_done_tags.push_back(send.tag);
+    end
+
+    // Reports and freed lines
+    if (err_valid) begin
+      wdog_reports++;
+      if (err.info[19]) wdog_ack_reports++;
+      wdog_info[err.info[5:0]] = err.info;
+      $display("tb_tracker_absorb: cycle %0d: watchdog report for entry %0d, info %h", cyc,
+               err.info[5:0], err.info);
+    end
+    if (proto_valid) proto_errors++;
+    if (free_valid) frees.push_back(int'(free_line));
+
+    // Drive the next cycle
+    alloc_valid = 1'b0;
+    rsp_valid = 1'b0;
+    absorb_clear = 1'b0;
+    out_valid = 1'b0;
+    send_done_valid = 1'b0;
+    for (int e = 0; e < N; e++) begin
+      if (pipe_due[e] == cyc + 1 && !out_valid) begin
+        out_valid = 1'b1;
+        out = outcome_of(e);
+        pipe_due[e] = -1;
+      end else if (pipe_due[e] == cyc + 1) begin
+        pipe_due[e] = cyc + 2;
+      end
+    end
+    if (send_done_due.size() > 0 && send_done_due[0] <= cyc + 1) begin
+      send_done_valid = 1'b1;
+      send_done_tag   = send_done_tags.pop_front();
+      void'(send_done_due.pop_front());
+    end
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Allocate a request in the next cycle and return its TxnID
+  function automatic int add(input line_addr_t line, input req_op_e opcode, input bit exp_ack,
+                             input bit hold);
+    int t;
+    t = next_txn++;
+    alloc = '0;
+    alloc.opcode = opcode;
+    alloc.addr = {line, 6'h0};
+    alloc.src_id = node_id_t'(t % 8);
+    alloc.txn_id = txn_id_t'(t);
+    alloc.rn = rn_idx_t'(t % 8);
+    alloc.is_rnf = 1'b1;
+    alloc.size = 3'd6;
+    alloc.exp_comp_ack = exp_ack;
+    alloc.err = REQ_ERR_NONE;
+    alloc_valid = 1'b1;
+    reqs[t] = '{
+        trk: int'(u_dut.alloc_id),
+        line: line,
+        opcode: opcode,
+        exp_ack: exp_ack,
+        hold: hold,
+        passes: 0,
+        comps: 0,
+        comp_err: RESP_ERR_OK,
+        cdatas: 0,
+        cdata_err: RESP_ERR_OK,
+        cdata_released: 1'b0
+    };
+    return t;
+  endfunction
+
+  // Send the requester's CompAck for a request in the next cycle
+  function automatic void comp_ack(input int t);
+    rsp = '0;
+    rsp.opcode = RSP_COMP_ACK;
+    rsp.tgt_id = HOME_ID;
+    rsp.src_id = node_id_t'(t % 8);
+    rsp.txn_id = txn_id_t'(reqs[t].trk);
+    rsp_valid = 1'b1;
+  endfunction
+
+  // Let a held pass return its outcome
+  function automatic void release_pass(input int t);
+    reqs[t].hold = 1'b0;
+    if (state[reqs[t].trk] == STATE_PASS) pipe_due[reqs[t].trk] = cyc + 2;
+  endfunction
+
+  function automatic void pulse_clear();
+    absorb_clear = 1'b1;
+  endfunction
+
+  // Wait until no entry is live, issuing the clear once the tracker is idle
+  task automatic drain_all(input string what);
+    int start;
+    start = cyc;
+    while (u_dut.live != '0 && cyc - start < 4 * EXPIRY_WAIT) begin
+      if (idle && absorbing != '0) pulse_clear();
+      step();
+    end
+    run(10);
+    expect_true(u_dut.live == '0 && idle, $sformatf("%s: every entry retired", what));
+    $display("tb_tracker_absorb: %s done at cycle %0d, %0d checks, %0d errors", what, cyc, checks,
+             errors);
+  endtask
+
+  // Every request got exactly one completion
+  function automatic void check_completions(input int first, input int last, input string what);
+    for (int t = first; t <= last; t++) begin
+      if (reqs.exists(t)) begin
+        expect_true(
+            reqs[t].comps + reqs[t].cdatas == 1, $sformatf(
+            "%s: request %0d got %0d Comps and %0d CompData", what, t, reqs[t].comps, reqs[t].cdatas
+            ));
+      end
+    end
+  endfunction
+
+  function automatic bit errored(input int t);
+    return (reqs[t].comps > 0 && reqs[t].comp_err == RESP_ERR_NDERR) ||
+        (reqs[t].cdatas > 0 && reqs[t].cdata_err == RESP_ERR_NDERR);
+  endfunction
+
+  // An entry chained behind one whose pass is held in the pipe expires and is
+  // absorbed. The clear comes some cycles after that expiry, and new requests to
+  // the line follow it. None of them may start while the held pass is in flight.
+  task automatic test_clear_behind(input int chained, input int clear_at, input int late_at);
+    int a;
+    int behind[$];
+    int c;
+    int d;
+    int first;
+    int fire_cyc;
+    string what;
+    line_addr_t line;
+    what = $sformatf("%0d chained, clear %0d cycles after the expiry", chained, clear_at);
+    $display("tb_tracker_absorb: %s", what);
+    line = line_addr_t'(42'h1234_0 + clear_at);
+    first = next_txn;
+
+    // Hold the first request in the pipe and chain the others behind it
+    a = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b1);
+    step();
+    while (reqs[a].passes == 0) step();
+    for (int k = 0; k < chained; k++) begin
+      behind.push_back(add(line, REQ_READ_ONCE, 1'b0, 1'b0));
+      step();
+    end
+    run(3);
+    for (int k = 0; k < chained; k++) begin
+      expect_true(state[reqs[behind[k]].trk] == STATE_CHAIN, $sformatf(
+                  "%s: request %0d chained", what, behind[k]));
+    end
+
+    // Expire, then clear at the chosen cycle
+    while (!fired[reqs[behind[0]].trk]) step();
+    fire_cyc = cyc;
+    while (cyc < fire_cyc + clear_at) step();
+    pulse_clear();
+    step();
+    expect_true(state[reqs[a].trk] == STATE_PASS, $sformatf("%s: first pass still held", what));
+
+    // New requests to the line right after the clear and later
+    c = add(line, REQ_READ_SHARED, 1'b0, 1'b0);
+    step();
+    run(late_at);
+    d = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b0);
+    step();
+    run(60);
+    expect_true(reqs[c].passes == 0 && reqs[d].passes == 0, $sformatf(
+                "%s: no pass of a new request while the first pass is held", what));
+
+    // The held pass returns, and its entry, expired, is absorbed
+    release_pass(a);
+    run(60);
+    expect_true(absorbing[reqs[a].trk], $sformatf("%s: first entry absorbing", what));
+    foreach (behind[k]) begin
+      expect_true(errored(behind[k]), $sformatf(
+                  "%s: request %0d behind completed with NDERR", what, behind[k]));
+    end
+    expect_true(reqs[c].passes == 0 && reqs[d].passes == 0 && errored(c) && errored(d), $sformatf(
+                "%s: new requests completed through the error flow", what));
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
+  // A read whose CompData has gone out expires while its requester withholds
+  // CompAck. It logs with the CompAck bit, completes nobody, absorbs and frees its
+  // line, and a CompAck that arrives later is dropped.
+  task automatic test_comp_ack_expiry();
+    int a;
+    int b;
+    int c;
+    int ack_reports;
+    int protos;
+    int trk;
+    line_addr_t line;
+    $display("tb_tracker_absorb: expiry while waiting only for CompAck");
+    line = line_addr_t'(42'h3456_0);
+    ack_reports = wdog_ack_reports;
+    a = add(line, REQ_READ_SHARED, 1'b1, 1'b0);
+    step();
+    trk = reqs[a].trk;
+    while (reqs[a].cdatas == 0) step();
+    run(10);
+    expect_true(u_dut.live[trk] && ack_wait[trk], "entry waits for CompAck");
+
+    // A request to the line chains behind it
+    frees.delete();
+    b = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (!absorbing[trk]) step();
+    run(20);
+    expect_true(
+        wdog_ack_reports == ack_reports + 1 && wdog_info[trk][19] && wdog_info[trk][14:12] == 3'd7,
+        "watchdog report with the CompAck bit");
+    expect_true(reqs[a].cdatas == 1 && reqs[a].comps == 0, "no second completion");
+    expect_true(errored(b) && reqs[b].passes == 0,
+                "chained request completed through the error flow");
+    expect_true(reqs[a].cdata_released && !(trk inside {frees}),
+                "line let go by the CompData send and not freed again");
+
+    // A late CompAck reaches the entry and changes nothing
+    protos = proto_errors;
+    comp_ack(a);
+    step();
+    run(20);
+    expect_true(proto_errors == protos, "late CompAck not logged");
+    expect_true(absorbing[trk] && idle, "entry still absorbing and idle");
+
+    // A new request to the line completes through the error flow until the clear
+    c = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b0);
+    step();
+    run(20);
+    expect_true(errored(c) && reqs[c].passes == 0, "new request completed through the error flow");
+    pulse_clear();
+    step();
+    run(10);
+    expect_true(!u_dut.live[trk], "entry retired after the clear");
+    c = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b0);
+    step();
+    run(30);
+    expect_true(reqs[c].passes == 1 && reqs[c].comps == 1 && !errored(c),
+                "request after the clear served");
+    drain_all("expiry while waiting for CompAck");
+    check_completions(a, next_txn - 1, "expiry while waiting for CompAck");
+  endtask
+
+  initial begin
+    $display("tb_tracker_absorb: start");
+    checks = 0;
+    errors = 0;
+    cyc = 0;
+    next_txn = 1;
+    pair_cycles = 0;
+    wdog_reports = 0;
+    wdog_ack_reports = 0;
+    proto_errors = 0;
+    foreach (pipe_due[e]) pipe_due[e] = -1;
+    cfg = '0;
+    cfg.wdog_limit = WDOG_LIMIT;
+    alloc_valid = 1'b0;
+    alloc = '0;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    out_valid = 1'b0;
+    out = '0;
+    send_done_valid = 1'b0;
+    send_done_tag = '0;
+    absorb_clear = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    run(2);
+    expect_true(idle, "idle after reset");
+
+    test_comp_ack_expiry();
+    for (int k = 0; k <= 8; k++) begin
+      test_clear_behind(1, k, 0);
+    end
+    for (int k = 0; k <= 8; k++) begin
+      test_clear_behind(2, k, 4);
+    end
+    test_clear_behind(3, 3, 20);
+
+    $display(
+        "tb_tracker_absorb: %0d watchdog reports, %0d with the CompAck bit, %0d cycles with two active entries of a line",
+        wdog_reports, wdog_ack_reports, pair_cycles);
+    $display("tb_tracker_absorb: %0d checks, %0d errors", checks, errors);
+    if (errors != 0) $fatal(1, "tb_tracker_absorb: FAIL");
+    $display("tb_tracker_absorb: PASS");
+    $finish;
+  end
+
+endmodule
