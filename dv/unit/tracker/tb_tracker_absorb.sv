@@ -479,6 +479,48 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // The held pass returns while the chained entry is absorbing, and the clear comes
+  // some cycles after the outcome: in the cycle the first entry absorbs, releases
+  // its chain or wakes the chained entry, or once both are absorbing. A new request
+  // follows the clear at once.
+  task automatic test_clear_around_outcome(input int clear_at);
+    int a;
+    int b;
+    int c;
+    int first;
+    int out_cyc;
+    string what;
+    line_addr_t line;
+    what = $sformatf("clear %0d cycles after the held outcome", clear_at);
+    $display("tb_tracker_absorb: %s", what);
+    line = line_addr_t'(42'h2345_0 + clear_at);
+    first = next_txn;
+    a = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b1);
+    step();
+    while (reqs[a].passes == 0) step();
+    b = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (!absorbing[reqs[b].trk]) step();
+    run(10);
+
+    // Return the outcome, then clear and send a new request
+    release_pass(a);
+    while (!out_valid) step();
+    out_cyc = cyc;
+    while (cyc < out_cyc + clear_at) step();
+    pulse_clear();
+    step();
+    c = add(line, REQ_READ_SHARED, 1'b0, 1'b0);
+    step();
+    run(60);
+    expect_true(errored(a) && errored(b), $sformatf(
+                "%s: expired requests completed with NDERR", what));
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+    expect_true(errored(c) || reqs[c].passes == 1, $sformatf(
+                "%s: new request completed through the error flow or served", what));
+  endtask
+
   // A read whose CompData has gone out expires while its requester withholds
   // CompAck. It logs with the CompAck bit, completes nobody, absorbs and frees its
   // line, and a CompAck that arrives later is dropped.
@@ -577,6 +619,9 @@ module tb_tracker_absorb;
       test_clear_behind(2, k, 4);
     end
     test_clear_behind(3, 3, 20);
+    for (int k = 0; k <= 12; k++) begin
+      test_clear_around_outcome(k);
+    end
 
     $display(
         "tb_tracker_absorb: %0d watchdog reports, %0d with the CompAck bit, %0d cycles with two active entries of a line",
