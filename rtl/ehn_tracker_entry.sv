@@ -227,8 +227,9 @@ module ehn_tracker_entry
 
   // Absorb an expired entry once no pass of it is offered or in the pipe, and not
   // in the cycle it retires. Its flow stops at expiry, and it completes its
-  // requester with an error where nothing has completed it yet. After a DMT read or a forwarding snoop the data may still
-  // reach the requester from elsewhere, so the entry then completes nobody.
+  // requester with an error where nothing has completed it yet. After a DMT read
+  // or a forwarding snoop the data may still reach the requester from elsewhere,
+  // so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode);
   assign wdata_op = has_wdata(opcode);
   assign expired = wdog_fired;
