@@ -479,6 +479,46 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // The chained entry expires one watchdog tick before the request chained behind
+  // it, and the clear comes before, with or after its release. The release must
+  // still wake that request into the error flow while the held pass is in flight.
+  task automatic test_clear_before_release(input int clear_at);
+    int a;
+    int b;
+    int d;
+    int first;
+    int fire_cyc;
+    string what;
+    line_addr_t line;
+    what = $sformatf("clear %0d cycles after an expiry with a younger request behind", clear_at);
+    $display("tb_tracker_absorb: %s", what);
+    line = line_addr_t'(42'h4567_0 + clear_at);
+    first = next_txn;
+    a = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b1);
+    step();
+    while (reqs[a].passes == 0) step();
+    b = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (!u_dut.tick) step();
+    run(2);
+    d = add(line, REQ_READ_SHARED, 1'b0, 1'b0);
+    step();
+
+    // Clear around the release of the expired entry
+    while (!fired[reqs[b].trk]) step();
+    fire_cyc = cyc;
+    expect_true(!fired[reqs[d].trk], $sformatf("%s: the younger request not yet expired", what));
+    while (cyc < fire_cyc + clear_at) step();
+    pulse_clear();
+    step();
+    run(40);
+    expect_true(reqs[d].passes == 0 && errored(d), $sformatf(
+                "%s: request behind completed through the error flow, with no pass", what));
+    release_pass(a);
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   // The held pass returns while the chained entry is absorbing, and the clear comes
   // some cycles after the outcome: in the cycle the first entry absorbs, releases
   // its chain or wakes the chained entry, or once both are absorbing. A new request
@@ -621,6 +661,9 @@ module tb_tracker_absorb;
     test_clear_behind(3, 3, 20);
     for (int k = 0; k <= 12; k++) begin
       test_clear_around_outcome(k);
+    end
+    for (int k = 0; k <= 4; k++) begin
+      test_clear_before_release(k);
     end
 
     $display(
