@@ -131,6 +131,7 @@ module tb_tracker_absorb;
   trk_id_t [N-1:0] next;
   logic [N-1:0] fired;
   logic [N-1:0] ack_wait;
+  logic [N-1:0][11:0] wdog_count;
 
   for (genvar e = 0; e < N; e++) begin : g_tap
     assign state[e] = u_dut.g_entry[e].u_entry.state_r;
@@ -140,6 +141,7 @@ module tb_tracker_absorb;
     assign next[e] = u_dut.next_id[e];
     assign fired[e] = u_dut.g_entry[e].u_entry.wdog_fired;
     assign ack_wait[e] = u_dut.g_entry[e].u_entry.ack_wait;
+    assign wdog_count[e] = u_dut.g_entry[e].u_entry.u_wdog.count_r;
   end
 
   ehn_tracker_order_fv u_order (
@@ -182,6 +184,8 @@ module tb_tracker_absorb;
   int wdog_reports;
   int wdog_ack_reports;
   int proto_errors;
+  int allocs;
+  int retires;
   int frees[$];
   int pipe_due[N];
   logic [31:0] wdog_info[N];
@@ -305,6 +309,8 @@ module tb_tracker_absorb;
                err.info[5:0], err.info);
     end
     if (proto_valid) proto_errors++;
+    if (retire_valid) retires++;
+    if (alloc_valid) allocs++;
     if (free_valid) frees.push_back(int'(free_line));
 
     // Drive the next cycle
@@ -395,6 +401,10 @@ module tb_tracker_absorb;
     end
     run(10);
     expect_true(u_dut.live == '0 && idle, $sformatf("%s: every entry retired", what));
+    expect_true(retires == allocs, $sformatf(
+                "%s: %0d retirements reported for %0d allocations", what, retires, allocs));
+    allocs  = 0;
+    retires = 0;
     $display("tb_tracker_absorb: %s done at cycle %0d, %0d checks, %0d errors", what, cyc, checks,
              errors);
   endtask
@@ -519,6 +529,36 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // The outcome of a request returns at each cycle around its watchdog expiry, so
+  // that the expiry meets the retire pick and the retirement. The entry either
+  // retires or absorbs, and reports its retirement once either way.
+  task automatic test_expiry_at_retire(input int lead);
+    int a;
+    int b;
+    int first;
+    string what;
+    line_addr_t line;
+    what = $sformatf("outcome %0d cycles before the watchdog tick that expires it", lead);
+    $display("tb_tracker_absorb: %s", what);
+    line = line_addr_t'(42'h5678_0 + lead);
+    first = next_txn;
+    a = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b1);
+    step();
+    while (reqs[a].passes == 0) step();
+    while (!u_dut.tick) step();
+    run(2);
+    b = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (!(wdog_count[reqs[a].trk] == WDOG_LIMIT - 1 &&
+             u_dut.u_report.tick_count_r == 8'(255 - lead))) begin
+      step();
+    end
+    release_pass(a);
+    run(60);
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   // The held pass returns while the chained entry is absorbing, and the clear comes
   // some cycles after the outcome: in the cycle the first entry absorbs, releases
   // its chain or wakes the chained entry, or once both are absorbing. A new request
@@ -633,6 +673,8 @@ module tb_tracker_absorb;
     wdog_reports = 0;
     wdog_ack_reports = 0;
     proto_errors = 0;
+    allocs = 0;
+    retires = 0;
     foreach (pipe_due[e]) pipe_due[e] = -1;
     cfg = '0;
     cfg.wdog_limit = WDOG_LIMIT;
@@ -664,6 +706,9 @@ module tb_tracker_absorb;
     end
     for (int k = 0; k <= 4; k++) begin
       test_clear_before_release(k);
+    end
+    for (int k = 0; k <= 14; k++) begin
+      test_expiry_at_retire(k);
     end
 
     $display(
