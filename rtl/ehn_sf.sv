@@ -67,13 +67,8 @@ module ehn_sf
 
   localparam int BANK_W = $clog2(TAG_BANKS);
 
-  localparam ehn_secded_pkg::columns_t SF_COLUMNS = ehn_secded_pkg::columns(SF_ENTRY_W, SF_CHK_W);
-
   typedef logic [SF_CHK_W-1:0] sf_check_t;
   typedef logic [WAYS-1:0][SF_WAY_W-1:0] sf_word_row_t;
-
-  sf_entry_t [WAYS-1:0] wr_entries;
-  sf_word_row_t wr_words;
 
   logic rd_valid_s2_r;
   logic [SF_SET_W-1:0] set_s2_r;
@@ -88,7 +83,7 @@ module ehn_sf
 
   sf_word_row_t words_s2;
   sf_check_t [WAYS-1:0] syndrome_s2;
-  logic [WAYS-1:0][SF_ENTRY_W-1:0] flip;
+  sf_entry_t [WAYS-1:0] entries_s3;
   way_mask_t single;
   way_mask_t double;
 
@@ -103,42 +98,25 @@ module ehn_sf
   logic ce_r;
   logic unused_cfg;
 
-  // Encode the row to write, all invalid during the init walk
-  assign wr_entries = i_init_valid ? '0 : i_wr_row;
-
-  for (genvar way = 0; way < WAYS; way++) begin : g_encode
-    sf_check_t check;
-
-    ehn_secded_enc #(
-        .DATA_W(SF_ENTRY_W)
-    ) u_enc (
-        .i_data (wr_entries[way]),
-        .o_check(check)
-    );
-
-    assign wr_words[way] = {check, wr_entries[way]};
-  end
-
-  // Drive the bank ports
-  always_comb begin
-    for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      o_ram_ce[bank] = 1'b0;
-      o_ram_we[bank] = 1'b0;
-      o_ram_addr[bank] = i_rd_set[SF_SET_W-1:BANK_W];
-      o_ram_wdata[bank] = wr_words;
-      if (i_init_valid) begin
-        o_ram_ce[bank]   = 1'b1;
-        o_ram_we[bank]   = 1'b1;
-        o_ram_addr[bank] = i_init_idx;
-      end else if (i_wr_valid && i_wr_set[BANK_W-1:0] == BANK_W'(bank)) begin
-        o_ram_ce[bank]   = 1'b1;
-        o_ram_we[bank]   = 1'b1;
-        o_ram_addr[bank] = i_wr_set[SF_SET_W-1:BANK_W];
-      end else if (i_rd_valid && i_rd_set[BANK_W-1:0] == BANK_W'(bank)) begin
-        o_ram_ce[bank] = 1'b1;
-      end
-    end
-  end
+  // Encode and write rows, and read them
+  ehn_tag_banks #(
+      .SETS   (SF_SETS),
+      .ENTRY_W(SF_ENTRY_W)
+  ) u_banks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (i_rd_valid),
+      .i_rd_set    (i_rd_set),
+      .i_wr_valid  (i_wr_valid),
+      .i_wr_set    (i_wr_set),
+      .i_wr_row    (i_wr_row),
+      .i_init_valid(i_init_valid),
+      .i_init_idx  (i_init_idx),
+      .o_ram_ce    (o_ram_ce),
+      .o_ram_we    (o_ram_we),
+      .o_ram_addr  (o_ram_addr),
+      .o_ram_wdata (o_ram_wdata)
+  );
 
   // Track the read into S2
   always_ff @(posedge i_clk) begin
@@ -179,18 +157,12 @@ module ehn_sf
   // Compute the syndrome of every way in S2, and leave the bit flip to S3
   assign words_s2 = i_ram_rdata[bank_s2];
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_check
-    sf_check_t check;
-
-    ehn_secded_enc #(
-        .DATA_W(SF_ENTRY_W)
-    ) u_enc (
-        .i_data (words_s2[way][SF_ENTRY_W-1:0]),
-        .o_check(check)
-    );
-
-    assign syndrome_s2[way] = check ^ words_s2[way][SF_WAY_W-1:SF_ENTRY_W];
-  end
+  ehn_tag_syndrome #(
+      .ENTRY_W(SF_ENTRY_W)
+  ) u_syndrome (
+      .i_words    (words_s2),
+      .o_syndromes(syndrome_s2)
+  );
 
   // Register the raw row and its syndromes at the end of S2. They are held until
   // the next read, so a pass held in S3 keeps its row.
@@ -214,14 +186,19 @@ module ehn_sf
   // Locate, classify and correct every way in S3
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      for (int bit_idx = 0; bit_idx < SF_ENTRY_W; bit_idx++) begin
-        flip[way][bit_idx] = (syndrome_s3_r[way] == SF_COLUMNS[bit_idx][SF_CHK_W-1:0]);
-      end
-      o_row[way]  = words_s3_r[way][SF_ENTRY_W-1:0] ^ flip[way];
-      single[way] = $onehot(syndrome_s3_r[way]) || (flip[way] != '0);
-      double[way] = (syndrome_s3_r[way] != '0) && !single[way];
+      entries_s3[way] = words_s3_r[way][SF_ENTRY_W-1:0];
     end
   end
+
+  ehn_tag_correct #(
+      .ENTRY_W(SF_ENTRY_W)
+  ) u_correct (
+      .i_entries  (entries_s3),
+      .i_syndromes(syndrome_s3_r),
+      .o_row      (o_row),
+      .o_single   (single),
+      .o_double   (double)
+  );
 
   assign o_single   = single;
   assign o_double   = double;
@@ -315,25 +292,12 @@ module ehn_sf
   assign o_vb_err = vb_err;
 
   // Assertions
-  a_rd_wr_same_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_valid && i_wr_valid |-> i_rd_set[BANK_W-1:0] != i_wr_set[BANK_W-1:0])
-  else $error("SF read and write to one bank in one cycle");
-
-  a_init_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_init_valid |-> !i_rd_valid && !i_wr_valid)
-  else $error("SF init write overlaps a pass");
-
-  a_ram_single_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
-
   a_ce_one_pass :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) ce_r |-> $past(valid_s3_r));
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_rd_valid, i_wr_valid, i_init_valid, i_degrade_valid, i_degrade_clear}
+      {i_degrade_valid, i_degrade_clear}
   ));
 
 endmodule

@@ -30,17 +30,11 @@ module ehn_slc_tag
 
   localparam int BANK_W = $clog2(TAG_BANKS);
 
-  localparam ehn_secded_pkg::columns_t TAG_COLUMNS = ehn_secded_pkg::columns(
-      SLC_TAG_ENTRY_W, SLC_TAG_CHK_W
-  );
-
   typedef logic [SLC_TAG_CHK_W-1:0] tag_check_t;
   typedef logic [WAYS-1:0][SLC_TAG_WAY_W-1:0] tag_word_row_t;
 
   logic [SLC_SET_W-1:0] rd_set;
   logic [SLC_SET_W-1:0] wr_set;
-  slc_tag_entry_t [WAYS-1:0] wr_entries;
-  tag_word_row_t wr_words;
 
   logic rd_valid_s2_r;
   logic [SLC_SET_W-1:0] set_s2_r;
@@ -49,7 +43,7 @@ module ehn_slc_tag
   (* keep *) logic [WAYS-1:0][TAG_BANKS-1:0] bank_hot_s2_r;
   tag_word_row_t words_s2;
   tag_check_t [WAYS-1:0] syndrome_s2;
-  logic [WAYS-1:0][SLC_TAG_ENTRY_W-1:0] flip_s2;
+  slc_tag_entry_t [WAYS-1:0] entries_s2;
   slc_tag_entry_t [WAYS-1:0] row_s2;
   way_mask_t single_s2;
   way_mask_t double_s2;
@@ -72,42 +66,25 @@ module ehn_slc_tag
   assign rd_set = i_rd.set[SLC_SET_W-1:0];
   assign wr_set = i_wr.set[SLC_SET_W-1:0];
 
-  // Encode the row to write, all invalid during the init walk
-  assign wr_entries = i_init_valid ? '0 : i_wr.row;
-
-  for (genvar way = 0; way < WAYS; way++) begin : g_encode
-    tag_check_t check;
-
-    ehn_secded_enc #(
-        .DATA_W(SLC_TAG_ENTRY_W)
-    ) u_enc (
-        .i_data (wr_entries[way]),
-        .o_check(check)
-    );
-
-    assign wr_words[way] = {check, wr_entries[way]};
-  end
-
-  // Drive the bank ports
-  always_comb begin
-    for (int bank = 0; bank < TAG_BANKS; bank++) begin
-      o_ram_ce[bank] = 1'b0;
-      o_ram_we[bank] = 1'b0;
-      o_ram_addr[bank] = rd_set[SLC_SET_W-1:BANK_W];
-      o_ram_wdata[bank] = wr_words;
-      if (i_init_valid) begin
-        o_ram_ce[bank]   = 1'b1;
-        o_ram_we[bank]   = 1'b1;
-        o_ram_addr[bank] = i_init_idx;
-      end else if (i_wr_valid && wr_set[BANK_W-1:0] == BANK_W'(bank)) begin
-        o_ram_ce[bank]   = 1'b1;
-        o_ram_we[bank]   = 1'b1;
-        o_ram_addr[bank] = wr_set[SLC_SET_W-1:BANK_W];
-      end else if (i_rd_valid && rd_set[BANK_W-1:0] == BANK_W'(bank)) begin
-        o_ram_ce[bank] = 1'b1;
-      end
-    end
-  end
+  // Encode and write rows, and read them
+  ehn_tag_banks #(
+      .SETS   (SLC_SETS),
+      .ENTRY_W(SLC_TAG_ENTRY_W)
+  ) u_banks (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_rd_valid  (i_rd_valid),
+      .i_rd_set    (rd_set),
+      .i_wr_valid  (i_wr_valid),
+      .i_wr_set    (wr_set),
+      .i_wr_row    (i_wr.row),
+      .i_init_valid(i_init_valid),
+      .i_init_idx  (i_init_idx),
+      .o_ram_ce    (o_ram_ce),
+      .o_ram_we    (o_ram_we),
+      .o_ram_addr  (o_ram_addr),
+      .o_ram_wdata (o_ram_wdata)
+  );
 
   // Track the read into S2
   always_ff @(posedge i_clk) begin
@@ -142,32 +119,30 @@ module ehn_slc_tag
     end
   end
 
-  // Compute the syndromes in S2
-  for (genvar way = 0; way < WAYS; way++) begin : g_check
-    tag_check_t check;
+  // Compute the syndromes, then locate, classify and correct every way in S2,
+  // so that S3 starts its tag compare from registers
+  ehn_tag_syndrome #(
+      .ENTRY_W(SLC_TAG_ENTRY_W)
+  ) u_syndrome (
+      .i_words    (words_s2),
+      .o_syndromes(syndrome_s2)
+  );
 
-    ehn_secded_enc #(
-        .DATA_W(SLC_TAG_ENTRY_W)
-    ) u_enc (
-        .i_data (words_s2[way][SLC_TAG_ENTRY_W-1:0]),
-        .o_check(check)
-    );
-
-    assign syndrome_s2[way] = check ^ words_s2[way][SLC_TAG_WAY_W-1:SLC_TAG_ENTRY_W];
-  end
-
-  // Locate, classify and correct every way in S2, so that S3 starts its tag
-  // compare from registers
   always_comb begin
     for (int way = 0; way < WAYS; way++) begin
-      for (int bit_idx = 0; bit_idx < SLC_TAG_ENTRY_W; bit_idx++) begin
-        flip_s2[way][bit_idx] = (syndrome_s2[way] == TAG_COLUMNS[bit_idx][SLC_TAG_CHK_W-1:0]);
-      end
-      row_s2[way] = words_s2[way][SLC_TAG_ENTRY_W-1:0] ^ flip_s2[way];
-      single_s2[way] = $onehot(syndrome_s2[way]) || (flip_s2[way] != '0);
-      double_s2[way] = (syndrome_s2[way] != '0) && !single_s2[way];
+      entries_s2[way] = words_s2[way][SLC_TAG_ENTRY_W-1:0];
     end
   end
+
+  ehn_tag_correct #(
+      .ENTRY_W(SLC_TAG_ENTRY_W)
+  ) u_correct (
+      .i_entries  (entries_s2),
+      .i_syndromes(syndrome_s2),
+      .o_row      (row_s2),
+      .o_single   (single_s2),
+      .o_double   (double_s2)
+  );
 
   // Hold the corrected row until the next read, so that a pass held in S3
   // keeps its row
@@ -237,19 +212,6 @@ module ehn_slc_tag
   assign o_ce = ce_r;
 
   // Assertions
-  a_rd_wr_same_bank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_rd_valid && i_wr_valid |-> rd_set[BANK_W-1:0] != wr_set[BANK_W-1:0])
-  else $error("SLC tag read and write to one bank in one cycle");
-
-  a_init_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_init_valid |-> !i_rd_valid && !i_wr_valid)
-  else $error("SLC tag init write overlaps a pass");
-
-  a_ram_single_port :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0);
-
   for (genvar way = 0; way < WAYS; way++) begin : g_bank_hot
     a_bank_hot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -257,10 +219,5 @@ module ehn_slc_tag
         bank_hot_s2_r[way]
     ));
   end
-
-  a_control_known :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
-      {i_rd_valid, i_wr_valid, i_init_valid}
-  ));
 
 endmodule

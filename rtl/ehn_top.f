@@ -35,6 +35,9 @@ rtl/ehn_tagpipe_issue.sv
 rtl/ehn_tagpipe_check.sv
 rtl/ehn_tagpipe_fence.sv
 rtl/ehn_tagpipe.sv
+rtl/ehn_tag_banks.sv
+rtl/ehn_tag_syndrome.sv
+rtl/ehn_tag_correct.sv
 rtl/ehn_sf_vb.sv
 rtl/ehn_sf.sv
 rtl/ehn_slc_tag.sv
