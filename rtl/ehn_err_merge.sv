@@ -13,36 +13,68 @@ module ehn_err_merge
     output err_rpt_t o_rpt
 );
 
-  // Hold one pending record per source and emit the lowest source first.
-  // A source that reports again while its record waits keeps the first one.
-  logic [N-1:0] pend_valid_r;
-  err_rpt_t [N-1:0] pend_r;
+  // Reports waiting per source. The count saturates at 255, as the record's
+  // overflow count does.
+  localparam int WAIT_W = 8;
+  localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
+
+  // Count the reports that wait in each source and emit the lowest source
+  // first, one report a cycle. A source's first report leaves as it came, and
+  // every report after it leaves as a pulse of its own that carries the
+  // latest report, so the record's overflow count sees each one.
+  logic [N-1:0][WAIT_W-1:0] wait_r;
+  logic [N-1:0][WAIT_W-1:0] wait_nxt;
+  logic [N-1:0] pend;
+  err_rpt_t [N-1:0] next_r;
+  err_rpt_t [N-1:0] last_r;
   logic [N-1:0] emit;
+
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      pend[s] = (wait_r[s] != '0);
+    end
+  end
 
   always_comb begin
     emit = '0;
     for (int s = N - 1; s >= 0; s--) begin
-      if (pend_valid_r[s]) begin
+      if (pend[s]) begin
         emit = '0;
         emit[s] = 1'b1;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pend_valid_r <= '0;
-    end else begin
-      for (int s = 0; s < N; s++) begin
-        pend_valid_r[s] <= (pend_valid_r[s] && !emit[s]) || i_valid[s];
+  // Step each count, held at its maximum
+  always_comb begin
+    for (int s = 0; s < N; s++) begin
+      wait_nxt[s] = wait_r[s];
+      if (i_valid[s] && !emit[s] && wait_r[s] != WAIT_MAX) begin
+        wait_nxt[s] = wait_r[s] + 1'b1;
+      end else if (emit[s] && !i_valid[s]) begin
+        wait_nxt[s] = wait_r[s] - 1'b1;
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wait_r <= '0;
+    end else begin
+      wait_r <= wait_nxt;
+    end
+  end
+
+  // Load the report that leaves next, and keep the latest
+  always_ff @(posedge i_clk) begin
     for (int s = 0; s < N; s++) begin
-      if (i_valid[s] && !(pend_valid_r[s] && !emit[s])) begin
-        pend_r[s] <= i_rpt[s];
+      if (i_valid[s] && (!pend[s] || (emit[s] && wait_r[s] == WAIT_W'(1)))) begin
+        next_r[s] <= i_rpt[s];
+      end else if (emit[s] && wait_r[s] != WAIT_W'(1)) begin
+        next_r[s] <= i_valid[s] ? i_rpt[s] : last_r[s];
+      end
+      if (i_valid[s]) begin
+        last_r[s] <= i_rpt[s];
       end
     end
   end
@@ -52,12 +84,12 @@ module ehn_err_merge
     o_rpt = '0;
     for (int s = 0; s < N; s++) begin
       if (emit[s]) begin
-        o_rpt = pend_r[s];
+        o_rpt = next_r[s];
       end
     end
   end
 
-  assign o_valid = (pend_valid_r != '0);
+  assign o_valid = (pend != '0);
 
   // Assertions
   a_emit_onehot :
@@ -65,5 +97,8 @@ module ehn_err_merge
 
   a_emit_when_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_valid |-> (emit != '0));
+
+  a_emit_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (emit & ~pend) == '0);
 
 endmodule
