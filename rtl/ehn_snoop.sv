@@ -95,10 +95,8 @@ module ehn_snoop
   rsp_flit_t rsp_err_flit;
   logic dat_err;
   logic gather_busy;
-  logic rsp_err_r;
-  logic dat_err_r;
-  logic [31:0] rsp_info_r;
-  logic [31:0] dat_info_r;
+  logic [1:0] err_in_valid;
+  err_rpt_t [1:0] err_in;
 
   assign in_cmd[PORT_PIPE] = i_pipe;
   assign in_cmd[PORT_VB] = i_vb;
@@ -272,53 +270,49 @@ module ehn_snoop
       .o_busy          (gather_busy)
   );
 
-  // Log protocol errors, RSP first. A DAT error that finds its slot still full is dropped.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rsp_err_r <= 1'b0;
-      dat_err_r <= 1'b0;
-    end else begin
-      rsp_err_r <= rsp_err;
-      dat_err_r <= dat_err || (dat_err_r && rsp_err_r);
-    end
+  // Log protocol errors, RSP first. Each error is logged, also when RSP and DAT
+  // errors meet.
+  always_comb begin
+    err_in_valid = {dat_err, rsp_err};
+    err_in = '0;
+    err_in[0].sev = ERR_SEV_UNCORR;
+    err_in[0].info = {
+      4'h1,
+      rsp_err_flit.opcode,
+      1'b0,
+      rsp_err_flit.src_id,
+      rsp_err_flit.txn_id,
+      3'b0,
+      rsp_err_flit.resp_err,
+      rsp_err_flit.resp
+    };
+    err_in[1].sev = ERR_SEV_UNCORR;
+    err_in[1].info = {
+      4'h2,
+      i_dat_evt.opcode,
+      8'b0,
+      1'b0,
+      i_dat_evt.owner,
+      i_dat_evt.last,
+      i_dat_evt.data_id,
+      i_dat_evt.resp_err,
+      1'b0,
+      i_dat_evt.resp
+    };
   end
 
-  always_ff @(posedge i_clk) begin
-    if (rsp_err) begin
-      rsp_info_r <= {
-        4'h1,
-        rsp_err_flit.opcode,
-        1'b0,
-        rsp_err_flit.src_id,
-        rsp_err_flit.txn_id,
-        3'b0,
-        rsp_err_flit.resp_err,
-        rsp_err_flit.resp
-      };
-    end
-    if (dat_err && !(dat_err_r && rsp_err_r)) begin
-      dat_info_r <= {
-        4'h2,
-        i_dat_evt.opcode,
-        8'b0,
-        1'b0,
-        i_dat_evt.owner,
-        i_dat_evt.last,
-        i_dat_evt.data_id,
-        i_dat_evt.resp_err,
-        1'b0,
-        i_dat_evt.resp
-      };
-    end
-  end
+  ehn_err_merge #(
+      .N(2)
+  ) u_err_merge (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_valid(err_in_valid),
+      .i_rpt  (err_in),
+      .o_valid(o_err_valid),
+      .o_rpt  (o_err)
+  );
 
-  assign o_err_valid = rsp_err_r || dat_err_r;
-  assign o_err.sev = ERR_SEV_UNCORR;
-  assign o_err.addr = '0;
-  assign o_err.info = rsp_err_r ? rsp_info_r : dat_info_r;
-
-  assign o_idle = !head_valid[PORT_PIPE] && !head_valid[PORT_VB] && !gather_busy &&
-                  !rsp_err_r && !dat_err_r;
+  assign o_idle = !head_valid[PORT_PIPE] && !head_valid[PORT_VB] && !gather_busy && !o_err_valid;
 
   // Assertions
   a_txsnp_hold :

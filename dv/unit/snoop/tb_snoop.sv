@@ -1212,6 +1212,31 @@ module tb_snoop #(
                        src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
                        sunk: 1'b0, ptl: 1'b0});
     expect_error("snoop data with no open gather");
+
+    // Log every error when RSP and DAT errors meet, four stray responses and
+    // two stray lines of snoop data at once
+    begin
+      int prior;
+      int start;
+      prior = seen_errors;
+      for (int k = 0; k < 4; k++) inject_rsp(owner_t'(5), RNF_BASE + 7'd3, RESP_I);
+      for (int k = 0; k < 2; k++) begin
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+                           owner: owner_t'(70), src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK,
+                           err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
+      end
+      expect_errors += 8;
+      start = cycle;
+      while (seen_errors < prior + 8 && cycle - start < 60) @(posedge clk);
+      repeat (4) @(posedge clk);
+      checks++;
+      if (seen_errors != prior + 8) begin
+        fail($sformatf(
+             "%0d of 8 protocol errors logged when RSP and DAT errors meet", seen_errors - prior));
+      end else begin
+        $display("tb_snoop: 8 protocol errors logged when RSP and DAT errors meet");
+      end
+    end
     begin
       int o;
       o = new_command(PIPE, 32'h0000_0008, 0);
