@@ -751,6 +751,23 @@ module ehn_slc_data
       o_poison
   ));
 
+  a_dbrd_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_dbrd_valid && !i_dbrd_ready |=> o_dbrd_valid && $stable(
+      o_dbrd_line
+  ));
+
+  for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_dbwr_hold
+    a_dbwr_hold :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     o_dbwr_valid[beat] && !i_dbwr_ready[beat] |=>
+                     o_dbwr_valid[beat] && $stable(
+        o_dbwr_line
+    ) && $stable(
+        o_dbwr_data
+    ));
+  end
+
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
       {i_dcmd_valid, i_dbrd_ready, i_dbwr_ready, i_poison_ready}
