@@ -2,15 +2,18 @@
 
 module ehn_memif
   import ehn_pkg::*;
-(
+#(
+    localparam int RD_COUNT_W = $clog2(MEM_RD_MAX + 1),
+    localparam int WR_COUNT_W = $clog2(MEM_WR_MAX + 1)
+) (
     input logic i_clk,
     input logic i_rst_n,
     input cfg_t i_cfg,
     input node_id_t i_node_id,
     input logic i_cmd_valid,
     input mem_cmd_t i_cmd,
-    output logic [5:0] o_rd_free,
-    output logic [4:0] o_wr_free,
+    output logic [RD_COUNT_W-1:0] o_rd_free,
+    output logic [WR_COUNT_W-1:0] o_wr_free,
     output logic o_rd_freed,
     output logic o_wr_freed,
     output logic o_txreq_valid,
@@ -41,6 +44,14 @@ module ehn_memif
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int RD_SLOT_W = $clog2(RD_SLOTS);
   localparam int ERR_IN = 3;
+
+  // Slots that can complete in one cycle. A read completes on its last beat,
+  // on a ReadReceipt or on its release. A write completes on a posted Comp, on
+  // its data sent, on a direct Comp or on its release.
+  localparam int RD_DONE_MAX = 3;
+  localparam int WR_DONE_MAX = 4;
+  localparam int DONE_COUNT_W = $clog2(WR_DONE_MAX + 1);
+
   localparam logic [2:0] SIZE_LINE = 3'd6;
   localparam logic [TXN_ID_W-MEM_WR_ID_W-1:0] WR_TXN_HIGH = TXN_MEMIF_BASE[TXN_ID_W-1:MEM_WR_ID_W];
 
@@ -111,14 +122,14 @@ module ehn_memif
   wr_slot_t wr_next_r;
   logic done_valid_r;
   trk_id_t done_trk_r;
-  logic [5:0] rd_free_r;
-  logic [4:0] wr_free_r;
+  logic [RD_COUNT_W-1:0] rd_free_r;
+  logic [WR_COUNT_W-1:0] wr_free_r;
   logic rd_freed_r;
   logic wr_freed_r;
-  logic [4:0] wr_owed_r;
-  logic [4:0] wr_owed_total;
-  logic [2:0] rd_done_count_r;
-  logic [2:0] wr_done_count_r;
+  logic [WR_COUNT_W-1:0] wr_owed_r;
+  logic [WR_COUNT_W-1:0] wr_owed_total;
+  logic [DONE_COUNT_W-1:0] rd_done_count_r;
+  logic [DONE_COUNT_W-1:0] wr_done_count_r;
 
   // Memory node of a new command
   node_id_t cmd_tgt;
@@ -480,8 +491,8 @@ module ehn_memif
       wr_fill_wait_r <= '0;
       rd_next_r <= '0;
       wr_next_r <= '0;
-      rd_free_r <= 6'(RD_SLOTS);
-      wr_free_r <= 5'(WR_SLOTS);
+      rd_free_r <= RD_COUNT_W'(RD_SLOTS);
+      wr_free_r <= WR_COUNT_W'(WR_SLOTS);
       rd_freed_r <= 1'b0;
       wr_freed_r <= 1'b0;
       wr_owed_r <= '0;
@@ -525,13 +536,13 @@ module ehn_memif
       end
       rd_next_r <= rd_alloc ? rd_next_move : rd_next_stay;
       wr_next_r <= wr_alloc ? wr_next_move : wr_next_stay;
-      rd_done_count_r <= 3'($countones(rd_done));
-      wr_done_count_r <= 3'($countones(wr_done));
-      rd_free_r <= rd_free_r - 6'(rd_alloc) + 6'(rd_done_count_r);
-      wr_free_r <= wr_free_r - 5'(wr_alloc) + 5'(wr_done_count_r);
+      rd_done_count_r <= DONE_COUNT_W'($countones(rd_done));
+      wr_done_count_r <= DONE_COUNT_W'($countones(wr_done));
+      rd_free_r <= rd_free_r - RD_COUNT_W'(rd_alloc) + RD_COUNT_W'(rd_done_count_r);
+      wr_free_r <= wr_free_r - WR_COUNT_W'(wr_alloc) + WR_COUNT_W'(wr_done_count_r);
       rd_freed_r <= (rd_done_count_r != '0);
       wr_freed_r <= (wr_owed_total != '0);
-      wr_owed_r <= wr_owed_total - 5'(wr_owed_total != '0);
+      wr_owed_r <= wr_owed_total - WR_COUNT_W'(wr_owed_total != '0);
     end
   end
 
@@ -558,7 +569,7 @@ module ehn_memif
   assign o_done_trk = done_trk_r;
 
   // Pulse once per freed write slot, since two may free in one cycle
-  assign wr_owed_total = wr_owed_r + 5'(wr_done_count_r);
+  assign wr_owed_total = wr_owed_r + WR_COUNT_W'(wr_done_count_r);
 
   assign o_rd_free = rd_free_r;
   assign o_wr_free = wr_free_r;
@@ -661,9 +672,9 @@ module ehn_memif
   a_done_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       rd_done
-  ) <= 2 && $countones(
+  ) <= RD_DONE_MAX && $countones(
       wr_done
-  ) <= 3)
+  ) <= WR_DONE_MAX)
   else $error("more slots completed in one cycle than the counts take");
 
   a_fill_wait_live :

@@ -3,7 +3,7 @@
 module ehn_memif_issue
   import ehn_pkg::*;
 #(
-    parameter int SLOTS = MEM_RD_MAX + MEM_WR_MAX,
+    parameter  int SLOTS  = MEM_RD_MAX + MEM_WR_MAX,
     localparam int SLOT_W = $clog2(SLOTS)
 ) (
     input logic i_clk,
