@@ -66,6 +66,7 @@ module ehn_sf
 );
 
   localparam int BANK_W = $clog2(TAG_BANKS);
+  localparam int INFO_SET_W = 12;
 
   typedef logic [SF_CHK_W-1:0] sf_check_t;
   typedef logic [WAYS-1:0][SF_WAY_W-1:0] sf_word_row_t;
@@ -92,7 +93,7 @@ module ehn_sf
 
   way_t first_double;
 
-  logic [11:0] set_info;
+  logic [INFO_SET_W-1:0] set_info;
   logic err_valid_r;
   err_rpt_t err_r;
   logic ce_r;

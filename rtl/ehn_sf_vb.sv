@@ -2,10 +2,12 @@
 
 module ehn_sf_vb
   import ehn_pkg::*;
-(
+#(
+    localparam int WDOG_W = 12
+) (
     input logic i_clk,
     input logic i_rst_n,
-    input logic [11:0] i_wdog_limit,
+    input logic [WDOG_W-1:0] i_wdog_limit,
     output logic o_avail,
     output vb_id_t o_alloc_idx,
     output owner_t o_alloc_owner,
@@ -39,7 +41,6 @@ module ehn_sf_vb
     output logic o_idle
 );
 
-  localparam int WDOG_W = 12;
   localparam int TICK_W = 8;
 
   // Entry phases

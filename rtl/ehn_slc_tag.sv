@@ -29,6 +29,7 @@ module ehn_slc_tag
 );
 
   localparam int BANK_W = $clog2(TAG_BANKS);
+  localparam int INFO_SET_W = 12;
 
   typedef logic [SLC_TAG_CHK_W-1:0] tag_check_t;
   typedef logic [WAYS-1:0][SLC_TAG_WAY_W-1:0] tag_word_row_t;
@@ -57,7 +58,7 @@ module ehn_slc_tag
   way_t first_double;
   logic [SLC_TAG_W-1:0] first_double_tag;
   line_addr_t bad_line;
-  logic [11:0] set_info;
+  logic [INFO_SET_W-1:0] set_info;
 
   logic err_valid_r;
   err_rpt_t err_r;
