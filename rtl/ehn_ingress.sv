@@ -699,6 +699,12 @@ module ehn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_retire_valid |-> occ_r[i_retire_class] != '0);
 
+  a_owed_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_fire |-> owed_at(
+      owed_r, dec_r.alloc.rn, req_class
+  ) != OWED_MAX)
+  else $error("owed-credit count full, a retried request would get no credit");
+
   a_no_take_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dec_load);
 
