@@ -192,6 +192,12 @@ TOP_SEED_wdog-clear-older := 185
 # UD_PD after a partial line completed on an SLC hit
 TOP_TESTS += udp-passdirty-slc
 TOP_SEED_udp-passdirty-slc := 166
+# Corrected data-buffer rows waiting for their write-back
+TOP_TESTS += db-fix-waiting db-fix-reread db-fix-race db-fix-second-flip
+TOP_SEED_db-fix-waiting := 181
+TOP_SEED_db-fix-reread := 182
+TOP_SEED_db-fix-race := 183
+TOP_SEED_db-fix-second-flip := 184
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
