@@ -28,6 +28,9 @@ constexpr int OWNER_DATA_DELAY = 24;
 // Offset of the calibration round of the retire sweep, far from the release
 constexpr int FAR_OFFSET = 24;
 
+// Old write data of the calibration round, held from the old request until after its expiry
+constexpr int64_t CALIBRATION_HOLD = 4 * 256;
+
 // Latency a next owner may gain near a release over the far one, for a pipeline collision with the old
 // entry's completion
 constexpr uint64_t LATENCY_SLACK = 2;
@@ -165,7 +168,10 @@ struct LateBeatTest : StepTest {
       if (f.opcode == DAT_COMP_DATA && (int)f.txn_id == old_id && f.src_id == env.cfg.slice_nid)
         completed_at = env.now;
     };
-    env.rni[0]->wdata_delay = [this](const Txn& t) { return t.line == old_line ? 1 << 30 : -1; };
+    env.rni[0]->wdata_delay = [this, &env](const Txn& t) {
+      if (t.line != old_line) return -1;
+      return (int)std::max<int64_t>(0, write_release() - (int64_t)env.now);
+    };
 
     // Next owners' write data comes after the late beats, so that it does not delay them on the DAT input
     env.rni[1]->wdata_delay = [](const Txn&) { return OWNER_DATA_DELAY; };
@@ -174,6 +180,14 @@ struct LateBeatTest : StepTest {
       rn->on_done = [this, &env, rn](const Txn& t) { owner_done(env, *rn, t); };
     }
     StepTest::start(env);
+  }
+
+  // Cycle at which the old write's data is sent. The calibration round holds it well past the expiry, and
+  // later rounds aim it at the offset from the predicted interrupt.
+  int sweep_offset = 0;
+  int64_t write_release() const {
+    if (expiry_delay < 0) return (int64_t)issued_at + CALIBRATION_HOLD;
+    return (int64_t)issued_at + expiry_delay + sweep_offset - arrival_delay;
   }
 
   int old_dbid(Env& env) const {
@@ -284,16 +298,13 @@ struct LateBeatTest : StepTest {
         anchor = (int64_t)completed_at;
       }
 
-      // Release the beat
-      if (!released_at && anchor >= 0) {
-        int64_t at = calibrate ? anchor + 30 : anchor + offset - arrival_delay;
-        if ((int64_t)e.now >= at) {
+      // Release the beat. The requester sends the write data by itself at the cycle that write_release gave it.
+      if (!released_at && kind == LateKind::WRITE_DATA) {
+        if ((int64_t)e.now >= write_release()) released_at = e.now;
+      } else if (!released_at && anchor >= 0) {
+        if ((int64_t)e.now >= (calibrate ? anchor + 30 : anchor + offset - arrival_delay)) {
           released_at = e.now;
-          if (kind == LateKind::MEMORY) {
-            hold = false;
-          } else {
-            const_cast<Txn*>(e.rni[0]->txn(old_id))->data_send_at = e.now;
-          }
+          hold = false;
         }
       }
 
@@ -393,6 +404,7 @@ struct LateBeatTest : StepTest {
 
   void expiry_round(int r, int offset, bool calibrate) {
     new_round(r);
+    act("", [this, offset](Env&) { sweep_offset = offset; });
     prime_owner_lines(r);
     if (!calibrate)
       then("", [this](Env& e) { return (e.now - issue_phase) % 256 == 0; });
