@@ -78,7 +78,7 @@ struct DbFixTest : StepTest {
   int episode_base = 0;                        // first episode of the current round
   uint64_t next_upset = 0;
   int max_waiting[2] = {0, 0};
-  std::vector<std::string> stale;
+  std::vector<std::string> row_errors;
 
   uint32_t ce_count = 0;
   uint64_t corrected_rows = 0, written_back = 0, rewritten = 0, freed = 0, reread = 0, uncorrectable_rows = 0;
@@ -143,6 +143,9 @@ struct DbFixTest : StepTest {
       Episode& ep = episodes[it->second];
       ep.closed_at = env.now;
       ep.outcome = db_granules_equal(data, ep.good) ? Episode::WRITTEN_BACK : Episode::REWRITTEN;
+      if (ep.outcome == Episode::WRITTEN_BACK && !(data == ep.good))
+        row_errors.push_back("bank " + std::to_string(bank) + " row " + std::to_string(row) + ": line " +
+                             hex(ep.line) + " written back with its data but other byte enables or poison");
       open.erase(it);
     }
 
@@ -155,7 +158,7 @@ struct DbFixTest : StepTest {
       std::snprintf(text, sizeof text,
                     "bank %d row %d: the corrected data of line %llx written %llu cycles after the row was rewritten",
                     bank, row, (unsigned long long)ep.line, (unsigned long long)(env.now - ep.closed_at));
-      stale.push_back(text);
+      row_errors.push_back(text);
     }
 
     // Upset a data bit of the row that takes armed data
@@ -310,8 +313,8 @@ struct DbFixTest : StepTest {
            n);
       if (n != expected)
         problem(what + ": corrected-error count " + std::to_string(n) + ", expected " + std::to_string(expected));
-      for (auto& s : stale) problem(s);
-      stale.clear();
+      for (auto& s : row_errors) problem(s);
+      row_errors.clear();
       open.clear();
     });
   }
