@@ -48,30 +48,42 @@ inline bool db_granules_equal(const Bits& a, const Bits& b) {
 }
 
 // Writes that put a data-buffer row back unchanged after a read of it returned a single-bit flip, taken as
-// write-backs of the corrected row. A write with other data, or a second flip, closes the row.
+// write-backs of the corrected row. A write with other data closes the row as rewritten. A row is still open
+// at a later flip when no write came in between, so a single flip there finds a row that already waits for
+// its write-back, which the slice counts once.
 class RowWriteBacks {
  public:
   void watch(SramArray& array) {
     auto flipped = array.on_flip;
     array.on_flip = [this, &array, flipped](int row, int bits) {
-      if (bits == 1) {
-        open_[{&array, row}] = array.peek(row);
-      } else {
-        open_.erase({&array, row});
-      }
+      auto key = std::make_pair((const SramArray*)&array, row);
+      last_repeat = open_.count(key) != 0;
+      if (bits == 1 && last_repeat) repeats++;
+      if (bits == 1 && !last_repeat) open_[key] = array.peek(row);
       if (flipped) flipped(row, bits);
     };
     auto written = array.on_write;
     array.on_write = [this, &array, written](int row, Bits& data) {
       auto it = open_.find({&array, row});
       if (it != open_.end()) {
-        if (data == it->second) count++;
+        if (data == it->second) {
+          count++;
+        } else {
+          rewritten++;
+        }
         open_.erase(it);
       }
       if (written) written(row, data);
     };
   }
+
+  // Rows whose correction was neither written back nor overwritten, as when the line was freed
+  size_t unwritten() const { return open_.size(); }
+
   uint64_t count = 0;
+  uint64_t rewritten = 0;
+  uint64_t repeats = 0;       // single flips in rows that were open already
+  bool last_repeat = false;   // the latest flip was in an open row
 
  private:
   std::map<std::pair<const SramArray*, int>, Bits> open_;

@@ -64,6 +64,7 @@ struct RecoveryTest : StepTest {
     uint64_t next_read_cycle = 0;
     int64_t write_after = -1;
     uint32_t written_words = 0;
+    bool repeat = false;  // a single flip in a data-buffer row that already waited for its write-back
   };
   std::vector<FlipRecord> flips;
   struct LastRead {
@@ -193,6 +194,7 @@ struct RecoveryTest : StepTest {
     a->on_flip = [this, &env, a, kind, bank, counted](int row, int bits) {
       LastRead& l = last_read[a];
       FlipRecord f{env.now, kind, bank, row, bits, {a->flip_at[0], a->flip_at[1]}, a->peek(row)};
+      f.repeat = kind == ARR_DB && bits == 1 && db_write_backs.last_repeat;
       for (size_t i = l.open.size(); i-- > 0;)
         if (env.now - flips[l.open[i]].cycle > 40) l.open.erase(l.open.begin() + (long)i);
       f.prev_read_row = l.prev_row;
@@ -243,7 +245,7 @@ struct RecoveryTest : StepTest {
     for (int reg = 0; reg < SAMPLED; reg++) {
       std::vector<size_t> mine;
       for (size_t i = 0; i < flips.size(); i++)
-        if (sampled_reg(flips[i].kind, flips[i].bits) == reg) mine.push_back(i);
+        if (sampled_reg(flips[i].kind, flips[i].bits) == reg && !flips[i].repeat) mine.push_back(i);
       const std::vector<Sample>& s = samples[reg];
       uint64_t saturate = reg < (int)EHN_CE_SOURCES ? 0xffff : 256;
       int64_t worst = 0;
@@ -479,7 +481,9 @@ struct RecoveryTest : StepTest {
     compare("SLC tag (CE 1)", single[ARR_SLCT], ce[EHN_CE_SLC_TAG] & EHN_CE_COUNT_MASK, 0xffff);
     compare_range("SLC data (CE 2)", single[ARR_SLCD] - slcd_single_covered, single[ARR_SLCD],
                   ce[EHN_CE_SLC_DATA] & EHN_CE_COUNT_MASK);
-    compare("data buffer (CE 3)", single[ARR_DB], ce[EHN_CE_DB] & EHN_CE_COUNT_MASK, 0xffff);
+    note("  data-buffer single flips in rows already waiting for their write-back, counted once: %llu",
+         (unsigned long long)db_write_backs.repeats);
+    compare("data buffer (CE 3)", single[ARR_DB] - db_write_backs.repeats, ce[EHN_CE_DB] & EHN_CE_COUNT_MASK, 0xffff);
     compare("pLRU (CE 4)", single[ARR_SFP] + single[ARR_SLCP], ce[EHN_CE_PLRU] & EHN_CE_COUNT_MASK, 0xffff);
 
     note("double-bit errors logged (1 + OVERFLOW of each record):");
@@ -531,6 +535,8 @@ struct RecoveryTest : StepTest {
     note("  degraded sets                  %zu", env.sf_exempt_sets.size());
     note("  dirty lines possibly lost      %zu", lost_lines.size());
     note("  data-buffer rows written back  %llu", (unsigned long long)db_write_backs.count);
+    note("  data-buffer rows rewritten     %llu", (unsigned long long)db_write_backs.rewritten);
+    note("  data-buffer rows not written   %zu", db_write_backs.unwritten());
   }
 };
 
