@@ -48,10 +48,8 @@ struct Episode {
   Bits good;
   int granule = 0;
   int bit[2] = {-1, -1};
-  int upsets = 0;
   bool second_wanted = false;
   bool second_due = false;
-  uint64_t stored_at = 0;
   int reads_clean = 0, reads_corrected = 0, reads_uncorrectable = 0;
   uint64_t first_corrected_at = 0, first_uncorrectable_at = 0, last_read_at = 0;
   int waiting_at_correction = 0;  // corrected rows of the bank that waited when this one was found
@@ -106,7 +104,8 @@ struct DbFixTest : StepTest {
   }
 
   // Lines of one round, each in its own SF set and away from the other rounds
-  uint64_t fresh_line(const Env& e, int round, int k) const { return region_line(e.cfg, 6000 + 64 * round + k); }
+  static uint64_t fresh_line(const Config& cfg, int round, int k) { return region_line(cfg, 6000 + 64 * round + k); }
+  static uint64_t fresh_line(const Env& e, int round, int k) { return fresh_line(e.cfg, round, k); }
 
   static int flipped_in(const Bits& stored, const Episode& ep) {
     int n = 0;
@@ -137,6 +136,7 @@ struct DbFixTest : StepTest {
 
   void row_written(Env& env, int bank, int row, Bits& data) {
     write_cycles[bank].insert(env.now);
+
     // Close the row's open episode
     auto it = open.find({bank, row});
     if (it != open.end()) {
@@ -177,8 +177,6 @@ struct DbFixTest : StepTest {
       ep.bit[1] = ep.granule * GRANULE_W + (int)(ep.bit[0] % GRANULE_W + 1) % 64;
       next_upset++;
       data.flip(ep.bit[0]);
-      ep.upsets = 1;
-      ep.stored_at = env.now;
       open[{bank, row}] = episodes.size();
       episodes.push_back(ep);
       armed.erase(armed.begin() + (long)a);
@@ -223,7 +221,6 @@ struct DbFixTest : StepTest {
       if (!ep.second_due || env.now <= ep.first_corrected_at) continue;
       ep.second_due = false;
       env.db[ep.bank]->upset(ep.row, ep.bit[1]);
-      ep.upsets = 2;
     }
     return StepTest::step(env);
   }
@@ -357,7 +354,7 @@ struct DbFixTest : StepTest {
   // Several corrected rows of bank 0 waiting at once: fills, lines sent and kept, and atomic operands
   void waiting_round(int round) {
     // Take the kept lines dirty in three caches
-    for (int i = 0; i < 3; i++) take_dirty(i, region_line(lines_cfg, 6000 + 64 * round + 8 + i));
+    for (int i = 0; i < 3; i++) take_dirty(i, fresh_line(lines_cfg, round, 8 + i));
     wait_quiet();
     clear_count();
     act("burst: 8 fills, 3 snooped dirty lines and 3 atomics, one bit upset in each bank-0 row",
@@ -400,13 +397,15 @@ struct DbFixTest : StepTest {
     read_back(round, 4);
   }
 
-  // A free and a rewrite racing the write-back: fills with SLC allocation off, atomics and partial writes
+  // A free and a rewrite racing the write-back: reads freed after their CompData with SLC allocation off, partial
+  // writes merged over a corrected row of snoop data, and atomics
   void race_round(int round, bool allocate) {
-    for (int k = 10; k < 14; k++) take_dirty(k, region_line(lines_cfg, 6000 + 64 * round + k));
+    for (int k = 10; k < 14; k++) take_dirty(k, fresh_line(lines_cfg, round, k));
     wait_quiet();
     clear_count();
-    act(allocate ? "SLC allocation on: fills, atomics and partial writes over fills"
-                 : "SLC allocation off: reads freed after their CompData, atomics and partial writes",
+    act(allocate ? "SLC allocation on: fills, atomics, and partial writes merged over snoop data"
+                 : "SLC allocation off: reads freed after their CompData, atomics, and partial writes merged over "
+                   "snoop data",
         [this, round, allocate](Env& e) {
           for (int k = 0; k < 6; k++) {
             uint64_t x = fresh_line(e, round, k);
