@@ -417,8 +417,10 @@ struct DbFixTest : StepTest {
             LineData operand;
             for (int i = 0; i < 4; i++) operand.b[8 * (k - 6) + i] = (uint8_t)(0x5a + k + i);
             arm(0, e.mem->line(x), x, "atomic operand", false);
-            if (e.rnf[k]->issue_atomic(REQ_ATOMIC_STORE, x, 8 * (k - 6), 2, ATOMIC_EOR, operand) < 0)
-              fail("AtomicStore to line %llx not issued", (unsigned long long)x);
+            static const int OPS[4] = {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_LOAD};
+            int op = OPS[k - 6];
+            if (e.rnf[k]->issue_atomic(op, x, 8 * (k - 6), 2, ATOMIC_EOR, operand) < 0)
+              fail("%s to line %llx not issued", req_op_name(op), (unsigned long long)x);
           }
           for (int k = 10; k < 14; k++) {
             uint64_t x = fresh_line(e, round, k);
