@@ -149,7 +149,7 @@ struct DbFixTest : StepTest {
       open.erase(it);
     }
 
-    // A stale write-back after a rewrite of the row
+    // Flag a stale write-back after a rewrite of the row
     for (size_t i = episode_base; i < episodes.size(); i++) {
       const Episode& ep = episodes[i];
       if (ep.bank != bank || ep.row != row || ep.outcome != Episode::REWRITTEN || env.now == ep.closed_at) continue;
@@ -214,7 +214,7 @@ struct DbFixTest : StepTest {
     StepTest::start(env);
   }
 
-  // Second upset, in the granule of the first, a cycle after the read that corrected the row
+  // Upset a second bit, in the granule of the first, a cycle after the read that corrected the row
   bool step(Env& env) override {
     for (auto& kv : open) {
       Episode& ep = episodes[kv.second];
@@ -239,7 +239,7 @@ struct DbFixTest : StepTest {
       fail("RN %u: %s to line %llx not issued", rn->node_id, req_op_name(op), (unsigned long long)line);
   }
 
-  // Fill lines: ReadOnce misses whose memory data the SLC allocates
+  // Issue ReadOnce misses whose memory data the SLC allocates
   void fills(Env& e, int round, int first, int count, int bank, bool second = false) {
     for (int k = 0; k < count; k++) {
       uint64_t x = fresh_line(e, round, first + k);
@@ -316,7 +316,7 @@ struct DbFixTest : StepTest {
     });
   }
 
-  // The data-buffer record that the first uncorrectable read of the round leaves, or none
+  // Check the data-buffer record that the first uncorrectable read of the round leaves, or that none is set
   void check_records() {
     act("", [this](Env& e) {
       const Episode* first = nullptr;
