@@ -27,8 +27,9 @@ constexpr uint64_t WAIT_WINDOW = 16;
 
 // The specification gives no latency for the write-back. The checks take a corrected row as overdue only once
 // its bank had a cycle free of writes at least this many cycles after the correcting read, while its line was
-// still in use: before a later read of the row, or within the grace period after a single read.
-constexpr uint64_t WRITE_BACK_DELAY = 4;
+// still in use: before a later read of the row, or within the grace period after a single read. The delay
+// leaves room for a write-back pipeline of several stages.
+constexpr uint64_t WRITE_BACK_DELAY = 8;
 constexpr uint64_t SINGLE_READ_GRACE = 8;
 
 // Partial write data, in cycles after CompDBIDResp, so that the owner's snoop data is in the row first
@@ -287,9 +288,13 @@ struct DbFixTest : StepTest {
                                 ? ep.last_read_at
                                 : ep.first_corrected_at + WRITE_BACK_DELAY + SINGLE_READ_GRACE;
           if (free_at < in_use) {
+            std::string use = ep.last_read_at > ep.first_corrected_at
+                                  ? "the row was read again " +
+                                        std::to_string(ep.last_read_at - ep.first_corrected_at) + " cycles after it"
+                                  : "the line stays allocated after its read";
             problem("line " + hex(ep.line) + " (" + ep.source + "): the corrected row was not written back, although "
                     "its bank took no write " + std::to_string(free_at - ep.first_corrected_at) +
-                    " cycles after the correction");
+                    " cycles after the correction and " + use);
           } else {
             busy_drops++;
             note("  its bank took a write in every cycle until the line's last use, so the write-back may be dropped");
@@ -316,22 +321,49 @@ struct DbFixTest : StepTest {
     });
   }
 
-  // Check the data-buffer record that the first uncorrectable read of the round leaves, or that none is set
+  // Check the data-buffer record that the first uncorrectable read of the round leaves, or that none is set.
+  // Reads this close to the first may reach the record ahead of it, because the paths that find errors differ.
+  static constexpr uint64_t RECORD_SLACK = 8;
+  uint32_t record[4] = {};
+  bool record_due = false;
+
   void check_records() {
     act("", [this](Env& e) {
-      const Episode* first = nullptr;
-      for (size_t i = episode_base; i < episodes.size(); i++) {
-        const Episode& ep = episodes[i];
-        if (!ep.reads_uncorrectable) continue;
-        if (!first || ep.first_uncorrectable_at < first->first_uncorrectable_at) first = &ep;
-      }
-      if (!first) {
+      record_due = false;
+      for (size_t i = episode_base; i < episodes.size(); i++) record_due |= episodes[i].reads_uncorrectable > 0;
+      if (!record_due) {
         check_error_records(e, 0);
         return;
       }
-      uint32_t bad = 1u << (16 + 4 * first->bank + first->granule);
-      expect_record(e, EHN_ERR_SRC_DB, EHN_ERR_SEV_UNCORR, true, e.line_addr(first->line), 0x3fu << 24 | bad,
-                    (uint32_t)first->row << 24 | bad);
+      e.apb.push_read(EHN_ERR_STATUS(EHN_ERR_SRC_DB), &record[0]);
+      e.apb.push_read(EHN_ERR_ADDR_LO(EHN_ERR_SRC_DB), &record[1]);
+      e.apb.push_read(EHN_ERR_ADDR_HI(EHN_ERR_SRC_DB), &record[2]);
+      e.apb.push_read(EHN_ERR_INFO(EHN_ERR_SRC_DB), &record[3]);
+    });
+    wait_apb();
+    act("", [this](Env& e) {
+      if (!record_due) return;
+      uint64_t earliest = ~0ull;
+      for (size_t i = episode_base; i < episodes.size(); i++)
+        if (episodes[i].reads_uncorrectable) earliest = std::min(earliest, episodes[i].first_uncorrectable_at);
+      uint64_t addr = record[1] | (uint64_t)(record[2] & EHN_ERR_ADDR_HI_MASK) << 32;
+      uint32_t sev = record[0] >> EHN_ERR_STATUS_SEV_SHIFT & EHN_ERR_STATUS_SEV_MASK;
+      const Episode* match = nullptr;
+      for (size_t i = episode_base; i < episodes.size() && !match; i++) {
+        const Episode& ep = episodes[i];
+        if (!ep.reads_uncorrectable || ep.first_uncorrectable_at > earliest + RECORD_SLACK) continue;
+        uint32_t bad = 1u << (16 + 4 * ep.bank + ep.granule);
+        if (addr == e.line_addr(ep.line) && (record[3] >> 24 & 0x3f) == (uint32_t)ep.row && (record[3] & bad))
+          match = &ep;
+      }
+      char text[200];
+      std::snprintf(text, sizeof text, "data-buffer record: status %08x, address %llx, info %08x", record[0],
+                    (unsigned long long)addr, record[3]);
+      note("%s", text);
+      if (!(record[0] & EHN_ERR_STATUS_VALID) || sev != EHN_ERR_SEV_UNCORR || !match)
+        problem(std::string(text) + ", which names no row that a read found uncorrectable first");
+      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_SRC(EHN_ERR_SRC_DB), EHN_IRQ_SRC(EHN_ERR_SRC_DB));
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_DB), EHN_ERR_STATUS_VALID);
       check_error_records(e, 0);
     });
     wait_apb();
