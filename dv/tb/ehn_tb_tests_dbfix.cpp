@@ -1,5 +1,6 @@
 // Corrected data-buffer rows and their write-back
 
+#include <algorithm>
 #include <cstdio>
 #include <memory>
 #include <set>
@@ -32,8 +33,12 @@ constexpr uint64_t WAIT_WINDOW = 16;
 constexpr uint64_t WRITE_BACK_DELAY = 8;
 constexpr uint64_t SINGLE_READ_GRACE = 8;
 
-// Partial write data, in cycles after CompDBIDResp, so that the owner's snoop data is in the row first
-constexpr int PARTIAL_DATA_DELAY = 12;
+// Partial write data, in cycles after CompDBIDResp by line, so that the owner's snoop data reaches the row
+// before it on some lines and after it on others
+constexpr int PARTIAL_DATA_DELAY[4] = {0, 4, 12, 20};
+
+// Bytes of the partial writes
+constexpr uint64_t PARTIAL_MASK = 0x00ff00ff00ff00ffull;
 
 // Rounds of the reread and second-flip sweeps, and the step of the hit burst's delay
 constexpr int SWEEP_ROUNDS = 12;
@@ -180,7 +185,12 @@ struct DbFixTest : StepTest {
       data.flip(ep.bit[0]);
       open[{bank, row}] = episodes.size();
       episodes.push_back(ep);
-      armed.erase(armed.begin() + (long)a);
+
+      // Drop the other data that the line's row could have taken
+      uint64_t line = armed[a].line;
+      armed.erase(std::remove_if(armed.begin(), armed.end(),
+                                 [line, bank](const Armed& x) { return x.line == line && x.bank == bank; }),
+                  armed.end());
       break;
     }
   }
@@ -306,7 +316,9 @@ struct DbFixTest : StepTest {
           problem("line " + hex(ep.line) + ": the row changed without a write");
       }
       if (!armed.empty()) {
-        problem(what + ": " + std::to_string(armed.size()) + " armed rows were never written");
+        std::set<uint64_t> lines;
+        for (auto& a : armed) lines.insert(a.line);
+        problem(what + ": the data of " + std::to_string(lines.size()) + " lines never reached a data-buffer row");
         armed.clear();
       }
       rounds_reached += reached;
@@ -456,15 +468,20 @@ struct DbFixTest : StepTest {
           }
           for (int k = 10; k < 14; k++) {
             uint64_t x = fresh_line(e, round, k);
-            arm(1, e.rnf[k]->cache().at(x).data, x, "merged by a partial write", false);
+            const LineData& owner = e.rnf[k]->cache().at(x).data;
+            LineData d, merged;
+            for (int i = 0; i < LINE_BYTES; i++) {
+              d.b[i] = (uint8_t)(round * 31 + k * 7 + i);
+              merged.b[i] = PARTIAL_MASK >> i & 1 ? d.b[i] : owner.b[i];
+            }
+            arm(1, owner, x, "snoop data, then a partial write merged over it", false);
+            arm(1, merged, x, "partial write, then snoop data merged under it", false);
             int id = e.rni[0]->issue(REQ_WRITE_UNIQUE_PTL, x, false, 0);
             if (id < 0) {
               fail("WriteUniquePtl to line %llx not issued", (unsigned long long)x);
               continue;
             }
-            LineData d;
-            for (int i = 0; i < LINE_BYTES; i++) d.b[i] = (uint8_t)(round * 31 + k * 7 + i);
-            e.rni[0]->set_write_data(id, d, 0x00ff00ff00ff00ffull);
+            e.rni[0]->set_write_data(id, d, PARTIAL_MASK);
           }
         });
     check_round(allocate ? "allocating round" : "non-allocating round");
@@ -499,7 +516,7 @@ struct DbFixTest : StepTest {
       case FixCase::RACE:
         act("", [this](Env& e) {
           e.rni[0]->wdata_delay = [this](const Txn& t) {
-            return t.op == REQ_WRITE_UNIQUE_PTL ? PARTIAL_DATA_DELAY + 3 * (int)(t.line % 4) : -1;
+            return t.op == REQ_WRITE_UNIQUE_PTL ? PARTIAL_DATA_DELAY[t.line % 4] : -1;
           };
         });
         set_policy(EHN_POLICY_NONE);
