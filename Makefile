@@ -13,6 +13,17 @@ VERILATOR ?= verilator
 SLANG ?= slang
 SEED ?= 1
 
+# Compiler cache for the simulator builds, kept in the build folder so that a clean clone starts empty. The
+# unit testbenches and the mutant copies share the simulator's own run-time objects through it.
+CCACHE ?= $(shell command -v ccache)
+ifneq ($(CCACHE),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+endif
+
+# Unit testbenches run for seconds, so their Verilator builds leave the C++ unoptimized
+UNIT_VFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+
 # Design under lint and elab, with the parameters of each shipped build
 TOP ?= ehn_top
 TOP_FILES ?= rtl/ehn_top.f

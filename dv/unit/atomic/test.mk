@@ -23,7 +23,7 @@ test-atomic-mon:
 test-atomic-verilator test-atomic-mon-verilator: test-%-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(ATOMIC_SEED), random start state"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(ATOMIC_FILES) --top-module tb_$(subst -,_,$*) > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(ATOMIC_FILES) --top-module tb_$(subst -,_,$*) > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
 	$(BUILD)/$@/tb +verilator+seed+$(ATOMIC_SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
 
 # Lint and synthesis lint of the unit alone, as it is not yet in the top level

@@ -15,7 +15,7 @@ test-common:
 test-common-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(SEED), random start state"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(COMMON_FILES) --top-module tb > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(COMMON_FILES) --top-module tb > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
 	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
 
 # Register block: refused mode writes, clear commands and bounded reads
@@ -33,5 +33,5 @@ test-csr:
 test-csr-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(SEED), random start state"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(CSR_FILES) --top-module tb_csr > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(CSR_FILES) --top-module tb_csr > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
 	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log

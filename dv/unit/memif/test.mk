@@ -15,5 +15,5 @@ test-memif:
 test-memif-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(MEMIF_SEED)"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(MEMIF_FILES) --top-module tb_memif > $(BUILD)/$@/build.log
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(MEMIF_FILES) --top-module tb_memif > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(MEMIF_SEED) 2>&1 | tee $(BUILD)/$@/sim.log

@@ -16,7 +16,7 @@ test-slc:
 test-slc-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(SLC_SEED)"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(SLC_FILES) --top-module tb_slc > $(BUILD)/$@/build.log
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(SLC_FILES) --top-module tb_slc > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SLC_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
 test-slc-databuf:

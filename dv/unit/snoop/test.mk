@@ -15,7 +15,7 @@ test-snoop:
 test-snoop-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(SNOOP_SEED)"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(SNOOP_FILES) --top-module tb_snoop > $(BUILD)/$@/build.log
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(SNOOP_FILES) --top-module tb_snoop > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
 # The same testbench with partial data from UDP owners accepted
@@ -43,5 +43,5 @@ test-vb:
 test-vb-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(SNOOP_SEED)"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(VB_FILES) --top-module tb_vb > $(BUILD)/$@/build.log
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(VB_FILES) --top-module tb_vb > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(SNOOP_SEED) 2>&1 | tee $(BUILD)/$@/sim.log

@@ -16,6 +16,6 @@ test-tagpipe:
 test-tagpipe-verilator:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: Verilator build, seed $(TAGPIPE_SEED)"
-	$(VERILATOR) --binary --timing --assert -Mdir $(BUILD)/$@ -o tb -f $(TAGPIPE_FILES) \
+	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(TAGPIPE_FILES) \
 	  --top-module tb_tagpipe > $(BUILD)/$@/build.log
 	$(BUILD)/$@/tb +verilator+seed+$(TAGPIPE_SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
