@@ -13,7 +13,10 @@ that every SnpRespDataPtl is then dropped as a protocol error. This page lists t
 Top-level tests
 ---------------
 
-Each test is a make target ``test-top-<name>`` with a fixed seed, and runs in ``make test``.
+Each test is a make target ``test-top-<name>`` with a fixed seed, and runs in ``make test``. One more,
+``test-top-slice``, runs the random test through the layout wrapper ``ehn_slice`` at the layout size, with the
+models of the PDK's RAM macros inside the design. The harness's SRAM models then only follow the SF writes, and
+no bit flips are injected.
 
 ======================== =====================================================================================
 Test                     What it covers
@@ -225,6 +228,8 @@ stash-target-own-request        a target whose own request to the line is outsta
 stash-answer-errors             illegal stash answers logged in the protocol record, the legal answer deciding
 stash-reset-busy                reset while a pull is in flight, stash requests and an APB read in the first
                                 cycle after reset
+stash-pull-derr                 snoop data that the owner returns with DERR and no poison reaching the stash
+                                target with DERR on the pull
 random-stash                    32 RN-F and 4 RN-I with stash requests mixed into random traffic
 random-stash-hot                the same on 8 lines with slow answers, so flows collide
 =============================== ===============================================================================
@@ -247,6 +252,18 @@ atomic-fenced-miss              the four atomics missing in a fenced set: DERR, 
 register-map                    unused addresses, read-only and pulse registers, byte strobes on every mode
                                 register, refusals under every strobe, interrupt enables and corrected-error
                                 counts
+error-records-arrays            two errors into each record of the snoop filter, SLC tag, SLC data, data
+                                buffer and memory: the first is captured whole with its address, the second
+                                counts in OVERFLOW
+error-records-watchdogs         two expiries of the tracker watchdog and two of the victim-buffer watchdog,
+                                each pair in its own record
+mode-refusals                   every mode register refusing a write of new bits, by whole word and by one
+                                byte, in each state other than drained, and keeping its value
+poison-paths-poison             every path that returns data, in poison mode: bad granules poisoned and good
+                                ones delivered, data that the slice marks DERR poisoned whole, and memory's
+                                poison passed unchanged
+poison-paths-error              the same paths in error mode, where a line with a bad granule is zeroed and
+                                poisoned whole
 =============================== ===============================================================================
 
 Partial dirty lines
