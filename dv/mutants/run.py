@@ -82,6 +82,17 @@ def run_test(tree, test, folder):
     return "killed" if TB_REPORT.search((folder / "test.log").read_text(errors="replace")) else "error"
 
 
+# Build the harness in an unchanged copy at the same depth as the mutant copies
+def warm_cache(out):
+    tree = out / "unchanged" / "tree"
+    copy(tree)
+    ok = make(tree, "tb-top", out / "unchanged" / "build.log") == 0
+    say(f"unchanged copy: harness {'built' if ok else 'failed to build'}")
+    if ok:
+        shutil.rmtree(tree)
+    return ok
+
+
 def mutate(row, out):
     folder = out / row["id"]
     tree = folder / "tree"
@@ -138,9 +149,17 @@ def main():
             if verdict != "survived":
                 return 2
 
-    # Run the mutants
+    # Run the mutants. An unchanged copy builds the top-level harness first, so that the compiler cache
+    # holds every file that a mutant leaves untouched. The rows with unit tests run meanwhile.
+    top_level = [row for row in chosen if row["test"].startswith("test-top-")]
     with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        verdicts = list(pool.map(lambda row: mutate(row, out), chosen))
+        warm = pool.submit(warm_cache, out) if top_level and args.no_baseline else None
+        futures = {row["id"]: pool.submit(mutate, row, out) for row in chosen if row not in top_level}
+        if warm and not warm.result():
+            say("the unchanged copy did not build its harness")
+            return 2
+        futures.update({row["id"]: pool.submit(mutate, row, out) for row in top_level})
+        verdicts = [futures[row["id"]].result() for row in chosen]
     lines = [f"{row['id']}\t{row['unit']}\t{row['test']}\t{verdict}" for row, verdict in zip(chosen, verdicts)]
     (out / "results.tsv").write_text("\n".join(lines) + "\n")
     say(f"{verdicts.count('killed')} of {len(chosen)} killed, results in {out / 'results.tsv'}")
