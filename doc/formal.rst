@@ -20,8 +20,9 @@ Running
 -------
 
 ``make formal`` runs every proof and every simulation. ``make formal-prove-<unit>`` and
-``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. Each proof file runs
-its tasks on one core. The whole target took 88 seconds with ``-j3``. The exclusive monitor's proof is run
+``make formal-sim-<unit>`` run one of them. Results and logs go to ``build/formal/``. The tasks of one proof
+file take job slots from make, so they run side by side when you give ``-j`` and a slot is free, and one after
+the other when make's other jobs hold the slots. The exclusive monitor's proof is run
 by ``make formal-atomic`` from ``dv/unit/atomic``, which ``make formal`` includes. The equivalence proofs of
 surviving mutants run as ``make formal-prove-mutant_m15``, ``make formal-prove-mutant_m29`` and
 ``make formal-prove-mutant_m33``. They have no simulation, because their second copy exists only inside the

@@ -22,12 +22,13 @@ FORMAL_SIM := $(FORMAL_UNITS:%=formal-sim-%)
 formal: $(FORMAL_PROVE) $(FORMAL_SIM)
 	@echo "formal: $(words $(FORMAL_PROVE)) proof files and $(words $(FORMAL_SIM)) simulations passed"
 
-# Run every task of one proof file on one core. SymbiYosys exits non-zero on a
-# failed, undecided or timed-out task.
+# Run the tasks of one proof file. SymbiYosys takes job slots from make for its
+# tasks, so they run side by side only where a slot is free. It exits non-zero
+# on a failed, undecided or timed-out task.
 $(FORMAL_PROVE): formal-prove-%:
 	@mkdir -p $(FORMAL_BUILD)
 	@echo "$@: $(FORMAL_DIR)/$*.sby"
-	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f -j 1 --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby \
+	cd $(FORMAL_DIR) && timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $(abspath $(FORMAL_BUILD))/$* $*.sby \
 	  > $(abspath $(FORMAL_BUILD))/$*.log 2>&1 || { tail -n 30 $(abspath $(FORMAL_BUILD))/$*.log; exit 1; }
 	@grep -h "DONE\|summary: Elapsed clock" $(FORMAL_BUILD)/$*.log | sed 's/^SBY [0-9:]* //'
 
