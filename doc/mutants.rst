@@ -126,16 +126,18 @@ It first copies ``Makefile``, ``tools/``, ``rtl/``, ``dv/`` and ``sw/`` to ``bui
 runs each named test there unchanged. If one fails, no mutant is judged and the script exits with 2. With
 ``--no-baseline`` it skips this step, for a caller that has already passed those tests in the tree. Then,
 for each row, it copies the same folders to ``build/mutants/<id>/tree/``, replaces the line (found exactly
-once by its text, keeping its indentation), elaborates the changed design with slang, builds the top-level
-harness where the test needs it, and runs the row's make target there. Two mutants run at once unless you
-give ``--jobs 1``.
+once by its text, keeping its indentation), and runs the row's make target there. For a top-level test it
+first builds the top-level harness, which elaborates the changed design. For a unit test it first elaborates
+the changed top level with slang, because the unit's testbench may not read every file. Two mutants run at
+once unless you give ``--jobs 1``.
 
 A copy runs top-level tests in the simulator's harness (``TOP_HARNESS=sim``), which counts no coverage and
 builds faster than the coverage harness. When ``ccache`` is on the path, the harness's C++ files are compiled
 through it, with ``build/ccache/`` as the cache and paths taken relative to each copy. Those files are the
-same in every copy, so after the first build only the changed design is built again. On the shared machine
-of 8 cores, under a load average of about 25, the first harness build of a run took 2 min 51 s and each later
-one about 26 s.
+same in every copy, so after the first build only the changed design is built again. With ``--no-baseline``
+an unchanged copy, ``build/mutants/unchanged/``, builds the harness first, so that no two mutants build it
+from an empty cache at once. The rows with unit tests run meanwhile. On the shared machine of 8 cores, under a
+load average of about 25, the first harness build of a run took 2 min 51 s and each later one about 26 s.
 
 The top-level harness stops a run at 2,000,000 cycles (``EHN_TB_CYCLE_LIMIT``), and its no-progress
 watchdog stops a hang after 20,000 cycles without a completion. The unit testbenches have watchdogs of

@@ -99,8 +99,9 @@ def mutate(row, out):
     copy(tree)
     verdict = apply(row, tree)
 
-    # Elaborate the changed design before running the test
-    if verdict is None:
+    # Elaborate the changed design before running a unit test. The top-level harness build elaborates it
+    # anyway, and its failure is a no-build too.
+    if verdict is None and not row["test"].startswith("test-top-"):
         command = ["slang", "--quiet", "-f", "rtl/ehn_top.f", "--top", "ehn_top"]
         with open(folder / "elab.log", "w") as log:
             if subprocess.run(command, cwd=tree, stdout=log, stderr=subprocess.STDOUT).returncode != 0:
