@@ -969,7 +969,9 @@ entry's flow stops. A pass that is in the tag pipe returns its outcome first, an
 due is still sent. If no completion has been sent or is due, and no data can still reach the requester from
 elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a DMT read or a
 forwarding snoop has been decided, until the owner's answer without forwarding (SnpResp, SnpRespData or
-SnpRespDataPtl) has been taken. Such an entry completes nobody and only logs, interrupts and absorbs. A snoop
+SnpRespDataPtl) has been taken. Such an entry completes nobody and only logs, interrupts and absorbs. An
+answer that arrives after the expiry is dropped as a protocol error, so a requester whose forwarding owner
+answers too late without forwarding gets no completion from the slice, and the record gives its address. A snoop
 that has been decided but not yet sent is still sent, and its answer is dropped.
 
 A snoop of the entry that has been decided and not yet answered at expiry leaves the line's state unknown to the
