@@ -352,6 +352,9 @@ struct AbsorbClearTest : WatchdogStepTest {
   static constexpr uint64_t UNIT = 256;
   static constexpr int WINDOW = 16;  // a clear this close to an expiry may land on either side of it
 
+  // Issue the new request this long after the clear, past the 8 cycles in which either outcome is allowed
+  static constexpr uint64_t CLEAR_SETTLE = 16;
+
   void configure(Config& cfg) override {
     WatchdogStepTest::configure(cfg);
     cfg.num_rnf = 7;
@@ -548,7 +551,9 @@ struct AbsorbClearTest : WatchdogStepTest {
     if (w.kind == AROUND_OLDER) {
       clear_at(r, [older_due, this, r]() { return older_due() + rounds[r].offset; }, "older");
       // Issue the new request once both the clear and the older expiry are past
-      wait_for("", [older_due](Env& e) { return e.now >= older_due() + 64; }, 4 * UNIT);
+      wait_for("", [older_due, this, r](Env& e) {
+        return e.now >= older_due() + 64 && e.now >= rounds[r].clear_at + CLEAR_SETTLE;
+      }, 4 * UNIT);
       act("", [this, r, newer](Env&) { issue_newer(r, newer); });
     }
     older_expiry(r, older);
@@ -574,6 +579,7 @@ struct AbsorbClearTest : WatchdogStepTest {
 
     if (w.kind == AROUND_YOUNGER || w.kind == THREE) {
       clear_at(r, [this, r]() { return rounds[r].older_irq + UNIT + rounds[r].offset; }, "younger");
+      wait_cycles(CLEAR_SETTLE);
       act("", [this, r, newer](Env&) { issue_newer(r, newer); });
     }
     if (w.kind != MEASURE && w.kind != SAME_UNIT) younger_expiry(r);
@@ -597,7 +603,9 @@ struct AbsorbClearTest : WatchdogStepTest {
     newer->set_maybe_error(x.newer_txn);
   }
 
-  // Compare the new request's outcome with the one that the clear's offset decides
+  // Compare the new request's outcome with the one that the clear's offset decides. The younger ReadUnique
+  // completed through the error flow, so while it waits for its CompAck, and after its own expiry, it holds
+  // no line: it neither delays the new request nor sends it through the error flow.
   void check_newer(size_t r, Requester* newer) {
     Round& x = rounds[r];
     const Txn* t = last(newer, x.line);
@@ -613,15 +621,16 @@ struct AbsorbClearTest : WatchdogStepTest {
          error ? "through the error flow" : "served with data", waited ? "after" : "before", offset);
     bool before = offset <= -WINDOW, after = offset >= WINDOW;
     if (x.kind == AROUND_OLDER) {
-      // The older entry absorbs, or after the clear the younger one holds the line until its own expiry
-      if (!error) defer(r, "the new request was served with data while an expired entry held the line");
+      // A clear before the older expiry leaves it absorbing, and a later one retires it
+      if (before && !error) defer(r, "the new request was served with data while the older entry absorbed");
       if (before && waited) defer(r, "the new request waited although the older entry was absorbing");
-      if (after && !waited) defer(r, "the new request completed before the younger entry expired");
+      if (after && error)
+        defer(r, "the new request took the error flow although the clear had retired the older entry");
       return;
     }
-    if (!waited) defer(r, "the new request completed before the younger entry expired");
-    if (before && !error) defer(r, "the new request was served with data behind the absorbing younger entry");
-    if (after && error) defer(r, "the new request took the error flow after the clear had released the line");
+
+    // The clear retires the absorbing older entry, and only error-flow entries remain on the line
+    if (error) defer(r, "the new request took the error flow behind an error-flow entry");
   }
 
   // The order of a clear and an expiry within a few cycles of each other is not known from the ports
