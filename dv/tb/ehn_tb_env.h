@@ -497,6 +497,8 @@ class RefModel {
   };
   PartialFill partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
                            uint8_t home_poison, int home_err);
+  PartialFill partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
+                           uint8_t home_poison, int home_err_beat0, int home_err_beat1);
 
   // Completion checks
   void check_read(int rn, const Txn& t, const char* who);

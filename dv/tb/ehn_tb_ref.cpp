@@ -105,11 +105,20 @@ int RefModel::worse_err(int a, int b) {
 
 RefModel::PartialFill RefModel::partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
                                              uint8_t home_poison, int home_err) {
+  return partial_fill(line, snoop_mask, snoop_poison, snoop_err, home_poison, home_err, home_err);
+}
+
+// A home beat adds its error only when it supplies bytes, that is when the snoop data does not enable all of it
+RefModel::PartialFill RefModel::partial_fill(uint64_t line, uint64_t snoop_mask, uint8_t snoop_poison, int snoop_err,
+                                             uint8_t home_poison, int home_err_beat0, int home_err_beat1) {
   PartialFill f;
   close_overlays(line);
   f.data = ref(line).base;
   f.poison = completed_poison(snoop_mask, snoop_poison, home_poison);
-  f.resp_err = worse_err(snoop_err, home_err);
+  f.resp_err = snoop_err;
+  const int home_err[2] = {home_err_beat0, home_err_beat1};
+  for (int b = 0; b < 2; b++)
+    if ((snoop_mask >> (32 * b) & 0xffffffffull) != 0xffffffffull) f.resp_err = worse_err(f.resp_err, home_err[b]);
   return f;
 }
 
