@@ -1503,6 +1503,13 @@ void Requester::answer_stash(const SnpFlit& f) {
   int choice = stash_choice ? stash_choice(f) : -1;
   bool pull = !must_refuse && (choice >= 0 ? choice == 1 : rng_.chance(env_.cfg.stash_accept_prob));
   uint8_t resp = st == LS_I ? RESP_I : st == LS_SC ? RESP_SC : st == LS_SD ? RESP_SD : RESP_UC;
+
+  // Drop a UCE copy, which holds no data, and answer as a cache without the line
+  if (st == LS_UCE) {
+    resp = RESP_I;
+    cache_.erase(line);
+    op_count[OP_DROP]++;
+  }
   if (pull) {
     Pull p;
     p.line = line;
@@ -1521,7 +1528,7 @@ void Requester::answer_stash(const SnpFlit& f) {
 
   uint64_t at = env_.now + rng_.below(env_.cfg.snoop_delay_max + 1);
   if (snoop_delay && snoop_delay(f) >= 0) at = env_.now + snoop_delay(f);
-  if (snoop_answered) snoop_answered(f, SnpAnswer{false, resp, st}, at);
+  if (snoop_answered) snoop_answered(f, SnpAnswer{false, resp, st == LS_UCE ? LS_I : st}, at);
   RspFlit r;
   r.tgt_id = f.src_id;
   r.src_id = node_id;
