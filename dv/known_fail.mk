@@ -16,5 +16,13 @@ KNOWN_FAIL += test-top-wdog-clear-older
 KNOWN_FAIL += test-top-db-fix-waiting
 KNOWN_FAIL += test-top-db-fix-reread
 
+# A back-invalidation whose owner answers SnpRespDataPtl I_PD on an SLC miss writes memory as a full line, so
+# the bytes that the owner did not enable are lost (policy none), or drops the data (policy all).
+KNOWN_FAIL += test-top-udp-backinv-none
+KNOWN_FAIL += test-top-udp-backinv-all
+
+# A partial line completed from a memory beat whose bytes the snoop data all overwrites still carries DERR.
+KNOWN_FAIL += test-top-udp-completed-error
+
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.

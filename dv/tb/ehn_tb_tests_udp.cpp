@@ -1,5 +1,7 @@
 // Partial dirty lines at the top level
 
+#include <cstdarg>
+
 #include "ehn_tb_direct.h"
 
 namespace ehn {
@@ -37,6 +39,17 @@ struct UdpCase : DirectTest {
     };
     watch(env);
     StepTest::start(env);
+  }
+
+  // Report a broken rule at the end, so that the later steps still run
+  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    char text[640];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    note("ERROR (reported at the end): %s", text);
+    if (deferred_failure.empty()) deferred_failure = text;
   }
 
   void clear_counts(uint64_t line) {
@@ -671,6 +684,222 @@ struct EmptyBeatTest : UdpCase {
   }
 };
 
+// Back-invalidation of a UDP line: RN-F 0 holds 16 lines of one SF set in UDP, and a ReadShared of a 17th line
+// by RN-F 1 evicts one of them. The owner's SnpRespDataPtl I_PD is merged into the SLC line on a hit, otherwise
+// written to memory under its byte enables and never allocated.
+struct BackInvalidateTest : UdpCase {
+  static constexpr int WAYS = 16;
+  uint32_t policy = EHN_POLICY_NONE;
+  bool slc_hit = false;
+  std::vector<uint64_t> set_lines;
+  std::map<uint64_t, LineData> memory_before, owner_data;
+  std::map<uint64_t, uint64_t> owner_mask;
+  uint64_t victim = 0;
+
+  void configure(Config& cfg) override {
+    UdpCase::configure(cfg);
+    cfg.cache_lines = 2 * WAYS;
+    for (int k = 0; k <= WAYS; k++) set_lines.push_back(region_line(cfg, 9 + (uint64_t)k * cfg.sf_sets));
+    cfg.footprint.insert(cfg.footprint.end(), set_lines.begin(), set_lines.end());
+  }
+
+  // Byte masks that differ from line to line and leave both beats partly to the home copy
+  static uint64_t mask_of(int k) {
+    uint64_t m = MASK_SPREAD ^ (0x0101010101010101ull << (k % 8));
+    return m & 0x7f7f7f7f7f7f7f7full;
+  }
+
+  void build(Env&) override {
+    quiet_modes(0, policy_all(slc_hit ? EHN_POLICY_ALL : policy));
+
+    // Place the 16 lines in the SLC for the hit case
+    if (slc_hit) {
+      for (int k = 0; k < WAYS; k++) {
+        uint64_t line = set_lines[k];
+        act("", [line](Env& e) { e.rnf[TARGET]->issue(REQ_READ_SHARED, line, true, 0); });
+        wait_quiet();
+        act("", [line](Env& e) { e.rnf[TARGET]->issue(REQ_EVICT, line, false, 0); });
+        wait_quiet();
+      }
+      set_modes(0, policy_all(EHN_POLICY_NONE));
+    }
+
+    // Take the 16 lines of the set in UDP
+    for (int k = 0; k < WAYS; k++) take_udp(OWNER, set_lines[k], mask_of(k));
+    act("RN-F 0 holds 16 lines of one SF set in UDP", [this](Env& e) {
+      for (int k = 0; k < WAYS; k++) {
+        uint64_t line = set_lines[k];
+        memory_before[line] = e.mem->line(line);
+        auto it = e.rnf[OWNER]->cache().find(line);
+        if (it == e.rnf[OWNER]->cache().end()) continue;
+        owner_data[line] = it->second.data;
+        owner_mask[line] = it->second.dirty_mask;
+        mem_writes.erase(line);
+        mem_reads.erase(line);
+      }
+    });
+
+    // Read a 17th line of the set, which evicts one
+    act("RN-F 1 ReadShared of a 17th line of the set", [this](Env& e) {
+      e.rnf[READER]->issue(REQ_READ_SHARED, set_lines[WAYS], true, 0);
+    });
+    wait_quiet();
+    act("", [this](Env& e) {
+      int lost = 0;
+      for (int k = 0; k < WAYS; k++)
+        if (e.rnf[OWNER]->state_of(set_lines[k]) != LS_UDP) {
+          victim = set_lines[k];
+          lost++;
+        }
+      if (lost != 1) {
+        fail("RN-F 0 lost %d of its 16 UDP lines to the SF eviction, expected 1", lost);
+        return;
+      }
+      note("back-invalidation of line %llx, owner bytes %016llx", (unsigned long long)victim,
+           (unsigned long long)owner_mask[victim]);
+    });
+    act("", [this](Env& e) { check_victim(e); });
+
+    // Read the evicted line back
+    act("RN-F 2 ReadOnce of the evicted line", [this](Env& e) {
+      e.rnf[TARGET]->issue(REQ_READ_ONCE, victim, false, 0);
+    });
+    wait_quiet();
+    act("", [this](Env& e) { check_read_back(e); });
+    finish();
+  }
+
+  // The snoop, the memory writes and the memory image of the victim
+  void check_victim(Env& e) {
+    uint64_t line = victim;
+    const SnoopSeen* s = first_snoop(OWNER, line);
+    if (!s || s->op != SNP_CLEAN_INVALID || s->ret_to_src)
+      defer("the victim line %llx got %s%s, expected SnpCleanInvalid without RetToSrc", (unsigned long long)line,
+            s ? snp_op_name(s->op) : "no snoop", s && s->ret_to_src ? " with RetToSrc" : "");
+    auto& w = mem_writes[line];
+    if (slc_hit) {
+      if (!w.empty()) defer("the victim line %llx hit the SLC, but memory was written %zu times",
+                            (unsigned long long)line, w.size());
+      return;
+    }
+    if (w.size() != 1 || w[0]) {
+      defer("the victim line %llx: %zu memory writes (first %s), expected one partial write",
+            (unsigned long long)line, w.size(), w.empty() ? "none" : w[0] ? "full" : "partial");
+    }
+
+    // Owner bytes over the earlier memory bytes, computed here and by the reference
+    LineData want = memory_before[line];
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (owner_mask[line] >> i & 1) want.b[i] = owner_data[line].b[i];
+    const LineData& got = e.mem->line(line);
+    if (got != want || got != e.refm->current(line))
+      defer("memory line %llx after the back-invalidation\n  memory    %s\n  expected  %s\n  reference %s",
+            (unsigned long long)line, hex_line(got).c_str(), hex_line(want).c_str(),
+            hex_line(e.refm->current(line)).c_str());
+    else
+      note("memory holds the owner's bytes over its own for line %llx", (unsigned long long)line);
+  }
+
+  void check_read_back(Env& e) {
+    uint64_t line = victim;
+    const Txn* t = last(*e.rnf[TARGET], line);
+    if (!t || t->op != REQ_READ_ONCE) {
+      fail("ReadOnce of line %llx did not complete", (unsigned long long)line);
+      return;
+    }
+    if (t->rerr_beat[0] != ERR_OK || t->rerr_beat[1] != ERR_OK || t->rpoison)
+      defer("ReadOnce of the evicted line: RespErr %d and %d, poison %02x, expected OK and no poison",
+            t->rerr_beat[0], t->rerr_beat[1], t->rpoison);
+    LineData want = e.refm->current(line);
+    for (int i = 0; i < LINE_BYTES; i++)
+      if (t->rdata.b[i] != want.b[i]) {
+        defer("ReadOnce of the evicted line: byte %d is %02x, the latest write was %02x", i, t->rdata.b[i],
+              want.b[i]);
+        break;
+      }
+    int reads = mem_reads[line];
+    if (slc_hit && reads) defer("ReadOnce of the evicted line read memory, expected the merged SLC line");
+    if (!slc_hit && reads != 1)
+      defer("ReadOnce of the evicted line made %d memory reads, expected 1 (the partial data is not allocated)", reads);
+    note("ReadOnce of the evicted line got the latest data with RespErr OK");
+  }
+};
+
+struct BackInvalidateAllTest : BackInvalidateTest {
+  BackInvalidateAllTest() { policy = EHN_POLICY_ALL; }
+};
+
+struct BackInvalidateHitTest : BackInvalidateTest {
+  BackInvalidateHitTest() { slc_hit = true; }
+};
+
+// ReadUnique of a UDP line that misses the SLC while memory sends beat 0 with DERR and poison. When the owner
+// enables every byte of beat 0, memory's bad beat supplies nothing and the line completes clean. Otherwise
+// the poison stays on the granules that take memory bytes, and both beats carry DERR.
+struct CompletedErrorTest : UdpCase {
+  static constexpr uint8_t BEAT0_POISON = 0x3;  // granules 0 and 1
+  static constexpr uint64_t WHOLE_BEAT0 = 0x00f0000fffffffffull;
+  static constexpr uint64_t PART_BEAT0 = 0x00f00000000000ffull;
+  bool bad_beat = false;
+
+  void configure(Config& cfg) override {
+    UdpCase::configure(cfg);
+    cfg.accept_data_errors = true;
+    cfg.mem_accept_poison = true;
+  }
+
+  void memory_read(Env&, uint64_t line, uint32_t, DatFlit* beats) override {
+    if (!bad_beat || (line != lines[0] && line != lines[1])) return;
+    beats[0].poison = BEAT0_POISON;
+    beats[0].resp_err = ERR_DERR;
+  }
+
+  void read_with_bad_beat(uint64_t line, uint64_t mask) {
+    take_udp(OWNER, line, mask);
+    act("", [this](Env&) { bad_beat = true; });
+    act("ReadUnique of the UDP line, memory beat 0 poisoned with DERR", [line](Env& e) {
+      e.rnf[READER]->issue(REQ_READ_UNIQUE, line, true, 0);
+    });
+    wait_quiet();
+    act("", [this, line, mask](Env& e) {
+      bad_beat = false;
+      const Txn* t = last(*e.rnf[READER], line);
+      if (!t || t->op != REQ_READ_UNIQUE) {
+        fail("ReadUnique of line %llx did not complete", (unsigned long long)line);
+        return;
+      }
+      RefModel::PartialFill want = e.refm->partial_fill(line, mask, 0, ERR_OK, BEAT0_POISON, ERR_DERR, ERR_OK);
+      if (t->rresp != RESP_UD_PD) defer("ReadUnique granted %s, expected UD_PD", resp_name(t->rresp));
+      if (t->rpoison != want.poison) defer("ReadUnique got poison %02x, expected %02x", t->rpoison, want.poison);
+      for (int b = 0; b < 2; b++)
+        if (t->rerr_beat[b] != want.resp_err)
+          defer("ReadUnique beat %d has RespErr %d, expected %d", b, t->rerr_beat[b], want.resp_err);
+      uint64_t clean = ~granule_bytes(want.poison);
+      for (int i = 0; i < LINE_BYTES; i++)
+        if ((clean >> i & 1) && t->rdata.b[i] != want.data.b[i]) {
+          defer("ReadUnique byte %d is %02x, expected %02x", i, t->rdata.b[i], want.data.b[i]);
+          break;
+        }
+      note("owner bytes %016llx: CompData %s, poison %02x, RespErr %d and %d", (unsigned long long)mask,
+           resp_name(t->rresp), t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
+
+      // Memory's poison may be logged, so its record is cleared
+      e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_MEM), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+  }
+
+  void build(Env&) override {
+    quiet_modes(0, policy_all(EHN_POLICY_NONE));
+    read_with_bad_beat(lines[0], WHOLE_BEAT0);
+    read_with_bad_beat(lines[1], PART_BEAT0);
+
+    // Store over the poisoned granules, so that the flush writes a clean line
+    act("", [this](Env& e) { e.rnf[READER]->store(lines[1], true); });
+    finish();
+  }
+};
+
 // Random traffic with UDP on, DCT and stash on, against the reference model and every invariant
 struct RandomUdpTest : StepTest {
   void configure(Config& cfg) override {
@@ -734,6 +963,10 @@ TestRegistration reg_poison_fill("udp-poison-fill", maker<PoisonFillTest>());
 TestRegistration reg_empty_beat("udp-empty-beat", maker<EmptyBeatTest>());
 TestRegistration reg_random("udp-random", maker<RandomUdpTest>());
 TestRegistration reg_passdirty_slc("udp-passdirty-slc", maker<PassDirtySlcTest>());
+TestRegistration reg_backinv_none("udp-backinv-none", maker<BackInvalidateTest>());
+TestRegistration reg_backinv_all("udp-backinv-all", maker<BackInvalidateAllTest>());
+TestRegistration reg_backinv_hit("udp-backinv-hit", maker<BackInvalidateHitTest>());
+TestRegistration reg_completed_error("udp-completed-error", maker<CompletedErrorTest>());
 
 }  // namespace
 

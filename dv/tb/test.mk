@@ -199,6 +199,13 @@ TOP_SEED_db-fix-reread := 182
 TOP_SEED_db-fix-race := 183
 TOP_SEED_db-fix-second-flip := 184
 
+# Back-invalidation of a partial dirty line, and the RespErr of a completed partial line
+TOP_TESTS += udp-backinv-none udp-backinv-all udp-backinv-hit udp-completed-error
+TOP_SEED_udp-backinv-none := 167
+TOP_SEED_udp-backinv-all := 168
+TOP_SEED_udp-backinv-hit := 169
+TOP_SEED_udp-completed-error := 170
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
