@@ -24,5 +24,15 @@ KNOWN_FAIL += test-top-udp-backinv-all
 # A partial line completed from a memory beat whose bytes the snoop data all overwrites still carries DERR.
 KNOWN_FAIL += test-top-udp-completed-error
 
+# An expiry with a snoop outstanding sends no containment pass: no fence, no degraded set, so a later request
+# snoops only the listed caches and a read that finds no cached copy is served stale data as good.
+KNOWN_FAIL += test-top-contain-fwd-lost
+KNOWN_FAIL += test-top-contain-late-data
+KNOWN_FAIL += test-top-contain-late-data-slc
+
+# The owner's SnpResp I to a forwarding snoop, taken a few cycles before the expiry, leaves the requester with
+# no completion.
+KNOWN_FAIL += test-top-contain-fwd-window
+
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.

@@ -308,6 +308,8 @@ class Requester {
   std::function<int(const Txn&)> comp_ack_delay;
   void release_comp_acks(uint64_t line);
   void discard_comp_acks(uint64_t line);
+  // Forget a transaction that the slice will never complete
+  void abandon(int txn_id);
   std::function<int(const RspFlit&)> rsp_hold;
   // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
   std::function<bool(const RspFlit&)> rsp_take;

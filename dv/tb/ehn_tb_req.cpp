@@ -468,6 +468,18 @@ void Requester::discard_comp_acks(uint64_t line) {
   acks_in_flight.erase(line);
 }
 
+void Requester::abandon(int txn_id) {
+  auto it = txns_.find(txn_id);
+  if (it == txns_.end()) {
+    fail("RN %u: no txn %02x to abandon", node_id, txn_id);
+    return;
+  }
+  debug("RN%s%d abandons %s txn %02x line %llx", caching ? "F" : "I", index, req_op_name(it->second.op), txn_id,
+        (unsigned long long)it->second.line);
+  busy_lines_.erase(it->second.line);
+  txns_.erase(it);
+}
+
 void Requester::set_write_poison(int txn_id, uint8_t poison) {
   auto it = txns_.find(txn_id);
   if (it == txns_.end() || it->second.data_sent) {

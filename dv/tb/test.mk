@@ -206,6 +206,14 @@ TOP_SEED_udp-backinv-all := 168
 TOP_SEED_udp-backinv-hit := 169
 TOP_SEED_udp-completed-error := 170
 
+# Containment after a watchdog expiry, and the window after the owner's answer
+TOP_TESTS += contain-fwd-lost contain-late-data contain-late-data-slc contain-answered contain-fwd-window
+TOP_SEED_contain-fwd-lost := 186
+TOP_SEED_contain-late-data := 187
+TOP_SEED_contain-late-data-slc := 188
+TOP_SEED_contain-answered := 189
+TOP_SEED_contain-fwd-window := 190
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
