@@ -5,13 +5,10 @@
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
 
-# A ReadShared chained behind an error-flow entry that waits for its CompAck is served with data when that
-# entry expires, instead of completing through the error flow while the entry absorbs.
+# A request to a line whose only other entry is an expired error-flow entry completes through the error flow,
+# although such an entry holds no line.
 KNOWN_FAIL += test-top-wdog-clear-younger
 
-# After the absorb clear retires an expired entry, a new request to the line is served at once although an
-# error-flow entry of the line still waits for its CompAck, so two entries of the line are active together.
-KNOWN_FAIL += test-top-wdog-clear-older
 # The data buffer writes back one waiting corrected row per bank and counts a row again at each read.
 KNOWN_FAIL += test-top-db-fix-waiting
 KNOWN_FAIL += test-top-db-fix-reread
