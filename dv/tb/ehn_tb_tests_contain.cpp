@@ -13,7 +13,7 @@ constexpr uint64_t UNIT = EHN_WDOG_LIMIT_UNIT;
 // A withheld CompAck stays back until the test discards it
 constexpr int ACK_HOLD = 1 << 30;
 
-// A short watchdog limit, every RN-F modelled so that a broadcast is answered, and erroneous data accepted
+// A short watchdog limit, a model for every RN-F so that a broadcast is answered, and erroneous data accepted
 struct ContainCase : DirectTest {
   const uint32_t limit = 8;
   uint64_t armed_at = 0;
@@ -357,7 +357,7 @@ struct ForwardWindowTest : ContainCase {
   ForwardWindowTest() {
     rounds.push_back({0, true});
     rounds.push_back({0, true});
-    for (int d : {-200, -64, -16, -8, -6, -4, -3, -2, -1, 0, 1, 2, 4, 8, 16, 64}) rounds.push_back({d, false});
+    for (int d : {-200, -64, -16, -12, -10, -8, -6, -4, -3, -2, -1, 0, 1, 2, 4, 8, 16, 64}) rounds.push_back({d, false});
   }
 
   void configure(Config& cfg) override {
