@@ -14,7 +14,8 @@ KNOWN_FAIL += test-top-db-fix-waiting
 KNOWN_FAIL += test-top-db-fix-reread
 
 # A back-invalidation whose owner answers SnpRespDataPtl I_PD on an SLC miss writes memory as a full line, so
-# the bytes that the owner did not enable are lost (policy none), or drops the data (policy all).
+# the bytes that the owner did not enable are lost (policy none), or writes no memory and a later read gets
+# DERR (policy all).
 KNOWN_FAIL += test-top-udp-backinv-none
 KNOWN_FAIL += test-top-udp-backinv-all
 
