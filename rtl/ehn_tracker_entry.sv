@@ -452,6 +452,7 @@ module ehn_tracker_entry
       .i_out         (i_out),
       .i_run_then    (run_then),
       .i_snp_en      (i_snp_en),
+      .i_snp_fwded   (i_snp_res.fwded),
       .i_mem_en      (i_mem_en),
       .i_wdata_en    (i_wdata_en),
       .i_mon_en      (i_mon_en),

@@ -21,6 +21,7 @@ module ehn_tracker_event
 
     // Events
     input logic i_snp_en,
+    input logic i_snp_fwded,
     input logic i_mem_en,
     input logic i_wdata_en,
     input logic i_mon_en,
@@ -59,11 +60,16 @@ module ehn_tracker_event
   logic  direct_r;
   logic  dwt_r;
   then_e then_r;
+  logic  snp_declined;
 
   // Check every expected event
   assign o_satisfied = (!exp_snp_r || ev_snp_r) && (!exp_mem_r || ev_mem_r) &&
       (!exp_wdata_r || ev_wdata_r) && (!exp_mon_r || ev_mon_r) && (!exp_alu_r || ev_alu_r);
   assign o_alu_wait = exp_alu_r && !ev_alu_r;
+
+  // End a direct transfer at the owner's answer without forwarding. The answer counts
+  // in its own cycle too, so an absorb in that cycle completes the requester.
+  assign snp_declined = i_snp_en && !i_snp_fwded;
 
   // Update the flow state
   always_ff @(posedge i_clk) begin
@@ -186,6 +192,8 @@ module ehn_tracker_event
       end
       if (i_effective) begin
         direct_r <= i_out.direct;
+      end else if (snp_declined) begin
+        direct_r <= 1'b0;
       end
       if (i_effective && i_out.dwt) begin
         dwt_r <= 1'b1;
@@ -203,7 +211,7 @@ module ehn_tracker_event
   assign o_ev_wdata = ev_wdata_r;
   assign o_mon_done = mon_done_r;
   assign o_alu_done = alu_done_r;
-  assign o_direct = direct_r;
+  assign o_direct = direct_r && !snp_declined;
   assign o_dwt = dwt_r;
 
   // Fields this module does not use
