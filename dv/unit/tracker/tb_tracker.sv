@@ -129,6 +129,7 @@ module tb_tracker;
     bit pass_at_expiry;
     bit absorb_deferred;
     bit stall_snp;
+    int wdog_cyc;
     int snp_push_delay;
     bit snp_pushed;
     bit snp_done_sent;
@@ -1527,6 +1528,7 @@ module tb_tracker;
       if (id >= 0) begin
         req_t r;
         r = reqs[id];
+        reqs[id].wdog_cyc = cyc;
         absorb(id);
         expect_true(
             err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
@@ -1790,6 +1792,9 @@ module tb_tracker;
       reqs[id].snp_got = 1'b1;
       reqs[id].snp_since = 1'b1;
       reqs[id].snp_res = snp_done.result;
+
+      // Expect no direct transfer once the owner has answered without forwarding
+      if (!snp_done.result.fwded && !reqs[id].absorbed) reqs[id].direct = 1'b0;
       event_check(id);
       update_done(id);
     end
@@ -2785,6 +2790,70 @@ module tb_tracker;
                 "direct, exclusive and atomic flows run");
   endtask
 
+  // An owner that declines a forwarding snoop ends the direct transfer, so an expiry
+  // between its answer and the next pass completes the requester. The result pass
+  // waits behind another one in the offer register, and the answer is moved across
+  // the expiry cycle, which a first request that is never answered shows.
+  task automatic test_decline_window();
+    int a;
+    int b;
+    int base;
+    int expiry;
+    int due;
+    int same_cycle;
+    snp_done_t d;
+    phase_name = "expiry after a declined forwarding snoop";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+
+    // Find the expiry cycle
+    a = add(10, REQ_READ_SHARED, PLAN_DCT, cyc);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].ack_manual = 1'b1;
+    while (!reqs[a].absorbed) step();
+    base = reqs[a].alloc_cyc;
+    expiry = reqs[a].wdog_cyc - 1 - base;
+    drain("unanswered forwarding snoop absorbed");
+    clear_absorbed();
+    drain("unanswered forwarding snoop cleared");
+    $display("tb_tracker: expiry %0d cycles after the allocation", expiry);
+
+    // Move the answer from three cycles before the expiry to one after it
+    same_cycle = 0;
+    for (int offset = -3; offset <= 1; offset++) begin
+      due = base + 256 * ((cyc - base) / 256 + 1);
+      a = add(10, REQ_READ_SHARED, PLAN_DCT, due);
+      reqs[a].stall_snp = 1'b1;
+      reqs[a].may_expire = 1'b1;
+      b = add(2, REQ_READ_SHARED, PLAN_SNOOP, due + 256);
+      p_pres_ready = 0;
+      while (!reqs[a].snp_pushed) step();
+      expect_true(reqs[a].alloc_cyc == due, "declined request allocated at its tick phase");
+      d.owner = owner_t'(reqs[a].trk);
+      d.result = snp_result_t'({$urandom(), $urandom()});
+      d.result.fwded = 1'b0;
+      d.result.data_pull = 1'b0;
+      snp_q.push_back('{due: reqs[a].alloc_cyc + expiry + offset, done: d});
+      while (!reqs[a].absorbed) step();
+      p_pres_ready = 100;
+      drain($sformatf("declined forwarding snoop, answer %0d cycles from the expiry", offset));
+      if (offset <= 0) begin
+        expect_true(reqs[a].cdata_done && reqs[a].resp_err == RESP_ERR_NDERR,
+                    $sformatf("error CompData after the owner declined, offset %0d", offset));
+      end else begin
+        expect_true(!reqs[a].cdata_sent, "no completion once the expiry came first");
+      end
+      if (reqs[a].snp_done_sent && reqs[a].snp_done_cyc == reqs[a].wdog_cyc - 1) same_cycle++;
+      clear_absorbed();
+      drain("declined forwarding snoop cleared");
+    end
+    expect_true(same_cycle == 1, "an answer in the cycle of the absorb");
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
   task automatic test_slc();
     int id;
     phase_name = "SLC wait";
@@ -3082,6 +3151,7 @@ module tb_tracker;
     test_stray_ack();
     test_slc();
     test_direct();
+    test_decline_window();
     test_stash();
     test_random(1500);
 
