@@ -595,6 +595,7 @@ package ehn_pkg;
     logic data_pd;
     db_line_t line;
     rnf_idx_t owner;  // cache that held the line, for the SLC allocation policy
+    logic data_ptl;  // SnpRespDataPtl: the line holds only the bytes it enables
   } vb_pass_t;
 
   // Exclusive monitor: one slot per logical processor, {RN-F index, LPID[0]}
