@@ -86,6 +86,7 @@ module ehn_sf_vb
   vb_mask_t data_pd_r;
   vb_mask_t data_pd_nxt;
   rnf_idx_t [VB_ENTRIES-1:0] data_src_r;
+  vb_mask_t data_ptl_r;
 
   // TxnID choice per entry, and the IDs held by absorbing records
   vb_mask_t alt_r;
@@ -187,6 +188,7 @@ module ehn_sf_vb
     o_vpass.data_pd = data_pd_r[pass_idx];
     o_vpass.line = line_r[pass_idx];
     o_vpass.owner = data_src_r[pass_idx];
+    o_vpass.data_ptl = data_ptl_r[pass_idx];
   end
 
   always_ff @(posedge i_clk) begin
@@ -382,6 +384,7 @@ module ehn_sf_vb
     end
     if (done_hit) begin
       data_src_r[done_idx] <= i_snp_done.result.data_src;
+      data_ptl_r[done_idx] <= i_snp_done.result.data_ptl;
     end
     if (|free_want) begin
       free_line_r <= line_r[free_idx];

@@ -212,7 +212,8 @@ module ehn_tagpipe
   ehn_tagpipe_issue #(
       .SLC_SETS  (SLC_SETS),
       .SF_SETS   (SF_SETS),
-      .SNPQ_DEPTH(SNPQ_DEPTH)
+      .SNPQ_DEPTH(SNPQ_DEPTH),
+      .DQ_DEPTH  (DQ_DEPTH)
   ) u_issue (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
@@ -245,6 +246,7 @@ module ehn_tagpipe
       .i_s5_mem_wr      (s5_mem_wr),
       .i_snpq_count     (snpq_count),
       .i_memwr_free     (i_memwr_free),
+      .i_dq_count       (dq_count),
       .o_go             (s1_go),
       .o_s1             (s1),
       .o_victim_wr_claim(victim_wr_claim)

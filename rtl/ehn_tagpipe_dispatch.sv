@@ -313,7 +313,7 @@ module ehn_tagpipe_dispatch
 
   // Mark the line of a partial memory write in a fenced set, so that the data buffer
   // poisons the granules that the write does not cover whole
-  assign o_db_fence_valid = s5_own_wr && i_s5.trk && s5_act_r.mem_fenced;
+  assign o_db_fence_valid = s5_own_wr && s5_act_r.mem_fenced;
   assign o_db_fence_line  = s5_entry_line;
 
   // Queue the SLC data commands, straight through when the queue is empty. A VICTIM

@@ -7,9 +7,11 @@ module ehn_tagpipe_issue
     parameter  int SLC_SETS     = SLC_SETS_FULL,
     parameter  int SF_SETS      = SF_SETS_FULL,
     parameter  int SNPQ_DEPTH   = 8,
+    parameter  int DQ_DEPTH     = 4,
     localparam int SLC_SET_W    = $clog2(SLC_SETS),
     localparam int SF_SET_W     = $clog2(SF_SETS),
-    localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1)
+    localparam int SNPQ_COUNT_W = $clog2(SNPQ_DEPTH + 1),
+    localparam int DQ_COUNT_W   = $clog2(DQ_DEPTH + 1)
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -46,6 +48,7 @@ module ehn_tagpipe_issue
     input logic i_s5_mem_wr,
     input logic [SNPQ_COUNT_W-1:0] i_snpq_count,
     input logic [4:0] i_memwr_free,
+    input logic [DQ_COUNT_W-1:0] i_dq_count,
 
     // Pass taken
     output logic   o_go,
@@ -71,6 +74,9 @@ module ehn_tagpipe_issue
   logic vpass_mem_ok;
   logic [2:0] trk_in_flight;
   logic [2:0] wr_ahead;
+  logic [2:0] arrays_ahead;
+  logic vpass_cmd_ok;
+  logic vpass_ptl;
 
   // Sets of the passes in S2 to S6 that read the arrays
   always_comb begin
@@ -174,12 +180,25 @@ module ehn_tagpipe_issue
   assign o_victim_wr_claim = i_vpass_valid || (i_s2_valid && !i_s2.trk) ||
       (i_s3_valid && !i_s3.trk);
 
+  // Admit a victim pass with partial data only when the SLC command queue keeps room
+  // for its WRITE after the two commands that each pass ahead may queue, because on a
+  // hit the data must merge into the SLC line. Requests and maintenance wait meanwhile,
+  // so the pipe drains ahead of it.
+  assign vpass_ptl = i_vpass_valid && i_vpass.data_ptl;
+  assign arrays_ahead = 3'(i_s2_valid && i_s2.arrays) + 3'(i_s3_valid && i_s3.arrays) +
+                        3'(i_s4_valid && i_s4.arrays) + 3'(i_s5_valid && i_s5.arrays);
+  assign vpass_cmd_ok = !i_vpass.data_ptl ||
+      ((DQ_COUNT_W + 2)'(i_dq_count) + (DQ_COUNT_W + 2)'({arrays_ahead, 1'b0}) <
+       (DQ_COUNT_W + 2)'(DQ_DEPTH));
+
   // Arbitrate: result, then victim, then maintenance, then replay or request
   assign pres_go = i_init_done && i_pres_valid && !pres_held && !snpq_block;
-  assign vpass_go = i_init_done && i_vpass_valid && !vpass_held && vpass_mem_ok && !pres_go;
-  assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go;
+  assign vpass_go = i_init_done && i_vpass_valid && !vpass_held && vpass_mem_ok && vpass_cmd_ok &&
+      !pres_go;
+  assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go &&
+      !vpass_ptl;
   assign preq_go = i_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
-                   !vpass_go && !maint_go;
+                   !vpass_go && !maint_go && !vpass_ptl;
   assign o_go = pres_go || vpass_go || maint_go || preq_go;
 
   assign o_pres_ready = pres_go;
@@ -204,6 +223,7 @@ module ehn_tagpipe_issue
       o_s1.pass.has_line = 1'b1;
       o_s1.pass.line = i_vpass.line;
       o_s1.pass.rn = rn_idx_t'(i_vpass.owner);
+      o_s1.pass.snp.data_ptl = i_vpass.data_ptl;
       o_s1.vb = i_vpass.vb;
     end else if (maint_go) begin
       o_s1.arrays = 1'b1;

@@ -333,8 +333,8 @@ module ehn_tagpipe_s4
     o_act.snp.fwd_txn_id = i_stage.pass.txn_id;
     o_act.mem_rd = mem_rd;
     o_act.mem_wr = slc.mem_wr && !slc_alloc;
-    o_act.mem_full = i_stage.trk ? dec.mem_full : 1'b1;
-    o_act.mem_fenced = i_stage.trk && !dec.mem_full && i_look.fenced;
+    o_act.mem_full = i_stage.trk ? dec.mem_full : !(victim_pass && i_stage.pass.snp.data_ptl);
+    o_act.mem_fenced = !o_act.mem_full && i_look.fenced;
     // A direct read takes no line, though the resource check above still asks for one
     o_act.take_entry = dec.need_line && !i_stage.pass.has_line && !dec.dmt;
     o_act.take_operand = dec.need_operand;

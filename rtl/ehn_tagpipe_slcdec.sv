@@ -108,7 +108,8 @@ module ehn_tagpipe_slcdec
       o_dec.then_compdata = 1'b0;
 
       // Update a hit with back-invalidation data. With no room for the WRITE the data
-      // goes to memory instead, and the older SLC copy is dropped.
+      // goes to memory instead, and the older SLC copy is dropped. Partial data merges
+      // into the line, and the issue stage keeps room for its WRITE.
       if (hit) begin
         o_dec.row_valid = 1'b1;
         if (i_cmd_room != '0) begin
@@ -117,14 +118,15 @@ module ehn_tagpipe_slcdec
           o_dec.cmd_op = SLC_DCMD_WRITE;
           o_dec.touch = 1'b1;
           o_dec.row_entry.dirty = 1'b1;
-          o_dec.row_entry.poison = '0;
+          if (!i_pass.snp.data_ptl) o_dec.row_entry.poison = '0;
         end else begin
           o_dec.row_entry = '0;
         end
 
-        // Allocate a miss under the group of the cache that returned the data
+        // Allocate a miss under the group of the cache that returned the data. Partial
+        // data is never allocated and goes to memory under its byte enables.
       end else begin
-        o_dec.alloc_want = may_alloc_dirty;
+        o_dec.alloc_want = may_alloc_dirty && !i_pass.snp.data_ptl;
         o_dec.alloc_entry.dirty = 1'b1;
       end
 
@@ -230,6 +232,11 @@ module ehn_tagpipe_slcdec
                    i_valid && !i_maint && !i_victim && hit && o_dec.then_compdata && i_resp[2] |->
                    o_dec.row_valid && !o_dec.row_entry.valid)
   else $error("SLC copy kept valid beside a PassDirty grant");
+
+  a_partial_victim_merged :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_victim && i_pass.snp.data_ptl && hit |-> i_cmd_room != '0)
+  else $error("partial back-invalidation data found no room to merge into the SLC line");
 
   a_no_write_and_memory :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
