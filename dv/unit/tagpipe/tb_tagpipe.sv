@@ -438,6 +438,7 @@ module tb_tagpipe;
   sf_entry_t [WAYS-1:0] sfw_row_q[$];
   int unsigned sfw_cycle_q[$];
   err_rpt_t err_q[$];
+  db_line_t dbf_q[$];
   slc_dcmd_t dcmd_q[$];
   int unsigned dcmd_cycle_q[$];
   int slcw_set_q[$];
@@ -479,6 +480,7 @@ module tb_tagpipe;
         sfw_cycle_q.push_back(cycle);
       end
       if (err_valid) err_q.push_back(err);
+      if (db_fence_valid) dbf_q.push_back(db_fence_line);
       if (slc_dcmd_valid) begin
         dcmd_q.push_back(slc_dcmd);
         dcmd_cycle_q.push_back(cycle);
@@ -603,6 +605,7 @@ module tb_tagpipe;
     sfw_row_q.delete();
     sfw_cycle_q.delete();
     err_q.delete();
+    dbf_q.delete();
     dcmd_q.delete();
     dcmd_cycle_q.delete();
     slcw_set_q.delete();
@@ -2814,7 +2817,7 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42, owner: '0};
+    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42, owner: '0, data_ptl: 1'b0};
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -2916,7 +2919,8 @@ module tb_tagpipe;
         got_data: 1'b1,
         data_pd: 1'b1,
         line: 6'd21,
-        owner: '0
+        owner: '0,
+        data_ptl: 1'b0
     };
 
     // Reads keep S2 to S4 busy, then a write that already waited for a slot comes back
@@ -2987,7 +2991,8 @@ module tb_tagpipe;
         got_data: 1'b1,
         data_pd: 1'b1,
         line: 3,
-        owner: '0
+        owner: '0,
+        data_ptl: 1'b0
     };
     vb_live[2] = 1'b1;
     vb_line_addr[2] = vpass.addr;
@@ -3808,7 +3813,7 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33, owner: '0};
+    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33, owner: '0, data_ptl: 1'b0};
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -3818,6 +3823,169 @@ module tb_tagpipe;
     expect_cmd(0, SLC_DCMD_WRITE, 14, a, 1'b0, 6'd33, "back-invalidation hit");
     expect_slc_row(set, prior, 14, slc_line(a, 1'b1, '0), 1'b1, "back-invalidation");
     vb_live[6] = 1'b0;
+  endtask
+
+  // Offer a victim pass and wait until it has left the pipe
+  task automatic victim_pass(input int vb, input line_addr_t addr, input db_line_t line,
+                             input bit partial);
+    int waited;
+    vb_live[vb] = 1'b1;
+    vb_line_addr[vb] = addr;
+    clear_logs();
+    @(negedge clk);
+    vpass_valid = 1'b1;
+    vpass = '{
+        vb: vb_id_t'(vb),
+        addr: addr,
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: line,
+        owner: '0,
+        data_ptl: partial
+    };
+    waited = 0;
+    @(negedge clk);
+    while (accept_q.size() == 0 && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(waited < TIMEOUT, "victim pass taken");
+    vpass_valid = 1'b0;
+    repeat (8) @(negedge clk);
+    expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(vb), "victim pass done");
+    vb_live[vb] = 1'b0;
+  endtask
+
+  // Partial back-invalidation data merges into an SLC hit, and goes to memory as a
+  // partial write on a miss, never allocated
+  task automatic test_partial_victim();
+    line_addr_t a;
+    line_addr_t b;
+    int set;
+    int waited;
+    int victim_at;
+    int request_at;
+    pass_out_t result;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    $display("tb_tagpipe: partial back-invalidation data");
+    refill_resources();
+    slc_group(ALLOC_ALL, '1);
+
+    // Hit: WRITE into the way, memory untouched, poison of the granules kept
+    a = line_at(480, 71);
+    set = slc_set_of(a);
+    slc_mem[set] = '0;
+    slc_mem[set][14] = slc_line(a, 1'b0, 8'h10);
+    prior = slc_mem[set];
+    victim_pass(4, a, 6'd35, 1'b1);
+    expect_true(mem_q.size() == 0, "partial hit: memory not written");
+    expect_cmd(0, SLC_DCMD_WRITE, 14, a, 1'b0, 6'd35, "partial hit");
+    expect_true(dcmd_q.size() == 1, "partial hit: one command");
+    expect_slc_row(set, prior, 14, slc_line(a, 1'b1, 8'h10), 1'b1, "partial hit");
+
+    // Miss: a whole line is allocated in an empty set, partial data is not
+    a = line_at(481, 72);
+    set = slc_set_of(a);
+    slc_mem[set] = '0;
+    victim_pass(5, a, 6'd36, 1'b0);
+    expect_true(mem_q.size() == 0 && dcmd_q.size() == 1 && dcmd_q[0].op == SLC_DCMD_WRITE,
+                "whole miss: allocated");
+    slc_mem[set] = '0;
+    prior = slc_mem[set];
+    victim_pass(5, a, 6'd36, 1'b1);
+    expect_true(dcmd_q.size() == 0, "partial miss: no SLC command");
+    expect_true(slcw_row_q.size() == 0 || slcw_row_q[0] == prior, "partial miss: not allocated");
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && mem_q[0].addr == a &&
+                mem_q[0].line == 6'd36,
+        "partial miss: partial memory write");
+    expect_true(dbf_q.size() == 0, "partial miss: no fence marking outside a fence");
+
+    // Miss in a fenced set: the data buffer marks the line for the fence
+    a = line_at(482, 73);
+    b = slc_other(a, 1);
+    set = slc_set_of(a);
+    place(482, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][2] = slc_line(a, 1'b0, '0);
+    slc_inj_double[set] = 16'h0004;
+    run(2, mk_pass(PASS_REQUEST, 40, REQ_READ_ONCE, a, REQ, 1), result);
+    repeat (2) @(negedge clk);
+    expect_true(fence_any, "set fenced");
+    victim_pass(6, b, 6'd37, 1'b1);
+    expect_true(
+        mem_q.size() == 1 && mem_q[0].write && !mem_q[0].full && mem_q[0].addr == b &&
+                mem_q[0].line == 6'd37 && dcmd_q.size() == 0,
+        "fenced partial miss: partial memory write");
+    expect_true(dbf_q.size() == 1 && dbf_q[0] == 6'd37, "fenced partial miss: line marked");
+    @(negedge clk);
+    fence_clear = 1'b1;
+    @(negedge clk);
+    fence_clear = 1'b0;
+
+    // No command room: the partial pass waits, and requests wait behind it
+    slc_dcmd_ready = 1'b0;
+    for (int k = 0; k < 4; k++) begin
+      a   = line_at(484 + k, 74);
+      set = slc_set_of(a);
+      place(484 + k, 0, '0);
+      slc_mem[set] = '0;
+      slc_mem[set][1] = slc_line(a, 1'b0, '0);
+      run(2, mk_pass(PASS_REQUEST, 41 + k, REQ_READ_ONCE, a, REQ, 1), result);
+      expect_true(!result.replay && result.exp_slc, "SLC not ready: command queued");
+    end
+    a = line_at(490, 75);
+    set = slc_set_of(a);
+    slc_mem[set] = '0;
+    slc_mem[set][9] = slc_line(a, 1'b1, '0);
+    prior = slc_mem[set];
+    b = line_at(491, 75);
+    place(491, 0, '0);
+    slc_mem[slc_set_of(b)] = '0;
+    vb_live[7] = 1'b1;
+    vb_line_addr[7] = a;
+    clear_logs();
+    @(negedge clk);
+    vpass_valid = 1'b1;
+    vpass = '{vb: 7, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd38, owner: '0, data_ptl: 1'b1};
+    preq_valid = 1'b1;
+    preq = mk_pass(PASS_REQUEST, 45, REQ_READ_ONCE, b, REQ, 1);
+    repeat (12) @(negedge clk);
+    expect_true(accept_q.size() == 0, "no command room: partial pass and request wait");
+    slc_dcmd_ready = 1'b1;
+    victim_at = -1;
+    request_at = -1;
+    waited = 0;
+    while ((victim_at < 0 || request_at < 0) && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+      foreach (accept_q[i]) begin
+        if (accept_q[i].port == 1 && victim_at < 0) begin
+          victim_at   = accept_q[i].cycle;
+          vpass_valid = 1'b0;
+        end
+        if (accept_q[i].port == 2 && request_at < 0) begin
+          request_at = accept_q[i].cycle;
+          preq_valid = 1'b0;
+        end
+      end
+    end
+    repeat (10) @(negedge clk);
+    expect_true(victim_at >= 0 && request_at > victim_at,
+                $sformatf("partial pass taken at %0d, request at %0d", victim_at, request_at));
+    expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(7), "no command room: victim pass done");
+    expect_true(dcmd_q.size() >= 5, "no command room: queued commands and the WRITE sent");
+    if (dcmd_q.size() >= 5) begin
+      dcmd_q = dcmd_q[4:$];
+      expect_cmd(0, SLC_DCMD_WRITE, 9, a, 1'b0, 6'd38, "no command room: merge");
+    end
+    foreach (mem_q[i]) begin
+      expect_true(!(mem_q[i].write && mem_q[i].addr == a), "no command room: memory not written");
+    end
+    vb_live[7] = 1'b0;
+    clear_logs();
+    refill_resources();
+    slc_group(ALLOC_ALL, '0);
   endtask
 
   // A double-bit error in a tag keeps only the dirty good lines and fences the set
@@ -4283,7 +4451,8 @@ module tb_tagpipe;
                 got_data: 1'b1,
                 data_pd: 1'b1,
                 line: vb_line[v],
-                owner: '0
+                owner: '0,
+                data_ptl: 1'b0
             };
           end
         end
@@ -4560,6 +4729,7 @@ module tb_tagpipe;
     test_slc_writes();
     test_slc_maint();
     test_slc_fences();
+    test_partial_victim();
     test_dct();
     test_dmt_dwt();
     test_exclusive();
