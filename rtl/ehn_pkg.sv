@@ -758,12 +758,14 @@ package ehn_pkg;
   } slc_db_rdata_t;
 
   // Maintenance pass request (SLC to tag pipe). POISON adds the bad granules to the
-  // line's poison bits, POISON_SET replaces them after a write.
-  typedef enum logic [1:0] {
-    MAINT_POISON     = 2'd0,
-    MAINT_SCRUB      = 2'd1,
-    MAINT_TAG_FIX    = 2'd2,
-    MAINT_POISON_SET = 2'd3
+  // line's poison bits, POISON_SET replaces them after a write. CONTAIN comes from the
+  // tracker for a line whose snoop was unanswered at expiry.
+  typedef enum logic [2:0] {
+    MAINT_POISON     = 3'd0,
+    MAINT_SCRUB      = 3'd1,
+    MAINT_TAG_FIX    = 3'd2,
+    MAINT_POISON_SET = 3'd3,
+    MAINT_CONTAIN    = 3'd4
   } maint_kind_e;
 
   typedef struct packed {
