@@ -73,6 +73,9 @@ module ehn_tracker
     output err_rpt_t o_proto_err,
     input logic i_absorb_clear,
     output logic [TRK_ENTRIES-1:0] o_absorbing,
+    output logic o_contain_valid,
+    output line_addr_t o_contain_addr,
+    input logic i_contain_ready,
     output logic o_idle
 );
 
@@ -103,6 +106,8 @@ module ehn_tracker
   entry_vec_t drop_want;
   db_line_t drop_lines[N];
   entry_vec_t busy;
+  entry_vec_t contain_want;
+  entry_vec_t contain_taken;
   logic [3:0] drop_turn[N];
   trk_id_t next_id[N];
   line_addr_t line_addr[N];
@@ -462,6 +467,44 @@ module ehn_tracker
   assign o_idle = (busy == '0) && !retired && !retire_valid && !free_valid && !txrsp_valid &&
       !proto_valid && !close_valid;
 
+  // Offer one containment pass at a time from a register. The offered entry keeps
+  // its request until the pass is taken, so it is left out of the next pick.
+  entry_vec_t contain_offered;
+  entry_vec_t contain_pick;
+  logic contain_valid_r;
+  trk_id_t contain_id_r;
+  line_addr_t contain_addr_r;
+  line_addr_t contain_pick_addr;
+
+  assign contain_offered = contain_valid_r ? (entry_vec_t'(1) << contain_id_r) : '0;
+  assign contain_taken = i_contain_ready ? contain_offered : '0;
+  assign contain_pick = first_set(contain_want & ~contain_offered);
+
+  always_comb begin
+    contain_pick_addr = '0;
+    for (int i = 0; i < N; i++) begin
+      contain_pick_addr = contain_pick_addr | (line_addr[i] & {LINE_ADDR_W{contain_pick[i]}});
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      contain_valid_r <= 1'b0;
+    end else if (!contain_valid_r || i_contain_ready) begin
+      contain_valid_r <= (contain_pick != '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!contain_valid_r || i_contain_ready) begin
+      contain_id_r   <= encode(contain_pick);
+      contain_addr_r <= contain_pick_addr;
+    end
+  end
+
+  assign o_contain_valid = contain_valid_r;
+  assign o_contain_addr  = contain_addr_r;
+
   // Keep the age order of entries
   for (genvar gi = 0; gi < N; gi++) begin : g_age_row
     for (genvar gj = 0; gj < N; gj++) begin : g_age_col
@@ -534,6 +577,7 @@ module ehn_tracker
         .i_wdog_limit   (i_cfg.wdog_limit),
         .i_wdog_taken   (wdog_taken[gi]),
         .i_absorb_clear (i_absorb_clear),
+        .i_contain_taken(contain_taken[gi]),
         .o_live         (live[gi]),
         .o_tail         (tail[gi]),
         .o_has_next     (has_next[gi]),
@@ -571,6 +615,7 @@ module ehn_tracker
         .o_slc_way      (slc_way[gi]),
         .o_wdog_fire    (wdog_fire[gi]),
         .o_wdog_err     (wdog_err[gi]),
+        .o_contain_want (contain_want[gi]),
         .o_ack_stray    (ack_stray[gi])
     );
   end
@@ -586,6 +631,13 @@ module ehn_tracker
 
   a_outcome_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_out_valid |-> live[i_out.trk]);
+
+  a_contain_hold :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_contain_valid && !i_contain_ready |=> o_contain_valid && $stable(
+      o_contain_addr
+  ))
+  else $error("containment request dropped or changed before it was taken");
 
   a_wake_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(wake));

@@ -65,6 +65,7 @@ module ehn_tracker_entry
     input logic [11:0] i_wdog_limit,
     input logic i_wdog_taken,
     input logic i_absorb_clear,
+    input logic i_contain_taken,
 
     // Status
     output logic o_live,
@@ -104,6 +105,7 @@ module ehn_tracker_entry
     output way_t o_slc_way,
     output logic o_wdog_fire,
     output err_rpt_t o_wdog_err,
+    output logic o_contain_want,
     output logic o_ack_stray
 );
 
@@ -177,6 +179,7 @@ module ehn_tracker_entry
   logic wdog_fired;
   logic wdog_pend;
   logic [SLC_PEND_W-1:0] slc_pend_r;
+  logic contain_pend_r;
 
   logic effective;
   logic atomic_op;
@@ -208,6 +211,7 @@ module ehn_tracker_entry
   logic err_new;
   logic err_start;
   logic quiet;
+  logic contain_need;
 
   // Flow conditions
   assign live = (state_r != ST_FREE);
@@ -241,6 +245,10 @@ module ehn_tracker_entry
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
       !dwt;
   assign absorb_comp = absorb_go && completes && !absorb_cdata && !absorb_dbid;
+
+  // Contain the line of an entry whose snoop was decided and not answered at expiry,
+  // because the caches may have changed the line's state meanwhile
+  assign contain_need = absorb_go && exp_snp && !ev_snp && !i_snp_en;
 
   // Complete through the error flow behind an absorbed line: a chained request
   // woken by the entry ahead of it, or a new request to an absorbed line
@@ -331,8 +339,18 @@ module ehn_tracker_entry
       lack_rem_r <= '0;
       freed_in_pass_r <= '0;
       slc_pend_r <= '0;
+      contain_pend_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+
+      // Hold the containment request until the tag pipe has taken its pass
+      if (i_alloc) begin
+        contain_pend_r <= 1'b0;
+      end else if (contain_need) begin
+        contain_pend_r <= 1'b1;
+      end else if (i_contain_taken) begin
+        contain_pend_r <= 1'b0;
+      end
 
       // Count SLC accesses still to report. The SLC reports each access once, and an
       // entry is freed only with none left, so the count is not cleared at allocation.
@@ -611,7 +629,7 @@ module ehn_tracker_entry
   // Retire once the flow is complete
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
       (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
-       !has_operand) :
+       !has_operand && !contain_pend_r) :
       (satisfied && (then_step == THEN_NONE) && quiet && !ack_wait && !releasing &&
        !has_operand)));
 
@@ -626,9 +644,10 @@ module ehn_tracker_entry
       (then_step == THEN_NONE) && quiet;
 
   // Busy for the drain: every live entry but an absorbing one that holds no line,
-  // no gather and nothing left to send
+  // no gather, no containment pass and nothing left to send
   assign o_busy = live && !(absorb && released && quiet && !wdog_pend && !has_line &&
-                            !has_operand && !snp_open && !snp_queued);
+                            !has_operand && !snp_open && !snp_queued && !contain_pend_r);
+  assign o_contain_want = contain_pend_r;
 
   // Watchdog report
   assign o_wdog_fire = wdog_pend;
@@ -700,6 +719,12 @@ module ehn_tracker_entry
 
   a_drop_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_drop |-> o_drop_want);
+
+  a_contain_absorbing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) contain_pend_r |-> live && absorb);
+
+  a_contain_taken_pending :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contain_taken |-> contain_pend_r);
 
   a_error_completion_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
