@@ -77,6 +77,9 @@ module ehn_tagpipe
     input logic i_maint_valid,
     input slc_maint_t i_maint,
     output logic o_maint_ready,
+    input logic i_contain_valid,
+    input line_addr_t i_contain_addr,
+    output logic o_contain_ready,
     input logic i_fence_clear,
     output logic o_fence_any,
     output logic o_fence_all,
@@ -142,6 +145,7 @@ module ehn_tagpipe
   logic s6_trk_r;
   logic s6_maint_r;
   logic s6_slc_bad_r;
+  logic s6_contain_r;
   logic s5_slc_bad_r;
   logic s6_arrays_r;
   line_addr_t s6_addr_r;
@@ -230,6 +234,9 @@ module ehn_tagpipe
       .i_maint_valid    (i_maint_valid),
       .i_maint          (i_maint),
       .o_maint_ready    (o_maint_ready),
+      .i_contain_valid  (i_contain_valid),
+      .i_contain_addr   (i_contain_addr),
+      .o_contain_ready  (o_contain_ready),
       .i_s2_valid       (s2_valid_r),
       .i_s2             (s2_r),
       .i_s3_valid       (s3_valid_r),
@@ -291,6 +298,7 @@ module ehn_tagpipe
     s6_trk_r <= s5_r.trk;
     s6_maint_r <= s5_r.maint;
     s6_slc_bad_r <= s5_slc_bad_r;
+    s6_contain_r <= s5_r.maint && (s5_r.m.kind == MAINT_CONTAIN);
     s6_arrays_r <= s5_r.arrays;
     s6_addr_r <= s5_r.pass.addr;
     s6_vb_r <= s5_r.vb;
@@ -501,7 +509,8 @@ module ehn_tagpipe
     end
   end
 
-  // Fence table
+  // Fence table. A containment pass fences its own set, as a tag error found by the
+  // same pass would.
 
   ehn_tagpipe_fence #(
       .SLC_SETS(SLC_SETS)
@@ -509,7 +518,7 @@ module ehn_tagpipe
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
       .i_clear    (i_fence_clear),
-      .i_add_valid(s6_valid_r && s6_slc_bad_r),
+      .i_add_valid(s6_valid_r && (s6_slc_bad_r || s6_contain_r)),
       .i_add_set  (s6_addr_r[SLC_SET_W-1:0]),
       .i_look_set (s3_r.pass.addr[SLC_SET_W-1:0]),
       .o_fenced   (s3_fenced),

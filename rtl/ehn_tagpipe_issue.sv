@@ -30,6 +30,9 @@ module ehn_tagpipe_issue
     input logic i_maint_valid,
     input slc_maint_t i_maint,
     output logic o_maint_ready,
+    input logic i_contain_valid,
+    input line_addr_t i_contain_addr,
+    output logic o_contain_ready,
 
     // Passes in S2 to S6, and what S5 and S6 do this cycle
     input logic i_s2_valid,
@@ -69,6 +72,8 @@ module ehn_tagpipe_issue
   logic pres_go;
   logic vpass_go;
   logic maint_go;
+  logic contain_held;
+  logic contain_go;
   logic preq_go;
   logic snpq_block;
   logic vpass_mem_ok;
@@ -165,6 +170,17 @@ module ehn_tagpipe_issue
       i_s6_addr[1:0]
   );
 
+  assign contain_held = held(
+      i_contain_addr[SF_SET_W-1:0],
+      i_contain_addr[SLC_SET_W-1:0],
+      stage_live,
+      stage_sf_set,
+      stage_slc_set,
+      i_sf_wr_valid,
+      i_slc_wr_valid,
+      i_s6_addr[1:0]
+  );
+
   // Keep room in the snoop queue for every tracker pass already past S1, so S5 never stalls
   assign trk_in_flight = 3'(i_s2_valid && i_s2.trk) + 3'(i_s3_valid && i_s3.trk) +
                          3'(i_s4_valid && i_s4.trk) + 3'(i_s5_valid && i_s5.trk);
@@ -191,19 +207,23 @@ module ehn_tagpipe_issue
       ((DQ_COUNT_W + 2)'(i_dq_count) + (DQ_COUNT_W + 2)'({arrays_ahead, 1'b0}) <
        (DQ_COUNT_W + 2)'(DQ_DEPTH));
 
-  // Arbitrate: result, then victim, then maintenance, then replay or request
+  // Arbitrate: result, then victim, then maintenance, then containment, then replay or
+  // request
   assign pres_go = i_init_done && i_pres_valid && !pres_held && !snpq_block;
   assign vpass_go = i_init_done && i_vpass_valid && !vpass_held && vpass_mem_ok && vpass_cmd_ok &&
       !pres_go;
   assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go &&
       !vpass_ptl;
+  assign contain_go = i_init_done && i_contain_valid && !contain_held && !pres_go && !vpass_go &&
+      !maint_go && !vpass_ptl;
   assign preq_go = i_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
-                   !vpass_go && !maint_go && !vpass_ptl;
-  assign o_go = pres_go || vpass_go || maint_go || preq_go;
+                   !vpass_go && !maint_go && !vpass_ptl && !contain_go;
+  assign o_go = pres_go || vpass_go || maint_go || contain_go || preq_go;
 
   assign o_pres_ready = pres_go;
   assign o_vpass_ready = vpass_go;
   assign o_maint_ready = maint_go;
+  assign o_contain_ready = contain_go;
   assign o_preq_ready = preq_go;
 
   always_comb begin
@@ -231,6 +251,14 @@ module ehn_tagpipe_issue
       o_s1.m = i_maint;
       o_s1.pass.kind = PASS_MAINT;
       o_s1.pass.addr = maint_addr;
+    end else if (contain_go) begin
+      o_s1.arrays = 1'b1;
+      o_s1.maint = 1'b1;
+      o_s1.m.kind = MAINT_CONTAIN;
+      o_s1.m.set = SLC_SET_W_MAX'(i_contain_addr[SLC_SET_W-1:0]);
+      o_s1.m.addr = i_contain_addr;
+      o_s1.pass.kind = PASS_MAINT;
+      o_s1.pass.addr = i_contain_addr;
     end else begin
       o_s1.trk = 1'b1;
       o_s1.arrays = 1'b1;
@@ -281,7 +309,7 @@ module ehn_tagpipe_issue
 
   a_one_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {o_pres_ready, o_preq_ready, o_vpass_ready, o_maint_ready}
+      {o_pres_ready, o_preq_ready, o_vpass_ready, o_maint_ready, o_contain_ready}
   ))
   else $error("more than one pass taken in a cycle");
 

@@ -448,7 +448,8 @@ module ehn_tagpipe_s4
     end
     o_upd.sf_entry = dec.entry;
     o_upd.sf_row = i_look.row;
-    o_upd.degrade = i_valid && i_look.sf_double;
+    o_upd.degrade = i_valid && (i_look.sf_double || (i_stage.maint &&
+                                                      i_stage.m.kind == MAINT_CONTAIN));
     o_upd.sfp_tree = i_look.sfp_tree;
     o_upd.sfp_touch = touch_any;
     o_upd.sfp_way = touch_way;

@@ -99,6 +99,12 @@ module ehn_tagpipe_slcdec
       end else if (i_m.kind == MAINT_SCRUB) begin
         o_dec.cmd_valid = maint_entry.valid && !i_look.slc_lock[i_m.way];
         o_dec.cmd_op = SLC_DCMD_SCRUB;
+
+        // Drop the copy of a contained line, dirty or not, with no write-back
+      end else if (i_m.kind == MAINT_CONTAIN) begin
+        o_dec.row_valid = hit;
+        o_dec.row_way = i_look.slc_hit_way;
+        o_dec.row_entry = '0;
       end
 
     end else if (i_victim) begin
