@@ -215,6 +215,9 @@ module ehn_top
   logic slc_maint_valid;
   slc_maint_t slc_maint;
   logic slc_maint_ready;
+  logic contain_valid;
+  line_addr_t contain_addr;
+  logic contain_ready;
   logic slc_dbrd_valid;
   db_line_t slc_dbrd_line;
   logic slc_dbrd_ready;
@@ -456,6 +459,9 @@ module ehn_top
       .o_proto_err      (trk_proto_err),
       .i_absorb_clear   (absorb_clear),
       .o_absorbing      (trk_absorbing),
+      .o_contain_valid  (contain_valid),
+      .o_contain_addr   (contain_addr),
+      .i_contain_ready  (contain_ready),
       .o_idle           (idle_tracker)
   );
 
@@ -530,6 +536,9 @@ module ehn_top
       .i_maint_valid     (slc_maint_valid),
       .i_maint           (slc_maint),
       .o_maint_ready     (slc_maint_ready),
+      .i_contain_valid   (contain_valid),
+      .i_contain_addr    (contain_addr),
+      .o_contain_ready   (contain_ready),
       .i_fence_clear     (fence_clear),
       .o_fence_any       (fence_any),
       .o_fence_all       (fence_all),
