@@ -129,6 +129,7 @@ module tb_tracker;
     bit pass_at_expiry;
     bit absorb_deferred;
     bit stall_snp;
+    bit contain_exp;
     int wdog_cyc;
     int snp_push_delay;
     bit snp_pushed;
@@ -274,6 +275,9 @@ module tb_tracker;
   logic proto_valid;
   err_rpt_t proto;
   logic absorb_clear;
+  logic contain_valid;
+  line_addr_t contain_addr;
+  logic contain_ready;
   logic idle;
 
   ehn_tracker u_dut (
@@ -338,6 +342,9 @@ module tb_tracker;
       .o_proto_err_valid(proto_valid),
       .o_proto_err      (proto),
       .i_absorb_clear   (absorb_clear),
+      .o_contain_valid  (contain_valid),
+      .o_contain_addr   (contain_addr),
+      .i_contain_ready  (contain_ready),
       .o_idle           (idle)
   );
 
@@ -413,6 +420,9 @@ module tb_tracker;
   int p_victim;
   int p_irsp;
   int p_noise;
+  int p_contain_ready;
+  int n_contain;
+  line_addr_t contain_q[$];
   int p_slc;
   int slc_delay_max;
   int n_slc;
@@ -636,6 +646,11 @@ module tb_tracker;
       reqs[id].pass_at_expiry  = 1'b0;
       reqs[id].absorb_deferred = 1'b1;
       return;
+    end
+    // Expect a containment pass for a snoop decided and not answered
+    if (r.snp_exp && !r.snp_got) begin
+      reqs[id].contain_exp = 1'b1;
+      contain_q.push_back(line_of(r.a.addr));
     end
     reqs[id].absorbed = 1'b1;
     reqs[id].absorbed_live = 1'b1;
@@ -1541,6 +1556,20 @@ module tb_tracker;
       end
     end
 
+    // Containment passes: one for each line that an expiry left unknown
+    if (contain_valid && contain_ready) begin
+      int found;
+      found = -1;
+      foreach (contain_q[k]) begin
+        if (contain_q[k] == contain_addr && found < 0) found = k;
+      end
+      expect_true(found >= 0, $sformatf(
+                  "containment pass for line %h, which no expired request left unknown",
+                  contain_addr));
+      if (found >= 0) contain_q.delete(found);
+      n_contain++;
+    end
+
     // Gather closes: only for an absorbing entry whose snoop command has reached the
     // snoop engine and whose result has not been delivered before this cycle
     if (close_valid) begin
@@ -1868,6 +1897,7 @@ module tb_tracker;
     end
     absorb_clear <= clear_pending;
     clear_pending = 1'b0;
+    contain_ready <= coin(p_contain_ready);
 
     out_valid <= out_pipe.exists(cyc);
     if (out_pipe.exists(cyc)) begin
@@ -2137,6 +2167,8 @@ module tb_tracker;
                   ));
     end
     expect_true(idle && held_at_done.size() == 0, "tracker idle with every line returned");
+    expect_true(contain_q.size() == 0, $sformatf("%0d containment passes not taken when idle",
+                                                 contain_q.size()));
     expect_true(resv == '0, "no reservation left when idle");
     expect_true(
         avail[LACK_DB] + absorbed_lines() == db_pool_size &&
@@ -2854,6 +2886,43 @@ module tb_tracker;
     cfg.wdog_limit <= 12'hfff;
   endtask
 
+  // An entry that expires with its snoop unanswered asks for a containment pass, and
+  // its clear waits for that pass
+  task automatic test_contain();
+    int a;
+    int b;
+    int taken;
+    phase_name = "containment pass before the clear";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    taken = n_contain;
+    p_contain_ready = 0;
+    a = add(4, REQ_READ_SHARED, PLAN_SNOOP, cyc);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(6, REQ_READ_UNIQUE, PLAN_MEM, cyc);
+    reqs[b].stall_mem = 1'b1;
+    reqs[b].may_expire = 1'b1;
+    while (!(reqs[a].absorbed && reqs[b].absorbed)) step();
+    while (!reqs[a].cdata_done) step();
+    run(30);
+    expect_true(contain_valid && contain_addr == line_of(reqs[a].a.addr) && !idle,
+                "containment pass offered for the unanswered snoop");
+    clear_absorbed();
+    run(40);
+    expect_true(live_entries >= 1 && contain_valid, "clear waits for the containment pass");
+    p_contain_ready = 100;
+    while (!reqs[b].mem_got) step();
+    drain("containment pass taken");
+    expect_true(n_contain - taken == 1, $sformatf("%0d containment passes, expected 1",
+                                                  n_contain - taken));
+    expect_true(live_entries == 0, "entries retired after the containment pass");
+    p_contain_ready = 50;
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
   task automatic test_slc();
     int id;
     phase_name = "SLC wait";
@@ -3051,6 +3120,8 @@ module tb_tracker;
     n_slc = 0;
     n_slc_multi = 0;
     n_stray = 0;
+    n_contain = 0;
+    p_contain_ready = 50;
     n_closed = 0;
     n_line_drop = 0;
     n_direct = 0;
@@ -3124,6 +3195,7 @@ module tb_tracker;
     alu_done_valid = 1'b0;
     alu_done = '0;
     absorb_clear = 1'b0;
+    contain_ready = 1'b0;
     txrsp_ready = 1'b0;
     send_ready = 1'b0;
     send_done_valid = 1'b0;
@@ -3148,6 +3220,7 @@ module tb_tracker;
     test_rsp_merge();
     test_watchdog();
     test_absorb_release();
+    test_contain();
     test_stray_ack();
     test_slc();
     test_direct();
@@ -3165,6 +3238,7 @@ module tb_tracker;
     $display("tb_tracker: %0d SLC accesses, %0d while another of the entry was outstanding", n_slc,
              n_slc_multi);
     $display("tb_tracker: %0d stray CompAcks logged", n_stray);
+    $display("tb_tracker: %0d containment passes", n_contain);
     $display("tb_tracker: %0d gathers closed and %0d lines freed by absorbing entries", n_closed,
              n_line_drop);
     expect_true(
