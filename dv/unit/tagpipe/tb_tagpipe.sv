@@ -45,6 +45,9 @@ module tb_tagpipe;
   logic vpass_valid;
   vb_pass_t vpass;
   logic vpass_ready;
+  logic contain_valid;
+  line_addr_t contain_addr;
+  logic contain_ready;
   logic vb_done_valid;
   vb_id_t vb_done_idx;
   logic vb_done_slc;
@@ -192,6 +195,9 @@ module tb_tagpipe;
       .i_maint_valid     (maint_valid),
       .i_maint           (maint),
       .o_maint_ready     (maint_ready),
+      .i_contain_valid   (contain_valid),
+      .i_contain_addr    (contain_addr),
+      .o_contain_ready   (contain_ready),
       .i_fence_clear     (fence_clear),
       .o_fence_any       (fence_any),
       .o_fence_all       (fence_all),
@@ -3988,6 +3994,114 @@ module tb_tagpipe;
     slc_group(ALLOC_ALL, '0);
   endtask
 
+  // Offer a containment pass and wait until it has left the pipe
+  task automatic contain_pass(input line_addr_t addr);
+    int waited;
+    clear_logs();
+    @(negedge clk);
+    contain_valid = 1'b1;
+    contain_addr = addr;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!contain_ready && waited < TIMEOUT);
+    expect_true(waited < TIMEOUT, "containment pass taken");
+    @(negedge clk);
+    contain_valid = 1'b0;
+    repeat (8) @(negedge clk);
+  endtask
+
+  // A containment pass degrades the line's SF set, fences its SLC set and drops the
+  // line's SLC copy without a write-back
+  task automatic test_contain();
+    pass_out_t result;
+    line_addr_t a;
+    line_addr_t b;
+    int set;
+    slc_tag_entry_t [WAYS-1:0] prior;
+    slc_tag_entry_t [WAYS-1:0] want;
+    $display("tb_tagpipe: containment passes");
+    refill_resources();
+    slc_group(ALLOC_ALL, '1);
+
+    // Dirty SLC copy: dropped, nothing written back, no outcome
+    a = line_at(492, 81);
+    set = slc_set_of(a);
+    place(492, 3, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    slc_mem[set] = '0;
+    slc_mem[set][5] = slc_line(a, 1'b1, '0);
+    slc_mem[set][6] = slc_line(slc_other(a, 1), 1'b1, '0);
+    prior = slc_mem[set];
+    degrade_count = 0;
+    expect_true(!fence_any, "no fence before the containment pass");
+    contain_pass(a);
+    expect_slc_row(set, prior, 5, '0, 1'b1, "containment");
+    expect_true(dcmd_q.size() == 0 && mem_q.size() == 0 && snp_q.size() == 0,
+                "containment: no command, write-back or snoop");
+    expect_true(out_q.size() == 0 && vbd_q.size() == 0 && take_q.size() == 0,
+                "containment: no outcome, victim done or line taken");
+    expect_true(degrade_count == 1 && degraded_set[a[SF_SET_W-1:0]], "containment: set degraded");
+    expect_true(fence_any && !fence_all, "containment: set fenced");
+
+    // A read in the fenced set that misses is poisoned and not allocated
+    b = line_addr_t'(longint'(a) + longint'(SLC_SETS));
+    place(int'(b[SF_SET_W-1:0]), 0, '0);
+    run(2, mk_pass(PASS_REQUEST, 60, REQ_READ_ONCE, b, REQ, 1), result);
+    expect_true(result.resp_err == RESP_ERR_DERR && !result.ctx.fill && mem_q.size() == 1,
+                "read after the containment: DERR, no fill");
+
+    // Miss in the SLC: the row is left alone
+    a = line_at(493, 82);
+    set = slc_set_of(a);
+    place(493, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][2] = slc_line(slc_other(a, 1), 1'b0, '0);
+    prior = slc_mem[set];
+    degrade_count = 0;
+    contain_pass(a);
+    expect_slc_row(set, prior, -1, '0, 1'b0, "containment of a miss");
+    expect_true(degrade_count == 1 && degraded_set[a[SF_SET_W-1:0]],
+                "containment of a miss: set degraded");
+
+    // A tag error and an SF error found by the containment pass itself: one fence, one
+    // degrade, and the clean line with the bad tag dropped with the contained line
+    a = line_at(494, 83);
+    set = slc_set_of(a);
+    place(494, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
+    inj_double[a[SF_SET_W-1:0]] = way_mask_t'(1 << 4);
+    slc_mem[set] = '0;
+    slc_mem[set][0] = slc_line(a, 1'b1, '0);
+    slc_mem[set][1] = slc_line(slc_other(a, 1), 1'b1, '0);
+    slc_mem[set][3] = slc_line(slc_other(a, 2), 1'b0, '0);
+    slc_inj_double[set] = 16'h0002;
+    want = '0;
+    degrade_count = 0;
+    contain_pass(a);
+    expect_true(slcw_set_q.size() == 1 && slcw_row_q.size() == 1 && slcw_row_q[0] == want,
+                "containment with a tag error: contained and bad lines dropped");
+    expect_true(degrade_count == 1, "containment with an SF error: one degrade");
+
+    // Eight more sets fill the fence table, and the whole SLC is fenced
+    for (int k = 0; k < 8; k++) begin
+      a = line_at(495 + k, 84);
+      place(495 + k, 0, '0);
+      slc_mem[slc_set_of(a)] = '0;
+      contain_pass(a);
+    end
+    expect_true(fence_all, "containment passes overflow the fence table");
+
+    // Clear the fences and the degraded sets
+    @(negedge clk);
+    fence_clear = 1'b1;
+    @(negedge clk);
+    fence_clear = 1'b0;
+    for (int k = 492; k < 503; k++) degraded_set[k] = 1'b0;
+    clear_logs();
+    refill_resources();
+    slc_group(ALLOC_ALL, '0);
+  endtask
+
   // A double-bit error in a tag keeps only the dirty good lines and fences the set
   task automatic test_slc_fences();
     pass_out_t result;
@@ -4643,6 +4757,8 @@ module tb_tagpipe;
     pres = '0;
     preq = '0;
     vpass = '0;
+    contain_valid = 1'b0;
+    contain_addr = '0;
     maint_valid = 1'b0;
     maint = '0;
     fence_clear = 1'b0;
@@ -4730,6 +4846,7 @@ module tb_tagpipe;
     test_slc_maint();
     test_slc_fences();
     test_partial_victim();
+    test_contain();
     test_dct();
     test_dmt_dwt();
     test_exclusive();
