@@ -198,8 +198,9 @@ module ehn_tagpipe_issue
 
   // Admit a victim pass with partial data only when the SLC command queue keeps room
   // for its WRITE after the two commands that each pass ahead may queue, because on a
-  // hit the data must merge into the SLC line. Requests and maintenance wait meanwhile,
-  // so the pipe drains ahead of it.
+  // hit the data must merge into the SLC line. Requests and containment passes wait
+  // meanwhile, so the pipe drains ahead of it. Maintenance still goes, because the SLC
+  // holds its command queue until its poison update has been taken.
   assign vpass_ptl = i_vpass_valid && i_vpass.data_ptl;
   assign arrays_ahead = 3'(i_s2_valid && i_s2.arrays) + 3'(i_s3_valid && i_s3.arrays) +
                         3'(i_s4_valid && i_s4.arrays) + 3'(i_s5_valid && i_s5.arrays);
@@ -212,8 +213,7 @@ module ehn_tagpipe_issue
   assign pres_go = i_init_done && i_pres_valid && !pres_held && !snpq_block;
   assign vpass_go = i_init_done && i_vpass_valid && !vpass_held && vpass_mem_ok && vpass_cmd_ok &&
       !pres_go;
-  assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go &&
-      !vpass_ptl;
+  assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go;
   assign contain_go = i_init_done && i_contain_valid && !contain_held && !pres_go && !vpass_go &&
       !maint_go && !vpass_ptl;
   assign preq_go = i_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
