@@ -103,7 +103,7 @@ module ehn_tagpipe_slcdec
         // Drop the copy of a contained line, dirty or not, with no write-back
       end else if (i_m.kind == MAINT_CONTAIN) begin
         o_dec.row_valid = hit;
-        o_dec.row_way = i_look.slc_hit_way;
+        o_dec.row_way   = i_look.slc_hit_way;
         o_dec.row_entry = '0;
       end
 

@@ -2823,7 +2823,15 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 5, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd42, owner: '0, data_ptl: 1'b0};
+    vpass = '{
+        vb: 5,
+        addr: a,
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: 6'd42,
+        owner: '0,
+        data_ptl: 1'b0
+    };
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -3819,7 +3827,15 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 6, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd33, owner: '0, data_ptl: 1'b0};
+    vpass = '{
+        vb: 6,
+        addr: a,
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: 6'd33,
+        owner: '0,
+        data_ptl: 1'b0
+    };
     @(negedge clk);
     while (accept_q.size() == 0) @(negedge clk);
     vpass_valid = 1'b0;
@@ -3908,8 +3924,8 @@ module tb_tagpipe;
     expect_true(dbf_q.size() == 0, "partial miss: no fence marking outside a fence");
 
     // Miss in a fenced set: the data buffer marks the line for the fence
-    a = line_at(482, 73);
-    b = slc_other(a, 1);
+    a   = line_at(482, 73);
+    b   = slc_other(a, 1);
     set = slc_set_of(a);
     place(482, 0, '0);
     slc_mem[set] = '0;
@@ -3953,7 +3969,15 @@ module tb_tagpipe;
     clear_logs();
     @(negedge clk);
     vpass_valid = 1'b1;
-    vpass = '{vb: 7, addr: a, got_data: 1'b1, data_pd: 1'b1, line: 6'd38, owner: '0, data_ptl: 1'b1};
+    vpass = '{
+        vb: 7,
+        addr: a,
+        got_data: 1'b1,
+        data_pd: 1'b1,
+        line: 6'd38,
+        owner: '0,
+        data_ptl: 1'b1
+    };
     preq_valid = 1'b1;
     preq = mk_pass(PASS_REQUEST, 45, REQ_READ_ONCE, b, REQ, 1);
     repeat (12) @(negedge clk);
@@ -3977,8 +4001,8 @@ module tb_tagpipe;
       end
     end
     repeat (10) @(negedge clk);
-    expect_true(victim_at >= 0 && request_at > victim_at,
-                $sformatf("partial pass taken at %0d, request at %0d", victim_at, request_at));
+    expect_true(victim_at >= 0 && request_at > victim_at, $sformatf(
+                "partial pass taken at %0d, request at %0d", victim_at, request_at));
     expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(7), "no command room: victim pass done");
     expect_true(dcmd_q.size() >= 5, "no command room: queued commands and the WRITE sent");
     if (dcmd_q.size() >= 5) begin
@@ -4026,7 +4050,7 @@ module tb_tagpipe;
     slc_group(ALLOC_ALL, '1);
 
     // Dirty SLC copy: dropped, nothing written back, no outcome
-    a = line_at(492, 81);
+    a   = line_at(492, 81);
     set = slc_set_of(a);
     place(492, 3, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
     slc_mem[set] = '0;
@@ -4052,7 +4076,7 @@ module tb_tagpipe;
                 "read after the containment: DERR, no fill");
 
     // Miss in the SLC: the row is left alone
-    a = line_at(493, 82);
+    a   = line_at(493, 82);
     set = slc_set_of(a);
     place(493, 0, '0);
     slc_mem[set] = '0;
@@ -4066,7 +4090,7 @@ module tb_tagpipe;
 
     // A tag error and an SF error found by the containment pass itself: one fence, one
     // degrade, and the clean line with the bad tag dropped with the contained line
-    a = line_at(494, 83);
+    a   = line_at(494, 83);
     set = slc_set_of(a);
     place(494, 1, entry_of(SF_UNIQUE, bit_of(OWN), OWN, a));
     inj_double[a[SF_SET_W-1:0]] = way_mask_t'(1 << 4);

@@ -1563,9 +1563,9 @@ module tb_tracker;
       foreach (contain_q[k]) begin
         if (contain_q[k] == contain_addr && found < 0) found = k;
       end
-      expect_true(found >= 0, $sformatf(
-                  "containment pass for line %h, which no expired request left unknown",
-                  contain_addr));
+      expect_true(
+          found >= 0, $sformatf(
+          "containment pass for line %h, which no expired request left unknown", contain_addr));
       if (found >= 0) contain_q.delete(found);
       n_contain++;
     end
@@ -2167,8 +2167,8 @@ module tb_tracker;
                   ));
     end
     expect_true(idle && held_at_done.size() == 0, "tracker idle with every line returned");
-    expect_true(contain_q.size() == 0, $sformatf("%0d containment passes not taken when idle",
-                                                 contain_q.size()));
+    expect_true(contain_q.size() == 0, $sformatf(
+                "%0d containment passes not taken when idle", contain_q.size()));
     expect_true(resv == '0, "no reservation left when idle");
     expect_true(
         avail[LACK_DB] + absorbed_lines() == db_pool_size &&
@@ -2846,7 +2846,7 @@ module tb_tracker;
     reqs[a].may_expire = 1'b1;
     reqs[a].ack_manual = 1'b1;
     while (!reqs[a].absorbed) step();
-    base = reqs[a].alloc_cyc;
+    base   = reqs[a].alloc_cyc;
     expiry = reqs[a].wdog_cyc - 1 - base;
     drain("unanswered forwarding snoop absorbed");
     clear_absorbed();
@@ -2873,8 +2873,8 @@ module tb_tracker;
       p_pres_ready = 100;
       drain($sformatf("declined forwarding snoop, answer %0d cycles from the expiry", offset));
       if (offset <= 0) begin
-        expect_true(reqs[a].cdata_done && reqs[a].resp_err == RESP_ERR_NDERR,
-                    $sformatf("error CompData after the owner declined, offset %0d", offset));
+        expect_true(reqs[a].cdata_done && reqs[a].resp_err == RESP_ERR_NDERR, $sformatf(
+                    "error CompData after the owner declined, offset %0d", offset));
       end else begin
         expect_true(!reqs[a].cdata_sent, "no completion once the expiry came first");
       end
@@ -2916,8 +2916,8 @@ module tb_tracker;
     p_contain_ready = 100;
     while (!reqs[b].mem_got) step();
     drain("containment pass taken");
-    expect_true(n_contain - taken == 1, $sformatf("%0d containment passes, expected 1",
-                                                  n_contain - taken));
+    expect_true(n_contain - taken == 1, $sformatf(
+                "%0d containment passes, expected 1", n_contain - taken));
     expect_true(live_entries == 0, "entries retired after the containment pass");
     p_contain_ready = 50;
     cfg.wdog_limit <= 12'hfff;
