@@ -50,7 +50,8 @@ module ehn_sf_vb
     VB_PASS   = 3'd2,
     VB_WRITE  = 3'd3,
     VB_FREE   = 3'd4,
-    VB_SLC    = 3'd5
+    VB_SLC    = 3'd5,
+    VB_PASS_PTL = 3'd6
   } vb_phase_e;
 
   typedef logic [VB_ENTRIES-1:0] vb_mask_t;
@@ -86,7 +87,6 @@ module ehn_sf_vb
   vb_mask_t data_pd_r;
   vb_mask_t data_pd_nxt;
   rnf_idx_t [VB_ENTRIES-1:0] data_src_r;
-  vb_mask_t data_ptl_r;
 
   // TxnID choice per entry, and the IDs held by absorbing records
   vb_mask_t alt_r;
@@ -155,7 +155,7 @@ module ehn_sf_vb
   always_comb begin
     for (int i = 0; i < VB_ENTRIES; i++) begin
       snoop_want[i] = valid_r[i] && phase_r[i] == VB_SNOOP;
-      pass_want[i]  = valid_r[i] && phase_r[i] == VB_PASS;
+      pass_want[i]  = valid_r[i] && (phase_r[i] inside {VB_PASS, VB_PASS_PTL});
       free_want[i]  = valid_r[i] && phase_r[i] == VB_FREE;
     end
   end
@@ -188,7 +188,7 @@ module ehn_sf_vb
     o_vpass.data_pd = data_pd_r[pass_idx];
     o_vpass.line = line_r[pass_idx];
     o_vpass.owner = data_src_r[pass_idx];
-    o_vpass.data_ptl = data_ptl_r[pass_idx];
+    o_vpass.data_ptl = (phase_r[pass_idx] == VB_PASS_PTL);
   end
 
   always_ff @(posedge i_clk) begin
@@ -293,7 +293,7 @@ module ehn_sf_vb
 
     if (done_hit) begin
       if (i_snp_done.result.got_data && i_snp_done.result.data_pd) begin
-        phase_nxt[done_idx]   = VB_PASS;
+        phase_nxt[done_idx]   = i_snp_done.result.data_ptl ? VB_PASS_PTL : VB_PASS;
         data_pd_nxt[done_idx] = 1'b1;
       end else begin
         phase_nxt[done_idx] = VB_FREE;
@@ -384,7 +384,6 @@ module ehn_sf_vb
     end
     if (done_hit) begin
       data_src_r[done_idx] <= i_snp_done.result.data_src;
-      data_ptl_r[done_idx] <= i_snp_done.result.data_ptl;
     end
     if (|free_want) begin
       free_line_r <= line_r[free_idx];
@@ -441,7 +440,7 @@ module ehn_sf_vb
         3'b0,
         owner_r[report_idx],
         5'b0,
-        phase_r[report_idx],
+        (phase_r[report_idx] == VB_PASS_PTL) ? VB_PASS : phase_r[report_idx],
         TXN_VB_BASE + TXN_ID_W'({alt_r[report_idx], report_idx})
       };
     end
