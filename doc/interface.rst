@@ -970,17 +970,19 @@ due is still sent. If no completion has been sent or is due, and no data can sti
 elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a DMT read or a
 forwarding snoop has been decided, until the owner's answer without forwarding (SnpResp, SnpRespData or
 SnpRespDataPtl) has been taken. Such an entry completes nobody and only logs, interrupts and absorbs. An
-answer that arrives after the expiry is dropped as a protocol error, so a requester whose forwarding owner
+answer that arrives after the expiry is dropped, and is logged as a protocol error once the entry's gather has
+closed, so a requester whose forwarding owner
 answers too late without forwarding gets no completion from the slice, and the record gives its address. A snoop
 that has been decided but not yet sent is still sent, and its answer is dropped.
 
 A snoop of the entry that has been decided and not yet answered at expiry leaves the line's state unknown to the
 slice: the caches may have changed state, passed the line on (DCT), or answer with dirty data that is then
-dropped. Before such an entry absorbs, it sends a containment pass through the tag pipe, which marks the
+dropped. When such an entry absorbs, it also sends a containment pass through the tag pipe, which marks the
 line's snoop-filter set degraded (see `Degraded sets and broadcast`_), fences its SLC set (see `Errors`_) and
 drops the line's SLC copy without writing it back. Later requests to the line therefore snoop every cache, and
 a read that finds no cached copy is delivered poisoned with DERR. An entry whose snoops have all been answered
-sends no containment pass.
+sends no containment pass. The absorb clear retires the entry, and the drain counts it as idle, only once the
+tag pipe has taken that pass.
 
 ========================================== ===========================================================
 Request                                    Completion on expiry
@@ -1114,11 +1116,14 @@ valid and ready pair holds valid and payload until ready. Events without a ready
 are valid.
 
 The tag pipe takes one pass per cycle in six stages. S1 arbitrates (initialization, result, victim,
-maintenance, replay, request) and drives the read enables of the SF, SLC tag and pLRU arrays. In S2 the rows
+maintenance, containment, replay, request) and drives the read enables of the SF, SLC tag and pLRU arrays. In S2 the rows
 arrive and the tracker returns the way-lock masks of the set. In S3 the SF and SLC units return the decoded,
 corrected rows and the tag pipe compares tags. S4 decides. S5 dispatches commands to the snoop engine, the
 memory interface, the data buffer and the victim buffer. S6 writes the rows that changed or had a corrected
-bit, and returns the outcome (``pass_out_t``) to the tracker entry.
+bit, and returns the outcome (``pass_out_t``) to the tracker entry. A victim pass with partial data is taken
+only when the SLC's data-command queue keeps room for its write after two commands for each pass in S2 to S5,
+and containment passes, replays and requests wait while it is offered, so its data always merges into an SLC
+hit.
 
 A pass is held in S1 while an older pass in S2 to S6 is for the same SF or SLC set, and for one cycle when the
 S6 write takes the bank it needs. A pass that lacks a victim-buffer entry, data-buffer line or memory slot
