@@ -102,6 +102,9 @@ module ehn_tracker_order_probe
       .o_proto_err      (),
       .i_absorb_clear   (1'b0),
       .o_absorbing      (),
+      .o_contain_valid  (),
+      .o_contain_addr   (),
+      .i_contain_ready  (1'b1),
       .o_idle           ()
   );
 
