@@ -150,9 +150,12 @@ module ehn_link
     if (i_rxrsp_flitv) begin
       rxrsp_r <= i_rxrsp_flit;
     end
-    if (i_rxdat_flitv) begin
-      rxdat_r <= i_rxdat_flit;
-    end
+  end
+
+  // Load the DAT flit every cycle, so that the late valid reaches no enable of the wide
+  // register. Only rxdat_valid_r qualifies what it holds.
+  always_ff @(posedge i_clk) begin
+    rxdat_r <= i_rxdat_flit;
   end
 
   // Check even parity per 64-bit chunk
