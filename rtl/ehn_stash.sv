@@ -7,13 +7,15 @@ module ehn_stash
     input logic i_clk,
     input logic i_rst_n,
     input logic i_valid,
-    input node_id_t i_rnf_base,
-    input rnf_vec_t i_stash_en,
+    input logic i_first,
+    input logic i_target_ok,
+    input rnf_idx_t i_target,
+    input rnf_vec_t i_target_bit,
     input logic i_stash_write,
     input logic i_stash_once,
     input pass_req_t i_pass,
     input look_t i_look,
-    input logic i_untrusted,
+    input logic i_blind,
     input logic [SF_TAG_W-1:0] i_tag,
     output logic o_stash,
     output pass_req_t o_table_pass,
@@ -31,8 +33,6 @@ module ehn_stash
   logic first;
   logic write_stash;
   logic once;
-  logic [NODE_ID_W:0] offset;
-  logic in_range;
   rnf_idx_t target;
   rnf_vec_t target_bit;
   logic target_ok;
@@ -41,6 +41,7 @@ module ehn_stash
   rnf_vec_t owner_bit;
   sf_entry_t view;
   logic view_owner;
+  logic view_others;
   logic once_live;
   logic blind;
   logic may_keep;
@@ -55,36 +56,44 @@ module ehn_stash
 
   assign unused_fields = ^{i_look, i_pass};
 
-  // Check the target: an RN-F other than the requester, with stash acceptance on
-  always_comb begin
-    offset = {1'b0, i_pass.stash_nid} - {1'b0, i_rnf_base};
-    in_range = !offset[NODE_ID_W] && (offset[NODE_ID_W-1:0] < NODE_ID_W'(NUM_RNF));
-    target = rnf_idx_t'(offset);
-    target_bit = rnf_vec_t'(1) << target;
-    target_ok = i_pass.stash_nid_valid && in_range && (i_pass.stash_nid != i_pass.src_id) &&
-        i_stash_en[target];
-  end
+  // Take the target as checked in S3
+  assign target = i_target;
+  assign target_bit = i_target_bit;
+  assign target_ok = i_target_ok;
 
   // Classify the pass
   always_comb begin
     ctx = i_pass.ctx;
-    first = (ctx.phase == CTX_FIRST) && !ctx.fill;
+    first = i_first;
     write_stash = i_stash_write;
     once = i_stash_once;
     o_stash = write_stash || once;
-    blind = i_untrusted || ctx.untrusted;
+    blind = i_blind;
 
     current = i_look.entry;
     has_owner = (current.state == SF_UNIQUE) || (current.state == SF_OWNED);
     owner_bit = i_look.owner_vec;
 
     // A StashOnce requester sends from I, as a reader does, so a listing of it is stale and
-    // is dropped at the request pass. The slice never snoops the requester.
+    // is dropped at the request pass. The slice never snoops the requester. The entry
+    // without it is built from the facts that S3 worked out for the hit way.
     view = current;
+    view_owner = has_owner;
+    view_others = i_look.current_others;
     if (once && first && !blind) begin
-      view = shape(current.presence & ~i_look.req_bit, has_owner, current.owner, owner_bit, i_tag);
+      view = '0;
+      if (i_look.view_held) begin
+        view.state = SF_SHARED;
+        view.tag = i_tag;
+        view.presence = current.presence & ~i_look.req_bit;
+      end
+      if (i_look.view_owner) begin
+        view.state = i_look.view_sole ? SF_UNIQUE : SF_OWNED;
+        view.owner = current.owner;
+      end
+      view_owner = i_look.view_owner;
+      view_others = i_look.view_others;
     end
-    view_owner = (view.state == SF_UNIQUE) || (view.state == SF_OWNED);
     once_live = first ? target_ok : !ctx.stash_fill;
 
     // Allocate clean memory data only where the group takes copy-back data and no cache
@@ -131,17 +140,20 @@ module ehn_stash
     case (i_pass.opcode)
       REQ_WRITE_UNIQUE_FULL_STASH: o_table_pass.opcode = REQ_WRITE_UNIQUE_FULL;
       REQ_WRITE_UNIQUE_PTL_STASH: o_table_pass.opcode = REQ_WRITE_UNIQUE_PTL;
-      REQ_STASH_ONCE_SHARED, REQ_STASH_ONCE_UNIQUE: begin
-        o_table_pass.opcode = (i_pass.opcode == REQ_STASH_ONCE_SHARED) ? REQ_READ_SHARED :
-            REQ_READ_UNIQUE;
-        o_table_pass.rn = rn_idx_t'(target);
-        o_table_pass.is_rnf = 1'b1;
-        o_table_req_bit = target_bit;
-        o_table_others_any = (view.presence & ~target_bit) != '0;
-        o_table_owner_other = view_owner && (owner_bit & ~target_bit) != '0;
-      end
+      REQ_STASH_ONCE_SHARED: o_table_pass.opcode = REQ_READ_SHARED;
+      REQ_STASH_ONCE_UNIQUE: o_table_pass.opcode = REQ_READ_UNIQUE;
       default: ;
     endcase
+
+    // Select the target by the class that S1 decoded. A select decoded here from the
+    // opcode reached most of the table through a deep buffer tree.
+    if (once) begin
+      o_table_pass.rn = rn_idx_t'(target);
+      o_table_pass.is_rnf = 1'b1;
+      o_table_req_bit = target_bit;
+      o_table_others_any = view_others;
+      o_table_owner_other = view_owner && !i_look.target_owner;
+    end
   end
 
   // Start a decision that sends nothing and keeps the given entry
@@ -348,6 +360,20 @@ module ehn_stash
   // Assertions
 
 `ifndef SYNTHESIS
+  a_view_from_s3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid && once |-> view == ((first && !blind) ? shape(
+      current.presence & ~i_look.req_bit, has_owner, current.owner, owner_bit, i_tag
+  ) : current) && view_owner == (view.state == SF_UNIQUE || view.state == SF_OWNED) &&
+                   o_table_others_any == ((view.presence & ~target_bit) != '0) &&
+                   o_table_owner_other == (view_owner && (owner_bit & ~target_bit) != '0))
+  else $error("StashOnce view from S3 differs from the entry");
+
+  a_first_from_s3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> first == ((ctx.phase == CTX_FIRST) && !ctx.fill))
+  else $error("request-pass flag from S3 differs from the context");
+
   a_stash_snoop_target :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && o_stash && o_dec.snp_valid &&

@@ -362,6 +362,7 @@ module ehn_tagpipe
     s4_copy_r.table_ctx <= s3_r.pass.ctx;
     s4_copy_r.table_opcode <= table_opcode(s3_r.pass.opcode);
     s4_copy_r.table_excl <= s3_r.pass.excl && !(s3_r.stash_write || s3_r.stash_once);
+    s4_copy_r.table_op <= op_hot(table_opcode(s3_r.pass.opcode));
   end
 
   // S4 decide
@@ -377,8 +378,6 @@ module ehn_tagpipe
   ) u_s4 (
       .i_clk            (i_clk),
       .i_rst_n          (i_rst_n),
-      .i_rnf_base       (i_cfg.rnf_base),
-      .i_stash_en       (i_cfg.stash_en),
       .i_alu_room       (alu_room),
       .i_valid          (s4_valid_r),
       .i_stage          (s4_r),

@@ -86,6 +86,16 @@ module ehn_tagpipe_check
   logic [PLRU_W-1:0] s3_slcp_base;
   logic [PLRU_W-1:0] unused_s3_slc_tree;
   flow_ctx_t s3_ctx;
+  logic [NODE_ID_W:0] s3_target_offset;
+  logic s3_target_in_range;
+  rnf_idx_t s3_target;
+  rnf_vec_t s3_target_bit;
+  way_mask_t s3_view_held;
+  way_mask_t s3_view_owner;
+  way_mask_t s3_view_sole;
+  way_mask_t s3_view_others;
+  way_mask_t s3_current_others;
+  way_mask_t s3_target_owner;
   logic s3_stash;
 
   // S2 read
@@ -150,6 +160,31 @@ module ehn_tagpipe_check
                      (i_sf_row[w].tag == SF_TAG_W'(i_s3.pass.addr[LINE_ADDR_W-1:SF_SET_W]));
       s3_slc_hit[w] = s3_slc_keep[w] &&
                       (i_slc_row[w].tag == SLC_TAG_W'(i_s3.pass.addr[LINE_ADDR_W-1:SLC_SET_W]));
+    end
+  end
+
+  // Find the stash target: an RN-F other than the requester, with stash acceptance on
+  always_comb begin
+    s3_target_offset = {1'b0, i_s3.pass.stash_nid} - {1'b0, i_cfg.rnf_base};
+    s3_target_in_range = !s3_target_offset[NODE_ID_W] &&
+        (s3_target_offset[NODE_ID_W-1:0] < NODE_ID_W'(NUM_RNF));
+    s3_target = rnf_idx_t'(s3_target_offset);
+    s3_target_bit = rnf_vec_t'(1) << s3_target;
+  end
+
+  // Work out for every way how a StashOnce sees the entry, with the requester dropped
+  // and the target standing in for it, so that S4 only selects
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      s3_view_held[w] = (i_sf_row[w].presence & ~s3_req_bit) != '0;
+      s3_view_owner[w] = (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED) &&
+          i_sf_row[w].presence[i_sf_row[w].owner] && !s3_req_bit[i_sf_row[w].owner];
+      s3_view_sole[w] = (i_sf_row[w].presence & ~s3_req_bit) ==
+          (rnf_vec_t'(1) << i_sf_row[w].owner);
+      s3_view_others[w] = (i_sf_row[w].presence & ~s3_req_bit & ~s3_target_bit) != '0;
+      s3_current_others[w] = (i_sf_row[w].presence & ~s3_target_bit) != '0;
+      s3_target_owner[w] = (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED) &&
+          s3_target_bit[i_sf_row[w].owner];
     end
   end
 
@@ -276,6 +311,12 @@ module ehn_tagpipe_check
     o_look.owner_other = (s3_sf_hit & s3_sf_owner_other) != '0;
     o_look.owner_vec = s3_owner_vec;
     o_look.sd_vec = rnf_vec_t'(1) << i_s3.pass.snp.sd_owner;
+    o_look.view_held = (s3_sf_hit & s3_view_held) != '0;
+    o_look.view_owner = (s3_sf_hit & s3_view_owner) != '0;
+    o_look.view_sole = (s3_sf_hit & s3_view_sole) != '0;
+    o_look.view_others = (s3_sf_hit & s3_view_others) != '0;
+    o_look.current_others = (s3_sf_hit & s3_current_others) != '0;
+    o_look.target_owner = (s3_sf_hit & s3_target_owner) != '0;
   end
 
   // S3 decode for S4
@@ -314,6 +355,11 @@ module ehn_tagpipe_check
     o_prep.dwt_ok = i_cfg.dwt_en && !o_look.fenced && !s3_stash;
     o_prep.may_alloc_read = (o_look.policy == ALLOC_ALL) && o_look.allow_any && !o_look.fenced;
     o_prep.may_alloc_dirty = (o_look.policy != ALLOC_NONE) && o_look.allow_any && !o_look.fenced;
+    o_prep.blind = o_prep.untrusted || s3_ctx.untrusted;
+    o_prep.stash_target = s3_target;
+    o_prep.stash_target_bit = s3_target_bit;
+    o_prep.stash_target_ok = i_s3.pass.stash_nid_valid && s3_target_in_range &&
+        (i_s3.pass.stash_nid != i_s3.pass.src_id) && i_cfg.stash_en[s3_target];
   end
 
   // Fields that other stages use

@@ -7,6 +7,9 @@ module ehn_tagpipe_decide
     input logic i_clk,
     input logic i_rst_n,
     input logic i_valid,
+    input logic i_first,
+    input logic i_blind,
+    input op_hot_t i_op,
     input pass_req_t i_pass,
     input logic i_hit,
     input sf_entry_t i_entry,
@@ -63,15 +66,19 @@ module ehn_tagpipe_decide
   rnf_vec_t req_bit;
   rnf_vec_t owner_bit;
   rnf_vec_t all_others;
+  logic read_op;
 
   // Fields of the pass that the table does not read
   logic unused_pass;
-  assign unused_pass = ^{i_pass, i_clk, i_rst_n, i_valid};
+  assign unused_pass = ^{i_pass, i_op, i_clk, i_rst_n, i_valid};
 
   ehn_tagpipe_decide_line u_line (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_valid      (i_valid),
+      .i_first      (i_first),
+      .i_blind      (i_blind),
+      .i_op         (i_op),
       .i_pass       (i_pass),
       .i_hit        (i_hit),
       .i_entry      (i_entry),
@@ -94,6 +101,8 @@ module ehn_tagpipe_decide
   assign req_bit = i_req_bit;
   assign owner_bit = i_owner_vec;
   assign all_others = ~req_bit;
+  assign read_op = i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE] || i_op[REQ_READ_CLEAN] ||
+      i_op[REQ_READ_SHARED] || i_op[REQ_READ_NOT_SHARED_DIRTY] || i_op[REQ_READ_UNIQUE];
 
   // Decide
   always_comb begin
@@ -157,7 +166,7 @@ module ehn_tagpipe_decide
 
       // A failed exclusive store snoops nothing and changes nothing
     end else if (fact.excl_fail) begin
-      if (i_pass.opcode == REQ_CLEAN_UNIQUE) begin
+      if (i_op[REQ_CLEAN_UNIQUE]) begin
         o_then_comp = 1'b1;
         o_resp = RESP_SC;
       end else begin
@@ -170,10 +179,10 @@ module ehn_tagpipe_decide
         o_ctx.drop = 1'b1;
       end
     end else begin
-      case (i_pass.opcode)
+      unique case (1'b1)
 
         // Reads that leave no copy
-        REQ_READ_NO_SNP, REQ_READ_ONCE: begin
+        i_op[REQ_READ_NO_SNP], i_op[REQ_READ_ONCE]: begin
           o_need_line = 1'b1;
           if (fact.first) begin
             if (fact.snoop_owner) begin
@@ -206,15 +215,15 @@ module ehn_tagpipe_decide
         end
 
         // Reads that may leave a shared copy
-        REQ_READ_CLEAN, REQ_READ_SHARED, REQ_READ_NOT_SHARED_DIRTY: begin
+        i_op[REQ_READ_CLEAN], i_op[REQ_READ_SHARED], i_op[REQ_READ_NOT_SHARED_DIRTY]: begin
           o_need_line = 1'b1;
           if (fact.first) begin
             if (fact.snoop_owner) begin
               o_snp_valid = 1'b1;
               // An unknown entry may be owned-shared, where only SnpClean keeps the sharers coherent
-              if (fact.blind || current.state == SF_OWNED || i_pass.opcode == REQ_READ_CLEAN) begin
+              if (fact.blind || current.state == SF_OWNED || i_op[REQ_READ_CLEAN]) begin
                 o_snp_op = fact.fwd_ok ? SNP_CLEAN_FWD : SNP_CLEAN;
-              end else if (i_pass.opcode == REQ_READ_SHARED) begin
+              end else if (i_op[REQ_READ_SHARED]) begin
                 o_snp_op = fact.fwd_ok ? SNP_SHARED_FWD : SNP_SHARED;
               end else begin
                 o_snp_op = fact.fwd_ok ? SNP_NOT_SHARED_DIRTY_FWD : SNP_NOT_SHARED_DIRTY;
@@ -275,7 +284,7 @@ module ehn_tagpipe_decide
         end
 
         // Read for a unique copy; memory is read with the snoop only when the sharers are known
-        REQ_READ_UNIQUE: begin
+        i_op[REQ_READ_UNIQUE]: begin
           o_need_line = 1'b1;
           if (fact.first) begin
             if (fact.snoop_holders) begin
@@ -317,7 +326,8 @@ module ehn_tagpipe_decide
         end
 
         // Upgrades and invalidations: the other holders are snooped first
-        REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE, REQ_CLEAN_INVALID, REQ_MAKE_INVALID: begin
+        i_op[REQ_CLEAN_UNIQUE], i_op[REQ_MAKE_UNIQUE], i_op[REQ_CLEAN_INVALID],
+            i_op[REQ_MAKE_INVALID]: begin
           if (fact.first && fact.snoop_holders) begin
             o_need_line = fact.cleaning;
             o_snp_valid = 1'b1;
@@ -350,13 +360,14 @@ module ehn_tagpipe_decide
         end
 
         // Silent drop made visible
-        REQ_EVICT: begin
+        i_op[REQ_EVICT]: begin
           o_then_comp = 1'b1;
           next_entry  = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
         end
 
         // Copy-backs; without a trusted entry the data flit's own state decides
-        REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL, REQ_WRITE_EVICT_FULL: begin
+        i_op[REQ_WRITE_BACK_FULL], i_op[REQ_WRITE_BACK_PTL], i_op[REQ_WRITE_CLEAN_FULL],
+            i_op[REQ_WRITE_EVICT_FULL]: begin
           o_need_line = 1'b1;
           if (fact.first) begin
             o_send_dbid = 1'b1;
@@ -366,7 +377,7 @@ module ehn_tagpipe_decide
             o_ctx.phase = CTX_WDATA;
             o_ctx.listed = fact.listed || fact.blind;
             o_ctx.untrusted = fact.blind;
-            if (i_pass.opcode == REQ_WRITE_CLEAN_FULL) begin
+            if (i_op[REQ_WRITE_CLEAN_FULL]) begin
               if (fact.has_owner && !i_owner_other && current.state == SF_OWNED) begin
                 next_entry = shape(current.presence, 1'b0, '0, '0, i_tag);
               end
@@ -375,14 +386,15 @@ module ehn_tagpipe_decide
             end
           end else begin
             o_mem_wr   = (ctx.listed || fact.blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
-            o_mem_full = (i_pass.opcode != REQ_WRITE_BACK_PTL);
+            o_mem_full = !i_op[REQ_WRITE_BACK_PTL];
           end
         end
 
         // Writes from requesters that hold no copy
-        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL: begin
+        i_op[REQ_WRITE_UNIQUE_FULL], i_op[REQ_WRITE_UNIQUE_PTL], i_op[REQ_WRITE_NO_SNP_FULL],
+            i_op[REQ_WRITE_NO_SNP_PTL]: begin
           o_need_line = 1'b1;
-          o_mem_full  = i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL};
+          o_mem_full  = i_op[REQ_WRITE_UNIQUE_FULL] || i_op[REQ_WRITE_NO_SNP_FULL];
           if (fact.first && fact.dwt) begin
             // Memory takes the data from the requester, so no line is needed
             o_need_line = 1'b0;
@@ -436,7 +448,7 @@ module ehn_tagpipe_decide
         end
 
         // Clean to memory, copies kept
-        REQ_CLEAN_SHARED: begin
+        i_op[REQ_CLEAN_SHARED]: begin
           if (fact.first && fact.snoop_owner) begin
             o_need_line = 1'b1;
             o_snp_valid = 1'b1;
@@ -460,7 +472,8 @@ module ehn_tagpipe_decide
 
         // Atomics: gather the line and the operand, compute in the data buffer, then
         // write the new line back and complete from the operand line
-        REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE: begin
+        i_op[REQ_ATOMIC_STORE], i_op[REQ_ATOMIC_LOAD], i_op[REQ_ATOMIC_SWAP],
+            i_op[REQ_ATOMIC_COMPARE]: begin
           o_need_line = 1'b1;
           if (fact.first) begin
             o_need_operand = 1'b1;
@@ -502,7 +515,7 @@ module ehn_tagpipe_decide
             o_monitor_valid = 1'b1;
             o_resp_err = i_pass.alu_malformed ? RESP_ERR_NDERR :
                 i_pass.alu_derr ? RESP_ERR_DERR : RESP_ERR_OK;
-            if (i_pass.opcode == REQ_ATOMIC_STORE) begin
+            if (i_op[REQ_ATOMIC_STORE]) begin
               o_then_comp = 1'b1;
             end else begin
               o_then_compdata = 1'b1;
@@ -551,7 +564,7 @@ module ehn_tagpipe_decide
     // Read memory straight to the requester for a UC or I grant that neither the SLC
     // serves nor takes. S4 applies it after the SLC decision, which it does not change,
     // to keep it off the path through that decision.
-    o_dmt = i_dmt_ok && !fact.blind && !i_pass.excl && is_read(i_pass.opcode) && o_mem_rd &&
+    o_dmt = i_dmt_ok && !fact.blind && !i_pass.excl && read_op && o_mem_rd &&
         o_then_compdata && !ctx.fill && (o_resp == RESP_UC || o_resp == RESP_I) && !i_slc_hit &&
         !i_slc_alloc && !fact.partial;
 

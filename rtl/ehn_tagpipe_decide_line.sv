@@ -7,6 +7,9 @@ module ehn_tagpipe_decide_line
     input logic i_clk,
     input logic i_rst_n,
     input logic i_valid,
+    input logic i_first,
+    input logic i_blind,
+    input op_hot_t i_op,
     input pass_req_t i_pass,
     input logic i_hit,
     input sf_entry_t i_entry,
@@ -43,17 +46,17 @@ module ehn_tagpipe_decide_line
 
   // Fields of the pass and the entry that the facts do not read
   logic unused_fields;
-  assign unused_fields = ^{i_pass, ctx, current, i_clk, i_rst_n, i_valid};
+  assign unused_fields = ^{i_pass, i_op, ctx, current, i_clk, i_rst_n, i_valid};
 
   // Look at the line; the entry is all zero on a miss
   always_comb begin
     f = '0;
     current = i_entry;
     ctx = i_pass.ctx;
-    f.first = (ctx.phase == CTX_FIRST) && !ctx.fill;
+    f.first = i_first;
 
     // Trust no entry in a degraded set, under broadcast, or in a flow that began so
-    f.blind = i_untrusted || ctx.untrusted;
+    f.blind = i_blind;
     req_bit = i_req_bit;
 
     // Take the requester as the only holder, in the unique state
@@ -97,8 +100,8 @@ module ehn_tagpipe_decide_line
     f.data_invalid = (i_pass.snp.data_resp[1:0] == RESP_I[1:0]);
 
     // Tell the snoop-every-holder flows apart
-    f.upgrade = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE};
-    f.cleaning = i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_CLEAN_INVALID};
+    f.upgrade = i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_MAKE_UNIQUE];
+    f.cleaning = i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_CLEAN_INVALID];
 
     // Rebuild an entry from the responses. A requester that owns the line keeps it, and a
     // lone holder may hold it unique, so it becomes the owner.
@@ -123,10 +126,10 @@ module ehn_tagpipe_decide_line
     f.fwded = !f.first && ctx.fwd && i_pass.snp_valid && i_pass.snp.fwded;
     fwd_unique = (i_pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
     req_fwd = (i_pass.snp.fwd_state[1:0] != RESP_I[1:0]) ? req_bit : '0;
-    if (i_pass.opcode == REQ_READ_UNIQUE) begin
+    if (i_op[REQ_READ_UNIQUE]) begin
       f.fwd_entry =
           shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
-    end else if (i_pass.opcode inside {REQ_READ_NO_SNP, REQ_READ_ONCE}) begin
+    end else if (i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE]) begin
       f.fwd_entry = shape(f.after | req_fwd, f.has_owner, current.owner, i_owner_vec, i_tag);
     end else if (fwd_unique) begin
       f.fwd_entry = shape(f.after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
@@ -138,20 +141,20 @@ module ehn_tagpipe_decide_line
 
     // Split an exclusive store into the monitor's decision and the flow it picks
     excl_store = i_pass.excl &&
-        (i_pass.opcode inside {REQ_CLEAN_UNIQUE, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
+        (i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_WRITE_NO_SNP_FULL] || i_op[REQ_WRITE_NO_SNP_PTL]);
     f.excl_ask = excl_store && f.first && !i_pass.monitor_done;
     f.excl_fail = excl_store && f.first && i_pass.monitor_done && !i_pass.exok;
     f.excl_pass = excl_store && f.first && i_pass.monitor_done && i_pass.exok;
 
     // Stores and unique grants that empty every monitor slot holding the line
-    f.unique_grant = !i_pass.excl && (i_pass.opcode inside {
-        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL,
-        REQ_READ_UNIQUE, REQ_CLEAN_UNIQUE, REQ_MAKE_UNIQUE});
+    f.unique_grant = !i_pass.excl && (i_op[REQ_WRITE_UNIQUE_FULL] || i_op[REQ_WRITE_UNIQUE_PTL] ||
+        i_op[REQ_WRITE_NO_SNP_FULL] || i_op[REQ_WRITE_NO_SNP_PTL] || i_op[REQ_READ_UNIQUE] ||
+        i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_MAKE_UNIQUE]);
 
     // Write to memory directly where the SLC neither holds nor takes the line
-    if (i_pass.opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_FULL}) begin
+    if (i_op[REQ_WRITE_UNIQUE_FULL] || i_op[REQ_WRITE_NO_SNP_FULL]) begin
       f.dwt = i_dwt_ok && !f.blind && !i_pass.excl && !i_slc_hit && !i_slc_alloc;
-    end else if (i_pass.opcode inside {REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_PTL}) begin
+    end else if (i_op[REQ_WRITE_UNIQUE_PTL] || i_op[REQ_WRITE_NO_SNP_PTL]) begin
       f.dwt = i_dwt_ok && !f.blind && !i_pass.excl && !i_slc_hit && !f.has_owner;
     end
 
@@ -162,15 +165,15 @@ module ehn_tagpipe_decide_line
     // Partial writes use the snoop bytes as they are.
     f.partial = snp_data && i_pass.snp.data_ptl && !ctx.fill &&
         !(ctx.stash || ctx.stash_offer || ctx.stash_fill);
-    f.complete_now = f.partial && !ctx.completed && !(i_pass.opcode inside {
-        REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL});
-    f.write_home = i_slc_hit || (i_pass.opcode == REQ_READ_CLEAN);
+    f.complete_now = f.partial && !ctx.completed && !(i_op[REQ_WRITE_UNIQUE_FULL] ||
+        i_op[REQ_WRITE_UNIQUE_PTL] || i_op[REQ_WRITE_NO_SNP_FULL] || i_op[REQ_WRITE_NO_SNP_PTL]);
+    f.write_home = i_slc_hit || i_op[REQ_READ_CLEAN];
 
     // Count snoop data as the line only once it is whole in the data buffer
     f.line_data = snp_data && !(i_pass.snp.data_ptl && !(ctx.completed && ctx.mem_rd));
 
     // A ReadClean never takes dirty data, so its completed line went home first
-    f.clean_read = (i_pass.opcode == REQ_READ_CLEAN) && f.partial;
+    f.clean_read = i_op[REQ_READ_CLEAN] && f.partial;
   end
 
   assign o_facts = f;
@@ -178,6 +181,12 @@ module ehn_tagpipe_decide_line
   // Assertions
 
 `ifndef SYNTHESIS
+  a_decode_from_s3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_first == ((ctx.phase == CTX_FIRST) && !ctx.fill) &&
+                   i_blind == (i_untrusted || ctx.untrusted) && i_op == op_hot(i_pass.opcode))
+  else $error("pass decode from S3 differs from the pass");
+
   a_line_facts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> i_others_any == (f.others != '0) &&

@@ -47,6 +47,12 @@ package ehn_tagpipe_pkg;
     logic owner_other;  // the entry has an owner other than the requester
     rnf_vec_t owner_vec;  // the hit entry's owner as a bit, zero without an owner
     rnf_vec_t sd_vec;  // the owner that kept SD after the snoop, as a bit
+    logic view_held;  // the hit entry lists a holder other than the requester
+    logic view_owner;  // the hit entry's owner is listed and is not the requester
+    logic view_sole;  // the hit entry's owner is the only holder other than the requester
+    logic view_others;  // holders other than the requester and the stash target
+    logic current_others;  // holders other than the stash target
+    logic target_owner;  // the hit entry has an owner, and it is the stash target
     slc_tag_entry_t [WAYS-1:0] slc_row;  // ways with a double-bit error read as invalid
     logic slc_fix;
     logic slc_bad;  // a tag had a double-bit error, and the row keeps only dirty good lines
@@ -84,7 +90,15 @@ package ehn_tagpipe_pkg;
     logic dwt_ok;
     logic may_alloc_read;
     logic may_alloc_dirty;
+    logic stash_target_ok;  // the stash target is an RN-F other than the requester, accepting
+    rnf_idx_t stash_target;
+    rnf_vec_t stash_target_bit;
+    logic blind;  // the entry is not trusted, for the set or for the flow
   } prep_t;
+
+  // Table opcode with one bit per opcode value, so that S4 decodes no opcode
+  localparam int REQ_OPS = 2 ** $bits(req_op_e);
+  typedef logic [REQ_OPS-1:0] op_hot_t;
 
   // Copies of the pass fields that most S4 logic reads, one for each group of readers
   typedef struct packed {
@@ -93,6 +107,7 @@ package ehn_tagpipe_pkg;
     flow_ctx_t table_ctx;
     req_op_e table_opcode;
     logic table_excl;
+    op_hot_t table_op;
   } copy_t;
 
   // SLC decision for one pass. The allocation is an alternative that S4 takes only when
@@ -338,6 +353,16 @@ package ehn_tagpipe_pkg;
       end
     end
     return more[0];
+  endfunction
+
+  // Opcode as one bit per opcode value
+  function automatic op_hot_t op_hot(input req_op_e op);
+    op_hot_t hot;
+    hot = '0;
+    for (int k = 0; k < REQ_OPS; k++) begin
+      hot[k] = (op == req_op_e'(k));
+    end
+    return hot;
   endfunction
 
 endpackage
