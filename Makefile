@@ -161,10 +161,11 @@ pnr-flow:
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr-flow: $(SLICE) from $(PNR_NETLIST) with $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
-	@start=$$(date +%s); \
+	@start=$$(date +%s); status=0; \
 	  $(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish \
-	    2>&1 | tee $(PNR_DIR)/flow.log; \
-	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/runtime_s
+	    2>&1 | tee $(PNR_DIR)/flow.log || status=$$?; \
+	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/runtime_s; \
+	  if [ $$status -ne 0 ]; then echo "pnr-flow: failed after $$(cat $(PNR_DIR)/runtime_s) s" >&2; exit $$status; fi
 	@echo "pnr-flow: routed in $$(cat $(PNR_DIR)/runtime_s) s"
 
 # Read the figures off the routed layout and fail on any violation
