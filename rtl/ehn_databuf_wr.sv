@@ -355,7 +355,7 @@ module ehn_databuf_wr
             ((a_r.resp_err == RESP_ERR_DERR) || (a_r.poison != '0))) begin
           own_r[a_r.line] <= 1'b1;
         end
-        if (a_r.resp_err[1] && (a_r.resp_err > err_r[a_r.line])) begin
+        if (!b_noop && a_r.resp_err[1] && (a_r.resp_err > err_r[a_r.line])) begin
           err_r[a_r.line] <= a_r.resp_err;
         end
       end
