@@ -255,8 +255,9 @@ module ehn_tagpipe_decide
           end else begin
             o_then_compdata = 1'b1;
             if (fact.data_dirty && !fact.clean_read) begin
-              // Give SD_PD while other sharers remain, so the new dirty copy is owned-shared
-              o_resp = fact.alone ? RESP_UD_PD : RESP_SD_PD;
+              // Grant UD_PD even when the set degraded after the owner's snoop, because an owner
+              // passes dirty data only as the sole holder
+              o_resp = RESP_UD_PD;
               next_entry =
                   shape(fact.after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
               if (!fact.line_data) begin
