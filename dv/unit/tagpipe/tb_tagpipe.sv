@@ -706,6 +706,7 @@ module tb_tagpipe;
     snp_result_t snp;
     bit wdata_valid;
     resp_t wresp;
+    bit late_double;
     // Expected
     snp_op_e x_snp;
     rnf_vec_t x_targets;
@@ -747,6 +748,7 @@ module tb_tagpipe;
     c.snp = '0;
     c.wdata_valid = 1'b0;
     c.wresp = RESP_I;
+    c.late_double = 1'b0;
     c.x_snp = SNP_NOP;
     c.x_targets = '0;
     c.x_ret = 1'b0;
@@ -931,6 +933,17 @@ module tb_tagpipe;
     c.x_resp = RESP_UD_PD;
     c.x_line = 1;
     sf_after(c, SF_UNIQUE, r, REQ);
+    cases.push_back(c);
+
+    // A double-bit error in the row before the result pass degrades the set
+    c = new_case("ReadShared unique, row lost, data I_PD", REQ_READ_SHARED, SF_UNIQUE, o, OWN);
+    c.result = 1;
+    c.late_double = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 1, 1, RESP_I_PD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_UD_PD;
+    c.x_line = 1;
     cases.push_back(c);
     c = new_case("ReadClean unique, data I clean", REQ_READ_CLEAN, SF_UNIQUE, o, OWN);
     c.result = 1;
@@ -1410,6 +1423,7 @@ module tb_tagpipe;
       p.wdata_valid = c.wdata_valid;
       p.wdata.resp = c.wresp;
       p.wdata.resp_err = RESP_ERR_OK;
+      if (c.late_double) inj_double[set][way] = 1'b1;
       run(0, p, result);
     end
 
@@ -1499,7 +1513,7 @@ module tb_tagpipe;
       expect_true(write_idx < 0, {c.name, ": SF row unchanged"});
     end
     if (result.sf_lock) begin
-      expect_true(c.state != SF_INVALID ? result.sf_way == way_t'(way) : 1'b1, {
+      expect_true(c.state != SF_INVALID && !c.late_double ? result.sf_way == way_t'(way) : 1'b1, {
                   c.name, ": hit way locked"});
     end
     degraded_set[set] = 1'b0;
