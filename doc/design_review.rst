@@ -141,6 +141,81 @@ Findings
        ``VB_ABSORB_ADDR``, three more evictions in the set and a read of the absorbed line, the drain, a late
        SnpResp logged as a protocol error, and the clear.
 
+Partial dirty lines and error recovery
+--------------------------------------
+
+The rules for partial dirty lines, the write-back of corrected data-buffer rows and the absorb clear were
+reviewed after they were written, from the requirements, the reference documents and the specification
+alone. Each finding was then checked against the RTL. Three were found not to apply to the RTL, which
+already completed the line first: a WriteUniquePtlStash offering a partial line to its target, a DMT read
+filling a partial line, and an expired entry freeing its data-buffer line while its own SLC access was
+outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 35 35
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - P1. A back-invalidation answered with SnpRespDataPtl allocates the partial line dirty in the SLC, or
+       writes memory as a full line with zeros in the bytes that the owner did not enable.
+     - high
+     - The victim pass carries the partial flag. On a miss the data is written to memory as a partial write
+       and never allocated. On a hit it is merged into the SLC line, and the pass is taken only when the
+       SLC's command queue has room for the merge.
+     - ``test-top-udp-backinv-none``, ``test-top-udp-backinv-all`` and ``test-top-udp-backinv-hit``, and
+       ``test-tagpipe`` (hit, miss, fenced set and a full command queue).
+   * - P2. After an expiry with a snoop outstanding, the snoop filter keeps the old state of the line. After
+       the absorb clear a forwarded reader is never snooped, and dirty data answered late is lost while a
+       later read returns the older copy with OK.
+     - high
+     - The expiring entry sends a containment pass, which degrades the line's snoop-filter set, fences its
+       SLC set and drops its SLC copy. The clear waits for that pass.
+     - ``test-top-contain-fwd-lost``, ``test-top-contain-late-data``, ``test-top-contain-late-data-slc`` and
+       ``test-top-contain-answered``, ``test-tracker`` and ``test-tagpipe`` (the request in every expiry
+       phase, a dirty hit, a miss, errors in the same pass, fence-table overflow).
+   * - P3. An expiry in the few cycles after a forwarding owner's SnpResp I was taken completes nobody, so the
+       requester never completes.
+     - high
+     - The owner's answer without forwarding ends the window in which data can still arrive, and an answer
+       that arrives after the expiry is dropped and logged.
+     - ``test-top-contain-fwd-window`` (the answer swept across the expiry) and ``test-tracker``.
+   * - P4. An entry chained behind another expires and absorbs while the entry ahead is in the tag pipe, and
+       an early absorb clear lets a new request to the line start while the older pass is in flight. An
+       expiry between the retire pick and the retirement reports the retirement twice.
+     - high
+     - A cleared entry that is still chained holds the line, a clear waits for the entry's release, and every
+       release wakes the next entry into the error flow. The retire unit reads the entry's state in the
+       retirement cycle.
+     - ``test-tracker-absorb`` (one to three entries behind a held pass, the clear in each cycle around the
+       expiry and the release), ``test-top-wdog-clear-older`` and ``test-top-wdog-clear-younger``.
+   * - P5. A completed partial line reports DERR when the memory beat that carried the error supplied no byte.
+     - medium
+     - RespErr comes only from sources that supplied bytes of the line.
+     - ``test-top-udp-completed-error``.
+   * - P6. A MakeUnique requester that writes part of the line enters UDP, and bytes that other caches
+       discarded are later filled from memory.
+     - high
+     - A MakeUnique requester must write the whole line and ends in UD. Written into the specification. The
+       requester models already did so.
+     - The requester models of every random top-level test.
+   * - P7. The write-back of one corrected data-buffer row per bank left other corrected rows unwritten, and a
+       row read twice before its write-back was counted twice.
+     - medium
+     - Every corrected row is counted once and written back, read again just before its write-back, and not
+       written back when that read finds it uncorrectable.
+     - ``test-top-db-fix-waiting``, ``test-top-db-fix-reread``, ``test-top-db-fix-race``,
+       ``test-top-db-fix-second-flip`` and ``test-databuf``.
+   * - P8. The specification was silent or ambiguous on the answers of a cache in UCE, the start of the
+       tracker watchdog, queued snoops at expiry, poison of a fenced miss under partial data, PassDirty after
+       an SLC-hit completion, the owner in a degraded set after partial data, error-flow entries after the
+       clear, and requests in the cycles around the clear.
+     - low
+     - Each rule is written into the specification.
+     - The tests above, and ``test-top-udp-passdirty-slc`` for PassDirty after a completed partial line.
+
 Checked and found sound
 -----------------------
 
