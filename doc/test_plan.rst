@@ -8,7 +8,12 @@ own. The snoop engine's testbench answers forwarding snoops with every legal Snp
 the memory interface's runs DMT reads and DWT writes among posted traffic, so both work before the requester and
 memory models of the harness serve direct transfers. ``test-snoop-udp`` runs the snoop testbench with the gather
 built to accept partial data from UDP owners, as the slice is built, and ``test-snoop`` the other way, checking
-that every SnpRespDataPtl is then dropped as a protocol error. This page lists the tests.
+that every SnpRespDataPtl is then dropped as a protocol error. ``test-tracker-absorb`` holds a pass in the tag
+pipe while one, two or three entries chained behind it expire, and issues the absorb clear in each cycle around
+the expiry, the release and the held outcome, checking one active entry per line in every cycle, one completion
+per request and one retirement report per allocation. The data buffer's testbench covers corrected rows waiting
+together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
+and second flips in a waiting row. This page lists the tests.
 
 Top-level tests
 ---------------
@@ -308,6 +313,19 @@ udp-empty-beat           SnpRespDataPtl with a beat that enables no byte, for Re
 udp-random               8 RN-F and 2 RN-I with UDP, DCT and stash on, against the reference model and every
                          invariant, then the final memory check
 partial-random           random traffic with caches in UDP and with DCT, ReadOnce, ReadNoSnp and ReadClean off
+udp-passdirty-slc        ReadShared and ReadUnique of a UDP line that hits the SLC: CompData UD_PD from the
+                         completed SLC line with no memory access, then with allocation off the write-back
+                         goes to memory and a third requester's read comes from memory with the written data
+udp-backinv-none         RN-F 0 holds 16 lines of one SF set in UDP and a 17th line's ReadShared evicts one,
+                         the SLC missing under policy none: SnpCleanInvalid, one partial memory write under
+                         the owner's byte enables, and a later ReadOnce with the latest data and RespErr OK
+udp-backinv-all          the same under policy all: the partial data is not allocated, and the ReadOnce reads
+                         memory
+udp-backinv-hit          the same with the 16 lines in the SLC: the owner's bytes are merged there, memory is
+                         not written, and the ReadOnce is served from the SLC
+udp-completed-error      ReadUnique of a UDP line on an SLC miss with memory beat 0 poisoned and DERR: UD_PD
+                         with RespErr OK when the owner enables all of beat 0, otherwise DERR and poison on
+                         the granules that take memory bytes
 ======================== =====================================================================================
 
 Late beats and data-buffer rows
@@ -326,6 +344,55 @@ late-beat-retire         the same sweep with the old read retiring normally. It 
 db-row-writeback         one bit flipped in a data-buffer row of an SLC fill line: the corrected row is written
                          back, the next read of the row finds nothing to correct, and the data-buffer
                          corrected-error counter rises once
+db-fix-waiting           three bursts of 8 SLC fills, 3 ReadShared of lines dirty in another cache and 3
+                         AtomicLoads, with one bit upset in the bank-0 row of each as it is written. Each
+                         corrected row is counted once and written back with its whole row unless its bank
+                         took a write in every cycle while the line was in use. It fails if no two corrected
+                         rows of bank 0 waited at once
+db-fix-reread            12 rounds of 4 bank-0 fills, with SLC hits 36 to 80 cycles later taking the bank's
+                         write port, so that a corrected row is read again before its write-back. Each row is
+                         counted once
+db-fix-race              reads freed after their CompData with SLC allocation off, then with it on, plus
+                         atomics and partial writes merged over a corrected row at four delays. No write of a
+                         row's old corrected data may follow its rewrite
+db-fix-second-flip       the db-fix-reread sweep with a second bit upset in the same granule a cycle after the
+                         correcting read: the uncorrectable read is logged with the line address, no data is
+                         delivered wrong without poison, and the row is counted once
+======================== =====================================================================================
+
+Watchdog expiry and containment
+-------------------------------
+
+These tests are written from the specification's section on watchdog expiry. They set a short watchdog limit,
+hold a response in the requester or memory model, and judge each outcome by the cycles they measure between
+the expiry's interrupt and the absorb clear.
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+wdog-compack-read        a ReadShared whose requester withholds CompAck past the watchdog limit: the record
+                         with the entry, opcode and CompAck awaited, nothing more to the requester, none of
+                         the entry's IDs reused before the clear, new requests through the error flow, other
+                         lines served, the late CompAck dropped without a record, the drain, the absorb clear,
+                         and the line served again
+wdog-compack-dataless    the same for MakeUnique and for CleanUnique from SC
+wdog-compack-snoop       the same with another requester's ReadUnique waiting to snoop, which completes
+                         through the error flow at the expiry
+wdog-clear-younger       the absorb clear swept around the expiry of an error-flow entry that waits for its
+                         CompAck: a new request to the line is served, whatever the order
+wdog-clear-older         the absorb clear swept around the older entry's expiry, two entries expiring in one
+                         tick, and a chain of three: a new request waits or takes the error flow only behind
+                         an absorbing entry that holds the line
+contain-fwd-lost         DCT on, the forwarding owner's SnpRespFwded lost: the expiry fences the SLC set, and
+                         after the absorb clear a ReadUnique snoops every RN-F, the unlisted reader included
+contain-late-data        SnpRespData I_PD after the expiry: NDERR to the requester, a protocol-error record,
+                         the fence, and a later ReadShared that snoops every RN-F and comes poisoned with DERR
+contain-late-data-slc    the same with the line in the SLC before, whose copy is dropped
+contain-answered         an expiry with every snoop answered: no fence, and a later read snoops only the
+                         listed caches
+contain-fwd-window       DCT on, a clean owner's SnpResp I to a forwarding snoop at 18 delays across the
+                         expiry: one completion once the answer is taken (CompData from the slice or NDERR),
+                         never two
 ======================== =====================================================================================
 
 Recovery test
