@@ -143,7 +143,8 @@ guarantee and no proof here covers. The tracker proof uses the ABC bmc3 engine a
 absence of a chained start asserted in a copy, the engine finds one at step 8, so depth 12 spans a full chain
 hand-off and the 3-cycle bound. Expiry and absorbing entries are left to the simulation, which binds the same
 checker to the tracker's unit testbench, whose traffic includes every event and absorbing entries, and fails
-when no chained request starts.
+when no chained request starts, and to the absorb testbench (``test-tracker-absorb``), which holds a pass in the
+tag pipe while the entries behind it expire and are cleared.
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 8, and the bounded ingress run reaches a PCrdGrant at step 6. Both
@@ -182,6 +183,9 @@ What is not proved
   reference count and the mask to a reference set.
 * The memory-interface proof is bounded and uses two lines. It covers two operations in order on one line
   and an operation to the other line passing them, not long chains.
+* The tracker order proof runs with the watchdog off and no absorb clear. With the watchdog tick, its limit
+  and the clear left free at depth 16, the bounded search found no failure through step 14, and step 14 alone
+  took 11 minutes of solver time, so that form stays out of ``make formal``.
 * The ingress proof is bounded at depth 9. It covers a first RetryAck and PCrdGrant. The fairness bound of
   48 grants is measured by the fairness test and is not proved.
 * No property here states progress for the data-buffer pool, the memory interface or ingress. A lost wake
