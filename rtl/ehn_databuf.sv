@@ -405,10 +405,10 @@ module ehn_databuf
   logic [1:0][DB_LINE_W-1:0] busy_waddr;
   logic [1:0][DB_ROW_W-1:0] busy_wdata;
   logic [1:0] fix_re;
-  logic [DB_LINE_W-1:0] fix_raddr;
+  logic [1:0][DB_LINE_W-1:0] fix_raddr;
   logic [1:0] fix_we;
-  logic [DB_LINE_W-1:0] fix_waddr;
-  logic [DB_ROW_W-1:0] fix_wdata;
+  logic [1:0][DB_LINE_W-1:0] fix_waddr;
+  logic [1:0][DB_ROW_W-1:0] fix_wdata;
 
   assign send_beats = beat_any[send_rd_line];
   assign slc_beats  = beat_any[i_slc_rd_line];
@@ -426,7 +426,7 @@ module ehn_databuf
         busy_raddr[b] = i_slc_rd_line;
       end
       o_ram_re[b] = busy_re[b] || fix_re[b];
-      o_ram_raddr[b] = busy_re[b] ? busy_raddr[b] : fix_raddr;
+      o_ram_raddr[b] = busy_re[b] ? busy_raddr[b] : fix_raddr[b];
       busy_we[b] = inbound_wr[b] || alu_wr[b] || slc_wr[b];
       busy_waddr[b] = i_slc_wr_line;
       if (inbound_wr[b]) begin
@@ -436,8 +436,8 @@ module ehn_databuf
       end
       busy_wdata[b] = (inbound_wr[b] || alu_wr[b]) ? coded_row[b] : slc_wr_row[b];
       o_ram_we[b] = busy_we[b] || fix_we[b];
-      o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr;
-      o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata;
+      o_ram_waddr[b] = busy_we[b] ? busy_waddr[b] : fix_waddr[b];
+      o_ram_wdata[b] = busy_we[b] ? busy_wdata[b] : fix_wdata[b];
     end
   end
 
