@@ -131,8 +131,10 @@ module ehn_databuf
       .o_all_free         (all_free)
   );
 
-  // Lines let go of this cycle, freed or handed to a posted memory write
+  // Lines let go of this cycle, freed or handed to a posted memory write. A
+  // line handed off stays allocated, so its corrected rows are still owed.
   logic [DB_LINES-1:0] release_mask;
+  logic [DB_LINES-1:0] free_mask;
 
   always_comb begin
     release_mask = '0;
@@ -145,6 +147,7 @@ module ehn_databuf
     if (rel_valid) begin
       release_mask[rel_line] = 1'b1;
     end
+    free_mask = release_mask;
     if (handoff_valid_r) begin
       release_mask[handoff_line_r] = 1'b1;
     end
@@ -466,7 +469,7 @@ module ehn_databuf
       .i_found_late (ce_slc),
       .i_busy_we    (busy_we),
       .i_busy_waddr (busy_waddr),
-      .i_release    (release_mask),
+      .i_release    (free_mask),
       .o_re         (fix_re),
       .o_raddr      (fix_raddr),
       .i_ram_rdata  (i_ram_rdata),

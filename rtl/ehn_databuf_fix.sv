@@ -18,7 +18,7 @@ module ehn_databuf_fix
     input logic [1:0] i_busy_we,
     input logic [1:0][DB_LINE_W-1:0] i_busy_waddr,
 
-    // Lines freed or handed off this cycle
+    // Lines freed this cycle
     input logic [DB_LINES-1:0] i_release,
 
     // Re-read of a waiting row
@@ -159,6 +159,7 @@ module ehn_databuf_fix
     // Pick the lowest waiting row that is not already on its way
     logic [DB_LINES-1:0] moving;
     logic [DB_LINES-1:0] waiting;
+    logic [DB_LINES-1:0] lowest;
     logic pick_valid;
     line_t pick_line;
 
@@ -172,11 +173,10 @@ module ehn_databuf_fix
       end
       waiting = due_r & ~moving;
       pick_valid = (waiting != '0);
+      lowest = waiting & (~waiting + DB_LINES'(1));
       pick_line = '0;
-      for (int l = DB_LINES - 1; l >= 0; l--) begin
-        if (waiting[l]) begin
-          pick_line = line_t'(l);
-        end
+      for (int l = 0; l < DB_LINES; l++) begin
+        pick_line = pick_line | ({DB_LINE_W{lowest[l]}} & line_t'(l));
       end
     end
 
