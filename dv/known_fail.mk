@@ -11,7 +11,6 @@ KNOWN_FAIL += test-top-wdog-clear-younger
 
 # The data buffer writes back one waiting corrected row per bank and counts a row again at each read.
 KNOWN_FAIL += test-top-db-fix-waiting
-KNOWN_FAIL += test-top-db-fix-reread
 
 # A back-invalidation whose owner answers SnpRespDataPtl I_PD on an SLC miss writes memory as a full line, so
 # the bytes that the owner did not enable are lost (policy none), or writes no memory and a later read gets
