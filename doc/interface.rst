@@ -939,8 +939,8 @@ protocol error (unexpected response) logged and dropped. See `Unexpected respons
 ==================================== ================================================================================
 
 A data-buffer row with a corrected single-bit error is written back in a cycle in which no other source writes
-its bank, when its line stays allocated after the read (an SLC fill line, a line sent and kept, an atomic
-operand). A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
+its bank, when its line stays allocated after the read (an SLC fill line, for example). A line that is freed
+after its last read needs no write-back. A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
 the row is rewritten or the line is freed first. Every corrected row is counted once, however many reads find
 it before its write-back, and there is no limit on how many rows may wait for write-back at one time. The row
 is read again just before its write-back. A row that this read finds uncorrectable (a second flip) is not

@@ -9,7 +9,9 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 # although such an entry holds no line.
 KNOWN_FAIL += test-top-wdog-clear-younger
 
-# The data buffer writes back one waiting corrected row per bank and counts a row again at each read.
+# The test expects the rows of lines sent and kept and of atomic operands to be written back, but the slice
+# frees those lines one cycle after their last read, so the write-back is dropped as the specification says.
+# The ports do not show which lines stay allocated.
 KNOWN_FAIL += test-top-db-fix-waiting
 
 # A back-invalidation whose owner answers SnpRespDataPtl I_PD on an SLC miss writes memory as a full line, so
