@@ -1014,9 +1014,9 @@ each of them and releases its line address, way locks and IDs. Issue the clear o
 them can still arrive, because their IDs are used again. After the clear, a new request to a line that another
 entry still holds waits behind that entry, or completes through the error flow while that entry is absorbing,
 so two entries of one line are never active at once, in whatever order the entries of the line expired. An
-entry that completes through the error flow holds no line, before or after its own expiry: no request to the
-line completes through the error flow because of it, and a request to the line may be served while it waits
-for its CompAck. A clear within 8 cycles of an expiry may take effect before or after it, and a request to an
+entry that completes through the error flow holds no line while it waits for its CompAck, so a request to the
+line may be served meanwhile. If its own watchdog then expires, it absorbs like any other entry, and requests
+to the line complete through the error flow until the clear. A clear within 8 cycles of an expiry may take effect before or after it, and a request to an
 absorbed line that reaches the slice within 8 cycles after the APB access phase of the clear may complete
 through the error flow or be served. Every later one is served.
 
