@@ -504,6 +504,14 @@ class RefModel {
 
   // Completion checks
   void check_read(int rn, const Txn& t, const char* who);
+
+  // A containment pass after a watchdog expiry degrades the line's SF set and fences its SLC set. A read there
+  // snoops every RN-F but the requester, and one that finds no cached copy gets DERR with every granule poisoned.
+  void contain(uint64_t line);
+  void clear_containment();
+  bool fenced(uint64_t line) const;
+  void check_contained_read(int rn, bool caching, const Txn& t, const char* who);
+  uint64_t contained_reads = 0, fenced_misses = 0;
   void check_comp(int rn, const Txn& t, int resp);
 
   // Exclusive monitor, 64 slots of {RN-F index, lpid[0]}, in the slice's order
@@ -565,6 +573,8 @@ class RefModel {
   std::map<uint64_t, LineRef> lines_;
   int64_t slots_[64];
   std::map<std::pair<uint64_t, int>, uint64_t> direct_fills_;
+  std::set<uint64_t> fenced_sets_;
+  std::set<uint64_t> degraded_sets_;
 };
 
 // APB4 requester

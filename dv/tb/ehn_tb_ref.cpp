@@ -408,6 +408,63 @@ void RefModel::check_atomic(const char* who, int rn, const Txn& t, const LineDat
   r.snoops.clear();
 }
 
+void RefModel::contain(uint64_t line) {
+  fenced_sets_.insert(line & (uint64_t)(env_.cfg.slc_sets - 1));
+  degraded_sets_.insert(line & (uint64_t)(env_.cfg.sf_sets - 1));
+  env_.sf_exempt_sets.insert(line & (uint64_t)(env_.cfg.sf_sets - 1));
+}
+
+void RefModel::clear_containment() {
+  for (uint64_t set : degraded_sets_) env_.sf_exempt_sets.erase(set);
+  fenced_sets_.clear();
+  degraded_sets_.clear();
+}
+
+bool RefModel::fenced(uint64_t line) const {
+  return fenced_sets_.count(line & (uint64_t)(env_.cfg.slc_sets - 1)) != 0;
+}
+
+void RefModel::check_contained_read(int rn, bool caching, const Txn& t, const char* who) {
+  LineRef& r = ref(t.line);
+  contained_reads++;
+
+  // Collect the snoops of this transaction
+  std::set<int> snooped;
+  bool data = false;
+  for (auto& s : r.snoops) {
+    if (s.txn != (uint32_t)t.dbid || s.cycle < t.issue) continue;
+    snooped.insert(s.rn);
+    if (s.data) data = true;
+  }
+
+  // Check the broadcast in a degraded set
+  if (degraded_sets_.count(t.line & (uint64_t)(env_.cfg.sf_sets - 1))) {
+    int missed = 0, first = -1;
+    for (int k = 0; k < env_.cfg.num_rnf; k++) {
+      if ((caching && k == rn) || snooped.count(k)) continue;
+      if (first < 0) first = k;
+      missed++;
+    }
+    if (missed)
+      fail("%s %d: %s txn %02x line %llx in a degraded set snooped %zu RN-Fs, %d missed (the first RN-F %d)", who,
+           rn, req_op_name(t.op), t.id, (unsigned long long)t.line, snooped.size(), missed, first);
+  }
+
+  // Check the fenced miss
+  if (!fenced(t.line)) return;
+  if (data) {
+    if (t.rerr != ERR_OK)
+      fail("%s %d: %s txn %02x line %llx took cached data in a fenced set but got RespErr %d", who, rn,
+           req_op_name(t.op), t.id, (unsigned long long)t.line, t.rerr);
+    return;
+  }
+  fenced_misses++;
+  if (t.rerr_beat[0] != ERR_DERR || t.rerr_beat[1] != ERR_DERR || t.rpoison != 0xff)
+    fail("%s %d: %s txn %02x line %llx found no cached copy in a fenced set: RespErr %d/%d poison %02x, expected "
+         "DERR/DERR poison ff",
+         who, rn, req_op_name(t.op), t.id, (unsigned long long)t.line, t.rerr_beat[0], t.rerr_beat[1], t.rpoison);
+}
+
 void RefModel::check_read(int rn, const Txn& t, const char* who) {
   LineRef& r = ref(t.line);
   int resp = t.rresp;

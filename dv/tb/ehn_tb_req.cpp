@@ -1253,12 +1253,13 @@ void Requester::on_dat(const DatFlit& f) {
     else if (t.excl && bad && (t.rerr_beat[0] == ERR_EXOK || t.rerr_beat[1] == ERR_EXOK))
       fail("RN %u: exclusive %s txn %02x line %llx has bad data and EXOK", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line);
-    else if (!t.excl && t.rerr != ERR_OK && !env_.cfg.accept_data_errors)
+    else if (!t.excl && t.rerr != ERR_OK && !env_.cfg.accept_data_errors && !env_.refm->fenced(t.line))
       fail("RN %u: CompData for %s txn %02x line %llx has RespErr %d", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line, t.rerr);
     else if (!t.excl && (t.rerr_beat[0] == ERR_EXOK || t.rerr_beat[1] == ERR_EXOK))
       fail("RN %u: %s txn %02x line %llx is not exclusive but got EXOK", node_id, req_op_name(t.op), t.id,
            (unsigned long long)t.line);
+    if (env_.refm->fenced(t.line)) env_.refm->check_contained_read(index, caching, t, caching ? "RN-F" : "RN-I");
     env_.refm->check_read(index, t, caching ? "RN-F" : "RN-I");
     if (t.excl) {
       env_.refm->monitor_excl_read(index, t.lpid, t.line);
