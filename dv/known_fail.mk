@@ -37,8 +37,3 @@ KNOWN_FAIL += test-top-contain-fwd-window
 # fails on every other point that was never hit.
 # No top-level test lets a tracker watchdog expire while the entry waits only for CompAck.
 KNOWN_UNHIT += c_wdog_comp_ack
-
-# An expiry with a snoop unanswered now sends a containment pass, so the line's set is degraded
-# and fenced. The tests' harness models fewer than 32 RN-Fs, which the broadcast snoops reach,
-# and its reference model does not expect the poisoned DERR of a fenced miss.
-KNOWN_FAIL += test-top-watchdog test-top-watchdog-direct test-top-watchdog-lost-snoop

@@ -412,8 +412,10 @@ struct WatchdogDirectTest : DirectTest {
   bool drop_fwded = false;
   uint64_t armed_at = 0;
 
+  // Model every RN-F, because a request to the contained line snoops all of them
   void configure(Config& cfg) override {
     DirectTest::configure(cfg);
+    cfg.num_rnf = NUM_RNF;
     cfg.wdog_limit = limit;
     cfg.fwd_drop_prob = 0;
   }
@@ -511,9 +513,32 @@ struct WatchdogDirectTest : DirectTest {
       if (t->data_src != e.rnf[1]->node_id) fail("C's ReadShared was not forwarded (CompData from node %u)", t->data_src);
     });
     expect_expiry(y, "the lost SnpRespFwded");
+    act("the forwarding snoop was unanswered, so the line is contained", [this](Env& e) { e.refm->contain(y); });
     absorb_and_clear(y);
     flush_line(y);
-    act("", [this](Env& e) { e.sf_exempt_sets.erase(y & (uint64_t)(e.cfg.sf_sets - 1)); });
+
+    // Read the flushed line, which no cache holds, from the degraded and fenced set
+    act("D reads the flushed line: a broadcast, then the fenced DERR", [this](Env& e) {
+      e.rnf[3]->issue(REQ_READ_SHARED, y, true, 0);
+    });
+    wait_quiet();
+    act("", [this](Env& e) {
+      const Txn* t = last(*e.rnf[3], y);
+      if (!t) fail("D's ReadShared did not complete");
+      if (e.refm->contained_reads != 1 || e.refm->fenced_misses != 1)
+        fail("%llu reads of the contained line checked, %llu fenced misses, expected 1 and 1",
+             (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
+    });
+    flush_line(y);
+
+    // Clear the fence and the degraded set after the flush
+    act("fence and degraded set cleared", [this](Env& e) {
+      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
+      e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
+      e.refm->clear_containment();
+    });
+    wait_apb();
     set_modes(0, 0);
     finish();
   }

@@ -617,8 +617,10 @@ struct WatchdogTest : WatchdogStepTest {
   int late_txn = -1;
   uint64_t issued_at = 0, done_before = 0;
 
+  // Model every RN-F, because a request to a contained line snoops all of them
   void configure(Config& cfg) override {
     WatchdogStepTest::configure(cfg);
+    cfg.num_rnf = NUM_RNF;
     read_line = spare_line(cfg, 0);
     write_line = spare_line(cfg, 1);
     late_line = spare_line(cfg, 2);
@@ -630,11 +632,14 @@ struct WatchdogTest : WatchdogStepTest {
     return line == write_line || line == dataless_line;
   }
 
-  // Wait for the interrupt of one expiry, check the record's address and clear it
-  void expiry(const std::string& what, uint64_t* line) {
+  // Wait for the interrupt of one expiry, check the record's address and clear it. An expiry with a snoop
+  // unanswered also contains the line.
+  void expiry(const std::string& what, uint64_t* line, bool snoop_lost = false) {
     wait_for(what + ": error interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
-    act(what + ": interrupt raised",
-        [this, line](Env& e) { expect_watchdog_record(e, *line, issued_at, "request"); });
+    act(what + ": interrupt raised", [this, line, snoop_lost](Env& e) {
+      if (snoop_lost) e.refm->contain(*line);
+      expect_watchdog_record(e, *line, issued_at, "request");
+    });
     wait_apb();
   }
 
@@ -714,7 +719,7 @@ struct WatchdogTest : WatchdogStepTest {
       issued_at = e.now;
       quick(directed, REQ_WRITE_UNIQUE_FULL, write_line, false, false);
     });
-    expiry("write with its snoop lost", &write_line);
+    expiry("write with its snoop lost", &write_line, true);
     wait_cycles(400);
     act("write: no completion after the CompDBIDResp", [this, directed](Env&) {
       if (directed->busy(write_line)) fail("the write with its snoop lost is still outstanding");
@@ -735,7 +740,7 @@ struct WatchdogTest : WatchdogStepTest {
       issued_at = e.now;
       quick(directed, REQ_MAKE_INVALID, dataless_line, false, true);
     });
-    expiry("dataless", &dataless_line);
+    expiry("dataless", &dataless_line, true);
     wait_done("dataless: Comp I NDERR", {{directed, dataless_line}}, 400);
 
     // New requests to the absorbed lines
@@ -769,6 +774,14 @@ struct WatchdogTest : WatchdogStepTest {
     // Lines served normally after the clear
     act("absorbing entries cleared; the four lines served normally", [this, holder, directed, io0, io1](Env&) {
       holder->snoop_override = nullptr;
+
+      // Answer with data for one contained line and without for the other, so that one read is a fenced miss
+      holder->snoop_pick = [this](const SnpFlit& f, const std::vector<SnpAnswer>& answers) {
+        uint64_t line = f.addr >> 3;
+        for (size_t i = 0; i < answers.size(); i++)
+          if ((line == write_line && answers[i].data) || (line == dataless_line && !answers[i].data)) return (int)i;
+        return -1;
+      };
       quick(directed, REQ_READ_SHARED, read_line, true, false);
       quick(io0, REQ_READ_ONCE, write_line, false, false);
       quick(io1, REQ_READ_ONCE, late_line, false, false);
@@ -776,6 +789,14 @@ struct WatchdogTest : WatchdogStepTest {
     });
     wait_done("reads after the clear",
               {{directed, read_line}, {io0, write_line}, {io1, late_line}, {directed, dataless_line}}, 4000);
+    act("the two contained lines broadcast, and a read without a cached copy gets the fenced DERR", [](Env& e) {
+      note("%llu reads of contained lines checked, %llu of them fenced misses",
+           (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
+      if (e.refm->contained_reads != 2 || e.refm->fenced_misses != 1)
+        fail("%llu reads of contained lines checked, %llu fenced misses, expected 2 and 1",
+             (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
+      e.rnf[3]->snoop_pick = nullptr;
+    });
     act("traffic again", [this](Env& e) { traffic(e, true); });
     wait_cycles(3000);
     epilogue();

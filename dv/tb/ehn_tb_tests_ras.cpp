@@ -49,8 +49,10 @@ struct WatchdogLostSnoopTest : WatchdogStepTest {
   int lost_txn = -1;
   uint64_t issued_at = 0, done_before = 0;
 
+  // Model every RN-F, because a request to the contained line snoops all of them
   void configure(Config& cfg) override {
     WatchdogStepTest::configure(cfg);
+    cfg.num_rnf = NUM_RNF;
     line = spare_line(cfg, 4);
   }
 
@@ -102,7 +104,10 @@ struct WatchdogLostSnoopTest : WatchdogStepTest {
     wait_apb();
 
     wait_for("the watchdog interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
-    act("watchdog record", [this](Env& e) { expect_watchdog_record(e, line, issued_at, "CleanInvalid"); });
+    act("watchdog record; the line is contained", [this](Env& e) {
+      e.refm->contain(line);
+      expect_watchdog_record(e, line, issued_at, "CleanInvalid");
+    });
     wait_apb();
     wait_for("Comp I NDERR to the CleanInvalid", [this, other](Env&) { return !other->busy(line); }, 400);
 
@@ -133,6 +138,11 @@ struct WatchdogLostSnoopTest : WatchdogStepTest {
     wait_apb();
     act("ReadUnique after the clear", [this, other](Env&) { issue(other, REQ_READ_UNIQUE, true, false); });
     wait_for("the ReadUnique", [this, other](Env&) { return !other->busy(line); }, 4000);
+    act("the ReadUnique snooped every other RN-F and got the fenced DERR", [](Env& e) {
+      if (e.refm->contained_reads != 1 || e.refm->fenced_misses != 1)
+        fail("%llu reads of the contained line checked, %llu fenced misses, expected 1 and 1",
+             (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
+    });
     act("traffic again", [this](Env& e) { traffic(e, true); });
     wait_cycles(3000);
     epilogue();
