@@ -21,5 +21,3 @@ KNOWN_FAIL += test-top-udp-completed-error
 
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
-# No top-level test lets a tracker watchdog expire while the entry waits only for CompAck.
-KNOWN_UNHIT += c_wdog_comp_ack
