@@ -5,6 +5,11 @@ the point of coherence and serialization for the addresses that hash to it. It t
 caching requesters may hold in an exact snoop filter, serves 64 transactions at a time over a 256-bit data
 path, and protects every array with SECDED.
 
+This is release 1.0 of the slice: the RTL of every unit below, its top-level and unit testbenches with the
+reference model, the proofs, the Murphi models of the protocol and the tag pipe, the synthesis and layout
+scripts, the register header and the documents. The known issues at the end of this page are what the
+release does not meet.
+
 ```
  mesh in                                                          mesh out
  REQ --> link RX --> ingress --> tracker <------> tag pipe <--> snoop filter (victim buffer)
@@ -29,8 +34,11 @@ path, and protects every array with SECDED.
 - Four QoS classes with tracker floors, RetryAck and P-credit grants to the oldest waiting
   (requester, class) pair.
 - 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay, two-level round-robin
-  arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR and stays as an
-  absorbing entry until software clears it, and other requests to its line complete through the error flow.
+  arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR where no data can
+  still reach it, and stays as an absorbing entry until software clears it, and other requests to its line
+  complete through the error flow. An entry that expires with a snoop unanswered first sends a containment
+  pass, which degrades the line's snoop-filter set, fences its SLC set and drops its SLC copy, so no later
+  read is served stale data as good.
 - Six-stage tag pipe that looks up the snoop filter and the system-level cache in one pass, with the
   same-set hold, the bank-port stall (rows written only when they change), way locks, the victim-buffer
   compare, replay, maintenance passes and pseudo-LRU victim choice under way masks.
@@ -45,12 +53,14 @@ path, and protects every array with SECDED.
   check of every response against the legal responses of its snoop.
 - Caches may hold lines in the partial dirty state UDP. The slice takes their SnpRespDataPtl, completes the
   line from the SLC or memory under the owner's bytes before it uses it, and serves WriteBackPtl of a UDP line.
+  Partial data answered to a back-invalidation is merged into the SLC line or written to memory under its
+  byte enables.
 - Direct transfers, each with its enable: DCT (the owner forwards the line to the requester), DMT (memory sends
   the data to the requester and ReadReceipt to the slice) and DWT (the requester writes memory directly). None
   is used in a fenced SLC set, a degraded set or under whole-filter broadcast.
-- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage with corrected rows
-  written back, a line port for the SLC, both beats checked before the first is sent, and inbound data written
-  only into a line that its transaction still holds.
+- 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage with every corrected
+  row counted once and written back, a line port for the SLC, both beats checked before the first is sent,
+  and inbound data written only into a line that its transaction still holds.
 - Memory interface with 32 reads and 16 writes in flight, ordered per line, DMT reads and DWT writes under the
   tracker entry's ID, and memory errors and poison passed through.
 - APB4 registers with the drain handshake, error records, corrected-error counters, fence and absorbing
@@ -77,7 +87,7 @@ exclusive loads and stores, the four atomics and the four stash requests.
 - `doc/design_review.rst`: the findings of the architecture review and what covers each.
 - `doc/implementation.rst`: synthesis, constraints and results.
 - `doc/mutants.rst`: the planted-fault runs.
-- `doc/test_plan.rst`: the tests and the cases planned for parts not yet built.
+- `doc/test_plan.rst`: the top-level tests, the cover points and the recovery test.
 - `doc/formal.rst`: what the proofs cover.
 - `doc/models.rst`: the Murphi models, what they leave out and what they found.
 - `tools/README.rst`: which tool runs each step, and its version.
