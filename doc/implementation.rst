@@ -60,14 +60,13 @@ Constraints
 1,739 ps. Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries. Every input but the
 clock is driven by a ``BUFx2_ASAP7_75t_R``, and every output carries 4 fF.
 
-Every port delay counts from the virtual clock ``io_clk``, of the same period, which stands for the clock at
-the partners' flops. Their own trees deliver it about as late as the slice's tree delivers ``i_clk``, so
-``io_clk`` has a source latency of 485 ps. ``i_clk`` has the same latency while it is ideal, and the two
-cancel before the clock tree is built. After that, the propagated tree of ``i_clk`` replaces its latency. The
-tree of the layout build reaches its registers 537 to 632 ps after the clock port at the slow corner and 322
-to 388 ps after it at the fast one. One latency serves both corners, so 485 ps lies where the routed slice
-meets hold at its inputs at the slow corner and at its outputs at the fast one. Synthesis takes both
-latencies as given and estimates no clock tree of its own.
+Every port delay counts from the clock at the partners' flops. Their trees are built like the slice's own, so
+they are as slow or as fast as it at each corner. In the layout the delays therefore count from the clock's
+arrival at the link's outbound REQ valid register (``u_top/u_link.tx_flitv_r[0]``), which the router times at
+each corner once the tree is built. Synthesis reads the constraints before that register has its name, so there
+the delays count from the virtual clock ``io_clk``, with a source latency of 485 ps. ``i_clk`` has the same
+latency while it is ideal, so the two cancel before the tree is built. Synthesis estimates no clock tree of its
+own.
 
 Every port except the clock has its own maximum and minimum delay:
 
@@ -211,10 +210,10 @@ passes 9 nm outside its pin edge. Its track offset and pitch are those of the pl
 must change with them.
 
 Both corners are timed: ``WC`` (SS, 0.63 V, 100 °C) and ``BC`` (FF), each with its cell libraries and the
-macros' Liberty files. Hold is repaired with a margin of 20 ps. The ports are timed against the virtual clock
-``io_clk`` of the constraints, whose latency of 485 ps stands for the partners' clock trees. Because one
-latency serves both corners, the slice's own tree is later than it at ``WC`` and earlier at ``BC``. Inputs
-therefore need hold delay at ``WC``, and outputs at ``BC``.
+macros' Liberty files. Hold is repaired with a margin of 20 ps. The ports are timed against the clock at the link
+register named in the constraints, at each corner. Before the clock tree is built the router times the
+inputs without that register's ideal latency, so input hold shows about −460 ps until hold is repaired after
+the tree.
 
 Checks
 ~~~~~~
