@@ -257,8 +257,16 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The slice has been laid out three times. The third ``make pnr`` ran on the present RTL with the present
-settings (``align_macros.tcl`` and the port clock latency of 485 ps), with four threads, in 36 minutes. Its
+The slice has been laid out four times. The fourth ``make pnr`` ran on the RTL and constraints of the tag-pipe
+and link changes for timing (before the data buffer's new write-back engine and the containment pass), with four
+threads, and was stopped at global routing, so routing, its checks and the equivalence proof did not run.
+Before it, ``make synth-slice`` gave −678.8 ps on 847 endpoints (macro address and enable paths) with a layout
+estimate of +67 ps. After the clock tree (latency 608.5 to 646.0 ps at WC), with wires estimated from the
+placement, the worst setup slack was +45.9 ps with no failing endpoint, and hold met at both corners with 709
+hold buffers and a worst slack of +20.1 ps at BC. The link's inbound DAT register no longer had the worst path,
+and the hold misses at the outputs were gone.
+
+The third ``make pnr`` ran on the RTL and settings of the previous release candidate (``align_macros.tcl`` and the port clock latency of 485 ps), with four threads, in 36 minutes. Its
 detailed routing converged with no violation and no unrouted net, but ``pnr-check`` failed on timing, so the
 equivalence proof did not run:
 
@@ -279,7 +287,8 @@ The worst setup path at WC ends in the link's inbound DAT register (``u_link.rxd
 from ``i_rxdat_flitv`` through a buffer tree of about 20 stages. The worst hold paths at BC end at outputs
 (``o_txrsp_flitv``, ``o_txsnp_flit``, ``o_txreq_flitv``), whose clock tree at the fast corner is shorter than
 the port clock latency. One latency cannot serve both corners here, so the outputs need hold delay at BC or
-the port clock a latency per corner. These are fixes for the next layout, not made in this one.
+the port clock a latency per corner. Both were fixed for the fourth layout: the DAT register loads every cycle,
+qualified by its registered valid, and the ports are timed against the clock at a link register.
 
 The second layout's figures follow. They come from the second layout, of the RTL at commit
 ``a4c6bd9``, on a machine shared with other jobs. ``make pnr`` ran once, with six threads and the settings of
