@@ -266,8 +266,8 @@ placement, the worst setup slack was +45.9 ps with no failing endpoint, and hold
 hold buffers and a worst slack of +20.1 ps at BC. The link's inbound DAT register no longer had the worst path,
 and the hold misses at the outputs were gone.
 
-The third ``make pnr`` ran on the RTL and settings of the previous release candidate (``align_macros.tcl`` and the port clock latency of 485 ps), with four threads, in 36 minutes. Its
-detailed routing converged with no violation and no unrouted net, but ``pnr-check`` failed on timing, so the
+The third ``make pnr`` ran on the RTL before the timing changes above, with ``align_macros.tcl`` and the
+port clock latency of 485 ps, on four threads, in 36 minutes. Its detailed routing converged with no violation and no unrouted net, but ``pnr-check`` failed on timing, so the
 equivalence proof did not run:
 
 =================================================== ======================================= ====================
