@@ -267,8 +267,8 @@ hold buffers and a worst slack of +20.1 ps at BC. The link's inbound DAT registe
 and the hold misses at the outputs were gone.
 
 The third ``make pnr`` ran on the RTL before the timing changes above, with ``align_macros.tcl`` and the
-port clock latency of 485 ps, on four threads, in 36 minutes. Its detailed routing converged with no violation and no unrouted net, but ``pnr-check`` failed on timing, so the
-equivalence proof did not run:
+port clock latency of 485 ps, on four threads, in 36 minutes. Its detailed routing converged with no
+violation and no unrouted net, but ``pnr-check`` failed on timing, so the equivalence proof did not run:
 
 =================================================== ======================================= ====================
 Figure                                              Value                                   Measured by
