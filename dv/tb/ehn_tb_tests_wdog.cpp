@@ -350,7 +350,8 @@ struct AbsorbClearTest : WatchdogStepTest {
   int current = -1;
   bool clear_sent = false;
   static constexpr uint64_t UNIT = 256;
-  static constexpr int WINDOW = 16;  // a clear this close to an expiry may land on either side of it
+  // An expiry, a clear and a request this close to one another may take effect in either order
+  static constexpr int WINDOW = 16;
 
   // Issue the new request this long after the clear, past the 8 cycles in which either outcome is allowed
   static constexpr uint64_t CLEAR_SETTLE = 16;
@@ -603,9 +604,30 @@ struct AbsorbClearTest : WatchdogStepTest {
     newer->set_maybe_error(x.newer_txn);
   }
 
-  // Compare the new request's outcome with the one that the clear's offset decides. The younger ReadUnique
-  // completed through the error flow, so while it waits for its CompAck, and after its own expiry, it holds
-  // no line: it neither delays the new request nor sends it through the error flow.
+  enum Outcome { SERVED, ERROR_FLOW, EITHER };
+
+  // What one entry of the line does to a request that reaches the slice at the given cycle. Before its expiry
+  // the entry holds the line only if it was served with data, and the request then waits for the expiry. From
+  // its expiry it absorbs until a clear that comes after the expiry. Within the window of an expiry or a clear
+  // either outcome is allowed.
+  static Outcome effect(uint64_t arrival, uint64_t expiry, uint64_t clear, bool holds) {
+    long long from_expiry = (long long)arrival - (long long)expiry;
+    if (from_expiry <= -WINDOW) return holds ? ERROR_FLOW : SERVED;
+    if (from_expiry < WINDOW && !holds) return EITHER;
+    long long clear_from_expiry = (long long)clear - (long long)expiry;
+    long long from_clear = (long long)arrival - (long long)clear;
+    if (clear_from_expiry <= -WINDOW || from_clear <= -WINDOW) return ERROR_FLOW;
+    if (clear_from_expiry < WINDOW || from_clear < WINDOW) return EITHER;
+    return SERVED;
+  }
+
+  static const char* outcome_name(Outcome o) {
+    return o == SERVED ? "served" : o == ERROR_FLOW ? "error flow" : "either";
+  }
+
+  // Compare the new request's outcome with the one that the two entries of the line decide. The older entry
+  // held the line until its expiry. The younger ReadUnique holds it only if it was served with data, and absorbs
+  // once its own watchdog expires.
   void check_newer(size_t r, Requester* newer) {
     Round& x = rounds[r];
     const Txn* t = last(newer, x.line);
@@ -615,22 +637,26 @@ struct AbsorbClearTest : WatchdogStepTest {
     }
     bool waited = t->done_at >= x.younger_irq;
     bool error = t->expect_error;
-    uint64_t expiry = x.kind == AROUND_OLDER ? x.older_irq : x.younger_irq;
-    long long offset = (long long)x.clear_at - (long long)expiry;
-    note("new ReadShared %s, %s the younger expiry; the clear came %+lld cycles from the interrupt",
-         error ? "through the error flow" : "served with data", waited ? "after" : "before", offset);
-    bool before = offset <= -WINDOW, after = offset >= WINDOW;
-    if (x.kind == AROUND_OLDER) {
-      // A clear before the older expiry leaves it absorbing, and a later one retires it
-      if (before && !error) defer(r, "the new request was served with data while the older entry absorbed");
-      if (before && waited) defer(r, "the new request waited although the older entry was absorbing");
-      if (after && error)
-        defer(r, "the new request took the error flow although the clear had retired the older entry");
-      return;
-    }
+    Outcome older = effect(t->issue, x.older_irq, x.clear_at, true);
+    Outcome younger = effect(t->issue, x.younger_irq, x.clear_at, !x.younger_error);
+    note("new ReadShared issued %+lld cycles from the younger interrupt, %s, completed %s it; the clear came "
+         "%+lld cycles from the older and %+lld from the younger interrupt",
+         (long long)t->issue - (long long)x.younger_irq, error ? "through the error flow" : "served with data",
+         waited ? "after" : "before", (long long)x.clear_at - (long long)x.older_irq,
+         (long long)x.clear_at - (long long)x.younger_irq);
+    note("expected by the older entry: %s, by the younger entry: %s", outcome_name(older), outcome_name(younger));
 
-    // The clear retires the absorbing older entry, and only error-flow entries remain on the line
-    if (error) defer(r, "the new request took the error flow behind an error-flow entry");
+    // Check the outcome, in which an absorbing entry decides over a window
+    Outcome want = older == ERROR_FLOW || younger == ERROR_FLOW ? ERROR_FLOW
+                   : older == EITHER || younger == EITHER     ? EITHER
+                                                              : SERVED;
+    if (want == ERROR_FLOW && !error)
+      defer(r, "the new request was served with data while an entry of the line absorbed");
+    if (want == SERVED && error)
+      defer(r, "the new request took the error flow although no entry of the line absorbed");
+
+    // An absorbing older entry sends it through the error flow at once
+    if (older == ERROR_FLOW && waited) defer(r, "the new request waited although the older entry was absorbing");
   }
 
   // The order of a clear and an expiry within a few cycles of each other is not known from the ports
