@@ -5,11 +5,6 @@
 # class-0 request waits for up to about 100 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
 
-# An absorb clear 6 cycles before the expiry of an error-flow entry that waits for its CompAck leaves the line
-# blocked, so a ReadShared sent 16 cycles after the clear completes through the error flow, although such an
-# entry holds no line.
-KNOWN_FAIL += test-top-wdog-clear-younger
-
 # The test expects the rows of lines sent and kept and of atomic operands to be written back, but the slice
 # frees those lines one cycle after their last read, so the write-back is dropped as the specification says.
 # The ports do not show which lines stay allocated.
