@@ -193,8 +193,8 @@ module ehn_tagpipe_issue
   assign wr_ahead = 3'(i_s2_valid && i_s2.may_write) + 3'(i_s3_valid && i_s3.may_write) +
                     3'(i_s4_valid && i_s4.may_write) + 3'(i_s5_mem_wr);
   assign vpass_mem_ok = (5'(wr_ahead) < i_memwr_free);
-  assign o_victim_wr_claim = i_vpass_valid || (i_s2_valid && !i_s2.trk) ||
-      (i_s3_valid && !i_s3.trk);
+  assign o_victim_wr_claim = i_vpass_valid || (i_s2_valid && !i_s2.trk && !i_s2.maint) ||
+      (i_s3_valid && !i_s3.trk && !i_s3.maint);
 
   // Admit a victim pass with partial data only when the SLC command queue keeps room
   // for its WRITE after the two commands that each pass ahead may queue, because on a
