@@ -2998,6 +2998,45 @@ module tb_tagpipe;
     vb_live[3] = 1'b0;
   endtask
 
+  // A scrub step in S2 or S3 claims no write slot, because maintenance never writes memory
+  task automatic test_maint_no_claim();
+    pass_out_t result;
+    line_addr_t a;
+    line_addr_t scrubbed;
+    int set;
+    $display("tb_tagpipe: scrub step behind a request that writes memory");
+    refill_resources();
+    a   = line_at(368, 58);
+    set = slc_set_of(a);
+    place(368, 0, '0);
+    slc_mem[set] = '0;
+    slc_mem[set][5] = slc_line(a, 1'b1, '0);
+    scrubbed = line_at(372, 59);
+    slc_mem[slc_set_of(scrubbed)] = '0;
+    slc_mem[slc_set_of(scrubbed)][3] = slc_line(scrubbed, 1'b0, '0);
+    clear_logs();
+
+    // Start the scrub step in the cycle after the request, so it is in S3 at the request's S4
+    offer(2, mk_pass(PASS_REQUEST, 44, REQ_CLEAN_INVALID, a, 20, 0));
+    maint_valid = 1'b1;
+    maint = '0;
+    maint.kind = MAINT_SCRUB;
+    maint.set = SLC_SET_W_MAX'(slc_set_of(scrubbed));
+    maint.way = 4'd3;
+    do @(posedge clk); while (!maint_ready);
+    @(negedge clk);
+    maint_valid = 1'b0;
+    wait_out(result);
+    expect_true(!result.replay && result.lack == '0, $sformatf(
+                "CleanInvalid dirty beside a scrub step: no replay (replay %0d, lack %b)",
+                result.replay,
+                result.lack
+                ));
+    expect_true(mem_q.size() == 1 && mem_q[0].write && mem_q[0].addr == a,
+                "CleanInvalid dirty beside a scrub step: memory write of the SLC copy");
+    repeat (8) @(negedge clk);
+  endtask
+
   // Arbitration: result, then victim, then request
   task automatic test_arbitration();
     $display("tb_tagpipe: arbitration order");
@@ -4875,6 +4914,7 @@ module tb_tagpipe;
     test_vb_compare();
     test_replay();
     test_victim_write_slot();
+    test_maint_no_claim();
     test_arbitration();
     test_errors();
     test_snoop_queue();
