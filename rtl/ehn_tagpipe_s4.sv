@@ -277,7 +277,12 @@ module ehn_tagpipe_s4
       lack_by_move[move][LACK_VB] = need[LACK_VB] && vb_short;
       lack_by_move[move][LACK_DB] = need[LACK_DB] && db_short[2'(lines-3'd1)];
       lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && memrd_short;
-      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] && (memwr_short || claimed);
+      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] && memwr_short;
+
+      // A write slot held back for a victim pass frees with the victim entry, and the
+      // pass itself may write the SLC instead of memory, so wait for the entry
+      lack_by_move[move][LACK_VB] = lack_by_move[move][LACK_VB] ||
+          (need[LACK_MEMWR] && claimed && !memwr_short);
       if (is_request) begin
         lack_by_move[move] = lack_by_move[move] | (need & i_resv);
       end

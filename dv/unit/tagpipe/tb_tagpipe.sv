@@ -2992,8 +2992,8 @@ module tb_tagpipe;
         "the freed slot carries the victim's write");
     expect_true(
         out_q.size() == 4 && out_q[3].trk == trk_id_t'(50) && out_q[3].replay &&
-                    out_q[3].lack == 4'b1000 && !out_q[3].line_handed,
-        "replay waits again for a write slot");
+                    out_q[3].lack == 4'b0001 && !out_q[3].line_handed,
+        "replay waits again, for the victim entry whose pass holds the write slot");
     expect_true(vbd_q.size() == 1 && vbd_q[0] == vb_id_t'(3), "victim pass done");
     vb_live[3] = 1'b0;
   endtask
