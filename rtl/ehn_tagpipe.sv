@@ -568,6 +568,11 @@ module ehn_tagpipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_slc_rd_valid && o_slc_wr_valid |-> o_slc_rd.set[1:0] != o_slc_wr.set[1:0])
   else $error("SLC tag read and write to one bank in one cycle");
+
+  a_table_op_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s4_valid_r |-> $onehot0(s4_copy_r.table_op))
+  else $error("decision-table opcode copy is not one-hot");
 `endif
 
 endmodule
