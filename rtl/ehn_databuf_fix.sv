@@ -43,6 +43,12 @@ module ehn_databuf_fix
   localparam int HOLD_LIMIT = 8;
   localparam int HOLD_W = $clog2(HOLD_LIMIT + 1);
 
+  // Checked rows held per bank. A checked row loads into a slot that was
+  // free last cycle, to keep the write port's late busy off the row enables,
+  // and the second slot takes the next row while the first still waits.
+  localparam int SLOTS = 2;
+  localparam int FLIGHT_W = $clog2(SLOTS + 2);
+
   typedef logic [DB_LINE_W-1:0] line_t;
   typedef logic [DB_ROW_W-1:0] row_t;
 
@@ -56,12 +62,12 @@ module ehn_databuf_fix
     logic [DB_LINES-1:0] due_r;
     logic [DB_LINES-1:0] due_nxt;
 
-    // Rows rewritten or let go of this cycle, and last cycle
+    // Rows rewritten or let go of this cycle, and last cycle. The row state
+    // clears from the registered copy a cycle late, to keep the write port's
+    // late busy and address off the 64-row update. A row cleared late is
+    // treated as gone wherever it is read.
     logic [DB_LINES-1:0] gone;
     logic [DB_LINES-1:0] gone_r;
-
-    // Rows whose count was cleared last cycle
-    logic [DB_LINES-1:0] cleared_r;
 
     // Rows found with a second flip, left alone until rewritten
     logic [DB_LINES-1:0] stuck_r;
@@ -70,14 +76,19 @@ module ehn_databuf_fix
     // Engine stages: re-read, check, write
     logic c_valid_r;
     line_t c_line_r;
-    logic w_valid_r;
-    line_t w_line_r;
-    row_t w_row_r;
-    logic w_single_r;
-    logic w_double_r;
-    logic [HOLD_W-1:0] w_age_r;
-    logic w_done;
-    logic w_take;
+    logic [SLOTS-1:0] w_valid_r;
+    line_t [SLOTS-1:0] w_line_r;
+    row_t [SLOTS-1:0] w_row_r;
+    logic [SLOTS-1:0] w_single_r;
+    logic [SLOTS-1:0] w_double_r;
+    logic [SLOTS-1:0][HOLD_W-1:0] w_age_r;
+    logic [SLOTS-1:0] w_done;
+    logic [SLOTS-1:0] w_go;
+    logic [SLOTS-1:0] w_gone_r;
+    logic [SLOTS-1:0][DB_LINES-1:0] w_mask_r;
+    logic [DB_LINES-1:0] c_mask_r;
+    line_t w_sel_line;
+
 
     always_comb begin
       gone = i_release;
@@ -85,7 +96,7 @@ module ehn_databuf_fix
         gone[i_busy_waddr[b]] = 1'b1;
       end
       if (o_we[b]) begin
-        gone[w_line_r] = 1'b1;
+        gone[w_sel_line] = 1'b1;
       end
     end
 
@@ -113,9 +124,16 @@ module ehn_databuf_fix
     logic  early_r;
     logic  found;
 
-    assign found   = s3_valid_r && (early_r || i_found_late[b]);
+    logic  s1_gone;
+    logic  s2_gone;
+
+    assign found = s3_valid_r && (early_r || i_found_late[b]);
+    assign s1_gone = i_release[s1_line_r] || (i_busy_we[b] && (i_busy_waddr[b] == s1_line_r)) ||
+        (o_we[b] && (w_sel_line == s1_line_r));
+    assign s2_gone = i_release[s2_line_r] || (i_busy_we[b] && (i_busy_waddr[b] == s2_line_r)) ||
+        (o_we[b] && (w_sel_line == s2_line_r));
     assign s1_same = !gone_r[s1_line_r];
-    assign s1_seen = s1_seen_r || counted_r[s1_line_r] || cleared_r[s1_line_r];
+    assign s1_seen = s1_seen_r || counted_r[s1_line_r];
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -133,7 +151,6 @@ module ehn_databuf_fix
 
     always_ff @(posedge i_clk) begin
       gone_r <= gone;
-      cleared_r <= counted_r & gone;
 
       s1_line_r <= i_rd_line[b];
       s1_seen_r <= found && s3_same_r && (s3_line_r == i_rd_line[b]);
@@ -141,66 +158,146 @@ module ehn_databuf_fix
       s1_after_s1_r <= s1_valid_r && s1_same && (s1_line_r == i_rd_line[b]);
 
       s2_line_r <= s1_line_r;
-      s2_same_r <= s1_same && !gone[s1_line_r];
+      s2_same_r <= s1_same && !s1_gone;
       s2_seen_r <= s1_seen || (s1_after_s2_r && found);
       s2_after_s1_r <= s1_after_s1_r;
 
       s3_line_r <= s2_line_r;
-      s3_same_r <= s2_same_r && !gone[s2_line_r];
+      s3_same_r <= s2_same_r && !s2_gone;
       s3_seen_r <= s2_seen_r || (s2_after_s1_r && found);
     end
 
-    // Count a new error, and owe the row a write-back while it is unchanged
+    // Count a new error, and owe the row a write-back while it is unchanged.
+    // A rewrite in this cycle clears the row next cycle, after the set.
     logic report_set;
 
-    assign report_set = found && s3_same_r && !gone[s3_line_r];
+    assign report_set = found && s3_same_r;
     assign o_count[b] = found && !s3_seen_r;
 
-    // Pick the lowest waiting row that is not already on its way
+    // Pick waiting rows that are not already on their way a cycle ahead of the
+    // read, to keep the row search off the RAM address. The candidates are the
+    // lowest row, the lowest row past the last lowest (which has likely just
+    // been read), the highest row, and the row reported last cycle, so that a
+    // new row can be read at once. Each candidate is checked again when the
+    // read goes, since the read that went with the last pick may have taken
+    // it, or it may since have been rewritten or freed.
+    localparam int CANDS = 4;
+
     logic [DB_LINES-1:0] moving;
     logic [DB_LINES-1:0] waiting;
+    logic [DB_LINES-1:0] next_waiting;
     logic [DB_LINES-1:0] lowest;
+    logic [DB_LINES-1:0] next_lowest;
+    logic [DB_LINES-1:0] highest;
+    logic [DB_LINES-1:0] higher;
+    logic [DB_LINES-1:0] low_mask_r;
+    line_t low_line;
+    line_t next_line;
+    line_t high_line;
+    logic [CANDS-1:0] cand_valid_r;
+    line_t [CANDS-1:0] cand_line_r;
+    logic [CANDS-1:0] cand_ok;
     logic pick_valid;
     line_t pick_line;
 
     always_comb begin
-      moving = '0;
-      if (c_valid_r) begin
-        moving[c_line_r] = 1'b1;
+      moving = c_valid_r ? c_mask_r : '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (w_valid_r[s]) begin
+          moving = moving | w_mask_r[s];
+        end
       end
-      if (w_valid_r) begin
-        moving[w_line_r] = 1'b1;
-      end
-      waiting = due_r & ~moving;
-      pick_valid = (waiting != '0);
+      waiting = due_r & ~gone_r & ~moving;
+      next_waiting = waiting & ~low_mask_r;
       lowest = waiting & (~waiting + DB_LINES'(1));
-      pick_line = '0;
+      next_lowest = next_waiting & (~next_waiting + DB_LINES'(1));
+      higher = '0;
+      for (int l = DB_LINES - 2; l >= 0; l--) begin
+        higher[l] = higher[l+1] | waiting[l+1];
+      end
+      highest   = waiting & ~higher;
+      low_line  = '0;
+      next_line = '0;
+      high_line = '0;
       for (int l = 0; l < DB_LINES; l++) begin
-        pick_line = pick_line | ({DB_LINE_W{lowest[l]}} & line_t'(l));
+        low_line  = low_line | ({DB_LINE_W{lowest[l]}} & line_t'(l));
+        next_line = next_line | ({DB_LINE_W{next_lowest[l]}} & line_t'(l));
+        high_line = high_line | ({DB_LINE_W{highest[l]}} & line_t'(l));
       end
     end
 
-    // Re-read the row in a cycle with its read port free, or share the read
-    // of a reader that reads the same row
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        cand_valid_r <= '0;
+        low_mask_r   <= '0;
+      end else begin
+        cand_valid_r <= {(waiting != '0), report_set, (next_waiting != '0), (waiting != '0)};
+        low_mask_r   <= lowest;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      cand_line_r <= {high_line, s3_line_r, next_line, low_line};
+    end
+
+    always_comb begin
+      for (int k = 0; k < CANDS; k++) begin
+        cand_ok[k] = cand_valid_r[k] && due_r[cand_line_r[k]] && !gone_r[cand_line_r[k]] &&
+            !(c_valid_r && (c_line_r == cand_line_r[k]));
+        for (int s = 0; s < SLOTS; s++) begin
+          if (w_valid_r[s] && (w_line_r[s] == cand_line_r[k])) begin
+            cand_ok[k] = 1'b0;
+          end
+        end
+      end
+      pick_valid = (cand_ok != '0);
+      pick_line  = cand_line_r[CANDS-1];
+      for (int k = CANDS - 2; k >= 0; k--) begin
+        if (cand_ok[k]) begin
+          pick_line = cand_line_r[k];
+        end
+      end
+    end
+
+    // Re-read a picked row in a cycle with its read port free, or share the
+    // read of a reader that reads any waiting row. A read goes only when a slot is
+    // sure to be free for its checked row. A slot that writes nothing or has
+    // reached the hold limit empties this cycle.
     logic read_fire;
-
     logic read_open;
+    logic [FLIGHT_W-1:0] in_flight;
 
-    assign read_open = pick_valid && !(c_valid_r && w_valid_r);
-    assign read_fire = read_open && (!i_rd_valid[b] || (i_rd_line[b] == pick_line));
-    assign o_re[b] = read_open && !i_rd_valid[b];
+    always_comb begin
+      in_flight = FLIGHT_W'(c_valid_r);
+      for (int s = 0; s < SLOTS; s++) begin
+        in_flight = in_flight + FLIGHT_W'(w_go[s] && (w_age_r[s] != HOLD_W'(HOLD_LIMIT)));
+      end
+    end
+
+    logic  share;
+    line_t read_line;
+
+    assign read_open = in_flight < FLIGHT_W'(SLOTS);
+    assign share = i_rd_valid[b] && due_r[i_rd_line[b]] && !gone_r[i_rd_line[b]] &&
+        !moving[i_rd_line[b]];
+    assign read_fire = read_open && (i_rd_valid[b] ? share : pick_valid);
+    assign read_line = i_rd_valid[b] ? i_rd_line[b] : pick_line;
+    assign o_re[b] = read_open && pick_valid && !i_rd_valid[b];
     assign o_raddr[b] = pick_line;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         c_valid_r <= 1'b0;
       end else begin
-        c_valid_r <= read_fire && !gone[pick_line];
+        c_valid_r <= read_fire;
       end
     end
 
     always_ff @(posedge i_clk) begin
-      c_line_r <= pick_line;
+      c_line_r <= read_line;
+      c_mask_r <= '0;
+      c_mask_r[read_line] <= 1'b1;
+
     end
 
     // Check the row as it leaves the RAM. A flipped check bit shows as a
@@ -247,63 +344,123 @@ module ehn_databuf_fix
       end
     end
 
-    // Move the checked row on while the write stage is free. A row that
-    // meets a held one is given up and read again later.
-    assign w_take = c_valid_r && !gone[c_line_r] && (!w_valid_r || w_done);
+    // Load the checked row into the lowest free slot unless it was rewritten
+    // in the cycle of its read. A slot notes a rewrite or free of its row from
+    // this cycle on, for use from the next. The write-back of the other slot
+    // never touches its row, since the lines in flight differ.
+    logic c_stale;
+    logic c_gone;
+    logic [SLOTS-1:0] w_gone;
+    logic [SLOTS-1:0] load;
 
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        w_valid_r <= 1'b0;
-      end else begin
-        w_valid_r <= w_take || (w_valid_r && !w_done);
+    assign c_stale = gone_r[c_line_r];
+    assign c_gone  = i_release[c_line_r] || (i_busy_we[b] && (i_busy_waddr[b] == c_line_r));
+
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) begin
+        w_gone[s] = i_release[w_line_r[s]] || (i_busy_we[b] && (i_busy_waddr[b] == w_line_r[s]));
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (w_take) begin
-        w_line_r <= c_line_r;
-        w_row_r <= fixed;
-        w_single_r <= (single != '0) || meta_single;
-        w_double_r <= (double != '0) || meta_double;
-        w_age_r <= '0;
-      end else if (w_valid_r) begin
-        w_age_r <= w_age_r + HOLD_W'(1);
+
+    always_comb begin
+      load = '0;
+      for (int s = SLOTS - 1; s >= 0; s--) begin
+        if (!w_valid_r[s]) begin
+          load = '0;
+          load[s] = c_valid_r;
+        end
       end
     end
 
-    // Write the corrected row back in a cycle with the write port free, or
-    // give it up after the hold limit, to be read again later. A row found with a second
-    // flip keeps its counted bit and is not re-read until it is rewritten, and
-    // a row found clean, whose error did not stay in the array, owes nothing.
-    logic w_live;
-    logic drop_due;
-    logic drop_all;
+    // Write a corrected row back in a cycle with the write port free, or give
+    // it up after the hold limit, to be read again later. A row found with a
+    // second flip keeps its counted bit and is not re-read until it is
+    // rewritten, and a row found clean, whose error did not stay in the array,
+    // owes nothing. A held row is dropped on a rewrite or free noted in an
+    // earlier cycle, and the write checks this cycle's free itself. A rewrite
+    // in this cycle needs no check, since it keeps the port busy.
+    logic [SLOTS-1:0] w_live;
+    logic [SLOTS-1:0] w_sel;
+    logic [SLOTS-1:0] drop_due;
+    logic [SLOTS-1:0] drop_all;
+    row_t w_sel_row;
+    logic [SLOTS-1:0] w_freed;
 
-    assign w_live = w_valid_r && !i_release[w_line_r] &&
-        !(i_busy_we[b] && (i_busy_waddr[b] == w_line_r));
-    assign o_we[b] = w_live && w_single_r && !w_double_r && !i_busy_we[b];
-    assign o_waddr[b] = w_line_r;
-    assign o_wdata[b] = w_row_r;
 
-    assign drop_due = w_live && w_double_r;
-    assign drop_all = w_live && !w_single_r && !w_double_r;
-    assign w_done = !w_live || !w_single_r || w_double_r || !i_busy_we[b] ||
-        (w_age_r == HOLD_W'(HOLD_LIMIT));
+    always_comb begin
+      for (int s = 0; s < SLOTS; s++) begin
+        w_live[s] = w_valid_r[s] && !w_gone_r[s];
+        w_freed[s] = i_release[w_line_r[s]];
+        w_go[s] = w_live[s] && w_single_r[s] && !w_double_r[s];
+        drop_due[s] = w_live[s] && w_double_r[s];
+        drop_all[s] = w_live[s] && !w_single_r[s] && !w_double_r[s];
+      end
+      w_sel = w_go & (~w_go + SLOTS'(1));
+      w_sel_line = '0;
+      w_sel_row = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        w_sel_line = w_sel_line | ({DB_LINE_W{w_sel[s]}} & w_line_r[s]);
+        w_sel_row  = w_sel_row | ({DB_ROW_W{w_sel[s]}} & w_row_r[s]);
+      end
+      for (int s = 0; s < SLOTS; s++) begin
+        w_done[s] = !w_go[s] || (w_sel[s] && !i_busy_we[b]) || (w_age_r[s] == HOLD_W'(HOLD_LIMIT));
+      end
+    end
+
+    assign o_we[b] = ((w_sel & ~w_freed) != '0) && !i_busy_we[b];
+    assign o_waddr[b] = w_sel_line;
+    assign o_wdata[b] = w_sel_row;
+
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) begin
+          w_valid_r[s] <= 1'b0;
+        end else if (load[s]) begin
+          w_valid_r[s] <= !c_stale;
+        end else if (w_done[s]) begin
+          w_valid_r[s] <= 1'b0;
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (load[s]) begin
+          w_gone_r[s] <= c_gone;
+        end else begin
+          w_gone_r[s] <= w_gone_r[s] || w_gone[s];
+        end
+      end
+
+      always_ff @(posedge i_clk) begin
+        if (load[s]) begin
+          w_mask_r[s] <= c_mask_r;
+          w_line_r[s] <= c_line_r;
+          w_row_r[s] <= fixed;
+          w_single_r[s] <= (single != '0) || meta_single;
+          w_double_r[s] <= (double != '0) || meta_double;
+          w_age_r[s] <= '0;
+        end else if (w_valid_r[s]) begin
+          w_age_r[s] <= w_age_r[s] + HOLD_W'(1);
+        end
+      end
+    end
 
     // Update the counted and owed rows. A report sets its row after the
-    // clears, since it can only name a row that is unchanged this cycle.
+    // clears, since it can only name a row that was unchanged last cycle.
     always_comb begin
-      counted_nxt = counted_r & ~gone;
-      due_nxt = due_r & ~gone;
-      stuck_nxt = stuck_r & ~gone;
-      if (drop_due || drop_all) begin
-        due_nxt[w_line_r] = 1'b0;
-      end
-      if (drop_due) begin
-        stuck_nxt[w_line_r] = 1'b1;
-      end
-      if (drop_all) begin
-        counted_nxt[w_line_r] = 1'b0;
+      counted_nxt = counted_r & ~gone_r;
+      due_nxt = due_r & ~gone_r;
+      stuck_nxt = stuck_r & ~gone_r;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (drop_due[s] || drop_all[s]) begin
+          due_nxt[w_line_r[s]] = 1'b0;
+        end
+        if (drop_due[s]) begin
+          stuck_nxt[w_line_r[s]] = 1'b1;
+        end
+        if (drop_all[s]) begin
+          counted_nxt[w_line_r[s]] = 1'b0;
+        end
       end
       if (report_set) begin
         counted_nxt[s3_line_r] = 1'b1;
@@ -340,7 +497,22 @@ module ehn_databuf_fix
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (due_r & ~counted_r) == '0);
 
     a_write_back_due :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we[b] |-> due_r[w_line_r]);
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_we[b] |-> due_r[w_sel_line] &&
+                     !gone_r[w_sel_line]);
+
+    a_read_waiting :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) read_fire |-> due_r[read_line] &&
+                     !gone_r[read_line] && !moving[read_line]);
+
+    a_slot_free :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> !(&w_valid_r));
+
+    a_slot_lines_differ :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) &w_valid_r |->
+                     w_line_r[0] != w_line_r[SLOTS-1]);
+
+    a_report_unchanged :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) report_set |-> !gone_r[s3_line_r]);
 
     a_stuck_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (stuck_r & ~counted_r) == '0);
