@@ -52,6 +52,42 @@ module ehn_databuf_fix
   typedef logic [DB_LINE_W-1:0] line_t;
   typedef logic [DB_ROW_W-1:0] row_t;
 
+  // Lowest set row in groups of eight, to keep the search shallow
+  localparam int ROW_GROUP = 8;
+  localparam int ROW_GROUPS = DB_LINES / ROW_GROUP;
+  localparam int ROW_GROUP_W = $clog2(ROW_GROUP);
+
+  function automatic line_t first_row(input logic [DB_LINES-1:0] rows);
+    logic [ROW_GROUPS-1:0] any;
+    logic [ROW_GROUPS-1:0][ROW_GROUP_W-1:0] low;
+    line_t row;
+    for (int g = 0; g < ROW_GROUPS; g++) begin
+      any[g] = (rows[g*ROW_GROUP+:ROW_GROUP] != '0);
+      low[g] = '0;
+      for (int i = ROW_GROUP - 1; i >= 0; i--) begin
+        if (rows[g*ROW_GROUP+i]) begin
+          low[g] = ROW_GROUP_W'(i);
+        end
+      end
+    end
+    row = '0;
+    for (int g = ROW_GROUPS - 1; g >= 0; g--) begin
+      if (any[g]) begin
+        row = {(DB_LINE_W - ROW_GROUP_W)'(g), low[g]};
+      end
+    end
+    return row;
+  endfunction
+
+  function automatic logic [DB_LINES-1:0] reverse_rows(input logic [DB_LINES-1:0] rows);
+    logic [DB_LINES-1:0] reversed;
+    for (int l = 0; l < DB_LINES; l++) begin
+      reversed[l] = rows[DB_LINES-1-l];
+    end
+    return reversed;
+  endfunction
+
+
 
   // One watch and one engine per beat bank
   for (genvar b = 0; b < 2; b++) begin : g_bank
@@ -187,9 +223,7 @@ module ehn_databuf_fix
     logic [DB_LINES-1:0] waiting;
     logic [DB_LINES-1:0] next_waiting;
     logic [DB_LINES-1:0] lowest;
-    logic [DB_LINES-1:0] next_lowest;
-    logic [DB_LINES-1:0] highest;
-    logic [DB_LINES-1:0] higher;
+
     logic [DB_LINES-1:0] low_mask_r;
     line_t low_line;
     line_t next_line;
@@ -209,21 +243,11 @@ module ehn_databuf_fix
       end
       waiting = due_r & ~gone_r & ~moving;
       next_waiting = waiting & ~low_mask_r;
-      lowest = waiting & (~waiting + DB_LINES'(1));
-      next_lowest = next_waiting & (~next_waiting + DB_LINES'(1));
-      higher = '0;
-      for (int l = DB_LINES - 2; l >= 0; l--) begin
-        higher[l] = higher[l+1] | waiting[l+1];
-      end
-      highest   = waiting & ~higher;
-      low_line  = '0;
-      next_line = '0;
-      high_line = '0;
-      for (int l = 0; l < DB_LINES; l++) begin
-        low_line  = low_line | ({DB_LINE_W{lowest[l]}} & line_t'(l));
-        next_line = next_line | ({DB_LINE_W{next_lowest[l]}} & line_t'(l));
-        high_line = high_line | ({DB_LINE_W{highest[l]}} & line_t'(l));
-      end
+      low_line = first_row(waiting);
+      next_line = first_row(next_waiting);
+      high_line = ~first_row(reverse_rows(waiting));
+      lowest = '0;
+      lowest[low_line] = (waiting != '0);
     end
 
     always_ff @(posedge i_clk) begin
@@ -260,7 +284,7 @@ module ehn_databuf_fix
     end
 
     // Re-read a picked row in a cycle with its read port free, or share the
-    // read of a reader that reads any waiting row. A read goes only when a slot is
+    // read of a reader that reads any of the candidates. A read goes only when a slot is
     // sure to be free for its checked row. A slot that writes nothing or has
     // reached the hold limit empties this cycle.
     logic read_fire;
@@ -278,8 +302,14 @@ module ehn_databuf_fix
     line_t read_line;
 
     assign read_open = in_flight < FLIGHT_W'(SLOTS);
-    assign share = i_rd_valid[b] && due_r[i_rd_line[b]] && !gone_r[i_rd_line[b]] &&
-        !moving[i_rd_line[b]];
+    always_comb begin
+      share = 1'b0;
+      for (int k = 0; k < CANDS; k++) begin
+        if (cand_ok[k] && (i_rd_line[b] == cand_line_r[k])) begin
+          share = 1'b1;
+        end
+      end
+    end
     assign read_fire = read_open && (i_rd_valid[b] ? share : pick_valid);
     assign read_line = i_rd_valid[b] ? i_rd_line[b] : pick_line;
     assign o_re[b] = read_open && pick_valid && !i_rd_valid[b];
