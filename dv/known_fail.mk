@@ -10,9 +10,6 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 # The ports do not show which lines stay allocated.
 KNOWN_FAIL += test-top-db-fix-waiting
 
-# A partial line completed from a memory beat whose bytes the snoop data all overwrites still carries DERR
-# on both beats.
-KNOWN_FAIL += test-top-udp-completed-error
 
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
