@@ -45,9 +45,12 @@ sram-flips               single and double bit flips in the data buffer and SF a
 error-mode               a double-bit error in beat 1 only, in poison mode and in error mode
 watchdog                 watchdog expiry of a read held at memory, of writes whose snoop or data is late and of
                          a MakeInvalid, chained and new requests to the absorbed lines, the drain with four
-                         absorbing entries and the absorb clear
-watchdog-lost-snoop      a SnpResp dropped for a header parity error, the expiry that follows, requests to the
-                         line and to others, the drain and the absorb clear
+                         absorbing entries and the absorb clear. The two lines whose snoop was lost are
+                         contained, so a read of each after the clear snoops all 32 RN-Fs, and the one that
+                         finds no cached copy gets DERR with every granule poisoned
+watchdog-lost-snoop      a SnpResp dropped for a header parity error, the expiry that follows and the
+                         containment of the line, requests to the line and to others, the drain, the absorb
+                         clear, and a ReadUnique that snoops all 32 RN-Fs and gets the fenced DERR
 vb-watchdog              a back-invalidation that is never answered, the victim watchdog record and absorbing
                          record, further evictions, the drain, a late SnpResp and the victim absorb clear
 stray-compack            CompAcks to no entry, to a free entry, to a request without CompAck, a second CompAck
@@ -124,7 +127,9 @@ dmt-poison-write-waits   a DMT read answered with poison and DERR while a WriteU
                          later read returns the written data clean
 watchdog-direct          a DMT read whose ReadReceipt is lost and a forwarding snoop whose SnpRespFwded is lost:
                          the record and interrupt, no completion from the slice, NDERR for a later request to
-                         the line, the drain and the absorb clear
+                         the line, the drain and the absorb clear. The lost SnpRespFwded contains the line, so a
+                         read after the flush snoops all 32 RN-Fs and gets the fenced DERR, and the fence and
+                         degraded-set clears then restore the set
 direct-fenced            after a tag double-bit error fences a set: a read there comes through the slice with
                          every granule poisoned and DERR, an owner there gets no forwarding snoop, full and
                          partial writes there use no DWT, and a read after the fence clear is a DMT read

@@ -10,6 +10,5 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 # The ports do not show which lines stay allocated.
 KNOWN_FAIL += test-top-db-fix-waiting
 
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
