@@ -51,8 +51,9 @@ WriteUniqueFull stays as the store that empties the slots without a grant. The s
 out WriteUniqueFull, whose flow WriteUniqueFullStash follows up to the stash snoop. Every cover of
 each run is still reached.
 
-The runs below were made with one ``make model``, on the specification with partial dirty lines, on a
-shared machine of 8 cores that was also running the CI checks and a layout. Their times are wall-clock times,
+The runs below were made with one ``make model``, on the specification with partial dirty lines, before
+this release's rules for watchdog containment and partial back-invalidation data, which the models leave out,
+on a shared machine of 8 cores that was also running the CI checks and a layout. Their times are wall-clock times,
 which is what the limit measures. Partial dirty lines are not modelled (see below), so the specification's
 UDP rules were not checked by the models.
 The constants at the top of each model set its size.
@@ -198,6 +199,8 @@ leaves out:
   (the target's CompAck is in the model)
 - monitor slots and stash grants in one run, because no run switches on both the exclusive and
   the stash flows
+- errors, watchdog expiry, the absorb clear and the containment pass, which the model has no lost
+  or late messages to reach
 - a fourth cache. A StashOnceShared in the model sends SnpShared to the owner even when the
   line is owned-shared. The specification sends the snoop that ReadShared would send (SnpClean
   for an owned-shared line), so an SD owner never passes its dirty data while a sharer keeps SC.
