@@ -123,8 +123,8 @@ module ehn_sf_vb
   logic snp_hold_r;
   vb_id_t snp_hold_idx_r;
   vb_id_t snp_idx;
-  logic pass_hold_r;
-  vb_id_t pass_hold_idx_r;
+  logic pass_offer_r;
+  vb_id_t pass_offer_idx_r;
   vb_id_t pass_idx;
   vb_id_t free_idx;
   vb_id_t report_idx;
@@ -175,9 +175,10 @@ module ehn_sf_vb
     o_snp.ret_rn = owner_r[snp_idx];
   end
 
-  // Victim pass for dirty data, held until taken
-  assign pass_idx = pass_hold_r ? pass_hold_idx_r : first_index(pass_want);
-  assign o_vpass_valid = pass_hold_r || (|pass_want);
+  // Victim pass for dirty data, held until taken. The pass is picked a cycle
+  // before it is offered, because the tag pipe's issue grant waits on it.
+  assign pass_idx = pass_offer_idx_r;
+  assign o_vpass_valid = pass_offer_r;
   assign pass_fire = o_vpass_valid && i_vpass_ready;
 
   always_comb begin
@@ -195,13 +196,17 @@ module ehn_sf_vb
     if (!i_rst_n) begin
       snp_hold_r <= 1'b0;
       snp_hold_idx_r <= '0;
-      pass_hold_r <= 1'b0;
-      pass_hold_idx_r <= '0;
+      pass_offer_r <= 1'b0;
+      pass_offer_idx_r <= '0;
     end else begin
       snp_hold_r <= o_snp_valid && !i_snp_ready;
       snp_hold_idx_r <= snp_idx;
-      pass_hold_r <= o_vpass_valid && !i_vpass_ready;
-      pass_hold_idx_r <= pass_idx;
+      if (pass_fire) begin
+        pass_offer_r <= 1'b0;
+      end else if (!pass_offer_r) begin
+        pass_offer_r <= |pass_want;
+        pass_offer_idx_r <= first_index(pass_want);
+      end
     end
   end
 
@@ -486,6 +491,10 @@ module ehn_sf_vb
                    o_snp_valid && !i_snp_ready |=> o_snp_valid && $stable(
       o_snp
   ));
+
+  a_vpass_offer_waits :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_vpass_valid |-> valid_r[pass_idx] && pass_want[pass_idx]);
 
   a_vpass_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -140,7 +140,7 @@ module ehn_sf_vb_m15_fv
     logic free_valid;
     logic [TICK_W-1:0] tick_count;
     logic snp_hold;
-    logic pass_hold;
+    logic pass_offer;
     logic err_valid;
     line_addr_t [VB_ENTRIES-1:0] addr;
     rnf_vec_t [VB_ENTRIES-1:0] presence;
@@ -167,7 +167,7 @@ module ehn_sf_vb_m15_fv
   wire peek_gold_free_valid;
   wire [TICK_W-1:0] peek_gold_tick_count;
   wire peek_gold_snp_hold;
-  wire peek_gold_pass_hold;
+  wire peek_gold_pass_offer;
   wire peek_gold_err_valid;
   wire line_addr_t [VB_ENTRIES-1:0] peek_gold_addr;
   wire rnf_vec_t [VB_ENTRIES-1:0] peek_gold_presence;
@@ -191,7 +191,7 @@ module ehn_sf_vb_m15_fv
   wire peek_mutant_free_valid;
   wire [TICK_W-1:0] peek_mutant_tick_count;
   wire peek_mutant_snp_hold;
-  wire peek_mutant_pass_hold;
+  wire peek_mutant_pass_offer;
   wire peek_mutant_err_valid;
   wire line_addr_t [VB_ENTRIES-1:0] peek_mutant_addr;
   wire rnf_vec_t [VB_ENTRIES-1:0] peek_mutant_presence;
@@ -233,7 +233,7 @@ module ehn_sf_vb_m15_fv
     peek_gold_free_valid,
     peek_gold_tick_count,
     peek_gold_snp_hold,
-    peek_gold_pass_hold,
+    peek_gold_pass_offer,
     peek_gold_err_valid,
     peek_gold_addr,
     peek_gold_presence,
@@ -259,7 +259,7 @@ module ehn_sf_vb_m15_fv
     peek_mutant_free_valid,
     peek_mutant_tick_count,
     peek_mutant_snp_hold,
-    peek_mutant_pass_hold,
+    peek_mutant_pass_offer,
     peek_mutant_err_valid,
     peek_mutant_addr,
     peek_mutant_presence,
@@ -343,7 +343,7 @@ module ehn_sf_vb_m15_fv
     if (started_r) begin
       f_regs : assert (peek_gold == peek_mutant);
       f_snp_idx : assert (!peek_gold.snp_hold || peek_gold_snp_idx == peek_mutant_snp_idx);
-      f_pass_idx : assert (!peek_gold.pass_hold || peek_gold_pass_idx == peek_mutant_pass_idx);
+      f_pass_idx : assert (!peek_gold.pass_offer || peek_gold_pass_idx == peek_mutant_pass_idx);
       f_abort_owner :
       assert (!peek_gold.abort_valid || peek_gold_abort_owner == peek_mutant_abort_owner);
       f_absorb_wr : assert (peek_gold_absorb_wr == peek_mutant_absorb_wr);

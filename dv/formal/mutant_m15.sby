@@ -33,7 +33,7 @@ connect -set peek_gold_freed u_gold.freed_r
 connect -set peek_gold_free_valid u_gold.free_valid_r
 connect -set peek_gold_tick_count u_gold.tick_count_r
 connect -set peek_gold_snp_hold u_gold.snp_hold_r
-connect -set peek_gold_pass_hold u_gold.pass_hold_r
+connect -set peek_gold_pass_offer u_gold.pass_offer_r
 connect -set peek_gold_err_valid u_gold.err_valid_r
 connect -set peek_gold_addr u_gold.addr_r
 connect -set peek_gold_presence u_gold.presence_r
@@ -46,7 +46,7 @@ connect -set peek_gold_absorb_addr u_gold.absorb_addr_r
 connect -set peek_gold_err u_gold.err_r
 connect -set peek_gold_abort_owner u_gold.abort_owner_r
 connect -set peek_gold_snp_idx u_gold.snp_hold_idx_r
-connect -set peek_gold_pass_idx u_gold.pass_hold_idx_r
+connect -set peek_gold_pass_idx u_gold.pass_offer_idx_r
 connect -set peek_gold_absorb_wr u_gold.absorb_wr_r
 connect -set peek_gold_absorb_slot u_gold.absorb_slot_r
 connect -set peek_gold_absorb_entry u_gold.absorb_entry_r
@@ -63,7 +63,7 @@ connect -set peek_mutant_freed u_mutant.freed_r
 connect -set peek_mutant_free_valid u_mutant.free_valid_r
 connect -set peek_mutant_tick_count u_mutant.tick_count_r
 connect -set peek_mutant_snp_hold u_mutant.snp_hold_r
-connect -set peek_mutant_pass_hold u_mutant.pass_hold_r
+connect -set peek_mutant_pass_offer u_mutant.pass_offer_r
 connect -set peek_mutant_err_valid u_mutant.err_valid_r
 connect -set peek_mutant_addr u_mutant.addr_r
 connect -set peek_mutant_presence u_mutant.presence_r
@@ -76,7 +76,7 @@ connect -set peek_mutant_absorb_addr u_mutant.absorb_addr_r
 connect -set peek_mutant_err u_mutant.err_r
 connect -set peek_mutant_abort_owner u_mutant.abort_owner_r
 connect -set peek_mutant_snp_idx u_mutant.snp_hold_idx_r
-connect -set peek_mutant_pass_idx u_mutant.pass_hold_idx_r
+connect -set peek_mutant_pass_idx u_mutant.pass_offer_idx_r
 connect -set peek_mutant_absorb_wr u_mutant.absorb_wr_r
 connect -set peek_mutant_absorb_slot u_mutant.absorb_slot_r
 connect -set peek_mutant_absorb_entry u_mutant.absorb_entry_r
