@@ -990,6 +990,8 @@ Request                                    Completion on expiry
 read                                       CompData, both beats zero, resp I
 write not yet given a DBID                 CompDBIDResp. The data is accepted and dropped
 write given DBIDResp without Comp          Comp I
+atomic given DBIDResp                      AtomicStore: Comp I. AtomicLoad, AtomicSwap and AtomicCompare:
+                                           CompData, both beats zero, resp I
 dataless request                           Comp I
 ========================================== ===========================================================
 
@@ -1134,8 +1136,9 @@ it first.
 The tracker executes the outcome: it sends DBIDResp or CompDBIDResp, waits for the events that the outcome
 names (snoop gather done, memory data, write data), and then asks for a result pass, asks the data buffer to
 send CompData, or sends Comp. It retires the entry once the completion has been sent and CompAck, if
-expected, has arrived, frees the entry's data-buffer line and way locks, and wakes the next entry of the
-line's chain.
+expected, has arrived, frees the entry's way locks, and wakes the next entry of the line's chain. The
+entry's data-buffer line is freed in the cycle after its last read (the CompData or the memory write that
+takes the line), which can come well before the CompAck.
 
 The tag pipe reads the SLC tag row in S1 and writes it in S6 like the snoop-filter row. It sends SLC data
 commands (``slc_dcmd_t``) from S5. READ copies the line of a way into a data-buffer line, checking and
