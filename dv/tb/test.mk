@@ -199,6 +199,10 @@ TOP_SEED_db-fix-reread := 182
 TOP_SEED_db-fix-race := 183
 TOP_SEED_db-fix-second-flip := 184
 
+# Corrected data-buffer rows of lines held until CompAck
+TOP_TESTS += db-fix-held
+TOP_SEED_db-fix-held := 185
+
 # Back-invalidation of a partial dirty line, and the RespErr of a completed partial line
 TOP_TESTS += udp-backinv-none udp-backinv-all udp-backinv-hit udp-completed-error
 TOP_SEED_udp-backinv-none := 167
