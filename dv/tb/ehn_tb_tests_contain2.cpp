@@ -380,7 +380,12 @@ struct ContainFlowTest : DirectTest {
         defer("protocol record INFO %08x does not name B's answer to txn %02x", proto_info, snoop_txn);
     });
 
-    act("absorb clear", [](Env& e) { e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER); });
+    // The drain counts the absorbing entry as idle
+    drain_within("drain with the absorbing entry", 2000, true);
+    act("drain released; absorb clear", [](Env& e) {
+      program_drain(e, false);
+      e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
+    });
     wait_apb();
     wait_cycles(16);
 
@@ -393,10 +398,14 @@ struct ContainFlowTest : DirectTest {
     });
     wait_quiet();
     act("", [this](Env& e) {
-      int missed = 0;
-      for (int r = 0; r < e.cfg.num_rnf; r++)
-        if (r != 3 && !first_snoop(r, y)) missed++;
+      int missed = 0, no_data = 0;
+      for (int r = 0; r < e.cfg.num_rnf; r++) {
+        const SnoopSeen* snoop = r == 3 ? nullptr : first_snoop(r, y);
+        if (r != 3 && !snoop) missed++;
+        if (snoop && !snoop->ret_to_src) no_data++;
+      }
       if (missed) defer("D's read of the contained line left %d RN-Fs unsnooped", missed);
+      if (no_data) defer("D's read of the contained line snooped %d RN-Fs without ret_to_src", no_data);
       const Txn* t = last(*e.rnf[3], y);
       if (!t || t->op != REQ_READ_SHARED) {
         fail("D's ReadShared did not complete");
