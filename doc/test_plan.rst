@@ -363,6 +363,11 @@ db-fix-race              reads freed after their CompData with SLC allocation of
 db-fix-second-flip       the db-fix-reread sweep with a second bit upset in the same granule a cycle after the
                          correcting read: the uncorrectable read is logged with the line address, no data is
                          delivered wrong without poison, and the row is counted once
+db-fix-held              SLC fills, reads from memory with SLC allocation off, ReadShared of lines that a
+                         dirty owner keeps in SD, and SLC hits, every requester holding its CompAck for 300
+                         cycles after its data, with one bit upset in a row of each line as it is written. A
+                         corrected row must be written back before the CompAck arrives, because the entry
+                         keeps its data-buffer line until it retires, and is counted once (a known failure)
 ======================== =====================================================================================
 
 Watchdog expiry and containment
@@ -398,6 +403,22 @@ contain-answered         an expiry with every snoop answered: no fence, and a la
 contain-fwd-window       DCT on, a clean owner's SnpResp I to a forwarding snoop at 18 delays across the
                          expiry: one completion once the answer is taken (CompData from the slice or NDERR),
                          never two
+contain-write-full       WriteUniqueFull from an RN-I over a line dirty in the SLC and held by B, whose answer
+                         to SnpMakeInvalid comes after the expiry: the watchdog record and interrupt, the
+                         completion on expiry, a chained ReadUnique and new requests through the error flow,
+                         other lines served, the fence, B's late answer in the protocol record, the drain, and
+                         after the absorb clear a ReadShared that snoops every RN-F with ret_to_src and comes
+                         poisoned with DERR, with no memory write of the line since the request. The line is
+                         served clean again after the fence and degraded-set clears. The slice sends
+                         CompDBIDResp before the snoop is answered, so the expiry completes nobody
+contain-write-ptl        the same for WriteUniquePtl, whose snoop is SnpCleanInvalid
+contain-clean-unique     the same for CleanUnique from SC with B in SC: Comp I with NDERR at the expiry
+contain-make-unique      the same for MakeUnique: Comp I with NDERR at the expiry
+contain-atomic           the same for AtomicStore, whose owner gets SnpUnique: DBIDResp before the expiry and
+                         Comp I with NDERR at it. The watchdog record must hold the line address (a known
+                         failure)
+contain-stash            the same for StashOnceUnique with a valid target: Comp at once, nothing at the
+                         expiry, and no stash snoop to the target
 ======================== =====================================================================================
 
 Recovery test
