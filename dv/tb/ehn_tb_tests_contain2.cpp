@@ -15,7 +15,7 @@ constexpr uint64_t TICK = EHN_WDOG_LIMIT_UNIT;
 // The completion that an expiry sends may leave a few cycles either side of the interrupt
 constexpr uint64_t COMPLETION_SLACK = 8;
 
-enum class Flow { WRITE_FULL, WRITE_PTL, CLEAN_UNIQUE, MAKE_UNIQUE, ATOMIC, STASH };
+enum class Flow { WRITE_FULL, WRITE_PTL, CLEAN_UNIQUE, MAKE_UNIQUE, ATOMIC, ATOMIC_LOAD, STASH };
 
 // B holds the line, which the SLC holds dirty, and answers the expiring request's snoop only after the expiry
 struct ContainFlowTest : DirectTest {
@@ -56,6 +56,7 @@ struct ContainFlowTest : DirectTest {
       case Flow::CLEAN_UNIQUE: return REQ_CLEAN_UNIQUE;
       case Flow::MAKE_UNIQUE: return REQ_MAKE_UNIQUE;
       case Flow::ATOMIC: return REQ_ATOMIC_STORE;
+      case Flow::ATOMIC_LOAD: return REQ_ATOMIC_LOAD;
       case Flow::STASH: return REQ_STASH_ONCE_UNIQUE;
     }
     return 0;
@@ -169,7 +170,8 @@ struct ContainFlowTest : DirectTest {
         requester = c;
         txn = c->issue(op, y, true, 0, true);
         break;
-      case Flow::ATOMIC: {
+      case Flow::ATOMIC:
+      case Flow::ATOMIC_LOAD: {
         requester = io;
         LineData operand;
         for (int i = 0; i < 8; i++) operand.b[8 + i] = (uint8_t)(0x31 + i);
@@ -269,6 +271,21 @@ struct ContainFlowTest : DirectTest {
               !after(responses[1]))
             defer("the expiring AtomicStore did not get DBIDResp before the expiry and Comp I with NDERR at it");
           break;
+        case Flow::ATOMIC_LOAD: {
+          // An AtomicLoad is a read that was given DBIDResp, so either row of the table may apply
+          const Txn* t = last(*requester, y);
+          bool comp = responses.size() == 2 && responses[1].opcode == RSP_COMP;
+          if (responses.empty() || responses[0].opcode != RSP_DBID_RESP || !before(responses[0]) ||
+              responses.size() > 2 || (responses.size() == 2 && !comp))
+            defer("the expiring AtomicLoad did not get DBIDResp before the expiry and one completion at it");
+          if (comp && (responses[1].err != ERR_NDERR || responses[1].resp != RESP_I || !after(responses[1])))
+            defer("the expiring AtomicLoad got Comp %s with RespErr %d, expected I with NDERR at the expiry",
+                  resp_name(responses[1].resp), responses[1].err);
+          if (!comp && (!t || t->rerr != ERR_NDERR || t->done_at + COMPLETION_SLACK < irq_at))
+            defer("the expiring AtomicLoad did not get CompData with NDERR at the expiry");
+          note("the AtomicLoad completed with %s and NDERR", comp ? "Comp I" : "CompData I, both beats zero");
+          break;
+        }
         case Flow::STASH:
           if (responses.size() != 1 || responses[0].opcode != RSP_COMP || responses[0].err != ERR_OK ||
               !before(responses[0]))
@@ -464,6 +481,9 @@ struct ContainMakeUniqueTest : ContainFlowTest {
 struct ContainAtomicTest : ContainFlowTest {
   ContainAtomicTest() : ContainFlowTest(Flow::ATOMIC) {}
 };
+struct ContainAtomicLoadTest : ContainFlowTest {
+  ContainAtomicLoadTest() : ContainFlowTest(Flow::ATOMIC_LOAD) {}
+};
 struct ContainStashTest : ContainFlowTest {
   ContainStashTest() : ContainFlowTest(Flow::STASH) {}
 };
@@ -473,6 +493,7 @@ TestRegistration reg_contain_write_ptl("contain-write-ptl", maker<ContainWritePt
 TestRegistration reg_contain_clean_unique("contain-clean-unique", maker<ContainCleanUniqueTest>());
 TestRegistration reg_contain_make_unique("contain-make-unique", maker<ContainMakeUniqueTest>());
 TestRegistration reg_contain_atomic("contain-atomic", maker<ContainAtomicTest>());
+TestRegistration reg_contain_atomic_load("contain-atomic-load", maker<ContainAtomicLoadTest>());
 TestRegistration reg_contain_stash("contain-stash", maker<ContainStashTest>());
 
 }  // namespace

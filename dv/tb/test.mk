@@ -220,13 +220,14 @@ TOP_SEED_contain-fwd-window := 190
 
 # Containment after the expiry of writes, dataless requests, atomics and stashes
 TOP_TESTS += contain-write-full contain-write-ptl contain-clean-unique contain-make-unique contain-atomic \
-  contain-stash
+  contain-atomic-load contain-stash
 TOP_SEED_contain-write-full := 191
 TOP_SEED_contain-write-ptl := 192
 TOP_SEED_contain-clean-unique := 193
 TOP_SEED_contain-make-unique := 194
 TOP_SEED_contain-atomic := 195
 TOP_SEED_contain-stash := 196
+TOP_SEED_contain-atomic-load := 197
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
