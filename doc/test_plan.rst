@@ -365,9 +365,10 @@ db-fix-second-flip       the db-fix-reread sweep with a second bit upset in the 
                          delivered wrong without poison, and the row is counted once
 db-fix-held              SLC fills, reads from memory with SLC allocation off, ReadShared of lines that a
                          dirty owner keeps in SD, and SLC hits, every requester holding its CompAck for 300
-                         cycles after its data, with one bit upset in a row of each line as it is written. A
-                         corrected row must be written back before the CompAck arrives, because the entry
-                         keeps its data-buffer line until it retires, and is counted once (a known failure)
+                         cycles after its data, with one bit upset in a row of each line as it is written and
+                         12 reads of other lines during the hold. The entry keeps its data-buffer line until
+                         it retires, so a corrected row must be written back before the CompAck arrives, is
+                         never taken by another read meanwhile, and is counted once (a known failure)
 ======================== =====================================================================================
 
 Watchdog expiry and containment

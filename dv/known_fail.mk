@@ -11,7 +11,8 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 KNOWN_FAIL += test-top-db-fix-waiting
 
 # The entry of a read keeps its data-buffer line until it retires after its CompAck, but the slice frees the
-# line one cycle after its last read, so a corrected row of a read whose CompAck is held is never written back.
+# line one cycle after its last read, so a corrected row of a read whose CompAck is held is never written back,
+# and another read takes the line before the CompAck arrives.
 KNOWN_FAIL += test-top-db-fix-held
 
 # The watchdog record of an expired atomic holds the request's byte address, not the address of its line.

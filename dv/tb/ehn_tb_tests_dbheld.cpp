@@ -21,6 +21,9 @@ constexpr int ACK_HOLD = 1 << 30;
 // Cycles from the last completion of a burst to the release of its CompAcks
 constexpr uint64_t HOLD_CYCLES = 300;
 
+// Reads of other lines issued while the CompAcks are held
+constexpr int FILLERS = 12;
+
 // The specification gives no latency for the write-back. A corrected row is taken as overdue only once its bank
 // had a cycle free of writes at least this many cycles after the correcting read, before the CompAck release.
 constexpr uint64_t WRITE_BACK_DELAY = 8;
@@ -194,7 +197,7 @@ struct DbFixHeldTest : StepTest {
   }
 
   // Wait until every read of the burst has its data, hold the CompAcks, then release them
-  void hold_and_release() {
+  void hold_and_release(int round) {
     wait_for("the burst's completions", [this](Env& e) {
       for (uint64_t line : held) {
         for (auto& r : e.rnf)
@@ -204,7 +207,13 @@ struct DbFixHeldTest : StepTest {
       }
       return true;
     }, 4000);
-    wait_cycles(HOLD_CYCLES);
+
+    // Reads of other lines while the CompAcks are held, which must take other data-buffer lines
+    wait_cycles(HOLD_CYCLES / 3);
+    act("12 ReadOnce of other lines while the CompAcks are held", [this, round](Env& e) {
+      for (int k = 0; k < FILLERS; k++) issue(e.rni[1].get(), REQ_READ_ONCE, line_of(e.cfg, round, 32 + k), false);
+    });
+    wait_cycles(HOLD_CYCLES - HOLD_CYCLES / 3);
     act("CompAcks released", [this](Env& e) {
       release_at = e.now;
       for (uint64_t line : held) {
@@ -244,6 +253,12 @@ struct DbFixHeldTest : StepTest {
         corrected++;
         if (u.outcome == Upset::WRITTEN_BACK && u.closed_at < release_at) {
           written_back_total++;
+          continue;
+        }
+        if (u.outcome == Upset::REWRITTEN && u.closed_at < release_at) {
+          problem("line " + hex(u.line) + " (" + u.source + "): its row was rewritten with other data " +
+                  std::to_string(u.closed_at - u.first_corrected_at) + " cycles after the correction, while the "
+                  "line was held for its CompAck");
           continue;
         }
         uint64_t free_at = first_free(u.bank, u.first_corrected_at + WRITE_BACK_DELAY);
@@ -318,7 +333,7 @@ struct DbFixHeldTest : StepTest {
             issue(e.rni[0].get(), REQ_READ_ONCE, x, true);
           }
         });
-    hold_and_release();
+    hold_and_release(round);
     check_round("round " + std::to_string(round));
     read_back(round, 8);
   }
@@ -342,7 +357,7 @@ struct DbFixHeldTest : StepTest {
             issue(e.rni[0].get(), REQ_READ_ONCE, x, true);
           }
         });
-    hold_and_release();
+    hold_and_release(round);
     check_round("round " + std::to_string(round));
     read_back(round, 8);
   }
@@ -368,7 +383,7 @@ struct DbFixHeldTest : StepTest {
         issue(e.rni[0].get(), REQ_READ_ONCE, x, true);
       }
     });
-    hold_and_release();
+    hold_and_release(round);
     check_round("round " + std::to_string(round));
     read_back(round, 6);
   }
