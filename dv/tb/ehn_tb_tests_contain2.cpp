@@ -193,7 +193,6 @@ struct ContainFlowTest : DirectTest {
     act("", [this](Env& e) {
       irq_at = e.now;
       note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - issued_at));
-      uint64_t addr = e.line_addr(y);
       uint32_t s = EHN_ERR_SRC_WDOG;
       e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
       e.apb.push_read(EHN_ERR_ADDR_LO(s), &wdog_addr[0]);
