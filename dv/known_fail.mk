@@ -10,9 +10,9 @@ KNOWN_FAIL += test-top-credit-fairness-floors
 # The ports do not show which lines stay allocated.
 KNOWN_FAIL += test-top-db-fix-waiting
 
-# The entry of a read keeps its data-buffer line until it retires after its CompAck, but the slice frees the
-# line one cycle after its last read, so a corrected row of a read whose CompAck is held is never written back,
-# and another read takes the line before the CompAck arrives.
+# The test expects the corrected rows of reads whose CompAck is held to be written back, but the slice frees
+# the data-buffer line in the cycle after its last read, before the CompAck, as the specification now says, so
+# the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
 # The watchdog record of an expired atomic holds the request's byte address, not the address of its line.

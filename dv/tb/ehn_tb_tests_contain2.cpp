@@ -271,18 +271,12 @@ struct ContainFlowTest : DirectTest {
             defer("the expiring AtomicStore did not get DBIDResp before the expiry and Comp I with NDERR at it");
           break;
         case Flow::ATOMIC_LOAD: {
-          // An AtomicLoad is a read that was given DBIDResp, so either row of the table may apply
+          // An atomic with a result completes with CompData once it has its DBIDResp
           const Txn* t = last(*requester, y);
-          bool comp = responses.size() == 2 && responses[1].opcode == RSP_COMP;
-          if (responses.empty() || responses[0].opcode != RSP_DBID_RESP || !before(responses[0]) ||
-              responses.size() > 2 || (responses.size() == 2 && !comp))
-            defer("the expiring AtomicLoad did not get DBIDResp before the expiry and one completion at it");
-          if (comp && (responses[1].err != ERR_NDERR || responses[1].resp != RESP_I || !after(responses[1])))
-            defer("the expiring AtomicLoad got Comp %s with RespErr %d, expected I with NDERR at the expiry",
-                  resp_name(responses[1].resp), responses[1].err);
-          if (!comp && (!t || t->rerr != ERR_NDERR || t->done_at + COMPLETION_SLACK < irq_at))
+          if (responses.size() != 1 || responses[0].opcode != RSP_DBID_RESP || !before(responses[0]))
+            defer("the expiring AtomicLoad did not get DBIDResp before the expiry and no other response");
+          if (!t || t->rerr != ERR_NDERR || t->done_at + COMPLETION_SLACK < irq_at)
             defer("the expiring AtomicLoad did not get CompData with NDERR at the expiry");
-          note("the AtomicLoad completed with %s and NDERR", comp ? "Comp I" : "CompData I, both beats zero");
           break;
         }
         case Flow::STASH:
