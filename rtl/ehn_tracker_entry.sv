@@ -211,6 +211,7 @@ module ehn_tracker_entry
   logic err_new;
   logic err_start;
   logic quiet;
+  logic flow_done;
   logic contain_need;
 
   // Flow conditions
@@ -229,17 +230,16 @@ module ehn_tracker_entry
   assign comp_now = run_then && (then_step == THEN_COMP);
   assign lack_rem_nxt = lack_rem_r & ~i_res_wake;
 
-  // Absorb an expired entry once no pass of it is offered or in the pipe, and not
-  // in the cycle it retires. Its flow stops at expiry, and it completes its
-  // requester with an error where nothing has completed it yet. After a DMT read
-  // or a forwarding snoop the data may still reach the requester from elsewhere,
-  // so the entry then completes nobody.
+  // Absorb an expired entry once no pass of it is offered or in the pipe. Its flow
+  // stops at expiry, and it completes its requester with an error where nothing
+  // has completed it yet. After a DMT read or a forwarding snoop the data may
+  // still reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode);
   assign wdata_op = has_wdata(opcode);
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
-  assign absorb_go = expired && !absorb && out_of_pipe && !(i_retire && !o_keep);
+  assign absorb_go = expired && !absorb && out_of_pipe;
   assign completes = owe && !direct;
   assign absorb_cdata = absorb_go && completes && rdata_op;
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
@@ -259,6 +259,12 @@ module ehn_tracker_entry
   // Nothing left to send or report
   assign quiet = !dbid_pend && !comp_pend && !cdata_pend && !cdata_busy && !rsp_busy &&
       (slc_pend_r == '0) && !alu_wait;
+
+  // Flow complete, with every response sent and the CompAck in. Such an entry only
+  // waits for its chain release, its operand free or its retire turn, and its
+  // watchdog no longer expires.
+  assign flow_done = (state_r == ST_ACTIVE) && !absorb && satisfied && (then_step == THEN_NONE) &&
+      quiet && !ack_wait;
 
   // Step the entry state
   always_comb begin
@@ -536,6 +542,7 @@ module ehn_tracker_entry
       .i_rst_n(i_rst_n),
       .i_alloc(i_alloc),
       .i_live (live),
+      .i_done (flow_done),
       .i_tick (i_tick),
       .i_limit(i_wdog_limit),
       .i_taken(i_wdog_taken),
@@ -626,12 +633,13 @@ module ehn_tracker_entry
   assign o_send_armed = (state_r == ST_ACTIVE) && satisfied && (then_step == THEN_COMPDATA) &&
       (slc_pend_r == SLC_PEND_W'(1)) && !cdata_busy && !expired;
 
-  // Retire once the flow is complete
+  // Retire once the flow is complete. An entry that expired with its flow not yet
+  // complete waits to absorb instead, and an absorbing entry waits for its
+  // watchdog record to be taken, which another entry's record may hold back.
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
       (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
-       !has_operand && !contain_pend_r) :
-      (satisfied && (then_step == THEN_NONE) && quiet && !ack_wait && !releasing &&
-       !has_operand)));
+       !has_operand && !contain_pend_r && !wdog_pend) :
+      (flow_done && !releasing && !has_operand && !expired)));
 
   // Free the line of an absorbing entry once its completion has left. Late data
   // for the entry then finds no line and is dropped.
@@ -685,6 +693,15 @@ module ehn_tracker_entry
 
   a_retire_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
+
+  a_retire_not_expired :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_retire && !o_keep |-> !expired || absorb)
+  else $error("entry retired in the cycle it was due to absorb");
+
+  a_free_record_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire && !o_keep |-> !wdog_pend)
+  else $error("entry retired with its watchdog record not yet reported");
 
   a_operand_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) has_operand |-> live);

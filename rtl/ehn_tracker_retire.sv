@@ -78,8 +78,7 @@ module ehn_tracker_retire
   // The entry is freed in the cycle it retires. Its chain link, class and line
   // stay in its registers until it is written again, so the wake-up and the
   // reports use them one cycle later. Whether it only releases its chain is read
-  // in that cycle too, because the entry may expire between the pick and the
-  // retirement.
+  // in that cycle too.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retired_r <= 1'b0;
