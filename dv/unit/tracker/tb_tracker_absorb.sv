@@ -189,6 +189,8 @@ module tb_tracker_absorb;
   int frees[$];
   int pipe_due[N];
   logic [31:0] wdog_info[N];
+  int wdog_by_entry[N];
+  int last_tick;
   int send_done_due[$];
   owner_t send_done_tags[$];
 
@@ -305,6 +307,7 @@ module tb_tracker_absorb;
       wdog_reports++;
       if (err.info[19]) wdog_ack_reports++;
       wdog_info[err.info[5:0]] = err.info;
+      wdog_by_entry[err.info[5:0]]++;
       $display("tb_tracker_absorb: cycle %0d: watchdog report for entry %0d, info %h", cyc,
                err.info[5:0], err.info);
     end
@@ -312,6 +315,7 @@ module tb_tracker_absorb;
     if (retire_valid) retires++;
     if (alloc_valid) allocs++;
     if (free_valid) frees.push_back(int'(free_line));
+    if (u_dut.tick) last_tick = cyc;
 
     // Drive the next cycle
     alloc_valid = 1'b0;
@@ -663,6 +667,183 @@ module tb_tracker_absorb;
     check_completions(a, next_txn - 1, "expiry while waiting for CompAck");
   endtask
 
+
+  // Wait for a watchdog tick and return the cycle in which an entry allocated two
+  // cycles later expires: the cycle after the WDOG_LIMIT-th tick that follows it
+  task automatic expiry_window(output int expiry);
+    step();
+    while (!u_dut.tick) step();
+    expiry = cyc + int'(WDOG_LIMIT) * TICK_CYCLES + 1;
+    run(2);
+  endtask
+
+  // Start a case with no records counted. The TxnIDs start again from 1, because
+  // they are 8 bits wide and every earlier request has completed.
+  function automatic void clear_reports();
+    foreach (wdog_by_entry[e]) wdog_by_entry[e] = 0;
+    reqs.delete();
+    next_txn = 1;
+  endfunction
+
+  // Check an entry that took its last CompAck ack_lead cycles after its expiry
+  // cycle: before it, the entry retires with no record, and from the expiry cycle
+  // on it logs once and absorbs
+  function automatic void check_ack_outcome(input int t, input int ack_lead, input string what);
+    int trk;
+    trk = reqs[t].trk;
+    if (ack_lead < 0) begin
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry %0d retired with %0d records", what, trk, wdog_by_entry[trk]));
+    end else begin
+      expect_true(absorbing[trk] && wdog_by_entry[trk] == 1, $sformatf(
+                  "%s: entry %0d absorbing with %0d records", what, trk, wdog_by_entry[trk]));
+    end
+  endfunction
+
+  // A read waits only for its CompAck, which arrives at a cycle around its expiry.
+  // A neighbour allocated in the same tick window expires in the same cycle with
+  // its pass held, so its record competes for the report in that cycle. The
+  // neighbour takes the lower entry number when it is allocated first.
+  task automatic test_ack_at_expiry(input int ack_lead, input bit neighbour_first);
+    int a;
+    int z;
+    int first;
+    int expiry;
+    string side;
+    string what;
+    side = neighbour_first ? "first" : "second";
+    what = $sformatf("CompAck %0d cycles from the expiry, neighbour %s", ack_lead, side);
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    expiry_window(expiry);
+    if (neighbour_first) begin
+      z = add(line_addr_t'(42'h6789_0 + ack_lead), REQ_READ_ONCE, 1'b0, 1'b1);
+      step();
+    end
+    a = add(line_addr_t'(42'h789a_0 + ack_lead), REQ_READ_SHARED, 1'b1, 1'b0);
+    step();
+    if (!neighbour_first) begin
+      z = add(line_addr_t'(42'h6789_0 + ack_lead), REQ_READ_ONCE, 1'b0, 1'b1);
+      step();
+    end
+    while (reqs[a].cdatas == 0) step();
+    run(10);
+    expect_true(ack_wait[reqs[a].trk], $sformatf("%s: entry waits for CompAck", what));
+
+    // Send the CompAck in the chosen cycle
+    while (cyc < expiry + ack_lead) step();
+    comp_ack(a);
+    step();
+    run(40);
+    check_ack_outcome(a, ack_lead, what);
+    expect_true(wdog_by_entry[reqs[z].trk] == 1, $sformatf(
+                "%s: neighbour logged once (%0d records)", what, wdog_by_entry[reqs[z].trk]));
+    release_pass(z);
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
+  // The same race for an entry that completed through the error flow behind an
+  // absorbed line and has released its chain. Once released it no longer holds
+  // the line, so an expiry in the cycle its retirement is picked must not free it.
+  task automatic test_error_flow_ack_at_expiry(input int ack_lead);
+    int a;
+    int b;
+    int d;
+    int first;
+    int expiry;
+    string what;
+    line_addr_t line;
+    what = $sformatf("error-flow CompAck %0d cycles from the expiry", ack_lead);
+    $display("tb_tracker_absorb: %s", what);
+    line = line_addr_t'(42'h89ab_0 + ack_lead);
+    clear_reports();
+    first = next_txn;
+    a = add(line, REQ_CLEAN_SHARED, 1'b0, 1'b1);
+    step();
+    while (reqs[a].passes == 0) step();
+    b = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    expiry_window(expiry);
+    d = add(line, REQ_READ_SHARED, 1'b1, 1'b0);
+    step();
+
+    // The chained entry expires a tick earlier and wakes this one into the error flow
+    while (reqs[d].cdatas == 0) step();
+    run(10);
+    expect_true(errored(d) && ack_wait[reqs[d].trk] && err_flow[reqs[d].trk], $sformatf(
+                "%s: request behind completed with NDERR and waits for CompAck", what));
+    expect_true(cyc < expiry - 8, $sformatf("%s: error flow started well before the expiry", what));
+    while (cyc < expiry + ack_lead) step();
+    comp_ack(d);
+    step();
+    run(40);
+    check_ack_outcome(d, ack_lead, what);
+    expect_true(wdog_by_entry[reqs[b].trk] == 1, $sformatf("%s: chained entry logged once", what));
+    release_pass(a);
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
+  // Nine reads expire in one cycle while waiting for CompAck. The oldest has the
+  // highest entry number, so its record is reported last, after it could have
+  // released its chain and been cleared. The clear comes a few cycles after the
+  // expiry, and every record must still be reported once.
+  task automatic test_records_before_clear(input int clear_at);
+    int fillers[$];
+    int reads[$];
+    int old;
+    int first;
+    int expiry;
+    int total;
+    line_addr_t base;
+    string what;
+    what = $sformatf("nine expiries and a clear %0d cycles later", clear_at);
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    base  = line_addr_t'(42'h9abc_00 + 32 * clear_at);
+    expiry_window(expiry);
+
+    // Take the low entry numbers with short reads while the oldest is allocated
+    for (int k = 0; k < 8; k++) begin
+      fillers.push_back(add(base + k, REQ_READ_ONCE, 1'b0, 1'b0));
+      step();
+    end
+    old = add(base + 8, REQ_READ_SHARED, 1'b1, 1'b0);
+    step();
+    foreach (fillers[k]) begin
+      while (u_dut.live[reqs[fillers[k]].trk]) step();
+    end
+    for (int k = 0; k < 8; k++) begin
+      reads.push_back(add(base + 16 + k, REQ_READ_SHARED, 1'b1, 1'b0));
+      step();
+    end
+    foreach (reads[k]) begin
+      expect_true(reqs[reads[k]].trk < reqs[old].trk, $sformatf(
+                  "%s: younger read on a lower entry number", what));
+    end
+    expect_true(cyc < expiry - 20, $sformatf("%s: all allocated in one tick window", what));
+
+    // Clear after the expiry
+    while (cyc < expiry + clear_at) step();
+    pulse_clear();
+    step();
+    run(60);
+    total = 0;
+    foreach (wdog_by_entry[e]) total += wdog_by_entry[e];
+    expect_true(wdog_by_entry[reqs[old].trk] == 1, $sformatf(
+                "%s: oldest entry logged once (%0d records)", what, wdog_by_entry[reqs[old].trk]));
+    foreach (reads[k]) begin
+      expect_true(wdog_by_entry[reqs[reads[k]].trk] == 1, $sformatf(
+                  "%s: entry %0d logged once", what, reqs[reads[k]].trk));
+    end
+    expect_true(total == 9, $sformatf("%s: %0d records for nine expiries", what, total));
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   initial begin
     $display("tb_tracker_absorb: start");
     checks = 0;
@@ -670,6 +851,7 @@ module tb_tracker_absorb;
     cyc = 0;
     next_txn = 1;
     pair_cycles = 0;
+    last_tick = -1;
     wdog_reports = 0;
     wdog_ack_reports = 0;
     proto_errors = 0;
@@ -709,6 +891,16 @@ module tb_tracker_absorb;
     end
     for (int k = 0; k <= 14; k++) begin
       test_expiry_at_retire(k);
+    end
+    for (int k = -6; k <= 3; k++) begin
+      test_ack_at_expiry(k, 1'b0);
+      test_ack_at_expiry(k, 1'b1);
+    end
+    for (int k = -4; k <= 2; k++) begin
+      test_error_flow_ack_at_expiry(k);
+    end
+    for (int k = 0; k <= 8; k++) begin
+      test_records_before_clear(k);
     end
 
     $display(
