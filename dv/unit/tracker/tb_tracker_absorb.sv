@@ -52,6 +52,8 @@ module tb_tracker_absorb;
   logic proto_valid;
   err_rpt_t proto;
   logic absorb_clear;
+  logic mem_done_valid;
+  trk_id_t mem_done_trk;
   logic [N-1:0] absorbing;
   logic idle;
 
@@ -94,8 +96,8 @@ module tb_tracker_absorb;
       .i_rsp            (rsp),
       .i_dat_evt_valid  (1'b0),
       .i_dat_evt        ('0),
-      .i_mem_done_valid (1'b0),
-      .i_mem_done_trk   ('0),
+      .i_mem_done_valid (mem_done_valid),
+      .i_mem_done_trk   (mem_done_trk),
       .i_slc_done_valid (1'b0),
       .i_slc_done       ('0),
       .i_monitor_valid  (1'b0),
@@ -173,6 +175,7 @@ module tb_tracker_absorb;
     int cdatas;
     resp_err_e cdata_err;
     bit cdata_released;
+    bit wait_mem;
   } req_t;
 
   req_t reqs[int];
@@ -192,6 +195,7 @@ module tb_tracker_absorb;
   int wdog_by_entry[N];
   int last_tick;
   int send_done_due[$];
+  int send_done_cyc[N];
   owner_t send_done_tags[$];
 
   initial clk = 1'b0;
@@ -234,6 +238,7 @@ module tb_tracker_absorb;
       o.then_comp = 1'b1;
       o.resp = RESP_I;
     end
+    o.exp_mem  = t >= 0 && reqs[t].wait_mem;
     o.resp_err = RESP_ERR_OK;
     return o;
   endfunction
@@ -323,6 +328,7 @@ module tb_tracker_absorb;
     absorb_clear = 1'b0;
     out_valid = 1'b0;
     send_done_valid = 1'b0;
+    mem_done_valid = 1'b0;
     for (int e = 0; e < N; e++) begin
       if (pipe_due[e] == cyc + 1 && !out_valid) begin
         out_valid = 1'b1;
@@ -336,6 +342,7 @@ module tb_tracker_absorb;
       send_done_valid = 1'b1;
       send_done_tag   = send_done_tags.pop_front();
       void'(send_done_due.pop_front());
+      if (int'(send_done_tag) < N) send_done_cyc[send_done_tag] = cyc;
     end
   endtask
 
@@ -370,7 +377,8 @@ module tb_tracker_absorb;
         comp_err: RESP_ERR_OK,
         cdatas: 0,
         cdata_err: RESP_ERR_OK,
-        cdata_released: 1'b0
+        cdata_released: 1'b0,
+        wait_mem: 1'b0
     };
     return t;
   endfunction
@@ -786,6 +794,53 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // A read waits for its memory response, which arrives at a cycle around the
+  // expiry. A response before the expiry cycle lets the CompData go out with its
+  // data, and one in the expiry cycle or later leaves the entry to complete with
+  // NDERR. The entry expires unless its CompData has gone out and its send done
+  // has arrived before the expiry cycle.
+  task automatic test_mem_at_expiry(input int mem_lead);
+    int a;
+    int trk;
+    int first;
+    int expiry;
+    string what;
+    what = $sformatf("memory response %0d cycles from the expiry", mem_lead);
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    expiry_window(expiry);
+    a = add(line_addr_t'(42'hcdef_0 + 16 + mem_lead), REQ_READ_ONCE, 1'b0, 1'b0);
+    reqs[a].wait_mem = 1'b1;
+    step();
+    trk = reqs[a].trk;
+    send_done_cyc[trk] = -1;
+    while (reqs[a].passes == 0) step();
+
+    // Answer from memory in the chosen cycle
+    while (cyc < expiry + mem_lead) step();
+    mem_done_valid = 1'b1;
+    mem_done_trk   = trk_id_t'(trk);
+    step();
+    run(40);
+    if (mem_lead < 0) begin
+      expect_true(reqs[a].cdatas == 1 && reqs[a].cdata_err == RESP_ERR_OK, $sformatf(
+                  "%s: CompData with the data", what));
+    end else begin
+      expect_true(reqs[a].cdatas == 1 && reqs[a].cdata_err == RESP_ERR_NDERR, $sformatf(
+                  "%s: CompData with NDERR", what));
+    end
+    if (send_done_cyc[trk] >= 0 && send_done_cyc[trk] < expiry) begin
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry retired with %0d records", what, wdog_by_entry[trk]));
+    end else begin
+      expect_true(absorbing[trk] && wdog_by_entry[trk] == 1, $sformatf(
+                  "%s: entry absorbing with %0d records", what, wdog_by_entry[trk]));
+    end
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   // Nine reads expire in one cycle while waiting for CompAck. The oldest has the
   // highest entry number, so its record is reported last, after it could have
   // released its chain and been cleared. The clear comes a few cycles after the
@@ -868,6 +923,8 @@ module tb_tracker_absorb;
     out = '0;
     send_done_valid = 1'b0;
     send_done_tag = '0;
+    mem_done_valid = 1'b0;
+    mem_done_trk = '0;
     absorb_clear = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -901,6 +958,9 @@ module tb_tracker_absorb;
     end
     for (int k = 0; k <= 8; k++) begin
       test_records_before_clear(k);
+    end
+    for (int k = -10; k <= 2; k++) begin
+      test_mem_at_expiry(k);
     end
 
     $display(
