@@ -50,7 +50,7 @@ module ehn_tracker_wdog (
   a_pend_after_fire :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r |-> fired_r);
 
-  a_pend_kept_while_live :
+  a_pend_until_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_r && !i_taken |=> pend_r)
   else $error("watchdog record dropped before the report took it");
 
