@@ -196,6 +196,8 @@ module tb_tracker_absorb;
   int last_tick;
   int send_done_due[$];
   int send_done_cyc[N];
+  int hold_done_tag;
+  int hold_done_until;
   owner_t send_done_tags[$];
 
   initial clk = 1'b0;
@@ -338,7 +340,8 @@ module tb_tracker_absorb;
         pipe_due[e] = cyc + 2;
       end
     end
-    if (send_done_due.size() > 0 && send_done_due[0] <= cyc + 1) begin
+    if (send_done_due.size() > 0 && send_done_due[0] <= cyc + 1 &&
+        !(int'(send_done_tags[0]) == hold_done_tag && cyc < hold_done_until)) begin
       send_done_valid = 1'b1;
       send_done_tag   = send_done_tags.pop_front();
       void'(send_done_due.pop_front());
@@ -841,6 +844,43 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // Two reads complete in the same cycle, the older by its CompAck and the younger
+  // by its send done, so the younger waits a cycle for its retire turn. A
+  // completion before the expiry cycle retires both with no record, even where the
+  // younger's retirement falls after the expiry cycle.
+  task automatic test_retire_behind_older(input int done_lead);
+    int a;
+    int y;
+    int first;
+    int expiry;
+    string what;
+    what = $sformatf("two completions %0d cycles from the expiry", done_lead);
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    expiry_window(expiry);
+    a = add(line_addr_t'(42'hdef0_0 + 16 + done_lead), REQ_READ_SHARED, 1'b1, 1'b0);
+    step();
+    y = add(line_addr_t'(42'hdef1_0 + 16 + done_lead), REQ_READ_ONCE, 1'b0, 1'b0);
+    hold_done_tag = reqs[y].trk;
+    hold_done_until = expiry + done_lead;
+    step();
+    while (reqs[a].cdatas == 0 || reqs[y].cdatas == 0) step();
+
+    // Complete both in the chosen cycle
+    while (cyc < expiry + done_lead) step();
+    comp_ack(a);
+    step();
+    hold_done_tag = -1;
+    expect_true(send_done_cyc[reqs[y].trk] == expiry + done_lead, $sformatf(
+                "%s: send done of the younger read in the chosen cycle", what));
+    run(40);
+    check_ack_outcome(a, done_lead, what);
+    check_ack_outcome(y, done_lead, what);
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   // Nine reads expire in one cycle while waiting for CompAck. The oldest has the
   // highest entry number, so its record is reported last, after it could have
   // released its chain and been cleared. The clear comes a few cycles after the
@@ -925,6 +965,8 @@ module tb_tracker_absorb;
     send_done_tag = '0;
     mem_done_valid = 1'b0;
     mem_done_trk = '0;
+    hold_done_tag = -1;
+    hold_done_until = 0;
     absorb_clear = 1'b0;
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -961,6 +1003,9 @@ module tb_tracker_absorb;
     end
     for (int k = -10; k <= 2; k++) begin
       test_mem_at_expiry(k);
+    end
+    for (int k = -3; k <= 1; k++) begin
+      test_retire_behind_older(k);
     end
 
     $display(
