@@ -964,7 +964,10 @@ Watchdog expiry
 Each tracker entry has a watchdog. It counts the slice's watchdog tick, one every 256 cycles, from the entry's
 allocation, and expires in the cycle after the tick that brings its count to ``WDOG_LIMIT``. Entries allocated
 between the same two ticks therefore expire in the same cycle, and a younger entry never expires before an
-older one. When it expires, the entry's address and state are logged and the interrupt is raised, and the
+older one. An entry whose flow has completed does not expire, and it retires with nothing logged and no
+interrupt, even where its retirement waits behind other entries. Its flow has completed once every response and
+CompData beat that it sends has left and the CompAck it expects, if any, has been taken. A CompAck or a last
+completion that crosses the ports within 8 cycles before the expiry may complete the flow before or after it. When it expires, the entry's address and state are logged and the interrupt is raised, and the
 entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response that is already
 due is still sent. If no completion has been sent or is due, and no data can still reach the requester from
 elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a DMT read or a
@@ -1009,7 +1012,9 @@ three cycles after it arrives, and a beat whose line is freed in its arrival cyc
 cycles after is dropped, so a freed line is offered again as early as a line freed with no beat in flight. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
 completes at once through the error flow without a further log, and every other line is served. Entries that
-expire in the same cycle each log, so the record holds one of them and counts the others in its overflow. The drain
+expire in the same cycle each log, so the record holds one of them and counts the others in its overflow. An
+absorbing entry retires on the clear only after its own expiry has been logged, so a clear that closely follows
+several expiries loses none of their logs. The drain
 counts an absorbing entry as idle once its completion has been sent, its line freed and its gather closed.
 Absorbing entries leave only on reset or on the absorb clear command (``ABSORB_CLEAR.TRACKER``), which retires
 each of them and releases its line address, way locks and IDs. Issue the clear only when no late message for
