@@ -984,7 +984,7 @@ dropped. When such an entry absorbs, it also sends a containment pass through th
 line's snoop-filter set degraded (see `Degraded sets and broadcast`_), fences its SLC set (see `Errors`_) and
 drops the line's SLC copy without writing it back. Later requests to the line therefore snoop every cache, and
 a read that finds no cached copy is delivered poisoned with DERR. The same holds for dirty data that the entry has taken
-and not yet written: an entry that expires after taking snoop data in a dirty state (a PD or SD response, or
+and not yet written: an entry that expires after taking snoop data that passes the dirty state (a PD response, or
 SnpRespDataPtl), or the data of a WriteBackFull, WriteBackPtl or WriteCleanFull, before the tag pipe has taken
 the result pass that writes it, drops the data and sends the containment pass too, because no other copy of
 those bytes is left. Any other entry whose snoops have all been answered sends no containment pass. The absorb clear retires the entry, and the drain counts it as idle, only once the
