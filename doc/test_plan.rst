@@ -11,7 +11,10 @@ built to accept partial data from UDP owners, as the slice is built, and ``test-
 that every SnpRespDataPtl is then dropped as a protocol error. ``test-tracker-absorb`` holds a pass in the tag
 pipe while one, two or three entries chained behind it expire, and issues the absorb clear in each cycle around
 the expiry, the release and the held outcome, checking one active entry per line in every cycle, one completion
-per request and one retirement report per allocation. The data buffer's testbench covers corrected rows waiting
+per request and one retirement report per allocation. It also sweeps a CompAck, a memory response and two
+completions in one cycle across the expiry, with a neighbour's record due in the same cycle, and issues the
+clear 0 to 8 cycles after nine entries expire together, checking that a completed flow never expires and that
+every expiry is logged. The data buffer's testbench covers corrected rows waiting
 together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
 and second flips in a waiting row. This page lists the tests.
 
