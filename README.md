@@ -153,8 +153,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | line and branch coverage of the top-level tests, lowest unit | lines 91.0 % (snoop), branches 94.0 % (registers); 98.8 % and 98.1 % over all units | ≥ 90 % | `make coverage` |
 | cover points of the test plan hit by the top-level tests | 74 of 74 | every point | `make coverage` |
 | planted faults (mutants) killed | 32 of 32 runnable rows; M15, M29 and M33 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
-| cells, full build | 522,952 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −158.7 ps (53 endpoints) | ≥ 0 | `make synth` |
+| cells, full build | 522,951 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −126.5 ps (123 endpoints); best run −52.2 ps | ≥ 0 | `make synth` |
 | router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 in the third layout; the fourth was stopped at global routing | 0 | `make pnr` |
 | worst setup and hold slack of the routed slice, extracted | third layout: WC −36.3 / +49.5 ps, BC +342.5 / −55.5 ps; fourth, after the clock tree on estimated wires: setup +45.9 ps at WC, hold +20.1 ps at BC | ≥ 0 | `make pnr-check`, `make pnr` |
 | routed netlist equal to the RTL | yes, for the second layout (rerouted by hand); not run on the third or fourth | yes | `make pnr-equiv` |
@@ -173,7 +173,10 @@ Each line gives the issue and its reason.
 - `test-top-db-fix-waiting` fails. It expects the corrected data-buffer rows of lines that are sent and kept,
   and of atomic operands, to be written back, but the slice frees those lines one cycle after their last read,
   so the write-back is dropped as the specification says. The ports do not show which lines stay allocated.
-- SYNTH_LINE
+- Setup timing misses 1,739 ps at the slow corner by 126.5 ps on 123 endpoints (`make synth`). The worst
+  paths run from the victim buffer's pass pick through the tag pipe's issue grant into the tracker entries,
+  and from the tag pipe's S4 register into its S5 dispatch registers. The best figure measured on nearby RTL
+  was −52.2 ps. Synthesis moves the S4 to S5 paths by up to 150 ps from one change to the next.
 - `make pnr` has not passed on this release. It lays out the whole `ehn_slice` (162 macros), because `ehn_top`
   holds 97 % of its cells. Its fourth run, on the RTL of the tag-pipe and link timing changes, was stopped at
   global routing: after the clock tree it met setup (+45.9 ps at WC) and hold (+20.1 ps at BC) on wires
