@@ -18,16 +18,20 @@ module ehn_err_merge
   localparam int WAIT_W = 8;
   localparam logic [WAIT_W-1:0] WAIT_MAX = '1;
 
-  // Count the reports that wait in each source and emit the lowest source
-  // first, one report a cycle. A source's first report leaves as it came, and
-  // every report after it leaves as a pulse of its own that carries the
-  // latest report, so the record's overflow count sees each one.
+  // Count the reports that wait in each source and emit one report a cycle,
+  // taking the waiting sources in turn. A source's first report leaves as it
+  // came, and every report after it leaves as a pulse of its own that carries
+  // the latest report, so the record's overflow count sees each one.
   logic [N-1:0][WAIT_W-1:0] wait_r;
   logic [N-1:0][WAIT_W-1:0] wait_nxt;
   logic [N-1:0] pend;
   err_rpt_t [N-1:0] next_r;
   err_rpt_t [N-1:0] last_r;
   logic [N-1:0] emit;
+  logic emit_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [(N > 1 ? $clog2(N) : 1)-1:0] emit_idx;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     for (int s = 0; s < N; s++) begin
@@ -35,15 +39,19 @@ module ehn_err_merge
     end
   end
 
-  always_comb begin
-    emit = '0;
-    for (int s = N - 1; s >= 0; s--) begin
-      if (pend[s]) begin
-        emit = '0;
-        emit[s] = 1'b1;
-      end
-    end
-  end
+  // Serve the waiting sources round robin. A source that reports every cycle
+  // then holds back no other source for more than one report.
+  ehn_rr_arb #(
+      .N(N)
+  ) u_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (pend),
+      .i_advance  (1'b1),
+      .o_valid    (emit_valid),
+      .o_grant    (emit),
+      .o_grant_idx(emit_idx)
+  );
 
   // Step each count, held at its maximum
   always_comb begin
@@ -89,7 +97,7 @@ module ehn_err_merge
     end
   end
 
-  assign o_valid = (pend != '0);
+  assign o_valid = emit_valid;
 
   // Assertions
   a_emit_onehot :

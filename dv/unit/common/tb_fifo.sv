@@ -123,6 +123,11 @@ module tb_fifo #(
       end
     end
 
+    // Stop driving, since the other units may run on after this one
+    @(negedge i_clk);
+    push_valid = 1'b0;
+    pop_ready  = 1'b0;
+
     expect_true(full_cycles > 0 && empty_cycles > 0, $sformatf(
                 "fifo %0d: never full or never empty", DEPTH));
     $display("fifo DEPTH=%0d: %0d pushes, %0d pops, %0d full and %0d empty cycles, %0d reset",

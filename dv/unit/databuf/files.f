@@ -1,6 +1,7 @@
 rtl/ehn_pkg.sv
 rtl/ehn_secded_pkg.sv
 rtl/ehn_fifo.sv
+rtl/ehn_rr_arb.sv
 rtl/ehn_err_merge.sv
 rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
