@@ -16,7 +16,11 @@ completions in one cycle across the expiry, with a neighbour's record due in the
 clear 0 to 8 cycles after nine entries expire together, checking that a completed flow never expires and that
 every expiry is logged. The data buffer's testbench covers corrected rows waiting
 together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
-and second flips in a waiting row. This page lists the tests.
+and second flips in a waiting row. The ingress testbench (``test-ingress``) resets the ingress for one to three
+cycles in mid-traffic with a request held valid, checks that the request port is never ready in reset and takes
+the request in the first cycle after it, and matches every tracker entry and RetryAck to one request taken. The
+error merge of the shared modules' testbench serves waiting sources in turn and checks that no source waits more
+than one cycle per other source, also while one source reports every cycle. This page lists the tests.
 
 Top-level tests
 ---------------

@@ -207,8 +207,10 @@ module ehn_ingress
       .o_rn_known   (dec_nxt.rn_known)
   );
 
-  // Take a request while the decode register is free or being emptied
-  assign o_req_ready = !i_drain_req && (!dec_valid_r || dec_done);
+  // Take a request while the decode register is free or being emptied. The
+  // reset is read directly, because a register would still show ready in the
+  // first cycle of a synchronous reset.
+  assign o_req_ready = i_rst_n && !i_drain_req && (!dec_valid_r || dec_done);
   assign dec_load = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -707,6 +709,10 @@ module ehn_ingress
 
   a_no_take_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dec_load);
+
+  a_no_take_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready)
+  else $error("request port ready in reset");
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_assert
     a_margin :
