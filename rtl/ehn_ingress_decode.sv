@@ -114,4 +114,24 @@ module ehn_ingress_decode
     o_rn_known = src_rnf || src_rni;
   end
 
+  // Assertions
+
+`ifndef SYNTHESIS
+  // An empty link FIFO may show X on the request
+  always_comb begin
+    if (!$isunknown({i_req, i_cfg})) begin
+      assert final (!o_rn_known || 32'(o_alloc.rn) < NUM_RN)
+      else $error("requester index past the last requester");
+      assert final (o_alloc.is_rnf == (32'(o_alloc.rn) < NUM_RNF) || !o_rn_known)
+      else $error("requester index on the wrong side of the RN-F range");
+      assert final (o_alloc.err != REQ_ERR_NONE || (o_rn_known && op_known && mapped && !misrouted))
+      else $error("request without an error from an unknown source or to an unmapped address");
+      assert final (o_alloc.err != REQ_ERR_NONE || !o_alloc.excl || o_alloc.is_rnf)
+      else $error("exclusive request from an I/O requester taken without an error");
+      assert final (o_alloc.err != REQ_ERR_NONE || !ack_must || o_alloc.exp_comp_ack)
+      else $error("request that needs CompAck taken without ExpCompAck");
+    end
+  end
+`endif
+
 endmodule

@@ -156,4 +156,46 @@ module ehn_slc
 
   assign unused_cfg = ^i_cfg;
 
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Count the data commands that have not reported done
+  int unsigned open_commands;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_commands <= 0;
+    end else begin
+      open_commands <= open_commands + 32'(i_dcmd_valid) - 32'(o_ddone_valid);
+    end
+  end
+
+  a_done_has_command :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_ddone_valid |-> open_commands != 0)
+  else $error("SLC data done without a command");
+
+  a_idle_empty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_idle |-> open_commands == 0)
+  else $error("SLC reports idle with a data command open");
+
+  a_no_command_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_dcmd_ready)
+  else $error("SLC data command port ready in reset");
+
+  a_dcmd_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_dcmd_valid |-> SLC_SET_W_MAX'(i_dcmd.set[SLC_SET_W-1:0]) == i_dcmd.set)
+  else $error("SLC data command past the last set");
+
+  a_dcmd_line_set :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_dcmd_valid |-> i_dcmd.addr[SLC_SET_W-1:0] == i_dcmd.set[SLC_SET_W-1:0])
+  else $error("SLC data command for a line of another set");
+
+  a_maint_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_maint_valid |-> SLC_SET_W_MAX'(o_maint.set[SLC_SET_W-1:0]) == o_maint.set)
+  else $error("maintenance pass past the last set");
+`endif
+
 endmodule

@@ -773,4 +773,18 @@ module ehn_slc_data
       {i_dcmd_valid, i_dbrd_ready, i_dbwr_ready, i_poison_ready}
   ));
 
+  a_write_enable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_ram_we & ~o_ram_ce) == '0)
+  else $error("SLC data bank written without its enable");
+
+  a_cancel_scrub_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   out_valid && out.cancel |-> out.cmd.op == SLC_DCMD_SCRUB)
+  else $error("a demand command was cancelled");
+
+  a_issue_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   issue |-> !(wb_valid_r && wb_bank_r == head_bank && wb_row_r == row_of(head)))
+  else $error("row read ahead of its own write-back");
+
 endmodule

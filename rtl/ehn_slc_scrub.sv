@@ -86,6 +86,8 @@ module ehn_slc_scrub
   assign o_idle = !scrub_valid_r;
 
   // Assertions
+
+`ifndef SYNTHESIS
   a_maint_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_maint_valid && !i_maint_ready |=> o_maint_valid && $stable(
@@ -95,5 +97,37 @@ module ehn_slc_scrub
   a_no_step_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !take)
   else $error("scrub step raised while a drain is requested");
+
+  a_step_enabled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> i_scrub_en)
+  else $error("scrub step raised with the scrubber off");
+
+  a_poison_passes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_poison_valid && !scrub_valid_r |-> o_maint == i_poison)
+  else $error("poison request changed on its way to the tag pipe");
+
+  a_poison_kind :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_poison_valid |-> i_poison.kind inside {MAINT_POISON, MAINT_POISON_SET})
+  else $error("poison request of another maintenance kind");
+
+  a_scrub_walk :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   scrub_valid_r && i_maint_ready |=>
+                   way_r == $past(way_r) + 1'b1 && set_r == ($past(way_r) != WAY_W'(WAYS - 1) ?
+                   $past(set_r) : ($past(set_r) == LAST_SET ? '0 : $past(set_r) + 1'b1)))
+  else $error("scrubber skipped a way or a set");
+
+  a_scrub_still :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(scrub_valid_r && i_maint_ready) |=> $stable(way_r) && $stable(set_r));
+
+  if (2 ** SLC_SET_W != SLC_SETS) begin : g_set_range
+    a_set_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) set_r <= LAST_SET)
+    else $error("scrub set past the last set");
+  end
+`endif
 
 endmodule

@@ -213,6 +213,8 @@ module ehn_slc_tag
   assign o_ce = ce_r;
 
   // Assertions
+
+`ifndef SYNTHESIS
   for (genvar way = 0; way < WAYS; way++) begin : g_bank_hot
     a_bank_hot :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -220,5 +222,52 @@ module ehn_slc_tag
         bank_hot_s2_r[way]
     ));
   end
+
+  a_rd_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_rd_valid |-> SLC_SET_W_MAX'(rd_set) == i_rd.set)
+  else $error("SLC tag read past the last set");
+
+  a_wr_set_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_wr_valid |-> SLC_SET_W_MAX'(wr_set) == i_wr.set)
+  else $error("SLC tag write past the last set");
+
+  a_error_kinds_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   valid_s3_r |-> (single_s3_r & double_s3_r) == '0)
+  else $error("tag way flagged both corrected and uncorrectable");
+
+  a_error_way_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_err_valid |-> o_err.info[INFO_SET_W+WAY_W+32'(o_err.info[WAY_W-1:0])])
+  else $error("tag error report names a way without an uncorrectable error");
+
+  // Check each way's correction against the encoder. A way with a zero
+  // syndrome passes unchanged, and a corrected way encodes to its stored
+  // check bits, or to one bit from them when a check bit had flipped.
+  for (genvar way = 0; way < WAYS; way++) begin : g_decode
+    tag_check_t recheck;
+
+    ehn_secded_enc #(
+        .DATA_W(SLC_TAG_ENTRY_W)
+    ) u_recheck (
+        .i_data (row_s2[way]),
+        .o_check(recheck)
+    );
+
+    a_clean_way :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rd_valid_s2_r && syndrome_s2[way] == '0 |->
+                     row_s2[way] == entries_s2[way] && !single_s2[way] && !double_s2[way])
+    else $error("tag way with a zero syndrome was changed");
+
+    a_corrected_way :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                     rd_valid_s2_r && single_s2[way] |->
+                     $onehot0(recheck ^ words_s2[way][SLC_TAG_WAY_W-1:SLC_TAG_ENTRY_W]))
+    else $error("corrected tag way does not encode to its check bits");
+  end
+`endif
 
 endmodule
