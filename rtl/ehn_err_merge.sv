@@ -109,4 +109,25 @@ module ehn_err_merge
   a_emit_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (emit & ~pend) == '0);
 
+`ifndef SYNTHESIS
+  // Count the cycles each source waits unserved, which the turn keeps below N
+  int unsigned held_r[N];
+
+  always_ff @(posedge i_clk) begin
+    for (int s = 0; s < N; s++) begin
+      if (!i_rst_n || !pend[s] || emit[s]) begin
+        held_r[s] <= 0;
+      end else begin
+        held_r[s] <= held_r[s] + 1;
+      end
+    end
+  end
+
+  for (genvar s = 0; s < N; s++) begin : g_bound
+    a_wait_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) held_r[s] < N)
+    else $error("error source %0d waited %0d cycles unserved", s, held_r[s]);
+  end
+`endif
+
 endmodule
