@@ -187,7 +187,8 @@ module ehn_ras_csr
         (addr[3:2] != 2'd3);
   endfunction
 
-  // Hold PREADY low through reset and the cycle after it
+  // Hold PREADY low through reset and the cycle after it. The register clears only
+  // at the first reset edge, so the reset itself closes the first cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ready_r <= 1'b0;
@@ -554,7 +555,7 @@ module ehn_ras_csr
   end
 
   assign o_prdata  = rdata_r;
-  assign o_pready  = ready_r && !read_wait_r;
+  assign o_pready  = i_rst_n && ready_r && !read_wait_r;
   assign o_pslverr = mode_refused;
 
   // Configuration out
