@@ -1060,7 +1060,9 @@ and pLRU entry (the 4 banks of each tag array in parallel) and writes each as in
 - REQ credits are returned only after the walk has finished, so no request is accepted before it. The first
   request after the walk is served normally.
 - A reset in mid-traffic ends every transaction without a response. The partner is reset with the slice, so
-  no flit or credit from before the reset is valid afterwards.
+  no flit or credit from before the reset is valid afterwards. The flit-valid and credit outputs are
+  registered, so one that was set in the cycle before reset is still high in the first reset cycle, and the
+  partner must ignore it.
 - No port accepts a transfer while the slice is in reset. PREADY is low during reset and in the first cycle
   after it, so an APB access may start (its setup phase) in that first cycle. It then completes with the
   timing given under Access in the Registers section (a write in its first access cycle, a read after one
