@@ -488,7 +488,11 @@ Error records
 Each error source has one record. The first error fills VALID, SEV, the
 address and INFO. Later errors from the same source only count in OVERFLOW
 until software clears VALID. An error that arrives in the cycle of the clear
-fills the record again. The interrupt output is asserted while any record
+fills the record again. Units that share one record (the tracker and the
+snoop engine share the protocol record, for example) are taken in turn, one
+report a cycle, so a waiting report is taken within as many cycles as the
+record has units. Which of two reports of the same cycle fills the record is
+not defined. The interrupt output is asserted while any record
 with severity uncorrected or fatal is valid and its IRQ_ENABLE bit is set.
 
 .. list-table::
