@@ -662,7 +662,7 @@ module ehn_tracker_entry
   always_comb begin
     o_wdog_err = '0;
     o_wdog_err.sev = ERR_SEV_UNCORR;
-    o_wdog_err.addr = addr;
+    o_wdog_err.addr = {line_of(addr), LINE_OFF_W'(0)};
     o_wdog_err.info[5:0] = SELF;
     o_wdog_err.info[11:6] = opcode;
     o_wdog_err.info[14:12] = state_r;

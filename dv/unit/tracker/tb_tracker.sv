@@ -1527,10 +1527,14 @@ module tb_tracker;
     // Watchdog reports
     if (err_valid) begin
       id = -1;
+
+      // Match the entry first, else the oldest request of the line not yet bound to one
       foreach (active[i]) begin
-        if (reqs[active[i]].may_expire && !reqs[active[i]].absorbed &&
-            !reqs[active[i]].absorb_deferred && reqs[active[i]].a.addr == err.addr) begin
-          id = active[i];
+        int k;
+        k = active[i];
+        if (reqs[k].may_expire && !reqs[k].absorbed && !reqs[k].absorb_deferred &&
+            line_of(reqs[k].a.addr) == line_of(err.addr)) begin
+          if (reqs[k].trk == int'(err.info[5:0]) || (reqs[k].trk < 0 && id < 0)) id = k;
         end
       end
       if (id >= 0) bind_trk(id, int'(err.info[5:0]));
@@ -1546,7 +1550,7 @@ module tb_tracker;
         reqs[id].wdog_cyc = cyc;
         absorb(id);
         expect_true(
-            err.addr == r.a.addr && int'(err.info[5:0]) == r.trk &&
+            err.addr == {line_of(r.a.addr), 6'b0} && int'(err.info[5:0]) == r.trk &&
                     err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
             "watchdog report fields");
         expect_true(
