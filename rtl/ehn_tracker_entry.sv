@@ -180,6 +180,7 @@ module ehn_tracker_entry
   logic wdog_pend;
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic contain_pend_r;
+  logic dirty_held_r;
 
   logic effective;
   logic atomic_op;
@@ -212,6 +213,12 @@ module ehn_tracker_entry
   logic err_start;
   logic quiet;
   logic flow_done;
+  logic dirty_op;
+  logic dirty_snoop;
+  logic dirty_wdata;
+  logic dirty_take;
+  logic dirty_written;
+  logic dirty_held;
   logic contain_need;
 
   // Flow conditions
@@ -246,9 +253,22 @@ module ehn_tracker_entry
       !dwt;
   assign absorb_comp = absorb_go && completes && !absorb_cdata && !absorb_dbid;
 
+  // Note dirty data as it arrives
+  assign dirty_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
+  assign dirty_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
+  assign dirty_wdata = i_wdata_en && !err_flow && dirty_op;
+  assign dirty_take = dirty_snoop || dirty_wdata;
+
+  // A result pass has written the data once its outcome ends the chain of result
+  // passes or hands the line to memory. An atomic's ALU pass and a stash offer
+  // still hold the data in the line, so their outcomes leave it held.
+  assign dirty_written = effective && (!i_out.then_result || i_out.line_handed);
+  assign dirty_held = dirty_held_r || dirty_take;
+
   // Contain the line of an entry whose snoop was decided and not answered at expiry,
-  // because the caches may have changed the line's state meanwhile
-  assign contain_need = absorb_go && exp_snp && !ev_snp && !i_snp_en;
+  // because the caches may have changed the line's state meanwhile, and of an entry
+  // that drops dirty data that no result pass has written yet
+  assign contain_need = absorb_go && ((exp_snp && !ev_snp && !i_snp_en) || dirty_held);
 
   // Complete through the error flow behind an absorbed line: a chained request
   // woken by the entry ahead of it, or a new request to an absorbed line
@@ -346,8 +366,16 @@ module ehn_tracker_entry
       freed_in_pass_r <= '0;
       slc_pend_r <= '0;
       contain_pend_r <= 1'b0;
+      dirty_held_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
+
+      // Hold dirty data until a result pass has written it or the entry absorbs
+      if (i_alloc || absorb_go || absorb || (i_retire && !o_keep)) begin
+        dirty_held_r <= 1'b0;
+      end else begin
+        dirty_held_r <= dirty_take || (dirty_held_r && !dirty_written);
+      end
 
       // Hold the containment request until the tag pipe has taken its pass
       if (i_alloc) begin
@@ -739,6 +767,14 @@ module ehn_tracker_entry
 
   a_contain_absorbing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) contain_pend_r |-> live && absorb);
+
+  a_contain_dropped_dirty :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_go && (dirty_held_r || dirty_take) |=> contain_pend_r)
+  else $error("expired entry dropped dirty data without a containment pass");
+
+  a_dirty_held_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dirty_held_r |-> live);
 
   a_contain_taken_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contain_taken |-> contain_pend_r);

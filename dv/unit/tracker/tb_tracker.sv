@@ -129,6 +129,10 @@ module tb_tracker;
     bit pass_at_expiry;
     bit absorb_deferred;
     bit stall_snp;
+    bit stall_alu;
+    bit snp_forced;
+    bit snp_forced_on;
+    bit dirty_held;
     bit contain_exp;
     int wdog_cyc;
     int snp_push_delay;
@@ -647,8 +651,9 @@ module tb_tracker;
       reqs[id].absorb_deferred = 1'b1;
       return;
     end
-    // Expect a containment pass for a snoop decided and not answered
-    if (r.snp_exp && !r.snp_got) begin
+    // Expect a containment pass for a snoop decided and not answered, and for dirty
+    // data taken that no result pass has written
+    if ((r.snp_exp && !r.snp_got) || r.dirty_held) begin
       reqs[id].contain_exp = 1'b1;
       contain_q.push_back(line_of(r.a.addr));
     end
@@ -744,15 +749,22 @@ module tb_tracker;
     req_t r;
     bit   sent;
     r = reqs[id];
-    if (!r.absorbed_live || !r.has_line || r.line_dropping || r.slc_out != 0) return;
+    if (!r.absorbed_live || r.slc_out != 0) return;
+    if (!(r.has_line && !r.line_dropping) && !(r.has_operand && !held_at_done.exists(r.operand)))
+      return;
     case (r.then_act)
       THEN_COMPDATA: sent = r.cdata_done;
       THEN_COMP: sent = r.comp_seen;
       default: sent = 1'b1;
     endcase
     if (sent && (!r.dbid_exp || r.dbid_seen)) begin
-      reqs[id].line_dropping = 1'b1;
-      held_at_done[r.line]   = id;
+      if (r.has_line && !r.line_dropping) begin
+        reqs[id].line_dropping = 1'b1;
+        held_at_done[r.line]   = id;
+      end
+
+      // An absorbed atomic gives its operand line back too
+      if (r.has_operand) held_at_done[r.operand] = id;
     end
   endfunction
 
@@ -853,6 +865,21 @@ module tb_tracker;
       if (vb_live[v] && vbm_addr[v] == line && vb_born[v] <= cyc) return v;
     end
     return -1;
+  endfunction
+
+  function automatic int phase_of(input flow_ctx_t c);
+    return int'(c[3:0]) + (c[8] ? 16 : 0);
+  endfunction
+
+  // Data whose only copy the entry holds: snoop data that passes the dirty state,
+  // and the data of a copy-back other than WriteEvictFull
+  function automatic bit dirty_snoop(input snp_result_t res);
+    return res.got_data && (res.data_pd || res.data_ptl);
+  endfunction
+
+  function automatic bit dirty_copy_back(input int id);
+    return !reqs[id].err_flow && reqs[id].a.opcode inside {REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL};
   endfunction
 
   function automatic flow_ctx_t stash_ctx(input int phase);
@@ -972,7 +999,7 @@ module tb_tracker;
             o.send_dbid = 1'b1;
             o.dbid_op = (reqs[id].plan == PLAN_WR_DBID) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
             o.exp_wdata = 1'b1;
-            o.exp_snoop = coin(30);
+            o.exp_snoop = reqs[id].snp_forced ? reqs[id].snp_forced_on : coin(30);
             o.then_result = 1'b1;
             o.ctx = flow_ctx_t'(PH_WRITE);
             o.ctx[4] = coin(60);
@@ -1018,7 +1045,7 @@ module tb_tracker;
             o.send_dbid = 1'b1;
             o.dbid_op = RSP_DBID_RESP;
             o.exp_wdata = 1'b1;
-            o.exp_snoop = coin(50);
+            o.exp_snoop = reqs[id].snp_forced ? reqs[id].snp_forced_on : coin(50);
             o.then_result = 1'b1;
             o.ctx = flow_ctx_t'(PH_ATOMIC_ALU);
           end
@@ -1287,6 +1314,12 @@ module tb_tracker;
     end
     if (reqs[id].snp_exp) reqs[id].snp_since = 1'b0;
     if (reqs[id].wd_exp) reqs[id].wd_since = 1'b0;
+
+    // Every pass of the model writes the data that it carries, but for the ALU pass of
+    // an atomic and the stash offer, which keep it in the line for a later result pass
+    if (!(phase_of(reqs[id].ctx) inside {PH_ATOMIC_ALU, PH_STASH_OFFER})) begin
+      reqs[id].dirty_held = 1'b0;
+    end
     reqs[id].effective_seen = 1'b1;
     reqs[id].ctx = o.ctx;
     reqs[id].snp_exp = o.exp_snoop;
@@ -1403,7 +1436,8 @@ module tb_tracker;
       d.trk = o.trk;
       d.derr = coin(20);
       d.malformed = coin(10);
-      alu_q.push_back('{due: s5 + ALU_LATENCY + rand_range(0, 3), done: d});
+      alu_q.push_back('{due: s5 + (reqs[id].stall_alu ? 900 : ALU_LATENCY + rand_range(0, 3)),
+                      done: d});
     end
     if (o.exp_slc) begin
       slc_ddone_t d;
@@ -1531,9 +1565,10 @@ module tb_tracker;
       // Match the entry first, else the oldest request of the line not yet bound to one
       foreach (active[i]) begin
         int k;
+        bit same_line;
         k = active[i];
-        if (reqs[k].may_expire && !reqs[k].absorbed && !reqs[k].absorb_deferred &&
-            line_of(reqs[k].a.addr) == line_of(err.addr)) begin
+        same_line = (line_of(reqs[k].a.addr) == line_of(err.addr));
+        if (reqs[k].may_expire && !reqs[k].absorbed && !reqs[k].absorb_deferred && same_line) begin
           if (reqs[k].trk == int'(err.info[5:0]) || (reqs[k].trk < 0 && id < 0)) id = k;
         end
       end
@@ -1545,12 +1580,20 @@ module tb_tracker;
                   $sformatf(
                   "watchdog report for entry %0d, which serves no stalled request", err.info[5:0]));
       if (id >= 0) begin
-        req_t r;
+        req_t  r;
+        addr_t line_base;
         r = reqs[id];
+        line_base = {line_of(r.a.addr), 6'b0};
         reqs[id].wdog_cyc = cyc;
+
+        // A pass offered or in the pipe at expiry returns its outcome before the absorb
+        if (reqs[id].inflight || (pres_valid && int'(pres.trk) == r.trk) ||
+            (preq_valid && int'(preq.trk) == r.trk)) begin
+          reqs[id].pass_at_expiry = 1'b1;
+        end
         absorb(id);
         expect_true(
-            err.addr == {line_of(r.a.addr), 6'b0} && int'(err.info[5:0]) == r.trk &&
+            err.addr == line_base && int'(err.info[5:0]) == r.trk &&
                     err.info[11:6] == r.a.opcode && err.sev == ERR_SEV_UNCORR,
             "watchdog report fields");
         expect_true(
@@ -1799,6 +1842,7 @@ module tb_tracker;
         reqs[id].wd_got   = 1'b1;
         reqs[id].wd_since = 1'b1;
         reqs[id].wd_res   = '{resp: dat_evt.resp, resp_err: dat_evt.resp_err};
+        if (!reqs[id].absorbed && dirty_copy_back(id)) reqs[id].dirty_held = 1'b1;
       end
       event_check(id);
       update_done(id);
@@ -1825,6 +1869,7 @@ module tb_tracker;
       reqs[id].snp_got = 1'b1;
       reqs[id].snp_since = 1'b1;
       reqs[id].snp_res = snp_done.result;
+      if (!reqs[id].absorbed && dirty_snoop(snp_done.result)) reqs[id].dirty_held = 1'b1;
 
       // Expect no direct transfer once the owner has answered without forwarding
       if (!snp_done.result.fwded && !reqs[id].absorbed) reqs[id].direct = 1'b0;
@@ -2927,6 +2972,248 @@ module tb_tracker;
     cfg.wdog_limit <= 12'hfff;
   endtask
 
+  // Tick phase and expiry of the dirty-data containment cases
+  int dirty_base;
+  int dirty_expiry;
+  int dirty_due;
+
+  // Allocate the next case on the tick phase of the measured one
+  function automatic int dirty_next_due();
+    return dirty_base + 256 * ((cyc - dirty_base) / 256 + 1);
+  endfunction
+
+  function automatic snp_result_t owner_data(input bit got_data, input bit pd, input bit ptl);
+    snp_result_t res;
+    res = '0;
+    res.got_data = got_data;
+    res.data_pd = pd;
+    res.data_ptl = ptl;
+    res.data_resp = pd ? RESP_UD_PD : RESP_SC;
+    return res;
+  endfunction
+
+  // Hold the result port with another request's result pass until a cycle from the
+  // expiry, then let the tag pipe take passes again
+  task automatic hold_results_until(input int a, input int release_at);
+    while (!(reqs[a].absorbed || reqs[a].done) && cyc < dirty_due + dirty_expiry + release_at)
+      step();
+    p_pres_ready = 100;
+  endtask
+
+  // Finish a case: the requester acknowledges its completion, the clear follows
+  task automatic dirty_case_end(input int a, input int taken, input string what,
+                                output bit contained);
+    while (!(reqs[a].absorbed || reqs[a].done)) step();
+    reqs[a].ack_manual = 1'b0;
+    if (reqs[a].cdata_done) completion_seen(a);
+    drain(what);
+    contained = reqs[a].contain_exp;
+    if (!reqs[a].absorbed) $display("tb_tracker: %s: completed before the expiry", what);
+    else if (contained) $display("tb_tracker: %s: absorbed and contained", what);
+    else $display("tb_tracker: %s: absorbed, not contained", what);
+    expect_true(n_contain - taken == (contained ? 1 : 0), $sformatf(
+                "%s: %0d containment passes, expected %0d", what, n_contain - taken, contained));
+    if (reqs[a].absorbed) begin
+      clear_absorbed();
+      drain($sformatf("%s, cleared", what));
+    end
+  endtask
+
+  // A read whose owner answers at a cycle from the expiry, with the result port held
+  // by another result pass until a second cycle
+  task automatic dirty_snoop_case(input snp_result_t res, input int answer_at, input int release_at,
+                                  input string what, output bit contained);
+    int a;
+    int b;
+    int taken;
+    snp_done_t d;
+    dirty_due = dirty_next_due();
+    taken = n_contain;
+    a = add(4, REQ_READ_SHARED, PLAN_SNOOP, dirty_due);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].ack_manual = 1'b1;
+    b = add(2, REQ_READ_SHARED, PLAN_SNOOP, dirty_due + 256);
+    p_pres_ready = 0;
+    while (!reqs[a].snp_pushed) step();
+    expect_true(reqs[a].alloc_cyc == dirty_due, $sformatf("%s: allocated at its tick phase", what));
+    d.owner  = owner_t'(reqs[a].trk);
+    d.result = res;
+    snp_q.push_back('{due: dirty_due + dirty_expiry + answer_at, done: d});
+    hold_results_until(a, release_at);
+    dirty_case_end(a, taken, what, contained);
+  endtask
+
+  // A write whose data arrives at a cycle from the expiry, with the result port held
+  // by another result pass until a second cycle
+  task automatic dirty_write_case(input req_op_e op, input int data_at, input int release_at,
+                                  input string what, output bit contained);
+    int a;
+    int b;
+    int taken;
+    db_evt_t e;
+    dirty_due = dirty_next_due();
+    taken = n_contain;
+    a = add(5, op, PLAN_WR_COMP_DBID, dirty_due);
+    reqs[a].hold_wdata = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].snp_forced = 1'b1;
+    reqs[a].snp_forced_on = 1'b0;
+    b = add(2, REQ_READ_SHARED, PLAN_SNOOP, dirty_due + 256);
+    p_pres_ready = 0;
+    while (!reqs[a].dbid_seen) step();
+    expect_true(reqs[a].alloc_cyc == dirty_due, $sformatf("%s: allocated at its tick phase", what));
+    e = '0;
+    e.owner = owner_t'(reqs[a].trk);
+    e.opcode = (op inside {REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL,
+                           REQ_WRITE_EVICT_FULL}) ? DAT_COPY_BACK_WR_DATA :
+        DAT_NON_COPY_BACK_WR_DATA;
+    e.resp = (op == REQ_WRITE_EVICT_FULL) ? RESP_UC : RESP_UD_PD;
+    e.resp_err = RESP_ERR_OK;
+    dat_q.push_back('{due: dirty_due + dirty_expiry + data_at - 1, evt: e});
+    e.data_id = 1'b1;
+    e.last = 1'b1;
+    dat_q.push_back('{due: dirty_due + dirty_expiry + data_at, evt: e});
+    hold_results_until(a, release_at);
+    dirty_case_end(a, taken, what, contained);
+  endtask
+
+  // An atomic takes the owner's data and expires while its compute is outstanding,
+  // between the result pass that started the compute and the one that writes the line
+  task automatic dirty_atomic_case(input snp_result_t res, input string what, output bit contained);
+    int a;
+    int taken;
+    snp_done_t d;
+    taken = n_contain;
+    a = add(6, REQ_ATOMIC_LOAD, PLAN_ATOMIC, cyc);
+    reqs[a].snp_forced = 1'b1;
+    reqs[a].snp_forced_on = 1'b1;
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].stall_alu = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    while (!reqs[a].snp_pushed) step();
+    d.owner  = owner_t'(reqs[a].trk);
+    d.result = res;
+    snp_q.push_back('{due: cyc + 5, done: d});
+    while (!reqs[a].alu_exp) step();
+    dirty_due = cyc;
+    dirty_case_end(a, taken, what, contained);
+  endtask
+
+  // An expired entry that drops dirty data no result pass has written asks for a
+  // containment pass: owner data that passes the dirty state, SnpRespDataPtl data and
+  // copy-back data, with the expiry moved across the arrival and across the tag
+  // pipe taking the result pass
+  task automatic test_contain_dirty();
+    int a;
+    bit contained;
+    bit any_taken;
+    bit any_dropped;
+    snp_result_t pd;
+    snp_result_t ptl;
+    snp_result_t clean;
+    req_op_e copy_backs[3];
+    phase_name = "containment of dropped dirty data";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    p_contain_ready = 50;
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    pd = owner_data(1'b1, 1'b1, 1'b0);
+    ptl = owner_data(1'b1, 1'b0, 1'b1);
+    clean = owner_data(1'b1, 1'b0, 1'b0);
+    copy_backs = '{REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL};
+
+    // Find the expiry cycle
+    a = add(4, REQ_READ_SHARED, PLAN_SNOOP, cyc);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    while (!reqs[a].absorbed) step();
+    dirty_base   = reqs[a].alloc_cyc;
+    dirty_expiry = reqs[a].wdog_cyc - 1 - dirty_base;
+    drain("unanswered snoop absorbed");
+    clear_absorbed();
+    drain("unanswered snoop cleared");
+    $display("tb_tracker: expiry %0d cycles after the allocation", dirty_expiry);
+
+    // Owner data arriving around the expiry, with the result pass held off: dirty data
+    // is contained whenever it came, clean data only when it is still awaited
+    for (int offset = -3; offset <= 1; offset++) begin
+      dirty_snoop_case(pd, offset, 4, $sformatf("PD data %0d cycles from the expiry", offset),
+                       contained);
+      expect_true(contained, $sformatf("PD data at %0d: line contained", offset));
+      dirty_snoop_case(ptl, offset, 4, $sformatf("partial data %0d cycles from the expiry", offset),
+                       contained);
+      expect_true(contained, $sformatf("partial data at %0d: line contained", offset));
+      dirty_snoop_case(clean, offset, 4, $sformatf("clean data %0d cycles from the expiry", offset),
+                       contained);
+      expect_true(contained == (offset > 0), $sformatf(
+                  "clean data at %0d: contained %0b", offset, contained));
+    end
+
+    // The tag pipe takes the result pass around the expiry: contained only when the
+    // pass had not been offered by then
+    any_taken   = 1'b0;
+    any_dropped = 1'b0;
+    for (int offset = -10; offset <= 2; offset++) begin
+      if (offset > -10 && offset < -4) continue;
+      dirty_snoop_case(pd, -20, offset, $sformatf(
+                       "PD data, result port free %0d cycles from the expiry", offset), contained);
+      if (contained) any_dropped = 1'b1;
+      else any_taken = 1'b1;
+      if (offset == -10) expect_true(!contained, "PD data written before the expiry");
+      if (offset == 2) expect_true(contained, "PD data dropped at the expiry");
+      dirty_snoop_case(ptl, -20, offset, $sformatf(
+                       "partial data, result port free %0d cycles from the expiry", offset),
+                       contained);
+      if (offset == -10) expect_true(!contained, "partial data written before the expiry");
+      if (offset == 2) expect_true(contained, "partial data dropped at the expiry");
+    end
+    expect_true(any_taken && any_dropped, "result pass taken on both sides of the expiry");
+    dirty_snoop_case(clean, -20, 2, "clean data, result port free after the expiry", contained);
+    expect_true(!contained, "clean data: no containment");
+
+    // Copy-back data around the expiry: contained once it has come
+    foreach (copy_backs[k]) begin
+      for (int offset = -3; offset <= 1; offset++) begin
+        dirty_write_case(copy_backs[k], offset, 4, $sformatf(
+                         "%s data %0d cycles from the expiry", copy_backs[k].name(), offset),
+                         contained);
+        expect_true(contained == (offset <= 0), $sformatf(
+                    "%s data at %0d: contained %0b", copy_backs[k].name(), offset, contained));
+      end
+    end
+    dirty_write_case(REQ_WRITE_EVICT_FULL, -2, 4, "WriteEvictFull data before the expiry",
+                     contained);
+    expect_true(!contained, "clean copy-back data: no containment");
+    dirty_write_case(REQ_WRITE_UNIQUE_FULL, -2, 4, "WriteUniqueFull data before the expiry",
+                     contained);
+    expect_true(!contained, "write data of a requester without a copy: no containment");
+
+    // Copy-back data and the tag pipe taking its result pass around the expiry
+    any_taken   = 1'b0;
+    any_dropped = 1'b0;
+    for (int offset = -10; offset <= 2; offset++) begin
+      if (offset > -10 && offset < -4) continue;
+      dirty_write_case(REQ_WRITE_BACK_FULL, -20, offset, $sformatf(
+                       "WriteBackFull data, result port free %0d cycles from the expiry", offset),
+                       contained);
+      if (contained) any_dropped = 1'b1;
+      else any_taken = 1'b1;
+      if (offset == -10) expect_true(!contained, "copy-back data written before the expiry");
+      if (offset == 2) expect_true(contained, "copy-back data dropped at the expiry");
+    end
+    expect_true(any_taken && any_dropped,
+                "copy-back result pass taken on both sides of the expiry");
+
+    // An atomic keeps the owner's data past the result pass that starts its compute
+    dirty_atomic_case(pd, "atomic with PD data, compute outstanding", contained);
+    expect_true(contained, "atomic with PD data: line contained");
+    dirty_atomic_case(clean, "atomic with clean data, compute outstanding", contained);
+    expect_true(!contained, "atomic with clean data: no containment");
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
   task automatic test_slc();
     int id;
     phase_name = "SLC wait";
@@ -3225,6 +3512,7 @@ module tb_tracker;
     test_watchdog();
     test_absorb_release();
     test_contain();
+    test_contain_dirty();
     test_stray_ack();
     test_slc();
     test_direct();
