@@ -423,11 +423,10 @@ contain-write-ptl        the same for WriteUniquePtl, whose snoop is SnpCleanInv
 contain-clean-unique     the same for CleanUnique from SC with B in SC: Comp I with NDERR at the expiry
 contain-make-unique      the same for MakeUnique: Comp I with NDERR at the expiry
 contain-atomic           the same for AtomicStore, whose owner gets SnpUnique: DBIDResp before the expiry and
-                         Comp I with NDERR at it. The watchdog record must hold the line address (a known
-                         failure)
+                         Comp I with NDERR at it. The watchdog record holds the line address
 contain-atomic-load      the same for AtomicLoad, which the table of completions on expiry names both as a read
                          and as a write given DBIDResp: DBIDResp before the expiry, then CompData with both
-                         beats zero or Comp I, either with NDERR (a known failure, as contain-atomic)
+                         beats zero or Comp I, either with NDERR
 contain-stash            the same for StashOnceUnique with a valid target: Comp at once, nothing at the
                          expiry, and no stash snoop to the target
 ======================== =====================================================================================

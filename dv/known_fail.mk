@@ -15,8 +15,5 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# The watchdog record of an expired atomic holds the request's byte address, not the address of its line.
-KNOWN_FAIL += test-top-contain-atomic test-top-contain-atomic-load
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
