@@ -14,7 +14,10 @@ the expiry, the release and the held outcome, checking one active entry per line
 per request and one retirement report per allocation. It also sweeps a CompAck, a memory response and two
 completions in one cycle across the expiry, with a neighbour's record due in the same cycle, and issues the
 clear 0 to 8 cycles after nine entries expire together, checking that a completed flow never expires and that
-every expiry is logged. The data buffer's testbench covers corrected rows waiting
+every expiry is logged. ``test-tracker`` expires entries that hold PD snoop data,
+SnpRespDataPtl data or copy-back data, with the expiry moved across the data's arrival and across the tag pipe
+taking the result pass, and checks that the containment pass comes when, and only when, the data was taken and
+not yet written. The data buffer's testbench covers corrected rows waiting
 together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
 and second flips in a waiting row. The ingress testbench (``test-ingress``) resets the ingress for one to three
 cycles in mid-traffic with a request held valid, checks that the request port is never ready in reset and takes
