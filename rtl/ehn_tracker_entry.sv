@@ -257,7 +257,7 @@ module ehn_tracker_entry
   assign dirty_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
   assign dirty_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
   assign dirty_wdata = i_wdata_en && !err_flow && dirty_op;
-  assign dirty_take = dirty_snoop || dirty_wdata;
+  assign dirty_take = (dirty_snoop || dirty_wdata) && live && !absorb;
 
   // A result pass has written the data once its outcome ends the chain of result
   // passes or hands the line to memory. An atomic's ALU pass and a stash offer
