@@ -983,11 +983,14 @@ slice: the caches may have changed state, passed the line on (DCT), or answer wi
 dropped. When such an entry absorbs, it also sends a containment pass through the tag pipe, which marks the
 line's snoop-filter set degraded (see `Degraded sets and broadcast`_), fences its SLC set (see `Errors`_) and
 drops the line's SLC copy without writing it back. Later requests to the line therefore snoop every cache, and
-a read that finds no cached copy is delivered poisoned with DERR. The same holds for dirty data that the entry has taken
-and not yet written: an entry that expires after taking snoop data that passes the dirty state (a PD response, or
-SnpRespDataPtl), or the data of a WriteBackFull, WriteBackPtl or WriteCleanFull, before the tag pipe has taken
-the result pass that writes it, drops the data and sends the containment pass too, because no other copy of
-those bytes is left. Any other entry whose snoops have all been answered sends no containment pass. The absorb clear retires the entry, and the drain counts it as idle, only once the
+a read that finds no cached copy is delivered poisoned with DERR. The same holds for
+data that the entry owes the line and has not yet written, because its writer no longer holds those bytes. An
+entry sends the containment pass when it expires before the tag pipe has taken the result pass that writes
+its data, if it has taken snoop data that passes the dirty state (a PD response, or SnpRespDataPtl), if it is
+a copy-back (WriteBackFull, WriteBackPtl or WriteCleanFull, whatever the state of its data, because the
+completion on expiry asks for the data too), or if it is a WriteUnique or WriteNoSnp, full or partial, that
+has been sent CompDBIDResp, whether or not its data has arrived. The data is dropped. Data or a completion that crosses the ports within 8 cycles before the
+expiry may be written with no containment pass, or dropped with one. Any other entry whose snoops have all been answered sends no containment pass. The absorb clear retires the entry, and the drain counts it as idle, only once the
 tag pipe has taken that pass.
 
 ========================================== ===========================================================
