@@ -1017,7 +1017,8 @@ once the line is freed, or once another entry holds it, is written into no line.
 three cycles after it arrives, and a beat whose line is freed in its arrival cycle or in either of the two
 cycles after is dropped, so a freed line is offered again as early as a line freed with no beat in flight. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
-completes at once through the error flow without a further log, and every other line is served. Entries that
+completes at once through the error flow without a further log, and every other line is served. A copy-back
+among them drops its data and sends the containment pass for the line, as an expired copy-back does. Entries that
 expire in the same cycle each log, so the record holds one of them and counts the others in its overflow. An
 absorbing entry retires on the clear only after its own expiry has been logged, so a clear that closely follows
 several expiries loses none of their logs. The drain
