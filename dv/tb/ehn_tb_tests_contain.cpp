@@ -1,121 +1,12 @@
 // Containment after a watchdog expiry
 
-#include <cstdarg>
-
-#include "ehn_tb_direct.h"
+#include "ehn_tb_contain.h"
 
 namespace ehn {
 
 namespace {
 
-constexpr uint64_t UNIT = EHN_WDOG_LIMIT_UNIT;
-
-// A withheld CompAck stays back until the test discards it
-constexpr int ACK_HOLD = 1 << 30;
-
-// A short watchdog limit, a model for every RN-F so that a broadcast is answered, and erroneous data accepted
-struct ContainCase : DirectTest {
-  const uint32_t limit = 8;
-  uint64_t armed_at = 0;
-  std::map<uint64_t, int> memory_reads;
-  uint32_t status_read = 0;
-
-  void configure(Config& cfg) override {
-    DirectTest::configure(cfg);
-    cfg.num_rnf = NUM_RNF;
-    cfg.wdog_limit = limit;
-    cfg.fwd_drop_prob = 0;
-    cfg.accept_data_errors = true;
-    cfg.mem_accept_poison = true;
-  }
-
-  // Report a broken rule at the end, so that the later steps still run
-  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    char text[240];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    note("ERROR (reported at the end): %s", text);
-    if (deferred_failure.empty()) deferred_failure = text;
-  }
-
-  void start(Env& env) override {
-    env.mem->on_read = [this](uint64_t line, uint32_t, DatFlit*) { memory_reads[line]++; };
-    watch(env);
-    StepTest::start(env);
-  }
-
-  // The line's SF set may be degraded, so it leaves the exactness check
-  void exempt(uint64_t line) {
-    act("", [line](Env& e) { e.sf_exempt_sets.insert(line & (uint64_t)(e.cfg.sf_sets - 1)); });
-  }
-
-  // Wait for the interrupt, check the watchdog record and clear it
-  void expect_expiry(uint64_t line, const char* what) {
-    wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); }, 4 * UNIT * limit);
-    act("", [this, line](Env& e) {
-      note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - armed_at));
-      uint64_t addr = e.line_addr(line);
-      uint32_t s = EHN_ERR_SRC_WDOG;
-      e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
-      e.apb.push_check(EHN_ERR_ADDR_LO(s), ~0u, (uint32_t)addr);
-      e.apb.push_check(EHN_ERR_ADDR_HI(s), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
-      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_SRC(s), EHN_IRQ_SRC(s));
-      e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
-    });
-    wait_apb();
-  }
-
-  void expect_fence(bool on, const char* why) {
-    std::string text = why;
-    act("", [this](Env& e) { e.apb.push_read(EHN_STATUS, &status_read); });
-    wait_apb();
-    act("", [this, on, text](Env&) {
-      bool fenced = (status_read & EHN_STATUS_FENCE_ACTIVE) != 0;
-      if (fenced != on)
-        defer("STATUS.FENCE_ACTIVE is %d %s, expected %d", fenced ? 1 : 0, text.c_str(), on ? 1 : 0);
-      else
-        note("STATUS.FENCE_ACTIVE is %d %s", on ? 1 : 0, text.c_str());
-    });
-  }
-
-  // Retire the absorbing entries, then wait past the cycles in which a request may still meet them
-  void absorb_clear() {
-    act("absorb clear", [](Env& e) { e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER); });
-    wait_apb();
-    wait_cycles(16);
-  }
-
-  // Every RN-F but the requester was snooped for the line since the snoop list was cleared
-  void expect_broadcast(int requester, uint64_t line) {
-    act("", [this, requester, line](Env& e) {
-      int missed = 0, first = -1;
-      for (int r = 0; r < e.cfg.num_rnf; r++) {
-        if (r == requester || first_snoop(r, line)) continue;
-        if (first < 0) first = r;
-        missed++;
-      }
-      if (missed)
-        defer("line %llx in a degraded set: %d RN-Fs were not snooped, the first RN-F %d", (unsigned long long)line,
-              missed, first);
-      else
-        note("every RN-F but RN-F %d was snooped for line %llx", requester, (unsigned long long)line);
-    });
-  }
-
-  // Flush the line, then clear the fences and the degraded sets
-  void clear_containment(const std::vector<uint64_t>& lines) {
-    for (uint64_t line : lines) flush_line(line);
-    act("fence and degraded sets cleared", [lines](Env& e) {
-      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
-      e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);
-      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
-      for (uint64_t line : lines) e.sf_exempt_sets.erase(line & (uint64_t)(e.cfg.sf_sets - 1));
-    });
-    wait_apb();
-  }
-};
+constexpr uint64_t UNIT = CONTAIN_UNIT;
 
 // DCT on, B holds the line dirty, C reads it, B forwards and keeps SD, and its SnpRespFwded is lost. The expiry
 // sends a containment pass, so after the absorb clear D's ReadUnique snoops every cache, including C, whose
@@ -350,8 +241,6 @@ struct ForwardWindowTest : ContainCase {
   std::vector<uint64_t> lines;
   std::map<uint64_t, size_t> round_of;
   uint64_t phase = 0, expiry_after_issue = 0;
-  bool irq_before = false;
-  std::vector<uint64_t> irq_rises;
   int current = -1;
 
   ForwardWindowTest() {
@@ -370,19 +259,6 @@ struct ForwardWindowTest : ContainCase {
       round_of[rounds[r].line] = r;
     }
     cfg.footprint.insert(cfg.footprint.end(), lines.begin(), lines.end());
-  }
-
-  bool step(Env& env) override {
-    bool irq = env.irq();
-    if (irq && !irq_before) irq_rises.push_back(env.now);
-    irq_before = irq;
-    return StepTest::step(env);
-  }
-
-  uint64_t rise_after(uint64_t cycle) const {
-    for (uint64_t c : irq_rises)
-      if (c > cycle) return c;
-    return 0;
   }
 
   void round(size_t r) {
