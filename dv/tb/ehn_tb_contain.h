@@ -69,7 +69,8 @@ struct ContainCase : DirectTest {
 
   // Wait for the interrupt, check the watchdog record and clear it
   void expect_expiry(uint64_t line, const char* what) {
-    wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); }, 4 * CONTAIN_UNIT * limit);
+    wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); },
+             4 * CONTAIN_UNIT * limit);
     act("", [this, line](Env& e) {
       note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - armed_at));
       uint64_t addr = e.line_addr(line);
