@@ -229,6 +229,17 @@ TOP_SEED_contain-atomic := 195
 TOP_SEED_contain-stash := 196
 TOP_SEED_contain-atomic-load := 197
 
+# Containment of dirty data dropped at an expiry, swept across the expiry
+TOP_TESTS += contain-dirty-snoop contain-dirty-snoop-shared contain-dirty-snoop-ptl contain-dirty-writeback \
+  contain-dirty-writeback-slc contain-dirty-writeback-ptl contain-dirty-writeclean
+TOP_SEED_contain-dirty-snoop := 201
+TOP_SEED_contain-dirty-snoop-shared := 202
+TOP_SEED_contain-dirty-snoop-ptl := 203
+TOP_SEED_contain-dirty-writeback := 204
+TOP_SEED_contain-dirty-writeback-slc := 205
+TOP_SEED_contain-dirty-writeback-ptl := 206
+TOP_SEED_contain-dirty-writeclean := 207
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
