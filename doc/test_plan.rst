@@ -434,6 +434,32 @@ contain-stash            the same for StashOnceUnique with a valid target: Comp 
                          expiry, and no stash snoop to the target
 ======================== =====================================================================================
 
+The dirty-data sweeps time dirty data against the expiry of the entry that takes it. Each round gives B one fresh
+line in UD or UDP and sends the dirty data (B's snoop answer or its copy-back data) at one offset from the
+predicted interrupt, from 256 cycles before it to 16 after, and at every cycle from 20 before to 2 after. Two
+rounds with the data long after the expiry first measure the interrupt's phase and delay. After the absorb
+clear, and with no cache holding the line, D's ReadShared must return the new data clean, or poisoned data with
+DERR after a fence and a broadcast to every RN-F. The old data returned clean fails the round. Copy-back data
+that the watchdog record shows as still awaited at the expiry is the one case where the old data is accepted,
+because the specification asks for no containment there. Each round also checks the record's address and
+opcode, its awaited bit against the time of the data (taken when sent 20 or more cycles before the interrupt,
+awaited when sent at it or later), the interrupt, the requester's completion, a ReadOnce through the error flow,
+the drain and the absorb clear. In this build every sweep has rounds in which the old data comes back clean, so
+all seven are known failures.
+
+=============================== ==============================================================================
+Test                            What it covers
+=============================== ==============================================================================
+contain-dirty-snoop             ReadUnique answered with SnpRespData I_PD by B in UD, with policy none
+contain-dirty-snoop-shared      ReadShared answered with SnpRespData I_PD by B in UD
+contain-dirty-snoop-ptl         ReadUnique answered with SnpRespDataPtl I_PD by B in UDP
+contain-dirty-writeback         WriteBackFull of a UD line, with policy none
+contain-dirty-writeback-slc     WriteBackFull of a UD line, with policy all and the old line read into the SLC
+                                before
+contain-dirty-writeback-ptl     WriteBackPtl of a UDP line
+contain-dirty-writeclean        WriteCleanFull of a UD line, after which B keeps the line in UC
+=============================== ==============================================================================
+
 Recovery test
 -------------
 
