@@ -14,7 +14,7 @@ constexpr int ACK_HOLD = 1 << 30;
 
 // A short watchdog limit, a model for every RN-F so that a broadcast is answered, and erroneous data accepted
 struct ContainCase : DirectTest {
-  const uint32_t limit = 8;
+  uint32_t limit = 8;
   uint64_t armed_at = 0;
   std::map<uint64_t, int> memory_reads;
   uint32_t status_read = 0;
