@@ -46,6 +46,8 @@ struct DirtySweepTest : ContainCase {
   uint32_t wdog_addr[2] = {};
 
   explicit DirtySweepTest(Dirty k) : kind(k) {
+    // Keep the rounds short. Every other flow of a round ends well within the two ticks before the earliest expiry.
+    limit = 3;
     rounds.push_back({0, true});
     rounds.push_back({0, true});
     for (int d : {-256, -128, -64, -32, -24, -20, -19, -18, -17, -16, -15, -14, -13, -12, -11, -10, -9, -8, -7, -6,
