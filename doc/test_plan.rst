@@ -439,13 +439,11 @@ line in UD or UDP and sends the dirty data (B's snoop answer or its copy-back da
 predicted interrupt, from 256 cycles before it to 16 after, and at every cycle from 20 before to 2 after. Two
 rounds with the data long after the expiry first measure the interrupt's phase and delay. After the absorb
 clear, and with no cache holding the line, D's ReadShared must return the new data clean, or poisoned data with
-DERR after a fence and a broadcast to every RN-F. The old data returned clean fails the round. Copy-back data
-that the watchdog record shows as still awaited at the expiry is the one case where the old data is accepted,
-because the specification asks for no containment there. Each round also checks the record's address and
+DERR after a fence and a broadcast to every RN-F. The old data returned clean fails the round, also for
+copy-back data that arrives after the expiry. Each round also checks the record's address and
 opcode, its awaited bit against the time of the data (taken when sent 20 or more cycles before the interrupt,
 awaited when sent at it or later), the interrupt, the requester's completion, a ReadOnce through the error flow,
-the drain and the absorb clear. In this build every sweep has rounds in which the old data comes back clean, so
-all seven are known failures.
+the drain and the absorb clear.
 
 =============================== ==============================================================================
 Test                            What it covers

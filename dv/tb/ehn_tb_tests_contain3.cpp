@@ -290,13 +290,9 @@ struct DirtySweepTest : ContainCase {
                           (unsigned long long)w.line, missed);
         break;
       case STALE:
-        // The specification asks for no containment when copy-back data arrives after the expiry
-        if (!is_snoop() && awaited)
-          note("round %zu: the data came after the expiry and was dropped without containment", r);
-        else
-          defer("round %zu: %s, data sent %+lld cycles from the interrupt: D read the old data of line %llx clean "
-                "(record INFO %08x, fence %d)",
-                r, req_op_name(request_op()), sent, (unsigned long long)w.line, w.info, w.fenced ? 1 : 0);
+        defer("round %zu: %s, data sent %+lld cycles from the interrupt: D read the old data of line %llx clean "
+              "(record INFO %08x, fence %d)",
+              r, req_op_name(request_op()), sent, (unsigned long long)w.line, w.info, w.fenced ? 1 : 0);
         break;
       case OTHER:
         defer("round %zu: D's read of line %llx: poison %02x, RespErr %d and %d, data neither old nor new", r,
