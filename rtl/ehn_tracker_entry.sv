@@ -181,6 +181,7 @@ module ehn_tracker_entry
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic contain_pend_r;
   logic dirty_held_r;
+  logic dirty_to_req_r;
 
   logic effective;
   logic atomic_op;
@@ -218,6 +219,7 @@ module ehn_tracker_entry
   logic dirty_wdata;
   logic dirty_take;
   logic dirty_written;
+  logic dirty_pass_req;
   logic dirty_held;
   logic contain_need;
 
@@ -265,10 +267,14 @@ module ehn_tracker_entry
   assign dirty_written = effective && (!i_out.then_result || i_out.line_handed);
   assign dirty_held = dirty_held_r || dirty_take;
 
+  // A CompData that passes the dirty state carries the held data to the requester,
+  // so the data stays held until that CompData starts
+  assign dirty_pass_req = effective && i_out.then_compdata && i_out.resp[2] && dirty_held;
+
   // Contain the line of an entry whose snoop was decided and not answered at expiry,
   // because the caches may have changed the line's state meanwhile, and of an entry
   // that drops dirty data that no result pass has written yet
-  assign contain_need = absorb_go && ((exp_snp && !ev_snp && !i_snp_en) || dirty_held);
+  assign contain_need = absorb_go && ((exp_snp && !ev_snp && !i_snp_en) || dirty_held || dirty_to_req_r);
 
   // Complete through the error flow behind an absorbed line: a chained request
   // woken by the entry ahead of it, or a new request to an absorbed line
@@ -367,6 +373,7 @@ module ehn_tracker_entry
       slc_pend_r <= '0;
       contain_pend_r <= 1'b0;
       dirty_held_r <= 1'b0;
+      dirty_to_req_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
 
@@ -375,6 +382,11 @@ module ehn_tracker_entry
         dirty_held_r <= 1'b0;
       end else begin
         dirty_held_r <= dirty_take || (dirty_held_r && !dirty_written);
+      end
+      if (i_alloc || absorb_go || absorb || (i_retire && !o_keep) || cdata_now) begin
+        dirty_to_req_r <= 1'b0;
+      end else if (dirty_pass_req) begin
+        dirty_to_req_r <= 1'b1;
       end
 
       // Hold the containment request until the tag pipe has taken its pass
@@ -775,6 +787,9 @@ module ehn_tracker_entry
 
   a_dirty_held_live :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) dirty_held_r |-> live);
+
+  a_dirty_to_req_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dirty_to_req_r |-> live && !absorb);
 
   a_contain_taken_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contain_taken |-> contain_pend_r);
