@@ -15,11 +15,8 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# Dirty data that an expiring entry has taken before its result pass is dropped without the containment pass,
-# so a later read of the line returns the old data with RespErr OK. The snoop sweeps also show an expiry whose
-# record has snoop responses awaited that sends no containment pass, and a partial owner's SnpRespDataPtl lost
-# this way while the entry waits for memory, well before the expiry.
-KNOWN_FAIL += test-top-contain-dirty-snoop test-top-contain-dirty-snoop-shared test-top-contain-dirty-snoop-ptl
+# A copy-back whose data arrives after its expiry drops the data without the containment pass that the
+# specification asks for, so a later read of the line returns the old data with RespErr OK.
 KNOWN_FAIL += test-top-contain-dirty-writeback test-top-contain-dirty-writeback-slc \
   test-top-contain-dirty-writeback-ptl test-top-contain-dirty-writeclean
 
