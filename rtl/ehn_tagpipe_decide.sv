@@ -38,6 +38,7 @@ module ehn_tagpipe_decide
     output logic o_mem_full,
     output logic o_entry_wr,
     output sf_entry_t o_entry,
+    output logic o_entry_valid,
     output logic o_exp_snoop,
     output logic o_exp_mem,
     output logic o_exp_wdata,
@@ -63,6 +64,8 @@ module ehn_tagpipe_decide
   decide_facts_t fact;
   sf_entry_t current;
   sf_entry_t next_entry;
+  logic next_valid;
+  logic fwd_valid;
   rnf_vec_t req_bit;
   rnf_vec_t owner_bit;
   rnf_vec_t all_others;
@@ -93,7 +96,8 @@ module ehn_tagpipe_decide
       .i_dwt_ok     (i_dwt_ok),
       .i_slc_hit    (i_slc_hit),
       .i_slc_alloc  (i_slc_alloc),
-      .o_facts      (fact)
+      .o_facts      (fact),
+      .o_fwd_valid  (fwd_valid)
   );
 
   assign ctx = i_pass.ctx;
@@ -137,6 +141,7 @@ module ehn_tagpipe_decide
     o_monitor_op = MONITOR_CLEAR;
     o_alu_valid = 1'b0;
     next_entry = current;
+    next_valid = (current.state != SF_INVALID);
 
     // Send the memory data that a fill pass has just written to the SLC
     if (ctx.fill) begin
@@ -206,6 +211,7 @@ module ehn_tagpipe_decide
           end else begin
             next_entry = fact.blind ? fact.rebuilt :
                 shape(fact.after, fact.has_owner, current.owner, i_owner_vec, i_tag);
+            next_valid = (fact.after != '0);
             o_then_compdata = 1'b1;
             if (!fact.line_data) begin
               o_mem_rd  = 1'b1;
@@ -245,10 +251,12 @@ module ehn_tagpipe_decide
               if (i_others_any) begin
                 o_resp = RESP_SC;
                 next_entry = shape(current.presence | req_bit, 1'b0, '0, '0, i_tag);
+                next_valid = ((current.presence | req_bit) != '0);
               end else begin
                 o_resp = RESP_UC;
                 if (i_pass.is_rnf) begin
                   next_entry = fact.sole;
+                  next_valid = 1'b1;
                 end
               end
             end
@@ -260,6 +268,7 @@ module ehn_tagpipe_decide
               o_resp = RESP_UD_PD;
               next_entry =
                   shape(fact.after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+              next_valid = ((fact.after | req_bit) != '0);
               if (!fact.line_data) begin
                 o_mem_rd  = 1'b1;
                 o_exp_mem = 1'b1;
@@ -273,12 +282,15 @@ module ehn_tagpipe_decide
                 o_resp = RESP_SC;
                 next_entry =
                     shape(fact.after | req_bit, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
+                next_valid = ((fact.after | req_bit) != '0);
               end else if (fact.alone && (fact.data_invalid || !i_pass.snp.got_data)) begin
                 o_resp = RESP_UC;
                 next_entry = fact.sole;
+                next_valid = i_pass.is_rnf;
               end else begin
                 o_resp = RESP_SC;
                 next_entry = shape(fact.after | req_bit, 1'b0, '0, '0, i_tag);
+                next_valid = ((fact.after | req_bit) != '0);
               end
             end
           end
@@ -312,6 +324,7 @@ module ehn_tagpipe_decide
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
                 next_entry = fact.sole;
+                next_valid = 1'b1;
               end
             end
           end else begin
@@ -319,6 +332,7 @@ module ehn_tagpipe_decide
             o_resp = fact.data_dirty ? RESP_UD_PD : RESP_UC;
             next_entry =
                 shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+            next_valid = ((req_bit | i_pass.snp.kept) != '0);
             if (!ctx.mem_rd && !fact.line_data) begin
               o_mem_rd  = 1'b1;
               o_exp_mem = 1'b1;
@@ -345,6 +359,7 @@ module ehn_tagpipe_decide
             o_mem_wr = fact.data_dirty && fact.line_data && fact.cleaning;
             if (!fact.upgrade) begin
               next_entry = fact.first ? '0 : shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
+              next_valid = !fact.first && (i_pass.snp.kept != '0);
             end else begin
               o_resp = RESP_UC;
               if (i_pass.is_rnf) begin
@@ -355,6 +370,7 @@ module ehn_tagpipe_decide
                   req_bit,
                   i_tag
                 );
+                next_valid = ((req_bit | (fact.first ? '0 : i_pass.snp.kept)) != '0);
               end
             end
           end
@@ -364,6 +380,7 @@ module ehn_tagpipe_decide
         i_op[REQ_EVICT]: begin
           o_then_comp = 1'b1;
           next_entry  = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
+          next_valid = (fact.others != '0);
         end
 
         // Copy-backs; without a trusted entry the data flit's own state decides
@@ -381,9 +398,11 @@ module ehn_tagpipe_decide
             if (i_op[REQ_WRITE_CLEAN_FULL]) begin
               if (fact.has_owner && !i_owner_other && current.state == SF_OWNED) begin
                 next_entry = shape(current.presence, 1'b0, '0, '0, i_tag);
+                next_valid = (current.presence != '0);
               end
             end else begin
               next_entry = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
+              next_valid = (fact.others != '0);
             end
           end else begin
             o_mem_wr   = (ctx.listed || fact.blind) && i_pass.wdata_valid && i_pass.wdata.resp[2];
@@ -415,6 +434,7 @@ module ehn_tagpipe_decide
             end else begin
               o_then_comp = 1'b1;
               next_entry  = shape(fact.others, 1'b0, '0, '0, i_tag);
+              next_valid = (fact.others != '0);
             end
           end else if (fact.first) begin
             o_send_dbid = 1'b1;
@@ -436,14 +456,17 @@ module ehn_tagpipe_decide
             o_dwt = 1'b1;
             o_then_comp = 1'b1;
             next_entry = shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
+            next_valid = (i_pass.snp.kept != '0);
           end else if (ctx.drop) begin
             o_mem_wr = 1'b0;
           end else begin
             o_mem_wr = 1'b1;
             if (ctx.phase == CTX_SNOOP_WDATA) begin
               next_entry = shape(i_pass.snp.kept, 1'b0, '0, '0, i_tag);
+              next_valid = (i_pass.snp.kept != '0);
             end else begin
               next_entry = shape(fact.others, 1'b0, '0, '0, i_tag);
+              next_valid = (fact.others != '0);
             end
           end
         end
@@ -467,6 +490,7 @@ module ehn_tagpipe_decide
               o_mem_wr = fact.data_dirty && fact.line_data;
               next_entry = fact.blind ? fact.rebuilt :
                   shape(fact.after, current.state == SF_UNIQUE, current.owner, i_owner_vec, i_tag);
+              next_valid = (fact.after != '0);
             end
           end
         end
@@ -513,6 +537,7 @@ module ehn_tagpipe_decide
             // back because it may hold dirty data taken from the owner
             o_mem_wr = 1'b1;
             next_entry = '0;
+            next_valid = 1'b0;
             o_monitor_valid = 1'b1;
             o_resp_err = i_pass.alu_malformed ? RESP_ERR_NDERR :
                 i_pass.alu_derr ? RESP_ERR_DERR : RESP_ERR_OK;
@@ -545,6 +570,7 @@ module ehn_tagpipe_decide
         o_direct = 1'b1;
         o_resp = i_pass.snp.fwd_state;
         next_entry = fact.fwd_entry;
+        next_valid = fwd_valid;
       end
 
       // Empty the monitor slots of the line where the flow is decided
@@ -570,6 +596,7 @@ module ehn_tagpipe_decide
         !i_slc_alloc && !fact.partial;
 
     o_entry = next_entry;
+    o_entry_valid = next_valid;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);
   end
 
@@ -635,6 +662,11 @@ module ehn_tagpipe_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && o_send_dbid |-> fact.first && o_exp_wdata)
   else $error("DBID sent outside the request pass");
+
+  a_entry_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> o_entry_valid == (o_entry.state != SF_INVALID))
+  else $error("entry validity differs from the entry's state");
 
   a_entry_shape :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,7 +24,8 @@ module ehn_tagpipe_decide_line
     input logic i_dwt_ok,
     input logic i_slc_hit,
     input logic i_slc_alloc,
-    output decide_facts_t o_facts
+    output decide_facts_t o_facts,
+    output logic o_fwd_valid
 );
 
   decide_facts_t f;
@@ -122,21 +123,27 @@ module ehn_tagpipe_decide_line
     f.fwd_ok = i_dct_ok && !f.blind && !i_pass.excl;
 
     // Rebuild the entry after a forwarded read: the owner by its final state, the
-    // requester by the state it was sent
+    // requester by the state it was sent. Whether it lists a holder is worked out
+    // beside it, off the shape of the entry.
     f.fwded = !f.first && ctx.fwd && i_pass.snp_valid && i_pass.snp.fwded;
     fwd_unique = (i_pass.snp.fwd_state[1:0] == RESP_UC[1:0]);
     req_fwd = (i_pass.snp.fwd_state[1:0] != RESP_I[1:0]) ? req_bit : '0;
     if (i_op[REQ_READ_UNIQUE]) begin
       f.fwd_entry =
           shape(req_bit | i_pass.snp.kept, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+      o_fwd_valid = ((req_bit | i_pass.snp.kept) != '0);
     end else if (i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE]) begin
       f.fwd_entry = shape(f.after | req_fwd, f.has_owner, current.owner, i_owner_vec, i_tag);
+      o_fwd_valid = ((f.after | req_fwd) != '0);
     end else if (fwd_unique) begin
       f.fwd_entry = shape(f.after | req_bit, 1'b1, i_pass.rn[RNF_IDX_W-1:0], req_bit, i_tag);
+      o_fwd_valid = ((f.after | req_bit) != '0);
     end else if (i_pass.snp.sd_kept && f.after[i_pass.snp.sd_owner]) begin
       f.fwd_entry = shape(f.after | req_fwd, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
+      o_fwd_valid = ((f.after | req_fwd) != '0);
     end else begin
       f.fwd_entry = shape(f.after | req_fwd, 1'b0, '0, '0, i_tag);
+      o_fwd_valid = ((f.after | req_fwd) != '0);
     end
 
     // Split an exclusive store into the monitor's decision and the flow it picks
@@ -202,6 +209,11 @@ module ehn_tagpipe_decide_line
   a_miss_no_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_hit |-> i_entry == '0)
   else $error("entry given with a miss");
+
+  a_fwd_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> o_fwd_valid == (f.fwd_entry.state != SF_INVALID))
+  else $error("forwarded entry's validity differs from its state");
 
   a_exclusive_one_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid |-> $onehot0(

@@ -60,7 +60,6 @@ module ehn_tagpipe_s4
   logic victim_move;
   logic is_request;
   logic claimed;
-  logic [2:0] lines;
   logic [DB_LINE_W:0] db_left;
   logic [3:0] db_short;
   logic memrd_short;
@@ -69,23 +68,34 @@ module ehn_tagpipe_s4
   logic [3:0] lack;
   logic [1:0][3:0] lack_by_move;
   logic [3:0] lack_alloc;
-  logic [3:0] need;
-  logic blocked;
   logic vb_wait;
   logic replay;
   logic go;
   logic victim_pass;
   slc_dec_t slc;
-  logic slc_lines;
-  logic [1:0] slc_cmds;
-  logic [1:0] alloc_cmds;
-  logic [1:0] alloc_lines;
-  logic [3:0] lack_slc_alloc;
   logic alloc_fits;
   logic slc_alloc;
   logic mem_rd;
   logic mem_wr;
   logic cmds_short;
+  logic line_need;
+  logic [3:0] db_over;
+  logic memrd_over;
+  logic memwr_over;
+  logic vb_over;
+  logic claim_wait;
+  logic [2:0] lines_ge;
+  logic slc_floor;
+  logic slc_db_with_line;
+  logic slc_db_alone;
+  logic slc_fits_early;
+  logic blocked_alloc;
+  logic blocked_keep;
+  logic slc_alloc_keep;
+  logic table_entry_valid;
+  logic current_valid;
+  logic stash_pull;
+  logic entry_valid;
 
   assign trk = i_valid && i_stage.trk;
 
@@ -176,6 +186,7 @@ module ehn_tagpipe_s4
       .o_mem_full     (table_dec.mem_full),
       .o_entry_wr     (table_dec.entry_wr),
       .o_entry        (table_dec.entry),
+      .o_entry_valid  (table_entry_valid),
       .o_exp_snoop    (table_dec.exp_snoop),
       .o_exp_mem      (table_dec.exp_mem),
       .o_exp_wdata    (table_dec.exp_wdata),
@@ -224,6 +235,39 @@ module ehn_tagpipe_s4
       .o_dec          (slc)
   );
 
+  // Tell whether the decided entry lists a holder, beside the entry itself, which
+  // takes the SF allocation off the shape of the entry. This follows the stash
+  // unit's choice of entry, where every added holder makes a valid entry.
+  always_comb begin
+    current_valid = (i_look.entry.state != SF_INVALID);
+    stash_pull = i_stage.pass.snp_valid && i_stage.pass.snp.data_pull;
+    if (!(i_stage.stash_write || i_stage.stash_once) || i_copy.stash_ctx.fill) begin
+      entry_valid = table_entry_valid;
+    end else if (i_copy.stash_ctx.stash) begin
+      if (stash_pull) begin
+        entry_valid = i_stage.stash_write || (i_copy.stash_ctx.stash_resp == RESP_UC) ||
+            current_valid;
+      end else begin
+        entry_valid = ((i_look.entry.presence & ~i_prep.stash_target_bit) |
+                       (i_stage.pass.snp.kept & i_prep.stash_target_bit)) != '0;
+      end
+    end else if (i_copy.stash_ctx.stash_fill) begin
+      entry_valid = current_valid;
+    end else if (i_stage.stash_once && !(i_prep.first ? i_prep.stash_target_ok :
+                                          !i_copy.stash_ctx.stash_fill)) begin
+      entry_valid = (i_prep.first && !i_prep.blind) ? (i_look.view_held || i_look.view_owner) :
+          current_valid;
+    end else if (i_copy.stash_ctx.stash_offer) begin
+      entry_valid = current_valid;
+    end else if (i_stage.stash_once && table_dec.ctx.completed && !i_copy.stash_ctx.completed) begin
+      entry_valid = current_valid;
+    end else if (i_stage.stash_once) begin
+      entry_valid = i_prep.first || table_entry_valid;
+    end else begin
+      entry_valid = i_prep.stash_target_ok || table_entry_valid;
+    end
+  end
+
   // An exclusive load is decided by the pass that sends its CompData
   assign excl_load = i_prep.excl_load;
   assign excl_load_done = excl_load && slc.then_compdata;
@@ -251,74 +295,75 @@ module ehn_tagpipe_s4
     alloc_way = i_look.free_valid ? i_look.free_way : i_look.victim_way;
     alloc_ok = i_look.free_valid || i_look.victim_valid;
     victim_held = !i_look.free_valid && i_look.victim_valid && i_look.held[i_look.victim_way];
-    alloc = trk && !i_look.hit_any && (dec.entry.state != SF_INVALID);
+    alloc = trk && !i_look.hit_any && entry_valid;
     victim_move = alloc && victim_held;
     is_request = i_prep.is_request;
 
     // Requests and replays leave a write slot to a victim pass that waits or is under way
     claimed = i_prep.may_claim && i_victim_wr_claim;
 
-    // Resources the pass needs, against what is left after the pass in S5. The SLC
-    // allocation is tried on its own and dropped when it does not fit.
+    // Resources the pass needs, against what is left after the pass in S5. Every
+    // shortage is worked out from registers first, with the reserve of a request
+    // folded in, so that the late needs of the decision only select among them. The
+    // data-buffer lines are compared as thresholds of the three late line needs.
     mem_rd = slc.mem_rd;
     mem_wr = slc.mem_wr || slc.write_back;
-    slc_lines = slc.write_back;
-    slc_cmds = 2'(slc.cmd_valid);
-    cmds_short = (slc_cmds > i_cmd_room);
-    for (int move = 0; move < 2; move++) begin
-      lines = 3'(dec.need_line && !i_stage.pass.has_line) + 3'(dec.need_operand) + 3'(move) +
-          3'(slc_lines);
-      need = '0;
-      need[LACK_VB] = (move != 0);
-      need[LACK_DB] = (lines != '0);
-      need[LACK_MEMRD] = mem_rd;
-      need[LACK_MEMWR] = mem_wr;
-      lack_by_move[move] = '0;
-      lack_by_move[move][LACK_VB] = need[LACK_VB] && vb_short;
-      lack_by_move[move][LACK_DB] = need[LACK_DB] && db_short[2'(lines-3'd1)];
-      lack_by_move[move][LACK_MEMRD] = need[LACK_MEMRD] && memrd_short;
-      lack_by_move[move][LACK_MEMWR] = need[LACK_MEMWR] && memwr_short;
-
-      // A write slot held back for a victim pass frees with the victim entry, and the
-      // pass itself may write the SLC instead of memory, so wait for the entry
-      lack_by_move[move][LACK_VB] = lack_by_move[move][LACK_VB] ||
-          (need[LACK_MEMWR] && claimed && !memwr_short);
-      if (is_request) begin
-        lack_by_move[move] = lack_by_move[move] | (need & i_resv);
-      end
+    line_need = dec.need_line && !i_stage.pass.has_line;
+    cmds_short = slc.cmd_valid && (i_cmd_room == '0);
+    for (int count = 1; count <= 4; count++) begin
+      db_over[count-1] = db_short[count-1] || (is_request && i_resv[LACK_DB]);
     end
+    memrd_over = memrd_short || (is_request && i_resv[LACK_MEMRD]);
+    memwr_over = memwr_short || (is_request && i_resv[LACK_MEMWR]);
+    vb_over = vb_short || (is_request && i_resv[LACK_VB]);
+
+    // A write slot held back for a victim pass frees with the victim entry, and the
+    // pass itself may write the SLC instead of memory, so wait for the entry
+    claim_wait = claimed && !memwr_short;
+
+    lines_ge[0] = line_need || dec.need_operand || slc.write_back;
+    lines_ge[1] = (line_need && dec.need_operand) || (line_need && slc.write_back) ||
+        (dec.need_operand && slc.write_back);
+    lines_ge[2] = line_need && dec.need_operand && slc.write_back;
+
+    // Lack with and without a victim move, which takes a victim entry and one more line
+    for (int move = 0; move < 2; move++) begin
+      lack_by_move[move] = '0;
+      lack_by_move[move][LACK_VB] = ((move != 0) && vb_over) || (mem_wr && claim_wait);
+      lack_by_move[move][LACK_MEMRD] = mem_rd && memrd_over;
+      lack_by_move[move][LACK_MEMWR] = mem_wr && memwr_over;
+    end
+    lack_by_move[0][LACK_DB] = (lines_ge[0] && db_over[0]) || (lines_ge[1] && db_over[1]) ||
+        (lines_ge[2] && db_over[2]);
+    lack_by_move[1][LACK_DB] = db_over[0] || (lines_ge[0] && db_over[1]) ||
+        (lines_ge[1] && db_over[2]) || (lines_ge[2] && db_over[3]);
     lack_alloc = lack_by_move[victim_held];
     lack = alloc ? lack_alloc : lack_by_move[0];
 
     // Allocate in place of the memory write: the line's own WRITE, and for a dirty
-    // victim a VICTIM command, a data-buffer line and a memory write slot
-    alloc_cmds = 2'd1 + 2'(i_look.alloc_dirty);
-    alloc_lines = 2'(dec.need_line && !i_stage.pass.has_line) + 2'(i_look.alloc_dirty);
-    lack_slc_alloc = '0;
-    lack_slc_alloc[LACK_DB] = (alloc_lines != '0) && db_short[alloc_lines-2'd1];
-    lack_slc_alloc[LACK_MEMRD] = mem_rd && memrd_short;
-    lack_slc_alloc[LACK_MEMWR] = i_look.alloc_dirty && (memwr_short || claimed);
-    if (is_request || victim_pass) begin
-      lack_slc_alloc[LACK_DB] = lack_slc_alloc[LACK_DB] || ((alloc_lines != '0) && i_resv[LACK_DB]);
-      lack_slc_alloc[LACK_MEMWR] = lack_slc_alloc[LACK_MEMWR] ||
-          (i_look.alloc_dirty && i_resv[LACK_MEMWR]);
-    end
-    alloc_fits = i_look.alloc_valid && !alloc && (lack_slc_alloc == '0) &&
-        (alloc_cmds <= i_cmd_room);
-    slc_alloc = slc.alloc_want && alloc_fits;
+    // victim a VICTIM command, a data-buffer line and a memory write slot. All but the
+    // line the pass itself may need and the memory read are known from registers.
+    slc_floor = (is_request || victim_pass) && i_resv[LACK_DB];
+    slc_db_with_line = (i_look.alloc_dirty ? db_short[1] : db_short[0]) || slc_floor;
+    slc_db_alone = i_look.alloc_dirty && (db_short[0] || slc_floor);
+    slc_fits_early = i_look.alloc_valid && (i_cmd_room >= 2'd1 + 2'(i_look.alloc_dirty)) &&
+        !(i_look.alloc_dirty && (memwr_short || claimed ||
+                                 ((is_request || victim_pass) && i_resv[LACK_MEMWR])));
+    alloc_fits = slc_fits_early && !(mem_rd && memrd_short) &&
+        !(line_need ? slc_db_with_line : slc_db_alone);
+    slc_alloc_keep = slc.alloc_want && alloc_fits;
+    slc_alloc = slc_alloc_keep && !alloc;
 
     // An atomic compute that finds the data buffer's port taken replays at once
     alu_short = dec.alu_valid && !i_alu_room;
 
+    // Settle the block both with and without an SF allocation, which is known last. An
+    // SLC allocation is tried only without one, and clears the block.
     vb_wait = trk && (i_look.vb_match != '0);
-    if (slc_alloc) begin
-      blocked = 1'b0;
-    end else begin
-      blocked = (alloc ? ((lack_alloc != '0) || !alloc_ok) : (lack_by_move[0] != '0)) ||
-          cmds_short || alu_short;
-    end
-    replay = trk && !vb_wait && blocked;
-    go = trk && !vb_wait && !replay;
+    blocked_alloc = (lack_alloc != '0) || !alloc_ok || cmds_short || alu_short;
+    blocked_keep = !slc_alloc_keep && ((lack_by_move[0] != '0) || cmds_short || alu_short);
+    replay = trk && !vb_wait && (alloc ? blocked_alloc : blocked_keep);
+    go = trk && !vb_wait && (alloc ? !blocked_alloc : !blocked_keep);
     touch_any = i_look.hit_any || alloc;
     touch_way = i_look.hit_any ? i_look.hit_way : alloc_way;
   end
@@ -388,7 +433,7 @@ module ehn_tagpipe_s4
     end
 
     // A scrub step with no room in the command queue is skipped, as for a locked way
-    o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : slc_cmds;
+    o_act.cmd_count = (i_stage.maint && cmds_short) ? 2'd0 : 2'(slc.cmd_valid);
     o_act.cmd[0].op = slc.cmd_op;
     o_act.cmd[0].trk_valid = i_stage.trk && (slc.cmd_op != SLC_DCMD_VICTIM);
 
@@ -538,6 +583,11 @@ module ehn_tagpipe_s4
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    go |-> dec.entry_wr == (touch_any && dec.entry != i_look.row[touch_way]))
   else $error("entry change differs from the compare with the replaced way");
+
+  a_entry_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   trk |-> entry_valid == (dec.entry.state != SF_INVALID))
+  else $error("entry validity differs from the decided entry");
 
   a_double_degrades :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
