@@ -70,10 +70,13 @@ module ehn_tagpipe_decide
   rnf_vec_t owner_bit;
   rnf_vec_t all_others;
   logic read_op;
+  logic completed_now;
+  logic ctx_cleared;
+  logic decided_completed;
 
   // Fields of the pass that the table does not read
   logic unused_pass;
-  assign unused_pass = ^{i_pass, i_op, i_clk, i_rst_n, i_valid};
+  assign unused_pass = ^{i_pass, i_op, i_clk, i_rst_n, i_valid, decided_completed};
 
   ehn_tagpipe_decide_line u_line (
       .i_clk        (i_clk),
@@ -107,6 +110,31 @@ module ehn_tagpipe_decide
   assign all_others = ~req_bit;
   assign read_op = i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE] || i_op[REQ_READ_CLEAN] ||
       i_op[REQ_READ_SHARED] || i_op[REQ_READ_NOT_SHARED_DIRTY] || i_op[REQ_READ_UNIQUE];
+
+  // Work out the context's completed flag from the branch conditions alone. Only the
+  // completion branch sets it, and only request passes and a failed exclusive clear the
+  // context, which keeps the stash unit's test of the flag off the table.
+  always_comb begin
+    completed_now = !ctx.fill && !fact.excl_ask && fact.complete_now;
+    if (ctx.fill || fact.excl_ask || fact.complete_now) begin
+      ctx_cleared = 1'b0;
+    end else if (fact.excl_fail) begin
+      ctx_cleared = !i_op[REQ_CLEAN_UNIQUE];
+    end else begin
+      ctx_cleared = fact.first && (
+          ((i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE] || i_op[REQ_READ_CLEAN] ||
+            i_op[REQ_READ_SHARED] || i_op[REQ_READ_NOT_SHARED_DIRTY] ||
+            i_op[REQ_CLEAN_SHARED]) && fact.snoop_owner) ||
+          ((i_op[REQ_READ_UNIQUE] || i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_MAKE_UNIQUE] ||
+            i_op[REQ_CLEAN_INVALID] || i_op[REQ_MAKE_INVALID]) && fact.snoop_holders) ||
+          ((i_op[REQ_WRITE_UNIQUE_FULL] || i_op[REQ_WRITE_UNIQUE_PTL] ||
+            i_op[REQ_WRITE_NO_SNP_FULL] || i_op[REQ_WRITE_NO_SNP_PTL]) &&
+           (!fact.dwt || fact.snoop_holders)) ||
+          i_op[REQ_WRITE_BACK_FULL] || i_op[REQ_WRITE_BACK_PTL] || i_op[REQ_WRITE_CLEAN_FULL] ||
+          i_op[REQ_WRITE_EVICT_FULL] || i_op[REQ_ATOMIC_STORE] || i_op[REQ_ATOMIC_LOAD] ||
+          i_op[REQ_ATOMIC_SWAP] || i_op[REQ_ATOMIC_COMPARE]);
+    end
+  end
 
   // Decide
   always_comb begin
@@ -595,6 +623,9 @@ module ehn_tagpipe_decide
         o_then_compdata && !ctx.fill && (o_resp == RESP_UC || o_resp == RESP_I) && !i_slc_hit &&
         !i_slc_alloc && !fact.partial;
 
+    decided_completed = o_ctx.completed;
+    o_ctx.completed = completed_now || (ctx.completed && !ctx_cleared);
+
     o_entry = next_entry;
     o_entry_valid = next_valid;
     o_entry_wr = i_hit ? (next_entry != current) : (next_entry.state != SF_INVALID);
@@ -662,6 +693,11 @@ module ehn_tagpipe_decide
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid && o_send_dbid |-> fact.first && o_exp_wdata)
   else $error("DBID sent outside the request pass");
+
+  a_completed_from_branches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> decided_completed == o_ctx.completed)
+  else $error("completed flag differs from the one the table decided");
 
   a_entry_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
