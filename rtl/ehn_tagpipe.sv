@@ -231,6 +231,7 @@ module ehn_tagpipe
       .i_vpass_valid    (i_vpass_valid),
       .i_vpass          (i_vpass),
       .o_vpass_ready    (o_vpass_ready),
+      .i_vb_addr        (i_vb_addr),
       .i_maint_valid    (i_maint_valid),
       .i_maint          (i_maint),
       .o_maint_ready    (o_maint_ready),

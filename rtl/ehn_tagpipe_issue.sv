@@ -27,6 +27,7 @@ module ehn_tagpipe_issue
     input logic i_vpass_valid,
     input vb_pass_t i_vpass,
     output logic o_vpass_ready,
+    input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_maint_valid,
     input slc_maint_t i_maint,
     output logic o_maint_ready,
@@ -67,6 +68,7 @@ module ehn_tagpipe_issue
   logic pres_held;
   logic preq_held;
   logic vpass_held;
+  logic [VB_ENTRIES-1:0] entry_held;
   logic maint_held;
   line_addr_t maint_addr;
   logic pres_go;
@@ -82,6 +84,9 @@ module ehn_tagpipe_issue
   logic [2:0] arrays_ahead;
   logic vpass_cmd_ok;
   logic vpass_ptl;
+  logic maint_alone;
+  logic contain_alone;
+  logic vpass_block;
 
   // Sets of the passes in S2 to S6 that read the arrays
   always_comb begin
@@ -145,16 +150,25 @@ module ehn_tagpipe_issue
       i_s6_addr[1:0]
   );
 
-  assign vpass_held = held(
-      i_vpass.addr[SF_SET_W-1:0],
-      i_vpass.addr[SLC_SET_W-1:0],
-      stage_live,
-      stage_sf_set,
-      stage_slc_set,
-      i_sf_wr_valid,
-      i_slc_wr_valid,
-      i_s6_addr[1:0]
-  );
+  // Check every victim entry's line from the victim buffer's registers and pick the
+  // one the victim pass names, since the pass's own address comes late out of the
+  // buffer's pick
+  always_comb begin
+    for (int v = 0; v < VB_ENTRIES; v++) begin
+      entry_held[v] = held(
+          i_vb_addr[v][SF_SET_W-1:0],
+          i_vb_addr[v][SLC_SET_W-1:0],
+          stage_live,
+          stage_sf_set,
+          stage_slc_set,
+          i_sf_wr_valid,
+          i_slc_wr_valid,
+          i_s6_addr[1:0]
+      );
+    end
+  end
+
+  assign vpass_held = entry_held[i_vpass.vb];
 
   // A scrub step names a set and a way but no line
   assign maint_addr = (i_maint.kind inside {MAINT_POISON, MAINT_POISON_SET}) ?
@@ -216,8 +230,17 @@ module ehn_tagpipe_issue
   assign maint_go = i_init_done && i_maint_valid && !maint_held && !pres_go && !vpass_go;
   assign contain_go = i_init_done && i_contain_valid && !contain_held && !pres_go && !vpass_go &&
       !maint_go && !vpass_ptl;
+
+  // Let a request through only where no victim pass goes or waits with partial data.
+  // The victim pass's terms come last, because they leave the victim buffer late, so
+  // maintenance and containment are taken as they go when no victim pass does.
+  assign maint_alone = i_init_done && i_maint_valid && !maint_held && !pres_go;
+  assign contain_alone = i_init_done && i_contain_valid && !contain_held && !pres_go &&
+      !maint_alone;
+  assign vpass_block = i_vpass_valid && (i_vpass.data_ptl ||
+                                         (!vpass_held && vpass_mem_ok && !pres_go));
   assign preq_go = i_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
-                   !vpass_go && !maint_go && !vpass_ptl && !contain_go;
+                   !maint_alone && !contain_alone && !vpass_block;
   assign o_go = pres_go || vpass_go || maint_go || contain_go || preq_go;
 
   assign o_pres_ready = pres_go;
@@ -312,6 +335,17 @@ module ehn_tagpipe_issue
       {o_pres_ready, o_preq_ready, o_vpass_ready, o_maint_ready, o_contain_ready}
   ))
   else $error("more than one pass taken in a cycle");
+
+  a_request_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   preq_go == (i_init_done && i_preq_valid && !preq_held && !snpq_block && !pres_go &&
+                               !vpass_go && !maint_go && !vpass_ptl && !contain_go))
+  else $error("request grant differs from the arbitration order");
+
+  a_vpass_entry_addr :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_vpass_valid |-> i_vpass.addr == i_vb_addr[i_vpass.vb])
+  else $error("victim pass address differs from its victim entry");
 
   a_victim_write_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
