@@ -79,6 +79,13 @@ module ehn_databuf_fix
     return row;
   endfunction
 
+  function automatic logic [DB_LINES-1:0] row_mask(input line_t row);
+    logic [DB_LINES-1:0] mask;
+    mask = '0;
+    mask[row] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic logic [DB_LINES-1:0] reverse_rows(input logic [DB_LINES-1:0] rows);
     logic [DB_LINES-1:0] reversed;
     for (int l = 0; l < DB_LINES; l++) begin
@@ -122,7 +129,10 @@ module ehn_databuf_fix
     logic [SLOTS-1:0] w_go;
     logic [SLOTS-1:0] w_gone_r;
     logic [SLOTS-1:0][DB_LINES-1:0] w_mask_r;
-    logic [DB_LINES-1:0] c_mask_r;
+    logic c_shared_r;
+    logic [DB_LINES-1:0] c_rd_mask_r;
+    logic [DB_LINES-1:0] c_pick_mask_r;
+    logic [DB_LINES-1:0] c_mask;
     line_t w_sel_line;
 
 
@@ -233,9 +243,10 @@ module ehn_databuf_fix
     logic [CANDS-1:0] cand_ok;
     logic pick_valid;
     line_t pick_line;
+    logic [DB_LINES-1:0] pick_mask;
 
     always_comb begin
-      moving = c_valid_r ? c_mask_r : '0;
+      moving = c_valid_r ? c_mask : '0;
       for (int s = 0; s < SLOTS; s++) begin
         if (w_valid_r[s]) begin
           moving = moving | w_mask_r[s];
@@ -276,9 +287,11 @@ module ehn_databuf_fix
       end
       pick_valid = (cand_ok != '0);
       pick_line  = cand_line_r[CANDS-1];
+      pick_mask  = row_mask(cand_line_r[CANDS-1]);
       for (int k = CANDS - 2; k >= 0; k--) begin
         if (cand_ok[k]) begin
           pick_line = cand_line_r[k];
+          pick_mask = row_mask(cand_line_r[k]);
         end
       end
     end
@@ -323,12 +336,16 @@ module ehn_databuf_fix
       end
     end
 
+    // Register the reader's row and the picked row each as a mask, and select between
+    // them a cycle later. The reader's valid comes late and would select all 64 bits.
     always_ff @(posedge i_clk) begin
       c_line_r <= read_line;
-      c_mask_r <= '0;
-      c_mask_r[read_line] <= 1'b1;
-
+      c_shared_r <= i_rd_valid[b];
+      c_rd_mask_r <= row_mask(i_rd_line[b]);
+      c_pick_mask_r <= pick_mask;
     end
+
+    assign c_mask = c_shared_r ? c_rd_mask_r : c_pick_mask_r;
 
     // Check the row as it leaves the RAM. A flipped check bit shows as a
     // syndrome of one bit, which is cleared by adding the syndrome back to the
@@ -463,7 +480,7 @@ module ehn_databuf_fix
 
       always_ff @(posedge i_clk) begin
         if (load[s]) begin
-          w_mask_r[s] <= c_mask_r;
+          w_mask_r[s] <= c_mask;
           w_line_r[s] <= c_line_r;
           w_row_r[s] <= fixed;
           w_single_r[s] <= (single != '0) || meta_single;
