@@ -167,10 +167,12 @@ module ehn_tagpipe
   logic s3_fenced;
   look_t s3_look;
   prep_t s3_prep;
+  snoop_facts_t s3_snoop;
 
   // S4 to S6
   look_t s4_look_r;
   prep_t s4_prep_r;
+  snoop_facts_t s4_snoop_r;
   copy_t s4_copy_r;
   act_t s4_act;
   upd_t s4_upd;
@@ -346,12 +348,14 @@ module ehn_tagpipe
       .i_vb_addr      (i_vb_addr),
       .i_fenced       (s3_fenced),
       .o_look         (s3_look),
-      .o_prep         (s3_prep)
+      .o_prep         (s3_prep),
+      .o_snoop        (s3_snoop)
   );
 
   always_ff @(posedge i_clk) begin
     s4_look_r <= s3_look;
     s4_prep_r <= s3_prep;
+    s4_snoop_r <= s3_snoop;
     s5_slc_bad_r <= s4_look_r.slc_bad;
   end
 
@@ -384,6 +388,7 @@ module ehn_tagpipe
       .i_stage          (s4_r),
       .i_look           (s4_look_r),
       .i_prep           (s4_prep_r),
+      .i_snoop          (s4_snoop_r),
       .i_copy           (s4_copy_r),
       .i_resv           (i_resv),
       .i_victim_wr_claim(victim_wr_claim),

@@ -33,7 +33,8 @@ module ehn_tagpipe_check
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_fenced,
     output look_t o_look,
-    output prep_t o_prep
+    output prep_t o_prep,
+    output snoop_facts_t o_snoop
 );
 
   // S2
@@ -97,6 +98,8 @@ module ehn_tagpipe_check
   way_mask_t s3_current_others;
   way_mask_t s3_target_owner;
   logic s3_stash;
+  way_mask_t s3_snoop_owner;
+  way_mask_t s3_snoop_holders;
 
   // S2 read
 
@@ -360,6 +363,32 @@ module ehn_tagpipe_check
     o_prep.stash_target_bit = s3_target_bit;
     o_prep.stash_target_ok = i_s3.pass.stash_nid_valid && s3_target_in_range &&
         (i_s3.pass.stash_nid != i_s3.pass.src_id) && i_cfg.stash_en[s3_target];
+  end
+
+  // Tell the decision table whether the flow snoops the owner or the other holders,
+  // where a blind flow snoops every other RN-F, and whether a trusted owner may forward,
+  // never for an exclusive. A StashOnce shows the table its target in place of the
+  // requester.
+  always_comb begin
+    o_snoop.snoop_owner = o_prep.blind || ((s3_sf_hit & s3_snoop_owner) != '0);
+    o_snoop.snoop_holders = o_prep.blind || ((s3_sf_hit & s3_snoop_holders) != '0);
+    o_snoop.fwd_ok = o_prep.dct_ok && !o_prep.blind && !(i_s3.pass.excl && !s3_stash);
+  end
+
+  // Work out the snoop facts for every way beside the compare. A blind flow snoops
+  // all anyway, so the StashOnce view is taken here as if the set were trusted.
+  always_comb begin
+    for (int w = 0; w < WAYS; w++) begin
+      if (i_s3.stash_once) begin
+        s3_snoop_owner[w] = (o_prep.first ? s3_view_owner[w] :
+                             (i_sf_row[w].state == SF_UNIQUE || i_sf_row[w].state == SF_OWNED)) &&
+            !s3_target_owner[w];
+        s3_snoop_holders[w] = o_prep.first ? s3_view_others[w] : s3_current_others[w];
+      end else begin
+        s3_snoop_owner[w] = s3_sf_owner_other[w];
+        s3_snoop_holders[w] = s3_sf_others[w];
+      end
+    end
   end
 
   // Fields that other stages use

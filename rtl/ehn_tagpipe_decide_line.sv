@@ -21,6 +21,9 @@ module ehn_tagpipe_decide_line
     input rnf_vec_t i_owner_vec,
     input rnf_vec_t i_sd_vec,
     input logic i_dct_ok,
+    input logic i_snoop_owner,
+    input logic i_snoop_holders,
+    input logic i_fwd_ok,
     input logic i_dwt_ok,
     input logic i_slc_hit,
     input logic i_slc_alloc,
@@ -47,7 +50,8 @@ module ehn_tagpipe_decide_line
 
   // Fields of the pass and the entry that the facts do not read
   logic unused_fields;
-  assign unused_fields = ^{i_pass, i_op, ctx, current, i_clk, i_rst_n, i_valid};
+  assign unused_fields = ^{i_pass, i_op, ctx, current, i_clk, i_rst_n, i_valid, i_dct_ok,
+                           i_owner_other, i_others_any};
 
   // Look at the line; the entry is all zero on a miss
   always_comb begin
@@ -77,9 +81,10 @@ module ehn_tagpipe_decide_line
     f.others = others;
     f.listed = listed;
 
-    // Pick snoop targets; a blind flow snoops every other RN-F
-    f.snoop_owner = f.blind || i_owner_other;
-    f.snoop_holders = f.blind || i_others_any;
+    // Pick snoop targets; a blind flow snoops every other RN-F. Whether it snoops at
+    // all is worked out in S3.
+    f.snoop_owner = i_snoop_owner;
+    f.snoop_holders = i_snoop_holders;
     f.owner_targets = f.blind ? all_others : owner_bit;
     f.holder_targets = f.blind ? all_others : f.others;
 
@@ -120,7 +125,7 @@ module ehn_tagpipe_decide_line
     end
 
     // Forward only from a trusted owner, and never for an exclusive
-    f.fwd_ok = i_dct_ok && !f.blind && !i_pass.excl;
+    f.fwd_ok = i_fwd_ok;
 
     // Rebuild the entry after a forwarded read: the owner by its final state, the
     // requester by the state it was sent. Whether it lists a holder is worked out
@@ -209,6 +214,13 @@ module ehn_tagpipe_decide_line
   a_miss_no_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_valid && !i_hit |-> i_entry == '0)
   else $error("entry given with a miss");
+
+  a_snoop_from_s3 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> i_snoop_owner == (f.blind || i_owner_other) &&
+                   i_snoop_holders == (f.blind || i_others_any) &&
+                   i_fwd_ok == (i_dct_ok && !f.blind && !i_pass.excl))
+  else $error("snoop facts from S3 differ from the entry");
 
   a_fwd_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

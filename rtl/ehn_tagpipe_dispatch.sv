@@ -112,6 +112,7 @@ module ehn_tagpipe_dispatch
   way_mask_t s5_ways;
   logic s5_touch;
   sf_entry_t s5_replaced;
+  sf_entry_t s5_entry;
   pass_out_t s6_out_r;
   logic s6_vb_slc_r;
   way_t s6_vb_way_r;
@@ -391,15 +392,29 @@ module ehn_tagpipe_dispatch
   assign s5_ways = s5_act_r.go ? s5_upd.sf_ways : '0;
   assign s5_touch = s5_act_r.go && s5_upd_r.sfp_touch;
 
+  // Make the stash unit's last change to the SF entry, as S4 picked it
+  always_comb begin
+    unique case (s5_upd_r.sf_pick)
+      ENTRY_ADDED:
+      s5_entry = add_holder(
+          s5_upd_r.sf_entry,
+          s5_upd_r.sf_target_bit,
+          SF_TAG_W'(i_s5.pass.addr[LINE_ADDR_W-1:SF_SET_W])
+      );
+      ENTRY_STASH: s5_entry = s5_upd_r.sf_stash_entry;
+      default: s5_entry = s5_upd_r.sf_entry;
+    endcase
+  end
+
   always_comb begin
     s5_replaced = '0;
     for (int w = 0; w < WAYS; w++) begin
       s5_replaced = s5_replaced | (s5_upd_r.sf_row[w] & {SF_ENTRY_W{s5_ways[w]}});
     end
     s5_wr = '0;
-    s5_wr.sf_wr = s5_upd_r.sf_fix || ((s5_ways != '0) && (s5_upd_r.sf_entry != s5_replaced));
+    s5_wr.sf_wr = s5_upd_r.sf_fix || ((s5_ways != '0) && (s5_entry != s5_replaced));
     for (int w = 0; w < WAYS; w++) begin
-      s5_wr.sf_row[w] = s5_ways[w] ? s5_upd_r.sf_entry : s5_upd_r.sf_row[w];
+      s5_wr.sf_row[w] = s5_ways[w] ? s5_entry : s5_upd_r.sf_row[w];
     end
     s5_wr.degrade = s5_upd_r.degrade;
     s5_wr.sfp_wr = s5_upd_r.sfp_fix || s5_touch;

@@ -96,6 +96,13 @@ package ehn_tagpipe_pkg;
     logic blind;  // the entry is not trusted, for the set or for the flow
   } prep_t;
 
+  // Snoop facts of the decision table, worked out in S3 beside the tag compare
+  typedef struct packed {
+    logic snoop_owner;  // the flow snoops the owner, or every other RN-F where blind
+    logic snoop_holders;  // the flow snoops the other holders, or every other RN-F
+    logic fwd_ok;  // a trusted owner may forward the line
+  } snoop_facts_t;
+
   // Table opcode with one bit per opcode value, so that S4 decodes no opcode
   localparam int REQ_OPS = 2 ** $bits(req_op_e);
   typedef logic [REQ_OPS-1:0] op_hot_t;
@@ -205,11 +212,21 @@ package ehn_tagpipe_pkg;
     pass_out_t taken;  // outcome of a pass that goes
   } act_t;
 
-  // Array updates decided in S4 and built into rows in S5
+  // Array updates decided in S4 and built into rows in S5. The stash unit's last
+  // change to the SF entry is made in S5, off the decision table.
+  typedef enum logic [1:0] {
+    ENTRY_TABLE,  // the decision table's entry
+    ENTRY_ADDED,  // the table's entry with the stash target added
+    ENTRY_STASH  // an entry the stash unit builds without the table
+  } entry_pick_e;
+
   typedef struct packed {
     logic sf_fix;
     way_mask_t sf_ways;
-    sf_entry_t sf_entry;
+    sf_entry_t sf_entry;  // the table's entry
+    entry_pick_e sf_pick;
+    sf_entry_t sf_stash_entry;
+    rnf_vec_t sf_target_bit;
     sf_entry_t [WAYS-1:0] sf_row;
     logic degrade;
     logic sfp_fix;

@@ -16,6 +16,7 @@ module ehn_tagpipe_s4
     input stage_t i_stage,
     input look_t i_look,
     input prep_t i_prep,
+    input snoop_facts_t i_snoop,
     input copy_t i_copy,
     input logic [3:0] i_resv,
     input logic i_victim_wr_claim,
@@ -96,6 +97,10 @@ module ehn_tagpipe_s4
   logic current_valid;
   logic stash_pull;
   logic entry_valid;
+  entry_pick_e entry_pick;
+  sf_entry_t stash_entry;
+  sf_entry_t stash_sole;
+  rnf_vec_t stash_left;
 
   assign trk = i_valid && i_stage.trk;
 
@@ -169,6 +174,9 @@ module ehn_tagpipe_s4
       .i_owner_vec    (table_owner_vec),
       .i_sd_vec       (i_look.sd_vec),
       .i_dct_ok       (i_prep.dct_ok),
+      .i_snoop_owner  (i_snoop.snoop_owner),
+      .i_snoop_holders(i_snoop.snoop_holders),
+      .i_fwd_ok       (i_snoop.fwd_ok),
       .i_dmt_ok       (i_prep.dmt_ok),
       .i_dwt_ok       (i_prep.dwt_ok),
       .i_slc_hit      (i_look.slc_hit_any),
@@ -235,36 +243,61 @@ module ehn_tagpipe_s4
       .o_dec          (slc)
   );
 
-  // Tell whether the decided entry lists a holder, beside the entry itself, which
-  // takes the SF allocation off the shape of the entry. This follows the stash
-  // unit's choice of entry, where every added holder makes a valid entry.
+  // Follow the stash unit's choice of SF entry, so that its last change to the table's
+  // entry is made in S5, and tell whether the entry lists a holder beside the entry
+  // itself, which takes the SF allocation off the shape of the entry. Every holder
+  // that the stash unit adds makes a valid entry.
   always_comb begin
     current_valid = (i_look.entry.state != SF_INVALID);
     stash_pull = i_stage.pass.snp_valid && i_stage.pass.snp.data_pull;
+    stash_sole = '0;
+    stash_sole.state = SF_UNIQUE;
+    stash_sole.tag = tag;
+    stash_sole.presence = i_prep.stash_target_bit;
+    stash_sole.owner = i_prep.stash_target;
+    stash_left = (i_look.entry.presence & ~i_prep.stash_target_bit) |
+        (i_stage.pass.snp.kept & i_prep.stash_target_bit);
+    entry_pick = ENTRY_STASH;
+    stash_entry = i_look.entry;
     if (!(i_stage.stash_write || i_stage.stash_once) || i_copy.stash_ctx.fill) begin
+      entry_pick = ENTRY_TABLE;
       entry_valid = table_entry_valid;
     end else if (i_copy.stash_ctx.stash) begin
       if (stash_pull) begin
+        if (i_stage.stash_write || (i_copy.stash_ctx.stash_resp == RESP_UC)) begin
+          stash_entry = stash_sole;
+        end
         entry_valid = i_stage.stash_write || (i_copy.stash_ctx.stash_resp == RESP_UC) ||
             current_valid;
       end else begin
-        entry_valid = ((i_look.entry.presence & ~i_prep.stash_target_bit) |
-                       (i_stage.pass.snp.kept & i_prep.stash_target_bit)) != '0;
+        stash_entry = shape(stash_left, (i_look.entry.state == SF_UNIQUE) ||
+                            (i_look.entry.state == SF_OWNED), i_look.entry.owner,
+                            i_look.owner_vec, tag);
+        entry_valid = (stash_left != '0);
       end
     end else if (i_copy.stash_ctx.stash_fill) begin
       entry_valid = current_valid;
     end else if (i_stage.stash_once && !(i_prep.first ? i_prep.stash_target_ok :
                                           !i_copy.stash_ctx.stash_fill)) begin
-      entry_valid = (i_prep.first && !i_prep.blind) ? (i_look.view_held || i_look.view_owner) :
-          current_valid;
+      stash_entry = table_entry;
+      entry_valid = (table_entry.state != SF_INVALID);
     end else if (i_copy.stash_ctx.stash_offer) begin
       entry_valid = current_valid;
     end else if (i_stage.stash_once && table_dec.ctx.completed && !i_copy.stash_ctx.completed) begin
       entry_valid = current_valid;
     end else if (i_stage.stash_once) begin
+      if (i_prep.first) begin
+        stash_entry = add_holder(table_entry, i_prep.stash_target_bit, tag);
+      end else begin
+        entry_pick = ENTRY_TABLE;
+      end
       entry_valid = i_prep.first || table_entry_valid;
+    end else if (i_prep.stash_target_ok) begin
+      entry_pick = ENTRY_ADDED;
+      entry_valid = 1'b1;
     end else begin
-      entry_valid = i_prep.stash_target_ok || table_entry_valid;
+      entry_pick = ENTRY_TABLE;
+      entry_valid = table_entry_valid;
     end
   end
 
@@ -499,7 +532,10 @@ module ehn_tagpipe_s4
     for (int w = 0; w < WAYS; w++) begin
       o_upd.sf_ways[w] = (touch_way == way_t'(w));
     end
-    o_upd.sf_entry = dec.entry;
+    o_upd.sf_entry = table_dec.entry;
+    o_upd.sf_pick = entry_pick;
+    o_upd.sf_stash_entry = stash_entry;
+    o_upd.sf_target_bit = i_prep.stash_target_bit;
     o_upd.sf_row = i_look.row;
     o_upd.degrade = i_valid && (i_look.sf_double || (i_stage.maint &&
                                                       i_stage.m.kind == MAINT_CONTAIN));
@@ -583,6 +619,14 @@ module ehn_tagpipe_s4
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    go |-> dec.entry_wr == (touch_any && dec.entry != i_look.row[touch_way]))
   else $error("entry change differs from the compare with the replaced way");
+
+  a_entry_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_valid |-> dec.entry == ((entry_pick == ENTRY_TABLE) ? table_dec.entry :
+                                             (entry_pick == ENTRY_ADDED) ?
+                                             add_holder(table_dec.entry, i_prep.stash_target_bit, tag) :
+                                             stash_entry))
+  else $error("SF entry picked for S5 differs from the stash unit's");
 
   a_entry_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
