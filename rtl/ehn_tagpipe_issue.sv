@@ -63,13 +63,15 @@ module ehn_tagpipe_issue
   localparam int STAGES = 5;
 
   logic [STAGES-1:0] stage_live;
-  logic [STAGES-1:0][SF_SET_W-1:0] stage_sf_set;
   logic [STAGES-1:0][SLC_SET_W-1:0] stage_slc_set;
+  logic [STAGES-1:0][SF_SET_W-1:0] stage_sf_set;
   logic pres_held;
   logic preq_held;
   logic vpass_held;
   logic [VB_ENTRIES-1:0] entry_held;
   logic maint_held;
+  logic maint_line_held;
+  logic maint_set_held;
   line_addr_t maint_addr;
   logic pres_go;
   logic vpass_go;
@@ -113,37 +115,34 @@ module ehn_tagpipe_issue
     };
   end
 
-  // Hold a pass whose set is still on its way through S2 to S6, or whose bank S6 writes
-  function automatic logic held(input logic [SF_SET_W-1:0] sf_set,
-                                input logic [SLC_SET_W-1:0] slc_set, input logic [STAGES-1:0] live,
-                                input logic [STAGES-1:0][SF_SET_W-1:0] sf_sets,
-                                input logic [STAGES-1:0][SLC_SET_W-1:0] slc_sets, input logic sf_wr,
+  // Hold a pass whose set is still on its way through S2 to S6, or whose bank S6 writes.
+  // Both sets are the low bits of one line address, so a match of the wider set implies
+  // a match of the narrower, and only the narrower is compared.
+  localparam int HOLD_SET_W = (SLC_SET_W < SF_SET_W) ? SLC_SET_W : SF_SET_W;
+
+  function automatic logic held(input logic [SLC_SET_W-1:0] set, input logic [STAGES-1:0] live,
+                                input logic [STAGES-1:0][SLC_SET_W-1:0] sets, input logic sf_wr,
                                 input logic slc_wr, input logic [1:0] wr_bank);
     logic hold;
     hold = 1'b0;
     for (int st = 0; st < STAGES; st++) begin
-      if (live[st] && (sf_sets[st] == sf_set || slc_sets[st] == slc_set)) hold = 1'b1;
+      if (live[st] && (sets[st][HOLD_SET_W-1:0] == set[HOLD_SET_W-1:0])) hold = 1'b1;
     end
-    if (sf_wr && wr_bank == sf_set[1:0]) hold = 1'b1;
-    if (slc_wr && wr_bank == slc_set[1:0]) hold = 1'b1;
+    if ((sf_wr || slc_wr) && wr_bank == set[1:0]) hold = 1'b1;
     return hold;
   endfunction
 
   assign pres_held = held(
-      i_pres.addr[SF_SET_W-1:0],
       i_pres.addr[SLC_SET_W-1:0],
       stage_live,
-      stage_sf_set,
       stage_slc_set,
       i_sf_wr_valid,
       i_slc_wr_valid,
       i_s6_addr[1:0]
   );
   assign preq_held = held(
-      i_preq.addr[SF_SET_W-1:0],
       i_preq.addr[SLC_SET_W-1:0],
       stage_live,
-      stage_sf_set,
       stage_slc_set,
       i_sf_wr_valid,
       i_slc_wr_valid,
@@ -156,10 +155,8 @@ module ehn_tagpipe_issue
   always_comb begin
     for (int v = 0; v < VB_ENTRIES; v++) begin
       entry_held[v] = held(
-          i_vb_addr[v][SF_SET_W-1:0],
           i_vb_addr[v][SLC_SET_W-1:0],
           stage_live,
-          stage_sf_set,
           stage_slc_set,
           i_sf_wr_valid,
           i_slc_wr_valid,
@@ -173,22 +170,31 @@ module ehn_tagpipe_issue
   // A scrub step names a set and a way but no line
   assign maint_addr = (i_maint.kind inside {MAINT_POISON, MAINT_POISON_SET}) ?
       i_maint.addr : line_addr_t'(i_maint.set[SLC_SET_W-1:0]);
-  assign maint_held = held(
-      maint_addr[SF_SET_W-1:0],
-      maint_addr[SLC_SET_W-1:0],
+
+  // Check both addresses a maintenance request may name and pick by its kind, which
+  // keeps the pick off the compare
+  assign maint_line_held = held(
+      i_maint.addr[SLC_SET_W-1:0],
       stage_live,
-      stage_sf_set,
       stage_slc_set,
       i_sf_wr_valid,
       i_slc_wr_valid,
       i_s6_addr[1:0]
   );
+  assign maint_set_held = held(
+      i_maint.set[SLC_SET_W-1:0],
+      stage_live,
+      stage_slc_set,
+      i_sf_wr_valid,
+      i_slc_wr_valid,
+      i_s6_addr[1:0]
+  );
+  assign maint_held = (i_maint.kind inside {MAINT_POISON, MAINT_POISON_SET}) ? maint_line_held :
+      maint_set_held;
 
   assign contain_held = held(
-      i_contain_addr[SF_SET_W-1:0],
       i_contain_addr[SLC_SET_W-1:0],
       stage_live,
-      stage_sf_set,
       stage_slc_set,
       i_sf_wr_valid,
       i_slc_wr_valid,
@@ -291,9 +297,9 @@ module ehn_tagpipe_issue
     end
   end
 
-  // Fields that later stages use
+  // Fields that later stages use, and the SF sets ahead, which only performance probes read
   logic unused_fields;
-  assign unused_fields = ^{i_vpass, i_s2, i_s3, i_s4, i_s5, i_s6_addr};
+  assign unused_fields = ^{i_vpass, i_s2, i_s3, i_s4, i_s5, i_s6_addr, stage_sf_set};
 
   // Assertions
 
