@@ -129,9 +129,6 @@ module ehn_databuf_fix
     logic [SLOTS-1:0] w_go;
     logic [SLOTS-1:0] w_gone_r;
     logic [SLOTS-1:0][DB_LINES-1:0] w_mask_r;
-    logic c_shared_r;
-    logic [DB_LINES-1:0] c_rd_mask_r;
-    logic [DB_LINES-1:0] c_pick_mask_r;
     logic [DB_LINES-1:0] c_mask;
     line_t w_sel_line;
 
@@ -243,7 +240,6 @@ module ehn_databuf_fix
     logic [CANDS-1:0] cand_ok;
     logic pick_valid;
     line_t pick_line;
-    logic [DB_LINES-1:0] pick_mask;
 
     always_comb begin
       moving = c_valid_r ? c_mask : '0;
@@ -287,11 +283,9 @@ module ehn_databuf_fix
       end
       pick_valid = (cand_ok != '0);
       pick_line  = cand_line_r[CANDS-1];
-      pick_mask  = row_mask(cand_line_r[CANDS-1]);
       for (int k = CANDS - 2; k >= 0; k--) begin
         if (cand_ok[k]) begin
           pick_line = cand_line_r[k];
-          pick_mask = row_mask(cand_line_r[k]);
         end
       end
     end
@@ -336,16 +330,13 @@ module ehn_databuf_fix
       end
     end
 
-    // Register the reader's row and the picked row each as a mask, and select between
-    // them a cycle later. The reader's valid comes late and would select all 64 bits.
+    // Decode the row in the check stage from its registered line. The reader's valid and
+    // the candidate checks come late, and the row's readers there have time to spare.
     always_ff @(posedge i_clk) begin
       c_line_r <= read_line;
-      c_shared_r <= i_rd_valid[b];
-      c_rd_mask_r <= row_mask(i_rd_line[b]);
-      c_pick_mask_r <= pick_mask;
     end
 
-    assign c_mask = c_shared_r ? c_rd_mask_r : c_pick_mask_r;
+    assign c_mask = row_mask(c_line_r);
 
     // Check the row as it leaves the RAM. A flipped check bit shows as a
     // syndrome of one bit, which is cleared by adding the syndrome back to the
