@@ -180,8 +180,8 @@ module ehn_tracker_entry
   logic wdog_pend;
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic contain_pend_r;
-  logic dirty_held_r;
-  logic dirty_to_req_r;
+  logic owed_r;
+  logic owed_to_req_r;
 
   logic effective;
   logic atomic_op;
@@ -214,13 +214,17 @@ module ehn_tracker_entry
   logic err_start;
   logic quiet;
   logic flow_done;
-  logic dirty_op;
-  logic dirty_snoop;
-  logic dirty_wdata;
-  logic dirty_take;
-  logic dirty_written;
-  logic dirty_pass_req;
-  logic dirty_held;
+  logic copy_back_op;
+  logic comp_write_op;
+  logic owe_alloc;
+  logic owe_comp_dbid;
+  logic owe_snoop;
+  logic owe_take;
+  logic owed_written;
+  logic owed;
+  logic contain_lost;
+  logic contain_error;
+  logic owed_pass_req;
   logic contain_need;
 
   // Flow conditions
@@ -255,26 +259,38 @@ module ehn_tracker_entry
       !dwt;
   assign absorb_comp = absorb_go && completes && !absorb_cdata && !absorb_dbid;
 
-  // Note dirty data as it arrives
-  assign dirty_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
-  assign dirty_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
-  assign dirty_wdata = i_wdata_en && !err_flow && dirty_op;
-  assign dirty_take = (dirty_snoop || dirty_wdata) && live && !absorb;
+  // Note data that the entry owes the line. A copy-back owes it from allocation,
+  // because the snoop filter drops the writer's ownership at the first pass, before
+  // the data comes. A WriteUnique or WriteNoSnp owes it once CompDBIDResp is decided,
+  // because its requester then takes the write as done. Snoop data that passes the
+  // dirty state is owed as it arrives.
+  assign copy_back_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
+  assign comp_write_op = opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                                        REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
+  assign owe_alloc = i_alloc && (i_alloc_req.err == REQ_ERR_NONE) &&
+      is_copy_back(i_alloc_req.opcode) && (i_alloc_req.opcode != REQ_WRITE_EVICT_FULL);
+  assign owe_comp_dbid = effective && i_out.send_dbid && (i_out.dbid_op == RSP_COMP_DBID_RESP) &&
+      comp_write_op;
+  assign owe_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
+  assign owe_take = (owe_comp_dbid || owe_snoop) && live && !absorb;
 
   // A result pass has written the data once its outcome ends the chain of result
   // passes or hands the line to memory. An atomic's ALU pass and a stash offer
-  // still hold the data in the line, so their outcomes leave it held.
-  assign dirty_written = effective && (!i_out.then_result || i_out.line_handed);
-  assign dirty_held = dirty_held_r || dirty_take;
+  // still hold the data in the line, so their outcomes leave it owed.
+  assign owed_written = effective && (!i_out.then_result || i_out.line_handed);
+  assign owed = owed_r || owe_take;
 
-  // A CompData that passes the dirty state carries the held data to the requester,
-  // so the data stays held until that CompData starts
-  assign dirty_pass_req = effective && i_out.then_compdata && i_out.resp[2] && dirty_held;
+  // A CompData that passes the dirty state carries the owed data to the requester,
+  // so the data stays owed until that CompData starts
+  assign owed_pass_req = effective && i_out.then_compdata && i_out.resp[2] && owed;
 
   // Contain the line of an entry whose snoop was decided and not answered at expiry,
   // because the caches may have changed the line's state meanwhile, and of an entry
-  // that drops dirty data that no result pass has written yet
-  assign contain_need = absorb_go && ((exp_snp && !ev_snp && !i_snp_en) || dirty_held || dirty_to_req_r);
+  // that drops data it owes the line. A copy-back that completes through the error
+  // flow behind an absorbed line drops its data too.
+  assign contain_lost = absorb_go && ((exp_snp && !ev_snp && !i_snp_en) || owed || owed_to_req_r);
+  assign contain_error = err_start && copy_back_op;
+  assign contain_need = contain_lost || contain_error;
 
   // Complete through the error flow behind an absorbed line: a chained request
   // woken by the entry ahead of it, or a new request to an absorbed line
@@ -372,21 +388,24 @@ module ehn_tracker_entry
       freed_in_pass_r <= '0;
       slc_pend_r <= '0;
       contain_pend_r <= 1'b0;
-      dirty_held_r <= 1'b0;
-      dirty_to_req_r <= 1'b0;
+      owed_r <= 1'b0;
+      owed_to_req_r <= 1'b0;
     end else begin
       state_r <= state_nxt;
 
-      // Hold dirty data until a result pass has written it or the entry absorbs
-      if (i_alloc || absorb_go || absorb || (i_retire && !o_keep)) begin
-        dirty_held_r <= 1'b0;
+      // Hold owed data until a result pass has written it, the entry absorbs or the
+      // error flow drops it. CompDBIDResp and its result pass never share an outcome.
+      if (i_alloc) begin
+        owed_r <= owe_alloc;
+      end else if (absorb_go || absorb || err_start || (i_retire && !o_keep)) begin
+        owed_r <= 1'b0;
       end else begin
-        dirty_held_r <= dirty_take || (dirty_held_r && !dirty_written);
+        owed_r <= owe_take || (owed_r && !owed_written);
       end
-      if (i_alloc || absorb_go || absorb || (i_retire && !o_keep) || cdata_now) begin
-        dirty_to_req_r <= 1'b0;
-      end else if (dirty_pass_req) begin
-        dirty_to_req_r <= 1'b1;
+      if (i_alloc || absorb_go || absorb || err_start || (i_retire && !o_keep) || cdata_now) begin
+        owed_to_req_r <= 1'b0;
+      end else if (owed_pass_req) begin
+        owed_to_req_r <= 1'b1;
       end
 
       // Hold the containment request until the tag pipe has taken its pass
@@ -679,7 +698,7 @@ module ehn_tracker_entry
   assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
       (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
        !has_operand && !contain_pend_r && !wdog_pend) :
-      (flow_done && !releasing && !has_operand && !expired)));
+      (flow_done && !releasing && !has_operand && !expired && !contain_pend_r)));
 
   // Free the line of an absorbing entry once its completion has left. Late data
   // for the entry then finds no line and is dropped.
@@ -778,18 +797,33 @@ module ehn_tracker_entry
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_line_drop |-> o_drop_want);
 
   a_contain_absorbing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) contain_pend_r |-> live && absorb);
-
-  a_contain_dropped_dirty :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   absorb_go && (dirty_held_r || dirty_take) |=> contain_pend_r)
-  else $error("expired entry dropped dirty data without a containment pass");
+                   contain_pend_r |-> live && (absorb || err_flow));
 
-  a_dirty_held_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dirty_held_r |-> live);
+  a_contain_dropped_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) absorb_go && owed |=> contain_pend_r)
+  else $error("expired entry dropped data it owes the line without a containment pass");
 
-  a_dirty_to_req_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dirty_to_req_r |-> live && !absorb);
+  a_contain_error_copy_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   err_start && copy_back_op |=> contain_pend_r)
+  else $error("copy-back behind an absorbed line dropped its data without a containment pass");
+
+  a_copy_back_owes :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   live && copy_back_op && !err_flow && !absorb && (state_r != ST_ACTIVE) &&
+                   (kind_r == PASS_REQUEST) |-> owed_r)
+  else $error("copy-back before its first outcome does not owe its data");
+
+  a_owed_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_r |-> live && !absorb);
+
+  a_contain_before_retire :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire && !o_keep |-> !contain_pend_r)
+  else $error("entry retired before the tag pipe took its containment pass");
+
+  a_owed_to_req_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) owed_to_req_r |-> live && !absorb);
 
   a_contain_taken_pending :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_contain_taken |-> contain_pend_r);
