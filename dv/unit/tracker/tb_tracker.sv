@@ -132,7 +132,7 @@ module tb_tracker;
     bit stall_alu;
     bit snp_forced;
     bit snp_forced_on;
-    bit dirty_held;
+    bit owed;
     bit contain_exp;
     int wdog_cyc;
     int snp_push_delay;
@@ -426,6 +426,7 @@ module tb_tracker;
   int p_noise;
   int p_contain_ready;
   int n_contain;
+  int n_error_contain;
   line_addr_t contain_q[$];
   int p_slc;
   int slc_delay_max;
@@ -607,8 +608,15 @@ module tb_tracker;
     end
   endfunction
 
-  // Expect the error flow: the completion of an illegal request, with no pass
-  function automatic void start_error(input int id);
+  // Expect the error flow: the completion of an illegal request, with no pass. A
+  // copy-back behind an absorbed line drops its data, so its line is contained.
+  function automatic void start_error(input int id, input bit behind_absorbed);
+    if (behind_absorbed && dirty_copy_back(id) && !reqs[id].absorbed) begin
+      reqs[id].contain_exp = 1'b1;
+      contain_q.push_back(line_of(reqs[id].a.addr));
+      n_error_contain++;
+    end
+    reqs[id].owed = 1'b0;
     reqs[id].err_flow = 1'b1;
     reqs[id].started = 1'b1;
     reqs[id].expect_pass = 1'b0;
@@ -651,9 +659,9 @@ module tb_tracker;
       reqs[id].absorb_deferred = 1'b1;
       return;
     end
-    // Expect a containment pass for a snoop decided and not answered, and for dirty
-    // data taken that no result pass has written
-    if ((r.snp_exp && !r.snp_got) || r.dirty_held) begin
+    // Expect a containment pass for a snoop decided and not answered, and for data
+    // owed to the line that no result pass has written
+    if ((r.snp_exp && !r.snp_got) || r.owed) begin
       reqs[id].contain_exp = 1'b1;
       contain_q.push_back(line_of(r.a.addr));
     end
@@ -701,7 +709,7 @@ module tb_tracker;
           ) == line_of(
               r.a.addr
           )) begin
-        start_error(k);
+        start_error(k, 1'b1);
         n_converted++;
       end
     end
@@ -872,9 +880,15 @@ module tb_tracker;
   endfunction
 
   // Data whose only copy the entry holds: snoop data that passes the dirty state,
-  // and the data of a copy-back other than WriteEvictFull
+  // the data of a copy-back other than WriteEvictFull, and the data of a write whose
+  // requester has been told that it completed
   function automatic bit dirty_snoop(input snp_result_t res);
     return res.got_data && (res.data_pd || res.data_ptl);
+  endfunction
+
+  function automatic bit completed_write(input req_op_e op);
+    return op inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL, REQ_WRITE_NO_SNP_FULL,
+        REQ_WRITE_NO_SNP_PTL};
   endfunction
 
   function automatic bit dirty_copy_back(input int id);
@@ -1316,9 +1330,16 @@ module tb_tracker;
     if (reqs[id].wd_exp) reqs[id].wd_since = 1'b0;
 
     // Every pass of the model writes the data that it carries, but for the ALU pass of
-    // an atomic and the stash offer, which keep it in the line for a later result pass
-    if (!(phase_of(reqs[id].ctx) inside {PH_ATOMIC_ALU, PH_STASH_OFFER})) begin
-      reqs[id].dirty_held = 1'b0;
+    // an atomic and the stash offer, which keep it in the line for a later result pass,
+    // and a first pass that leads to a result pass, which carries no data yet
+    if (!(phase_of(reqs[id].ctx) inside {PH_ATOMIC_ALU, PH_STASH_OFFER}) &&
+        !(phase_of(reqs[id].ctx) == PH_FIRST && o.then_result)) begin
+      reqs[id].owed = 1'b0;
+    end
+
+    // A write told by CompDBIDResp that it completed owes its data from then on
+    if (o.send_dbid && o.dbid_op == RSP_COMP_DBID_RESP && completed_write(reqs[id].a.opcode)) begin
+      reqs[id].owed = 1'b1;
     end
     reqs[id].effective_seen = 1'b1;
     reqs[id].ctx = o.ctx;
@@ -1842,7 +1863,6 @@ module tb_tracker;
         reqs[id].wd_got   = 1'b1;
         reqs[id].wd_since = 1'b1;
         reqs[id].wd_res   = '{resp: dat_evt.resp, resp_err: dat_evt.resp_err};
-        if (!reqs[id].absorbed && dirty_copy_back(id)) reqs[id].dirty_held = 1'b1;
       end
       event_check(id);
       update_done(id);
@@ -1869,7 +1889,7 @@ module tb_tracker;
       reqs[id].snp_got = 1'b1;
       reqs[id].snp_since = 1'b1;
       reqs[id].snp_res = snp_done.result;
-      if (!reqs[id].absorbed && dirty_snoop(snp_done.result)) reqs[id].dirty_held = 1'b1;
+      if (!reqs[id].absorbed && dirty_snoop(snp_done.result)) reqs[id].owed = 1'b1;
 
       // Expect no direct transfer once the owner has answered without forwarding
       if (!snp_done.result.fwded && !reqs[id].absorbed) reqs[id].direct = 1'b0;
@@ -1939,9 +1959,10 @@ module tb_tracker;
       alloc_valid <= 1'b1;
       alloc <= item.a;
       reqs[item.id].alloc_cyc = cyc;
+      reqs[item.id].owed = dirty_copy_back(item.id);
       if (item.a.err != REQ_ERR_NONE || line_absorbed(line_of(item.a.addr))) begin
         if (item.a.err == REQ_ERR_NONE) n_converted++;
-        start_error(item.id);
+        start_error(item.id, item.a.err == REQ_ERR_NONE);
       end
     end
     absorb_clear <= clear_pending;
@@ -3112,7 +3133,7 @@ module tb_tracker;
     snp_result_t pd;
     snp_result_t ptl;
     snp_result_t clean;
-    req_op_e copy_backs[3];
+    req_op_e lost_writes[7];
     phase_name = "containment of dropped dirty data";
     $display("tb_tracker: %s", phase_name);
     set_ready(100, 100);
@@ -3122,7 +3143,15 @@ module tb_tracker;
     pd = owner_data(1'b1, 1'b1, 1'b0);
     ptl = owner_data(1'b1, 1'b0, 1'b1);
     clean = owner_data(1'b1, 1'b0, 1'b0);
-    copy_backs = '{REQ_WRITE_BACK_FULL, REQ_WRITE_BACK_PTL, REQ_WRITE_CLEAN_FULL};
+    lost_writes = '{
+        REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL,
+        REQ_WRITE_CLEAN_FULL,
+        REQ_WRITE_UNIQUE_FULL,
+        REQ_WRITE_UNIQUE_PTL,
+        REQ_WRITE_NO_SNP_FULL,
+        REQ_WRITE_NO_SNP_PTL
+    };
 
     // Find the expiry cycle
     a = add(4, REQ_READ_SHARED, PLAN_SNOOP, cyc);
@@ -3173,44 +3202,193 @@ module tb_tracker;
     dirty_snoop_case(clean, -20, 2, "clean data, result port free after the expiry", contained);
     expect_true(!contained, "clean data: no containment");
 
-    // Copy-back data around the expiry: contained once it has come
-    foreach (copy_backs[k]) begin
+    // Copy-back data and the data of writes given CompDBIDResp around the expiry:
+    // contained whether or not the data has come
+    foreach (lost_writes[k]) begin
       for (int offset = -3; offset <= 1; offset++) begin
-        dirty_write_case(copy_backs[k], offset, 4, $sformatf(
-                         "%s data %0d cycles from the expiry", copy_backs[k].name(), offset),
+        dirty_write_case(lost_writes[k], offset, 4, $sformatf(
+                         "%s data %0d cycles from the expiry", lost_writes[k].name(), offset),
                          contained);
-        expect_true(contained == (offset <= 0), $sformatf(
-                    "%s data at %0d: contained %0b", copy_backs[k].name(), offset, contained));
+        expect_true(contained, $sformatf(
+                    "%s data at %0d: line contained", lost_writes[k].name(), offset));
       end
     end
     dirty_write_case(REQ_WRITE_EVICT_FULL, -2, 4, "WriteEvictFull data before the expiry",
                      contained);
     expect_true(!contained, "clean copy-back data: no containment");
-    dirty_write_case(REQ_WRITE_UNIQUE_FULL, -2, 4, "WriteUniqueFull data before the expiry",
+    dirty_write_case(REQ_WRITE_EVICT_FULL, 4, 4, "WriteEvictFull data after the expiry",
                      contained);
-    expect_true(!contained, "write data of a requester without a copy: no containment");
+    expect_true(!contained, "clean copy-back without data: no containment");
 
-    // Copy-back data and the tag pipe taking its result pass around the expiry
-    any_taken   = 1'b0;
-    any_dropped = 1'b0;
-    for (int offset = -10; offset <= 2; offset++) begin
-      if (offset > -10 && offset < -4) continue;
-      dirty_write_case(REQ_WRITE_BACK_FULL, -20, offset, $sformatf(
-                       "WriteBackFull data, result port free %0d cycles from the expiry", offset),
-                       contained);
-      if (contained) any_dropped = 1'b1;
-      else any_taken = 1'b1;
-      if (offset == -10) expect_true(!contained, "copy-back data written before the expiry");
-      if (offset == 2) expect_true(contained, "copy-back data dropped at the expiry");
+    // Write data and the tag pipe taking its result pass around the expiry
+    foreach (lost_writes[k]) begin
+      if (!(k inside {0, 3, 6})) continue;
+      any_taken   = 1'b0;
+      any_dropped = 1'b0;
+      for (int offset = -10; offset <= 2; offset++) begin
+        if (offset > -10 && offset < -4) continue;
+        dirty_write_case(lost_writes[k], -20, offset, $sformatf(
+                         "%s data, result port free %0d cycles from the expiry",
+                         lost_writes[k].name(), offset), contained);
+        if (contained) any_dropped = 1'b1;
+        else any_taken = 1'b1;
+        if (offset == -10)
+          expect_true(!contained, $sformatf("%s data written before the expiry",
+                                            lost_writes[k].name()));
+        if (offset == 2)
+          expect_true(contained, $sformatf("%s data dropped at the expiry", lost_writes[k].name()));
+      end
+      expect_true(any_taken && any_dropped, $sformatf(
+                  "%s result pass taken on both sides of the expiry", lost_writes[k].name()));
     end
-    expect_true(any_taken && any_dropped,
-                "copy-back result pass taken on both sides of the expiry");
 
     // An atomic keeps the owner's data past the result pass that starts its compute
     dirty_atomic_case(pd, "atomic with PD data, compute outstanding", contained);
     expect_true(contained, "atomic with PD data: line contained");
     dirty_atomic_case(clean, "atomic with clean data, compute outstanding", contained);
     expect_true(!contained, "atomic with clean data: no containment");
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
+  // A write whose first pass waits for a data-buffer line, which another request
+  // holds until a cycle from the expiry, so that its DBID is decided on either side
+  task automatic dbid_wait_case(input req_op_e op, input int free_at, input string what,
+                                output bit contained);
+    int a;
+    int b;
+    int taken;
+    set_pools(1, 32, 16, 8);
+    db_hold_until = 1 << 30;
+    b = add(3, REQ_READ_ONCE, PLAN_MEM, cyc);
+    while (!reqs[b].done) step();
+    dirty_due = dirty_next_due();
+    db_hold_until = dirty_due + dirty_expiry + free_at;
+    taken = n_contain;
+    a = add(5, op, PLAN_WR_COMP_DBID, dirty_due);
+    reqs[a].hold_wdata = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].snp_forced = 1'b1;
+    reqs[a].snp_forced_on = 1'b0;
+    dirty_case_end(a, taken, what, contained);
+    db_hold_until = 0;
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // An expired write that owes its line data asks for a containment pass from the
+  // decision of its CompDBIDResp, or from allocation for a copy-back, until the tag
+  // pipe takes the result pass that writes the data
+  task automatic test_contain_lost_write();
+    bit contained;
+    bit any_before;
+    bit any_after;
+    int a;
+    req_op_e ops[3];
+    phase_name = "containment of lost writes";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    p_contain_ready = 50;
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    ops = '{REQ_WRITE_UNIQUE_FULL, REQ_WRITE_NO_SNP_PTL, REQ_WRITE_BACK_FULL};
+
+    // Move the decision of the DBID across the expiry. A write told that it completed
+    // is contained, one that expires first gets CompDBIDResp with NDERR and is not. A
+    // copy-back is contained either way.
+    foreach (ops[k]) begin
+      any_before = 1'b0;
+      any_after  = 1'b0;
+      for (int offset = -14; offset <= 2; offset++) begin
+        if (offset > -14 && offset < -8) continue;
+        dbid_wait_case(ops[k], offset, $sformatf("%s, data-buffer line free %0d cycles from the expiry",
+                                                ops[k].name(), offset), contained);
+        if (reqs[req_count-1].dbid_seen && reqs[req_count-1].dbid_err == RESP_ERR_OK)
+          any_before = 1'b1;
+        else any_after = 1'b1;
+        if (ops[k] == REQ_WRITE_BACK_FULL) begin
+          expect_true(contained, $sformatf("%s waiting for its DBID at %0d: line contained",
+                                           ops[k].name(), offset));
+        end else begin
+          expect_true(contained == (reqs[req_count-1].dbid_err == RESP_ERR_OK), $sformatf(
+                      "%s with DBID error %s: contained %0b", ops[k].name(),
+                      reqs[req_count-1].dbid_err.name(), contained));
+          if (offset == -14) expect_true(contained, "write told it completed: line contained");
+          if (offset == 2) expect_true(!contained, "write given its DBID after the expiry");
+        end
+      end
+      expect_true(any_before && any_after, $sformatf(
+                  "%s DBID decided on both sides of the expiry", ops[k].name()));
+    end
+
+    // A write given DBIDResp without Comp still owes its requester a completion
+    dirty_due = dirty_next_due();
+    a = add(5, REQ_WRITE_UNIQUE_PTL, PLAN_WR_DBID, dirty_due);
+    reqs[a].hold_wdata = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    reqs[a].snp_forced = 1'b1;
+    reqs[a].snp_forced_on = 1'b0;
+    dirty_case_end(a, n_contain, "WriteUniquePtl given DBIDResp without Comp", contained);
+    expect_true(!contained && reqs[a].comp_seen, "write owed its Comp: error Comp, no containment");
+    cfg.wdog_limit <= 12'hfff;
+  endtask
+
+  // Copy-backs behind an absorbed line, chained and new, drop their data through the
+  // error flow and contain the line; other writes there do not
+  task automatic test_contain_error_flow();
+    int head;
+    int chained;
+    int late;
+    int taken;
+    int count;
+    int ids[$];
+    req_op_e ops[5];
+    phase_name = "containment by copy-backs behind an absorbed line";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    p_contain_ready = 50;
+    cfg.wdog_limit <= 12'd3;
+    run(2);
+    ops = '{
+        REQ_WRITE_BACK_FULL,
+        REQ_WRITE_BACK_PTL,
+        REQ_WRITE_CLEAN_FULL,
+        REQ_WRITE_EVICT_FULL,
+        REQ_WRITE_UNIQUE_FULL
+    };
+
+    // A copy-back chained in the tick interval of the stalled head expires with it
+    taken = n_contain;
+    count = n_error_contain;
+    dirty_due = dirty_next_due();
+    head = add(7, REQ_READ_ONCE, PLAN_MEM, dirty_due);
+    reqs[head].stall_mem = 1'b1;
+    reqs[head].may_expire = 1'b1;
+    chained = add(7, REQ_WRITE_BACK_FULL, PLAN_WR_COMP_DBID, dirty_due + 1);
+    reqs[chained].may_expire = 1'b1;
+
+    // One chained in a later interval completes through the error flow
+    late = add(7, REQ_WRITE_CLEAN_FULL, PLAN_WR_COMP_DBID, dirty_due + 300);
+    reqs[late].may_expire = 1'b1;
+    while (!reqs[head].absorbed) step();
+    run(20);
+    expect_true(reqs[chained].wdog_cyc > 0, "copy-back chained with the head expired with it");
+
+    // New requests to the absorbed line
+    foreach (ops[k]) begin
+      ids.push_back(add(7, ops[k], PLAN_WR_COMP_DBID, cyc + 2 * k));
+    end
+    drain("writes behind an absorbed line");
+    expect_true(reqs[late].err_flow, "copy-back chained in a later interval takes the error flow");
+    foreach (ids[k]) expect_true(reqs[ids[k]].err_flow && reqs[ids[k]].done, $sformatf(
+                                 "%s to the absorbed line completed through the error flow",
+                                 ops[k].name()));
+    expect_true(n_contain - taken == 5, $sformatf(
+                "%0d containment passes behind the absorbed line, expected 5", n_contain - taken));
+    expect_true(n_error_contain - count >= 4, $sformatf(
+                "%0d containment passes from the error flow", n_error_contain - count));
+    while (!reqs[head].mem_got) step();
+    clear_absorbed();
+    drain("absorbed line cleared");
+    expect_true(live_entries == 0, "no entry live after the clear");
     cfg.wdog_limit <= 12'hfff;
   endtask
 
@@ -3513,6 +3691,8 @@ module tb_tracker;
     test_absorb_release();
     test_contain();
     test_contain_dirty();
+    test_contain_lost_write();
+    test_contain_error_flow();
     test_stray_ack();
     test_slc();
     test_direct();
