@@ -17,7 +17,12 @@ clear 0 to 8 cycles after nine entries expire together, checking that a complete
 every expiry is logged. ``test-tracker`` expires entries that hold PD snoop data,
 SnpRespDataPtl data or copy-back data, with the expiry moved across the data's arrival and across the tag pipe
 taking the result pass, and checks that the containment pass comes when, and only when, the data was taken and
-not yet written. The data buffer's testbench covers corrected rows waiting
+not yet written. It expires every copy-back and every WriteUnique and WriteNoSnp given CompDBIDResp with the
+data's arrival and the result pass moved across the expiry, and moves the decision of the DBID across it by
+holding back the last free data-buffer line. A copy-back is then contained whether or not its data or its DBID
+has come, and a write only once its CompDBIDResp has been decided. Copy-backs chained behind an expiring entry
+and sent to its absorbed line must each send a containment pass, and a WriteEvictFull, a WriteUniqueFull and a
+write given DBIDResp without Comp must send none. The data buffer's testbench covers corrected rows waiting
 together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
 and second flips in a waiting row. The ingress testbench (``test-ingress``) resets the ingress for one to three
 cycles in mid-traffic with a request held valid, checks that the request port is never ready in reset and takes
