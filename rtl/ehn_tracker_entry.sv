@@ -394,7 +394,7 @@ module ehn_tracker_entry
       state_r <= state_nxt;
 
       // Hold owed data until a result pass has written it, the entry absorbs or the
-      // error flow drops it. CompDBIDResp and its result pass never share an outcome.
+      // error flow drops it
       if (i_alloc) begin
         owed_r <= owe_alloc;
       end else if (absorb_go || absorb || err_start || (i_retire && !o_keep)) begin
