@@ -618,6 +618,8 @@ struct Test {
   virtual void report(Env&) {}
   // Called when a read completes at a requester, after the models' own checks
   virtual void read_done(Env&, Requester&, const Txn&) {}
+  // Set the traffic length in cycles, returning false where the test has none
+  virtual bool set_cycles(uint64_t) { return false; }
   std::string name;
 };
 

@@ -30,6 +30,10 @@ static void collide_footprint(Config& cfg, int set, int count, uint64_t first_k 
 // Random traffic, then a drain, a flush of every cache and the final memory check
 struct RandomTest : Test {
   uint64_t cycles = 40000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
   int phase = 0;
   uint64_t phase_start = 0;
   LineCleaner cleaner;
@@ -526,8 +530,9 @@ int main(int argc, char** argv) {
     fprintf(stderr, "unknown test '%s'; --list shows the tests\n", name.c_str());
     return 2;
   }
-  if (cycles >= 0) {
-    if (auto* r = dynamic_cast<RandomTest*>(test.get())) r->cycles = (uint64_t)cycles;
+  if (cycles >= 0 && !test->set_cycles((uint64_t)cycles)) {
+    fprintf(stderr, "test '%s' has no traffic length, so --cycles cannot apply\n", name.c_str());
+    return 2;
   }
   Config cfg;
   cfg.seed = seed;

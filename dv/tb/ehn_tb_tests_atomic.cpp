@@ -316,6 +316,10 @@ struct AtomicsTest : DirectTest {
 // Random traffic of 32 RN-Fs and 16 I/O requesters with DCT, DMT and DWT on, exclusives and atomics mixed in
 struct RandomDirectTest : StepTest {
   uint64_t cycles = 30000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
   bool hot = false;
 
   void configure(Config& cfg) override {

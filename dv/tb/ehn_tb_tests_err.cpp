@@ -417,6 +417,10 @@ struct LinkParityTest : StepTest {
 // SRAM bit flips in the data buffer and snoop filter under random traffic
 struct SramFlipsTest : StepTest {
   uint64_t cycles = 200000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
   uint32_t regs[8] = {};
   uint64_t sf_double_rows = 0;
 

@@ -11,6 +11,10 @@ namespace {
 // SnpMakeInvalid from UDP with I_PD and its check expects UD_PD for a ReadClean that met dirty data.
 struct PartialRandomTest : StepTest {
   uint64_t cycles = 30000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
 
   void configure(Config& cfg) override {
     mixed_weights(cfg);

@@ -34,6 +34,10 @@ const char* const ARRAY_NAMES[ARR_COUNT] = {"SF", "SF pLRU", "SLC tag", "SLC pLR
 struct RecoveryTest : StepTest {
   static constexpr uint32_t SCRUB_INTERVAL = 16;
   uint64_t cycles = 200000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
 
   // Injections per array: single and double flips
   uint64_t single[ARR_COUNT] = {}, dual[ARR_COUNT] = {};

@@ -1370,6 +1370,10 @@ struct SlcRandomTest : SlcTest {
   int rnf_count = 8;
   bool mixed = false;
   uint64_t cycles = 40000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
   SlcRandomTest(int n, bool mix) : rnf_count(n), mixed(mix) {}
 
   void configure(Config& cfg) override {

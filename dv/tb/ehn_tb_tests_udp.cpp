@@ -902,6 +902,12 @@ struct CompletedErrorTest : UdpCase {
 
 // Random traffic with UDP on, DCT and stash on, against the reference model and every invariant
 struct RandomUdpTest : StepTest {
+  uint64_t cycles = 30000;
+  bool set_cycles(uint64_t n) override {
+    cycles = n;
+    return true;
+  }
+
   void configure(Config& cfg) override {
     cfg.num_rnf = 8;
     cfg.num_rni = 2;
@@ -926,7 +932,7 @@ struct RandomUdpTest : StepTest {
     });
     wait_apb();
     act("DCT and stash on, UDP traffic starts", [this](Env& e) { traffic(e, true); });
-    wait_cycles(30000);
+    wait_cycles(cycles);
     epilogue();
   }
 
