@@ -12,6 +12,7 @@ constexpr uint32_t WDOG_INFO_OPCODE_SHIFT = 6;
 constexpr uint32_t WDOG_INFO_OPCODE_MASK = 0x3Fu;
 constexpr uint32_t WDOG_INFO_WAITS_MASK = 0x7F8000u;
 constexpr uint32_t WDOG_INFO_COMP_ACK = 1u << 19;
+constexpr uint32_t WDOG_INFO_COMP_DATA = 1u << 20;
 
 // A withheld CompAck stays back until the test releases or discards it
 constexpr int ACK_HOLD = 1 << 30;
@@ -335,7 +336,7 @@ struct AbsorbClearTest : WatchdogStepTest {
     int kind;
     int offset;
     uint64_t line = 0;
-    uint64_t older_at = 0, older_irq = 0, younger_irq = 0, clear_at = 0;
+    uint64_t older_at = 0, older_irq = 0, younger_irq = 0, clear_at = 0, younger_done = 0;
     int newer_txn = -1;
     bool younger_error = true;
   };
@@ -400,7 +401,18 @@ struct AbsorbClearTest : WatchdogStepTest {
       uint32_t overflow = status_read >> EHN_ERR_STATUS_OVF_SHIFT & EHN_ERR_STATUS_OVF_MASK;
       uint32_t opcode = info_read >> WDOG_INFO_OPCODE_SHIFT & WDOG_INFO_OPCODE_MASK;
       uint32_t want = waits;
+      uint32_t care = WDOG_INFO_WAITS_MASK;
       if (op == REQ_READ_UNIQUE && !rounds[r].younger_error) want &= ~(1u << 15);
+
+      // A ReadUnique whose CompData reached its requester only after its own expiry still owed it then. With
+      // few DAT credits from the partner the error-flow CompData can queue that long.
+      if (op == REQ_READ_UNIQUE) {
+        long long sent = (long long)rounds[r].younger_done - (long long)rounds[r].younger_irq;
+        if (sent >= WINDOW)
+          want |= WDOG_INFO_COMP_DATA;
+        else if (sent > -WINDOW)
+          care &= ~WDOG_INFO_COMP_DATA;
+      }
       note("%s: watchdog record INFO %08x, overflow %u", who, info_read, overflow);
       char text[160];
       if (!(status_read & EHN_ERR_STATUS_VALID)) {
@@ -416,9 +428,9 @@ struct AbsorbClearTest : WatchdogStepTest {
         std::snprintf(text, sizeof text, "%s: record opcode %02x, expected %s", who, opcode, req_op_name(op));
         defer(r, text);
       }
-      if ((info_read & WDOG_INFO_WAITS_MASK) != want) {
-        std::snprintf(text, sizeof text, "%s: record wait bits %08x, expected %08x", who,
-                      info_read & WDOG_INFO_WAITS_MASK, want);
+      if ((info_read & care) != (want & care)) {
+        std::snprintf(text, sizeof text, "%s: record wait bits %08x, expected %08x under mask %08x", who,
+                      info_read & WDOG_INFO_WAITS_MASK, want, care);
         defer(r, text);
       }
     });
@@ -568,6 +580,7 @@ struct AbsorbClearTest : WatchdogStepTest {
           return;
         }
         rounds[r].younger_error = t->expect_error;
+        rounds[r].younger_done = t->done_at;
         note("younger ReadUnique %s", t->expect_error ? "completed through the error flow" : "served with data");
         // A clear that meets the older expiry may retire the older entry before the younger one is failed
         bool near = rounds[r].kind == AROUND_OLDER && near_expiry(rounds[r].clear_at, rounds[r].older_irq);
