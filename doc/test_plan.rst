@@ -409,6 +409,9 @@ wdog-clear-younger       the absorb clear swept around the expiry of an error-fl
 wdog-clear-older         the absorb clear swept around the older entry's expiry, two entries expiring in one
                          tick, and a chain of three: a new request waits or takes the error flow only behind
                          an absorbing entry that holds the line
+wdog-clear-one-credit    the sweep of wdog-clear-younger with one credit on each outbound channel, so that the
+                         younger entry's error-flow CompData can still be owed at its own expiry and its record
+                         then shows CompData owed
 contain-fwd-lost         DCT on, the forwarding owner's SnpRespFwded lost: the expiry fences the SLC set, and
                          after the absorb clear a ReadUnique snoops every RN-F, the unlisted reader included
 contain-late-data        SnpRespData I_PD after the expiry: NDERR to the requester, a protocol-error record,

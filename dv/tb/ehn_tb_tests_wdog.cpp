@@ -737,10 +737,21 @@ struct AbsorbClearOlderTest : AbsorbClearTest {
   }
 };
 
+// The younger sweep with one credit on every outbound channel, so that the younger entry's error-flow CompData
+// can still be owed at its own expiry
+struct AbsorbClearOneCreditTest : AbsorbClearYoungerTest {
+  void configure(Config& cfg) override {
+    AbsorbClearYoungerTest::configure(cfg);
+    cfg.tx_credits_min = 1;
+    cfg.tx_credits_max = 1;
+  }
+};
+
 TestRegistration reg_wdog_compack_read("wdog-compack-read", maker<CompAckReadTest>());
 TestRegistration reg_wdog_compack_dataless("wdog-compack-dataless", maker<CompAckDatalessTest>());
 TestRegistration reg_wdog_compack_snoop("wdog-compack-snoop", maker<CompAckSnoopTest>());
 TestRegistration reg_wdog_clear_younger("wdog-clear-younger", maker<AbsorbClearYoungerTest>());
 TestRegistration reg_wdog_clear_older("wdog-clear-older", maker<AbsorbClearOlderTest>());
+TestRegistration reg_wdog_clear_one_credit("wdog-clear-one-credit", maker<AbsorbClearOneCreditTest>());
 
 }  // namespace ehn

@@ -185,9 +185,10 @@ TOP_SEED_wdog-compack-dataless := 182
 TOP_SEED_wdog-compack-snoop := 183
 
 # The absorb clear against the other entries of the line
-TOP_TESTS += wdog-clear-younger wdog-clear-older
+TOP_TESTS += wdog-clear-younger wdog-clear-older wdog-clear-one-credit
 TOP_SEED_wdog-clear-younger := 184
 TOP_SEED_wdog-clear-older := 185
+TOP_SEED_wdog-clear-one-credit := 191
 
 # UD_PD after a partial line completed on an SLC hit
 TOP_TESTS += udp-passdirty-slc
