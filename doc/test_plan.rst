@@ -38,6 +38,14 @@ Each test is a make target ``test-top-<name>`` with a fixed seed, and runs in ``
 models of the PDK's RAM macros inside the design. The harness's SRAM models then only follow the SF writes, and
 no bit flips are injected.
 
+You can run a test on another seed by calling the harness yourself, after ``make TOP_HARNESS=sim tb-top``:
+``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
+retry-classes, sf-thrash, bi-wb, snp-cu, reset, rand-init, errors, partial-random, udp-random, random-direct,
+random-direct-hot, slc-random-8, slc-random-32, recovery and sram-flips) also take ``--cycles`` for the length
+of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test fixes
+them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
+can run the slice with a single DAT credit and take about half the completions of another.
+
 ======================== =====================================================================================
 Test                     What it covers
 ======================== =====================================================================================
