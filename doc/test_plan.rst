@@ -506,6 +506,43 @@ prints the injections per array, the counts, the poisoned and clean deliveries, 
 sets.
 
 
+Further seeds
+-------------
+
+Besides their fixed seeds, the random and watchdog tests below were run in the simulator's harness of this tree
+on the seeds listed, and each run passed. The long runs set ``--cycles`` to three or four times the test's
+length. Seed 1002 draws a single DAT credit and seed 3575 a single RSP and SNP credit, so both run the slice
+under heavy backpressure. The first runs of wdog-clear-younger and wdog-clear-older on seed 1002 failed on the
+CompData bit of the younger entry's watchdog record. The tests had assumed that its error-flow CompData leaves
+before the entry's own expiry, which a single DAT credit does not allow. The check now follows the arrival of
+that CompData, and wdog-clear-one-credit covers the case.
+
+===================== =================================== ==============================
+Test                  Seeds                               Long run
+===================== =================================== ==============================
+random                1001 to 1009, 3575, 3638            2001 for 160,000 cycles
+hot                   1002 to 1009, 3575, 3638            2001 for 120,000 cycles
+udp-random            1002 to 1009, 3575, 3638            2001 for 120,000 cycles
+partial-random        1002 to 1009, 3575, 3638            2001 for 90,000 cycles
+random-direct         1002 to 1009                        2001 for 90,000 cycles
+slc-random-8          1002 to 1009
+slc-random-32         1001 to 1009                        2001 for 120,000 cycles
+sf-thrash             1002 to 1009, 3575, 3638            2001 for 120,000 cycles
+errors                1002 to 1009, 3575, 3638            2001 for 40,000 cycles
+recovery              1001 to 1003
+sram-flips            1001 to 1003
+watchdog              1001 to 1008, 3575, 3638
+watchdog-lost-snoop   1001 to 1008, 3575, 3638
+watchdog-direct       1001 to 1008, 3575, 3638
+vb-watchdog           1001 to 1008, 3575, 3638
+wdog-compack-read     1001 to 1008, 3575, 3638
+wdog-compack-dataless 1001 to 1008, 3575, 3638
+wdog-compack-snoop    1001 to 1008, 3575, 3638
+wdog-clear-younger    1001 to 1008, 3575, 3638
+wdog-clear-older      1001 to 1007, 3575, 3638
+===================== =================================== ==============================
+
+
 Coverage
 --------
 
