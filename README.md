@@ -185,5 +185,8 @@ Each line gives the issue and its reason.
   both corners and was proved equal to its RTL. `doc/implementation.rst` gives the figures.
 - A single-bit flip that only the data buffer's own re-read finds, in a row whose first error was already
   counted, is corrected and written back but not counted again.
-- A tracker entry whose watchdog expires in the cycle in which it retires is retired without absorbing, and
-  its watchdog record is lost if another entry's record takes that cycle's report slot.
+- `test-top-db-fix-held` fails. It expects the corrected rows of reads whose CompAck is held to be written
+  back, but the slice frees the data-buffer line in the cycle after its last read, as the specification says.
+- The four `test-top-contain-dirty-writeback*` and `test-top-contain-dirty-writeclean` tests fail. A copy-back
+  whose data arrives after its watchdog expiry drops the data without the containment pass that the
+  specification asks for, so a later read of the line can return the old data with RespErr OK.
