@@ -68,9 +68,10 @@ sram-flips               single and double bit flips in the data buffer and SF a
 error-mode               a double-bit error in beat 1 only, in poison mode and in error mode
 watchdog                 watchdog expiry of a read held at memory, of writes whose snoop or data is late and of
                          a MakeInvalid, chained and new requests to the absorbed lines, the drain with four
-                         absorbing entries and the absorb clear. The two lines whose snoop was lost are
-                         contained, so a read of each after the clear snoops all 32 RN-Fs, and the one that
-                         finds no cached copy gets DERR with every granule poisoned
+                         absorbing entries and the absorb clear. The two lines whose snoop was lost, and the
+                         line of the write sent CompDBIDResp before its data, are contained, so a read of each
+                         after the clear snoops all 32 RN-Fs, and the two that find no cached copy get DERR
+                         with every granule poisoned
 watchdog-lost-snoop      a SnpResp dropped for a header parity error, the expiry that follows and the
                          containment of the line, requests to the line and to others, the drain, the absorb
                          clear, and a ReadUnique that snoops all 32 RN-Fs and gets the fenced DERR
@@ -366,7 +367,8 @@ late-beat-memory         a memory CompData beat of an expired read swept from fo
                          expired read's last CompData beat, with next owners (misses, SLC hits and WriteUnique)
                          issued one a cycle around it and checked against the reference model. No data-buffer
                          write may carry a beat that arrived once the completion had left
-late-beat-write-data     the same sweep for a requester write-data beat, around the error interrupt
+late-beat-write-data     the same sweep for a requester write-data beat, around the error interrupt, clearing
+                         the containment of the expired write's line after each round
 late-beat-retire         the same sweep with the old read retiring normally. It prints the next owner's read
                          latency at each offset and fails if one is more than 2 cycles slower than far from the free
 db-row-writeback         one bit flipped in a data-buffer row of an SLC fill line: the corrected row is written

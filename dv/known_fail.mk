@@ -15,16 +15,5 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# A copy-back whose data arrives after its expiry drops the data without the containment pass that the
-# specification asks for, so a later read of the line returns the old data with RespErr OK.
-KNOWN_FAIL += test-top-contain-dirty-writeback test-top-contain-dirty-writeback-slc \
-  test-top-contain-dirty-writeback-ptl test-top-contain-dirty-writeclean
-
-# The test sweeps the data of a WriteUniqueFull already sent CompDBIDResp across its expiry. Where the tracker
-# takes the data after the expiry, the slice drops it and contains the line, which fences its SLC set, as the
-# specification allows within 8 cycles before the expiry. The test clears no containment, so a later read that
-# misses in that set gets the fenced DERR, which the test takes as an error.
-KNOWN_FAIL += test-top-late-beat-write-data
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.

@@ -637,11 +637,11 @@ struct WatchdogTest : WatchdogStepTest {
   }
 
   // Wait for the interrupt of one expiry, check the record's address and clear it. An expiry with a snoop
-  // unanswered also contains the line.
-  void expiry(const std::string& what, uint64_t* line, bool snoop_lost = false) {
+  // unanswered, or of a write already sent CompDBIDResp, also contains the line.
+  void expiry(const std::string& what, uint64_t* line, bool contained = false) {
     wait_for(what + ": error interrupt", [](Env& e) { return e.irq(); }, 4 * 256 * limit);
-    act(what + ": interrupt raised", [this, line, snoop_lost](Env& e) {
-      if (snoop_lost) e.refm->contain(*line);
+    act(what + ": interrupt raised", [this, line, contained](Env& e) {
+      if (contained) e.refm->contain(*line);
       expect_watchdog_record(e, *line, issued_at, "request");
     });
     wait_apb();
@@ -735,7 +735,7 @@ struct WatchdogTest : WatchdogStepTest {
       late_txn = io0->issue(REQ_WRITE_UNIQUE_FULL, late_line, false, 0);
       if (late_txn < 0) fail("WriteUniqueFull not issued");
     });
-    expiry("write waiting for data", &late_line);
+    expiry("write waiting for data", &late_line, true);
     wait_for("write: late data sent and dropped", [this, io0](Env&) { return !io0->busy(late_line); },
              4 * 256 * limit);
 
@@ -776,7 +776,7 @@ struct WatchdogTest : WatchdogStepTest {
     wait_apb();
 
     // Lines served normally after the clear
-    act("absorbing entries cleared; the four lines served normally", [this, holder, directed, io0, io1](Env&) {
+    act("absorbing entries cleared; the four lines read again", [this, holder, directed, io0, io1](Env&) {
       holder->snoop_override = nullptr;
 
       // Answer with data for one contained line and without for the other, so that one read is a fenced miss
@@ -793,11 +793,11 @@ struct WatchdogTest : WatchdogStepTest {
     });
     wait_done("reads after the clear",
               {{directed, read_line}, {io0, write_line}, {io1, late_line}, {directed, dataless_line}}, 4000);
-    act("the two contained lines broadcast, and a read without a cached copy gets the fenced DERR", [](Env& e) {
+    act("the three contained lines broadcast, and reads without a cached copy get the fenced DERR", [](Env& e) {
       note("%llu reads of contained lines checked, %llu of them fenced misses",
            (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
-      if (e.refm->contained_reads != 2 || e.refm->fenced_misses != 1)
-        fail("%llu reads of contained lines checked, %llu fenced misses, expected 2 and 1",
+      if (e.refm->contained_reads != 3 || e.refm->fenced_misses != 2)
+        fail("%llu reads of contained lines checked, %llu fenced misses, expected 3 and 2",
              (unsigned long long)e.refm->contained_reads, (unsigned long long)e.refm->fenced_misses);
       e.rnf[3]->snoop_pick = nullptr;
     });

@@ -21,6 +21,7 @@ constexpr int LAST_OFFSET = 10;
 // Next owners issued around each release, one a cycle
 constexpr int OWNERS_BEFORE = 12;
 constexpr int OWNERS_AFTER = 10;
+static_assert(OWNERS_BEFORE + OWNERS_AFTER + 1 < 39, "slot 39 of a round must stay free");
 
 // Write data of a next owner, in cycles after its CompDBIDResp
 constexpr int OWNER_DATA_DELAY = 24;
@@ -113,12 +114,24 @@ struct LateBeatTest : StepTest {
   }
 
   uint64_t old_line_of(int r) const { return spare_line(lines_cfg, 10 + r); }
-  uint64_t owner_line(int r, int j) const { return region_line(lines_cfg, 5000 + 40 * (uint64_t)r + j); }
+  // Next owners keep out of the old line's sets, which its containment may fence or degrade. Slot 39 of a
+  // round is never an owner's own, and at most one of its owners can share a set with the old line.
+  uint64_t owner_line(int r, int j) const {
+    uint64_t line = region_line(lines_cfg, 5000 + 40 * (uint64_t)r + j);
+    return shares_set(line, old_line_of(r)) ? region_line(lines_cfg, 5000 + 40 * (uint64_t)r + 39) : line;
+  }
+  bool shares_set(uint64_t a, uint64_t b) const {
+    uint64_t slc_mask = (uint64_t)lines_cfg.slc_sets - 1, sf_mask = (uint64_t)lines_cfg.sf_sets - 1;
+    return (a & slc_mask) == (b & slc_mask) || (a & sf_mask) == (b & sf_mask);
+  }
 
   // One next owner: reads from the RN-Fs and writes from the second I/O requester
   void issue_owner(Env& e) {
     int j = (int)owners.size();
     uint64_t line = owner_line(round, j);
+    if (shares_set(line, old_line))
+      fail("next owner %d: line %llx shares a set with the old line %llx, which may be contained", j,
+           (unsigned long long)line, (unsigned long long)old_line);
     Requester* rn = nullptr;
     int op = 0;
     if (j % 3 == 2) {
@@ -226,6 +239,12 @@ struct LateBeatTest : StepTest {
       e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID);
       e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
       check_error_records(e, 0);
+
+      // An expired write that was sent CompDBIDResp contains its line, so clear the fence and the degraded
+      // set before the next round. No cache holds the old line.
+      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
+      e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);
+      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
     });
     wait_apb();
   }

@@ -188,7 +188,7 @@ TOP_SEED_wdog-compack-snoop := 183
 TOP_TESTS += wdog-clear-younger wdog-clear-older wdog-clear-one-credit
 TOP_SEED_wdog-clear-younger := 184
 TOP_SEED_wdog-clear-older := 185
-TOP_SEED_wdog-clear-one-credit := 191
+TOP_SEED_wdog-clear-one-credit := 211
 
 # UD_PD after a partial line completed on an SLC hit
 TOP_TESTS += udp-passdirty-slc
