@@ -988,8 +988,8 @@ data that the entry owes the line and has not yet written, because its writer no
 entry sends the containment pass when it expires before the tag pipe has taken the result pass that writes
 its data, if it has taken snoop data that passes the dirty state (a PD response, or SnpRespDataPtl), if it is
 a copy-back (WriteBackFull, WriteBackPtl or WriteCleanFull, whatever the state of its data, because the
-completion on expiry asks for the data too), or if it is a WriteUnique or WriteNoSnp, full or partial, that
-has been sent CompDBIDResp, whether or not its data has arrived. The data is dropped. Data or a completion that crosses the ports within 8 cycles before the
+completion on expiry asks for the data too), or if it is a WriteUnique, WriteUnique stash request or WriteNoSnp,
+full or partial, that has been sent CompDBIDResp, whether or not its data has arrived. The data is dropped. Data or a completion that crosses the ports within 8 cycles before the
 expiry may be written with no containment pass, or dropped with one. Any other entry whose snoops have all been answered sends no containment pass. The absorb clear retires the entry, and the drain counts it as idle, only once the
 tag pipe has taken that pass.
 

@@ -261,11 +261,12 @@ module ehn_tracker_entry
 
   // Note data that the entry owes the line. A copy-back owes it from allocation,
   // because the snoop filter drops the writer's ownership at the first pass, before
-  // the data comes. A WriteUnique or WriteNoSnp owes it once CompDBIDResp is decided,
-  // because its requester then takes the write as done. Snoop data that passes the
-  // dirty state is owed as it arrives.
+  // the data comes. A WriteUnique, stash or not, or a WriteNoSnp owes it once
+  // CompDBIDResp is decided, because its requester then takes the write as done.
+  // Snoop data that passes the dirty state is owed as it arrives.
   assign copy_back_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
   assign comp_write_op = opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
+                                        REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH,
                                         REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   assign owe_alloc = i_alloc && (i_alloc_req.err == REQ_ERR_NONE) &&
       is_copy_back(i_alloc_req.opcode) && (i_alloc_req.opcode != REQ_WRITE_EVICT_FULL);
