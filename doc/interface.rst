@@ -1018,7 +1018,10 @@ three cycles after it arrives, and a beat whose line is freed in its arrival cyc
 cycles after is dropped, so a freed line is offered again as early as a line freed with no beat in flight. A snoop command that is still waiting in the tag pipe at expiry
 has its gather closed when it reaches the snoop engine. Every other request to the line, chained or new,
 completes at once through the error flow without a further log, and every other line is served. A copy-back
-among them drops its data and sends the containment pass for the line, as an expired copy-back does. Entries that
+among them drops its data and sends the containment pass for the line, as an expired copy-back does. These
+completions do not wait for the absorbing entry, but each still takes its turn on its outbound channel, so
+under backpressure one may leave after the waiting entry's own watchdog has expired, and that entry's record
+then shows its completion owed. Entries that
 expire in the same cycle each log, so the record holds one of them and counts the others in its overflow. An
 absorbing entry retires on the clear only after its own expiry has been logged, so a clear that closely follows
 several expiries loses none of their logs. The drain
