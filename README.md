@@ -36,9 +36,10 @@ release does not meet.
 - 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay, two-level round-robin
   arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR where no data can
   still reach it, and stays as an absorbing entry until software clears it, and other requests to its line
-  complete through the error flow. An entry that expires with a snoop unanswered first sends a containment
-  pass, which degrades the line's snoop-filter set, fences its SLC set and drops its SLC copy, so no later
-  read is served stale data as good.
+  complete through the error flow. An entry that expires with a snoop unanswered, holding dirty data that it has not
+  yet written, as a copy-back, or as a write already sent CompDBIDResp, first sends a containment pass, which
+  degrades the line's snoop-filter set, fences its SLC set and drops its SLC copy, so no later read is served
+  stale data as good. A copy-back to an absorbed line sends the same pass.
 - Six-stage tag pipe that looks up the snoop filter and the system-level cache in one pass, with the
   same-set hold, the bank-port stall (rows written only when they change), way locks, the victim-buffer
   compare, replay, maintenance passes and pseudo-LRU victim choice under way masks.
@@ -170,9 +171,10 @@ Each line gives the issue and its reason.
 - `test-top-credit-fairness-floors` fails. With floors 32, 32, 0 and 0 and class-0 and class-1 entries
   retiring in turn, every class-1 retirement is reserved for the one class-1 requester, so a class-0 request
   waits for about 100 grants against the target of 48. No grant order can meet the target in that case.
-- `test-top-db-fix-waiting` fails. It expects the corrected data-buffer rows of lines that are sent and kept,
-  and of atomic operands, to be written back, but the slice frees those lines one cycle after their last read,
-  so the write-back is dropped as the specification says. The ports do not show which lines stay allocated.
+- `test-top-db-fix-waiting` and `test-top-db-fix-held` fail. They expect the corrected data-buffer rows of
+  lines that are sent and kept, of atomic operands and of reads whose CompAck is held to be written back, but
+  the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
+  specification says. The ports do not show which lines stay allocated.
 - Setup timing misses 1,739 ps at the slow corner by 126.5 ps on 123 endpoints (`make synth`). The worst
   paths run from the victim buffer's pass pick through the tag pipe's issue grant into the tracker entries,
   and from the tag pipe's S4 register into its S5 dispatch registers. The best figure measured on nearby RTL
@@ -185,8 +187,7 @@ Each line gives the issue and its reason.
   both corners and was proved equal to its RTL. `doc/implementation.rst` gives the figures.
 - A single-bit flip that only the data buffer's own re-read finds, in a row whose first error was already
   counted, is corrected and written back but not counted again.
-- `test-top-db-fix-held` fails. It expects the corrected rows of reads whose CompAck is held to be written
-  back, but the slice frees the data-buffer line in the cycle after its last read, as the specification says.
-- The four `test-top-contain-dirty-writeback*` and `test-top-contain-dirty-writeclean` tests fail. A copy-back
-  whose data arrives after its watchdog expiry drops the data without the containment pass that the
-  specification asks for, so a later read of the line can return the old data with RespErr OK.
+- A tracker entry whose flow has completed no longer expires. If its chain release or the free of an atomic's
+  operand line ever stalled, the entry would hold its line without a watchdog record.
+- The containment tests expire one entry at a time with one holder of the line. No test expires an entry
+  while its snoop is decided but not yet sent, or two containing entries in one tick.
