@@ -149,7 +149,8 @@ reviewed after they were written, from the requirements, the reference documents
 alone. Each finding was then checked against the RTL. Three were found not to apply to the RTL, which
 already completed the line first: a WriteUniquePtlStash offering a partial line to its target, a DMT read
 filling a partial line, and an expired entry freeing its data-buffer line while its own SLC access was
-outstanding.
+outstanding. Rows P9 to P12 were found later, by the top-level and unit tests of the watchdog and containment
+rules and by reading the tracker and the error merge.
 
 .. list-table::
    :header-rows: 1
@@ -215,11 +216,37 @@ outstanding.
      - low
      - Each rule is written into the specification.
      - The tests above, and ``test-top-udp-passdirty-slc`` for PassDirty after a completed partial line.
+   * - P9. An entry that expired holding data it owed the line dropped the only copy without a containment
+       pass: dirty snoop data or copy-back data not yet written, a CompData passing the dirty state not yet
+       sent, a copy-back whose data came after the expiry, and a write already sent CompDBIDResp. A later
+       read returned the old data marked good.
+     - high
+     - Each of these entries, and a copy-back to an absorbed line, sends the containment pass. Written into
+       the specification.
+     - The seven ``test-top-contain-dirty-*`` sweeps, ``test-tracker``, ``test-top-watchdog`` and
+       ``test-top-late-beat-write-data``.
+   * - P10. An entry whose watchdog expired in its retirement cycle logged or not depending on another entry's
+       record, an error-flow entry whose CompAck came in its expiry cycle was freed while absorbing, and a
+       clear soon after several expiries lost their records.
+     - medium
+     - An entry whose flow has completed does not expire, and an absorbing entry retires on the clear only
+       after its record has been reported.
+     - ``test-tracker-absorb``.
+   * - P11. The tracker watchdog record of an atomic held the request's byte address instead of the line
+       address, and the completion of an expired atomic was not specified.
+     - low
+     - The record holds the line address. An atomic with a result completes with CompData on expiry.
+     - ``test-top-contain-atomic`` and ``test-top-contain-atomic-load``.
+   * - P12. The error merge served its lowest-numbered source first, so a source reporting every cycle could
+       hold the others back, and the request port and PREADY were high in the first cycle of reset.
+     - low
+     - The merge serves waiting sources in turn, and both outputs are gated by the reset.
+     - ``test-common`` and ``test-ingress``.
 
 Checked and found sound
 -----------------------
 
-The reviewers also worked the following cases through the plan and found no fault: a back-invalidation
+The following cases were also worked through the plan and showed no fault: a back-invalidation
 crossing a write-back from the same requester, a snoop crossing that requester's CleanUnique, two exclusive
 stores to one line, a refused stash while the line is dirty in a third cache, the idle latency tables, and
 the logic depth of the tracker compare, the S3 check and compare, the pLRU choice under masks and the snoop
