@@ -101,54 +101,51 @@ the rest.
 Results
 -------
 
-These figures were measured by ``make synth`` on the present RTL, with the system-level cache, the direct
-transfers, the exclusive monitor, the atomic ALU and the stash unit built. They were measured before the port
-clock was added to the constraints, when synthesis estimated the clock tree's latency itself. The top level's own cells are buffers between output
-ports that carry the same net (the four snoop-filter banks share their write data).
+These figures were measured by ``make synth`` on the present RTL and constraints. The top level's own cells are
+buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,886     1,497.6
-ehn_ingress   36,192    4,701.9
-ehn_tracker   141,517   18,557.5
-ehn_tagpipe   42,919    5,969.1
-ehn_sf        42,258    5,860.0
-ehn_slc       43,963    6,472.4
-ehn_snoop     52,348    7,151.0
-ehn_databuf   74,934    10,234.1
-ehn_atomic    26,164    3,606.3
-ehn_memif     33,355    4,597.9
-ehn_ras_csr   9,401     1,246.9
-ehn_err_merge 1,699     248.8
-top level     8,316     631.3
-**Total**     522,952   70,774.7
+ehn_link      9,456     1,445.1
+ehn_ingress   35,317    4,646.6
+ehn_tracker   143,000   18,799.7
+ehn_tagpipe   42,222    5,941.6
+ehn_sf        42,789    5,871.6
+ehn_slc       43,747    6,433.0
+ehn_snoop     51,666    7,066.4
+ehn_databuf   77,377    11,003.1
+ehn_atomic    25,775    3,595.6
+ehn_memif     32,947    4,571.2
+ehn_ras_csr   9,499     1,263.5
+ehn_err_merge 4,213     620.3
+top level     8,349     635.3
+**Total**     527,246   72,022.3
 ============= ========= ===========
 
 =============================================== =================
 Measure at the slow corner                      Value
 =============================================== =================
-registers                                       95,289
-worst setup slack                               −158.7 ps
-total negative setup slack                      −3,940.2 ps
-failing endpoints                               53
-worst setup slack from ``i_rst_n``              +214.0 ps
-worst setup slack, layout estimate              +44 ps
+registers                                       97,676
+worst setup slack                               −344.8 ps
+total negative setup slack                      −48,236.1 ps
+failing endpoints                               475
+worst setup slack from ``i_rst_n``              +138.1 ps
+worst setup slack, layout estimate              +0 ps
 =============================================== =================
 
-Every failing endpoint is in the tag pipe. The paths start at the S4 stage register ``s4_r`` and end in the
-dispatch's S5 registers ``s5_upd_r`` (43 endpoints) and ``s5_act_r`` (10), the worst through 30 levels.
+Of the 475 failing endpoints, 445 start at one bit of the tag pipe's S2 stage register ``s2_r``, whose net
+drives 141 gates with no buffer and takes 429 ps on that alone. The worst of these paths runs through 24
+levels into the tracker's request arbiter (``member_above_r``), and others end in the tracker entries' states
+and at the snoop-filter and SLC tag address ports. The layout estimate, which buffers that net, meets the
+clock with no margin. The rest start at the tag pipe's S3 and S4 registers (18 endpoints), at the data
+buffer's inbound write stage ``u_wr.a_r`` (10), whose paths run through the snoop engine's data check to the
+data-buffer read address ports, and in two tracker entries.
 
-The same RTL met the clock under the constraints as they were before the port delays were moved to a virtual
-clock with the clock tree's latency (see `Constraints`_). Two runs in a row then gave the same figures: 517,217
-cells, a worst setup slack of +11.3 ps and no failing endpoint, the worst path running 36 levels from the tag
-pipe's ``s4_look_r`` (S4) into ``s5_upd_r`` (S5), and a layout estimate that missed the clock by 82 ps on a
-path from the register block's ``rnf_base_r`` to the ``o_db_re`` port. That change leaves every path between
-registers as it was, so the difference comes from how synthesis spends its effort. A run on the RTL one
-commit earlier (before the SLC copy drop on a PassDirty grant was added to the tag pipe's SLC decision), under
-the earlier constraints, failed 41 endpoints by up to 99.7 ps: 39 of them from S4 into S5, and 2 from the data
-buffer's inbound stage through the snoop check into the row write-back queue (−51.8 ps). The S4-to-S5 paths
-therefore have no margin, and a change anywhere can move them by about 150 ps.
+The figures move by hundreds of picoseconds from one run to the next on nearly the same RTL. Other runs of
+``make synth`` gave −18.1 ps on 5 endpoints (the tag pipe's timing changes alone, on the RTL before this
+release's last error-handling changes), and −20.3 ps on 4 and −101.5 ps on 20 (this release's RTL before
+its last tracker changes). In each of those runs the tag pipe's own paths met the clock.
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
@@ -157,8 +154,12 @@ tree that placement is expected to build. Neither is a sign-off figure, which on
 The S4 decision is short because S3 decodes the pass classes, the snoop-filter trust, the direct-transfer
 enables and the SLC policy into registers, S4 picks each resource shortage from threshold flags on the
 registered counts, and the SLC allocation, the replay's lack mask and the snoop-filter way touch are applied
-in S5 from registers that S4 fills. The atomic ALU gives each operand chunk its own copy of the offset
-register. Paths that earlier runs showed failing and that this run meets are the snoop gather's SD-owner
+in S5 from registers that S4 fills. S3 also works out whether the flow snoops the owner or the holders and
+whether the owner may forward, S4 finds the snoop-filter allocation from whether the decided entry lists a
+holder, and S5 makes the stash unit's last change to the snoop-filter entry. The victim buffer picks its
+victim pass a cycle before it offers it, and the tag pipe's issue stage checks each victim entry's set from the
+victim buffer's registers. The atomic ALU gives each operand chunk its own copy of the offset
+register. Paths that earlier runs showed failing and that the present run does not list are the snoop gather's SD-owner
 register, the tag pipe's S6 outcome into the tracker entries, the exclusive monitor's slot update, the memory
 interface's write-response registers and ``drop_pick_r``, the data buffer's send check from ``i_db_rdata``,
 and ingress's ``owed_r`` and ``resv_r``.
