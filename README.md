@@ -154,8 +154,8 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | line and branch coverage of the top-level tests, lowest unit | lines 91.0 % (snoop), branches 94.0 % (registers); 98.8 % and 98.1 % over all units | ≥ 90 % | `make coverage` |
 | cover points of the test plan hit by the top-level tests | 74 of 74 | every point | `make coverage` |
 | planted faults (mutants) killed | 32 of 32 runnable rows; M15, M29 and M33 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
-| cells, full build | 522,951 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −126.5 ps (123 endpoints); best run −52.2 ps | ≥ 0 | `make synth` |
+| cells, full build | 527,246 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner | −344.8 ps (475 endpoints); best run on earlier RTL −18.1 ps | ≥ 0 | `make synth` |
 | router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 in the third layout; the fourth was stopped at global routing | 0 | `make pnr` |
 | worst setup and hold slack of the routed slice, extracted | third layout: WC −36.3 / +49.5 ps, BC +342.5 / −55.5 ps; fourth, after the clock tree on estimated wires: setup +45.9 ps at WC, hold +20.1 ps at BC | ≥ 0 | `make pnr-check`, `make pnr` |
 | routed netlist equal to the RTL | yes, for the second layout (rerouted by hand); not run on the third or fourth | yes | `make pnr-equiv` |
@@ -175,10 +175,11 @@ Each line gives the issue and its reason.
   lines that are sent and kept, of atomic operands and of reads whose CompAck is held to be written back, but
   the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
   specification says. The ports do not show which lines stay allocated.
-- Setup timing misses 1,739 ps at the slow corner by 126.5 ps on 123 endpoints (`make synth`). The worst
-  paths run from the victim buffer's pass pick through the tag pipe's issue grant into the tracker entries,
-  and from the tag pipe's S4 register into its S5 dispatch registers. The best figure measured on nearby RTL
-  was −52.2 ps. Synthesis moves the S4 to S5 paths by up to 150 ps from one change to the next.
+- Setup timing misses 1,739 ps at the slow corner by 344.8 ps on 475 endpoints (`make synth`). 445 of them
+  start at one bit of the tag pipe's S2 register, whose net drives 141 gates unbuffered in synthesis. The
+  layout estimate, which buffers it, meets the clock with no margin. The best figure of `make synth` was
+  −18.1 ps on 5 endpoints, on the RTL of the tag pipe's timing changes before the last error-handling changes. The figures move by hundreds of
+  picoseconds from one run to the next, and `doc/implementation.rst` gives them.
 - `make pnr` has not passed on this release. It lays out the whole `ehn_slice` (162 macros), because `ehn_top`
   holds 97 % of its cells. Its fourth run, on the RTL of the tag-pipe and link timing changes, was stopped at
   global routing: after the clock tree it met setup (+45.9 ps at WC) and hold (+20.1 ps at BC) on wires
