@@ -124,9 +124,9 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. A run on a clean clone with an empty `HOME` and `make -j2`,
-of the tree before its last fixes, took 29 min 25 s of wall-clock time and 68 min of processor time, on a
-machine of 8 cores that was running other builds at the same time. `.ci/run` names the coverage harness and the
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of this release's RTL
+and tests with an empty `HOME` and `make -j2`, took 33 min 32 s of wall-clock time on a machine of 8 cores
+with no other build running. `.ci/run` names the coverage harness and the
 two longest proofs first, so that make starts them at once, and the tasks of a proof file take free job slots
 from make. The unit testbenches' Verilator builds compile without optimization, and every simulator build goes
 through a compiler cache in `build/ccache`. The mutant copies build the top-level harness once, from an
@@ -150,7 +150,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | read with one DCT snoop, REQ accepted to SNP flit, idle | 9 cycles | ≤ 10 | `make test-top-latency-dct` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
-| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 632 flips injected, 604 corrections counted, 28 double-bit errors logged, 22 data-buffer rows written back | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 617 flips injected, 591 corrections counted, 26 double-bit errors logged; 96 corrected data-buffer rows rewritten or freed before their write-back, none left waiting | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
 | line and branch coverage of the top-level tests, lowest unit | lines 91.0 % (snoop), branches 94.0 % (registers); 98.8 % and 98.1 % over all units | ≥ 90 % | `make coverage` |
 | cover points of the test plan hit by the top-level tests | 74 of 74 | every point | `make coverage` |
 | planted faults (mutants) killed | 32 of 32 runnable rows; M15, M29 and M33 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
@@ -161,7 +161,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 | routed netlist equal to the RTL | yes, for the second layout (rerouted by hand); not run on the third or fourth | yes | `make pnr-equiv` |
 | gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles, on the RTL before this release's last changes | pass | `make gate-level` |
 
-The coverage figures come from the 129 top-level tests of the CI run named under CI time. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
+The coverage figures come from the 145 top-level test runs of the CI run named under CI time. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
 0.3 % of cycles.
 
 ## Known issues
@@ -186,6 +186,8 @@ Each line gives the issue and its reason.
   estimated from the placement. The third run routed with no DRC violation and no unrouted net but missed setup
   at WC by 36.3 ps and hold at BC by 55.5 ps, both fixed since. The second layout passed the layout check at
   both corners and was proved equal to its RTL. `doc/implementation.rst` gives the figures.
+- `.ci/run` took 33 min 32 s on two jobs in its last run, against the aim of half an hour. The suite now runs
+  145 top-level tests in the coverage harness, among them the seven containment sweeps of about 25 s each.
 - A single-bit flip that only the data buffer's own re-read finds, in a row whose first error was already
   counted, is corrected and written back but not counted again.
 - A tracker entry whose flow has completed no longer expires. If its chain release or the free of an atomic's
