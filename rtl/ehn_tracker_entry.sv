@@ -178,6 +178,9 @@ module ehn_tracker_entry
   logic [3:0] freed_in_pass_r;
   logic wdog_fired;
   logic wdog_pend;
+  logic wdog_done;
+  logic wdog_due;
+  logic retire_ok;
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic contain_pend_r;
   logic owed_r;
@@ -253,7 +256,7 @@ module ehn_tracker_entry
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
   assign absorb_go = expired && !absorb && out_of_pipe;
-  assign completes = owe && !direct;
+  assign completes = owe && !direct && !wdog_done;
   assign absorb_cdata = absorb_go && completes && rdata_op;
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
       !dwt;
@@ -304,8 +307,11 @@ module ehn_tracker_entry
       (slc_pend_r == '0) && !alu_wait;
 
   // Flow complete, with every response sent and the CompAck in. Such an entry only
-  // waits for its chain release, its operand free or its retire turn, and its
-  // watchdog no longer expires.
+  // waits for its chain release, its operand free, its containment pass or its
+  // retire turn. Its watchdog counts again from the completion, and expires only
+  // if these steps take longer than the watchdog limit plus one tick, so an entry
+  // that completed expires only if one of them has stalled. It then completes
+  // nobody, since its requester has its completion, and absorbs like any other.
   assign flow_done = (state_r == ST_ACTIVE) && !absorb && satisfied && (then_step == THEN_NONE) &&
       quiet && !ack_wait;
 
@@ -602,12 +608,15 @@ module ehn_tracker_entry
       .i_rst_n(i_rst_n),
       .i_alloc(i_alloc),
       .i_live (live),
-      .i_done (flow_done),
-      .i_tick (i_tick),
-      .i_limit(i_wdog_limit),
-      .i_taken(i_wdog_taken),
-      .o_fired(wdog_fired),
-      .o_pend (wdog_pend)
+      .i_done  (flow_done),
+      .i_retire(i_retire),
+      .i_tick  (i_tick),
+      .i_limit (i_wdog_limit),
+      .i_taken (i_wdog_taken),
+      .o_fired (wdog_fired),
+      .o_pend  (wdog_pend),
+      .o_done  (wdog_done),
+      .o_due   (wdog_due)
   );
 
   // Responses and the data send. An atomic's CompData leaves from its operand line.
@@ -695,11 +704,14 @@ module ehn_tracker_entry
 
   // Retire once the flow is complete. An entry that expired with its flow not yet
   // complete waits to absorb instead, and an absorbing entry waits for its
-  // watchdog record to be taken, which another entry's record may hold back.
-  assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
+  // watchdog record to be taken, which another entry's record may hold back. A
+  // completed entry whose watchdog is due leaves the pick, so it expires in the
+  // next cycle, unless an earlier pick retires it in that cycle.
+  assign retire_ok = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
       (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
        !has_operand && !contain_pend_r && !wdog_pend) :
       (flow_done && !releasing && !has_operand && !expired && !contain_pend_r)));
+  assign o_retire_ready = retire_ok && !wdog_due;
 
   // Free the line of an absorbing entry once its completion has left. Late data
   // for the entry then finds no line and is dropped.
@@ -734,6 +746,7 @@ module ehn_tracker_entry
     o_wdog_err.info[20] = cdata_pend || cdata_busy;
     o_wdog_err.info[21] = dbid_pend || comp_pend || rsp_busy;
     o_wdog_err.info[22] = (slc_pend_r != '0);
+    o_wdog_err.info[23] = wdog_done;
   end
 
   // Fields this build does not use
@@ -752,7 +765,12 @@ module ehn_tracker_entry
                    i_accept |-> state_r == ST_NEW || (state_r == ST_READY && offered_r));
 
   a_retire_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> retire_ok);
+
+  a_completed_expiry_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_go && wdog_done |-> !owe || direct)
+  else $error("entry that completed its flow still owed its requester a completion at expiry");
 
   a_retire_not_expired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

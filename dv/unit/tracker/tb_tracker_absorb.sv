@@ -133,7 +133,9 @@ module tb_tracker_absorb;
   trk_id_t [N-1:0] next;
   logic [N-1:0] fired;
   logic [N-1:0] ack_wait;
-  logic [N-1:0][11:0] wdog_count;
+  logic [N-1:0][12:0] wdog_count;
+  logic [N-1:0] has_operand;
+  logic [N-1:0] flow_done;
 
   for (genvar e = 0; e < N; e++) begin : g_tap
     assign state[e] = u_dut.g_entry[e].u_entry.state_r;
@@ -144,6 +146,8 @@ module tb_tracker_absorb;
     assign fired[e] = u_dut.g_entry[e].u_entry.wdog_fired;
     assign ack_wait[e] = u_dut.g_entry[e].u_entry.ack_wait;
     assign wdog_count[e] = u_dut.g_entry[e].u_entry.u_wdog.count_r;
+    assign has_operand[e] = u_dut.g_entry[e].u_entry.has_operand;
+    assign flow_done[e] = u_dut.g_entry[e].u_entry.flow_done;
   end
 
   ehn_tracker_order_fv u_order (
@@ -176,6 +180,7 @@ module tb_tracker_absorb;
     resp_err_e cdata_err;
     bit cdata_released;
     bit wait_mem;
+    bit operand;
   } req_t;
 
   req_t reqs[int];
@@ -242,6 +247,12 @@ module tb_tracker_absorb;
     end
     o.exp_mem  = t >= 0 && reqs[t].wait_mem;
     o.resp_err = RESP_ERR_OK;
+
+    // An atomic's operand line, which the entry frees once its flow has completed
+    if (t >= 0 && reqs[t].operand) begin
+      o.has_operand  = 1'b1;
+      o.operand_line = db_line_t'(DB_LINES - 1 - trk);
+    end
     return o;
   endfunction
 
@@ -381,7 +392,8 @@ module tb_tracker_absorb;
         cdatas: 0,
         cdata_err: RESP_ERR_OK,
         cdata_released: 1'b0,
-        wait_mem: 1'b0
+        wait_mem: 1'b0,
+        operand: 1'b0
     };
     return t;
   endfunction
@@ -939,6 +951,95 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // An AtomicStore completes with Comp, and the free of its operand line then
+  // stalls for stall_ticks tick periods from the completion. A stall shorter than
+  // WDOG_LIMIT periods ends with the entry retiring with no record. A longer one
+  // expires the completed entry: it logs once with the completed bit, completes
+  // nobody, absorbs, and a new request to its line completes at once through the
+  // error flow, while a request to another line is served meanwhile. The operand
+  // line is freed once the stall ends, and the clear retires the entry.
+  task automatic test_completed_stall(input int stall_ticks);
+    int a;
+    int c;
+    int o;
+    int trk;
+    int first;
+    int done_cyc;
+    int fire_cyc;
+    bit expire;
+    string what;
+    line_addr_t line;
+    what = $sformatf("operand free stalled %0d tick periods after the completion", stall_ticks);
+    $display("tb_tracker_absorb: %s", what);
+    expire = stall_ticks > int'(WDOG_LIMIT);
+    line = line_addr_t'(42'h9abc_0 + stall_ticks);
+    clear_reports();
+    first = next_txn;
+    frees.delete();
+    force u_dut.u_retire.drop_pick = '0;
+    a = add(line, REQ_ATOMIC_STORE, 1'b0, 1'b0);
+    reqs[a].operand = 1'b1;
+    trk = reqs[a].trk;
+    step();
+    while (reqs[a].comps == 0) step();
+    done_cyc = cyc;
+    run(10);
+    expect_true(u_dut.live[trk] && has_operand[trk] && flow_done[trk], $sformatf(
+                "%s: completed entry holds its operand line", what));
+
+    // Another line is served while the operand free stalls
+    o = add(line + 1, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (reqs[o].cdatas == 0 && cyc - done_cyc < 2 * TICK_CYCLES) step();
+    expect_true(reqs[o].cdatas == 1 && reqs[o].cdata_err == RESP_ERR_OK, $sformatf(
+                "%s: a request to another line is served during the stall", what));
+
+    // Hold the stall for its length, or until the completed entry expires
+    fire_cyc = -1;
+    while (cyc < done_cyc + stall_ticks * TICK_CYCLES) begin
+      step();
+      if (fire_cyc < 0 && fired[trk]) fire_cyc = cyc;
+    end
+    if (expire) begin
+      expect_true(fire_cyc >= done_cyc + int'(WDOG_LIMIT) * TICK_CYCLES &&
+                  fire_cyc <= done_cyc + (int'(WDOG_LIMIT) + 1) * TICK_CYCLES + 2, $sformatf(
+                  "%s: expired at cycle %0d, %0d cycles after the completion", what, fire_cyc,
+                  fire_cyc - done_cyc));
+      run(10);
+      expect_true(wdog_by_entry[trk] == 1 && wdog_info[trk][23] && !wdog_info[trk][21] &&
+                  !wdog_info[trk][20], $sformatf(
+                  "%s: one record with the completed bit, info %h", what, wdog_info[trk]));
+      expect_true(absorbing[trk], $sformatf("%s: completed entry absorbing", what));
+
+      // A new request to the line completes at once through the error flow
+      c = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+      step();
+      run(PIPE_DELAY + 4);
+      expect_true(reqs[c].cdatas == 1 && err_flow[reqs[c].trk], $sformatf(
+                  "%s: request to the absorbed line completed at once", what));
+      expect_true(errored(c) && wdog_by_entry[reqs[c].trk] == 0, $sformatf(
+                  "%s: request to the absorbed line completed with NDERR and no record", what));
+    end else begin
+      expect_true(fire_cyc < 0 && wdog_by_entry[trk] == 0 && u_dut.live[trk], $sformatf(
+                  "%s: entry still waits, with no record", what));
+    end
+
+    // End the stall: the operand line is freed and the entry retires, at once or on
+    // the clear
+    release u_dut.u_retire.drop_pick;
+    run(20);
+    expect_true(frees.size() > 0 && (int'(DB_LINES - 1 - trk) inside {frees}), $sformatf(
+                "%s: operand line freed once the stall ends", what));
+    if (!expire) begin
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry retired with no record", what));
+    end
+    expect_true(reqs[a].comps == 1 && reqs[a].comp_err == RESP_ERR_OK, $sformatf(
+                "%s: the atomic's one Comp, with no error", what));
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
   initial begin
     $display("tb_tracker_absorb: start");
     checks = 0;
@@ -1007,6 +1108,8 @@ module tb_tracker_absorb;
     for (int k = -3; k <= 1; k++) begin
       test_retire_behind_older(k);
     end
+    test_completed_stall(int'(WDOG_LIMIT) - 1);
+    test_completed_stall(int'(WDOG_LIMIT) + 2);
 
     $display(
         "tb_tracker_absorb: %0d watchdog reports, %0d with the CompAck bit, %0d cycles with two active entries of a line",
