@@ -228,7 +228,13 @@ module ehn_tracker_entry
   logic contain_lost;
   logic contain_error;
   logic owed_pass_req;
+  logic owed_clear;
   logic contain_need;
+
+  // A copy-back whose data may be dirty: every copy-back but WriteEvictFull
+  function automatic logic dirty_copy_back(input req_op_e op);
+    return is_copy_back(op) && (op != REQ_WRITE_EVICT_FULL);
+  endfunction
 
   // Flow conditions
   assign live = (state_r != ST_FREE);
@@ -267,12 +273,12 @@ module ehn_tracker_entry
   // the data comes. A WriteUnique, stash or not, or a WriteNoSnp owes it once
   // CompDBIDResp is decided, because its requester then takes the write as done.
   // Snoop data that passes the dirty state is owed as it arrives.
-  assign copy_back_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
+  assign copy_back_op = dirty_copy_back(opcode);
   assign comp_write_op = opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
                                         REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH,
                                         REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   assign owe_alloc = i_alloc && (i_alloc_req.err == REQ_ERR_NONE) &&
-      is_copy_back(i_alloc_req.opcode) && (i_alloc_req.opcode != REQ_WRITE_EVICT_FULL);
+      dirty_copy_back(i_alloc_req.opcode);
   assign owe_comp_dbid = effective && i_out.send_dbid && (i_out.dbid_op == RSP_COMP_DBID_RESP) &&
       comp_write_op;
   assign owe_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
@@ -283,6 +289,10 @@ module ehn_tracker_entry
   // still hold the data in the line, so their outcomes leave it owed.
   assign owed_written = effective && (!i_out.then_result || i_out.line_handed);
   assign owed = owed_r || owe_take;
+
+  // Owed data is dropped when the entry absorbs, when the error flow drops it and
+  // when the entry retires
+  assign owed_clear = absorb_go || absorb || err_start || (i_retire && !o_keep);
 
   // A CompData that passes the dirty state carries the owed data to the requester,
   // so the data stays owed until that CompData starts
@@ -404,12 +414,12 @@ module ehn_tracker_entry
       // error flow drops it
       if (i_alloc) begin
         owed_r <= owe_alloc;
-      end else if (absorb_go || absorb || err_start || (i_retire && !o_keep)) begin
+      end else if (owed_clear) begin
         owed_r <= 1'b0;
       end else begin
         owed_r <= owe_take || (owed_r && !owed_written);
       end
-      if (i_alloc || absorb_go || absorb || err_start || (i_retire && !o_keep) || cdata_now) begin
+      if (i_alloc || owed_clear || cdata_now) begin
         owed_to_req_r <= 1'b0;
       end else if (owed_pass_req) begin
         owed_to_req_r <= 1'b1;

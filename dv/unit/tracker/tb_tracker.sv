@@ -2892,18 +2892,163 @@ module tb_tracker;
                 "direct, exclusive and atomic flows run");
   endtask
 
+  // Tick phase and expiry of the declined forwarding snoop cases
+  int decline_base;
+  int decline_expiry;
+
+  // One declined forwarding snoop whose answer comes offset cycles from the expiry.
+  // Returns whether the answer arrived in the cycle of the absorb.
+  task automatic decline_case(input int offset, output bit same_cycle);
+    int a;
+    int b;
+    int due;
+    snp_done_t d;
+    due = decline_base + 256 * ((cyc - decline_base) / 256 + 1);
+    a = add(10, REQ_READ_SHARED, PLAN_DCT, due);
+    reqs[a].stall_snp = 1'b1;
+    reqs[a].may_expire = 1'b1;
+    b = add(2, REQ_READ_SHARED, PLAN_SNOOP, due + 256);
+    p_pres_ready = 0;
+    while (!reqs[a].snp_pushed) step();
+    expect_true(reqs[a].alloc_cyc == due, "declined request allocated at its tick phase");
+    d.owner = owner_t'(reqs[a].trk);
+    d.result = snp_result_t'({$urandom(), $urandom()});
+    d.result.fwded = 1'b0;
+    d.result.data_pull = 1'b0;
+    snp_q.push_back('{due: reqs[a].alloc_cyc + decline_expiry + offset, done: d});
+    while (!reqs[a].absorbed) step();
+    p_pres_ready = 100;
+    drain($sformatf("declined forwarding snoop, answer %0d cycles from the expiry", offset));
+    if (offset <= 0) begin
+      expect_true(reqs[a].cdata_done && reqs[a].resp_err == RESP_ERR_NDERR, $sformatf(
+                  "error CompData after the owner declined, offset %0d", offset));
+    end else begin
+      expect_true(!reqs[a].cdata_sent, "no completion once the expiry came first");
+    end
+    same_cycle = reqs[a].snp_done_sent && reqs[a].snp_done_cyc == reqs[a].wdog_cyc - 1;
+    clear_absorbed();
+    drain("declined forwarding snoop cleared");
+  endtask
+
+  // Cases that an expiry sweep moves across the expiry
+  typedef enum {
+    SWEEP_SNOOP_DATA,  // owner data arrives, the result pass held off
+    SWEEP_SNOOP_PORT,  // the tag pipe takes the result pass that writes owner data
+    SWEEP_WRITE_DATA,  // write data arrives, the result pass held off
+    SWEEP_WRITE_PORT,  // the tag pipe takes the result pass that writes the write data
+    SWEEP_DBID,        // the DBID of a write is decided
+    SWEEP_DECLINE      // the owner declines a forwarding snoop
+  } sweep_e;
+
+  function automatic string owner_data_name(input snp_result_t res);
+    return res.data_pd ? "PD data" : res.data_ptl ? "partial data" : "clean data";
+  endfunction
+
+  // Run one case of a kind at each offset from the expiry: first, then resume to
+  // last. The first offset falls before the expiry and the last after it, so
+  // where both_sides is set both outcomes must be seen across the sweep.
+  task automatic expiry_sweep(input sweep_e kind, input snp_result_t res, input req_op_e op,
+                              input int first, input int resume, input int last,
+                              input bit both_sides);
+    bit contained;
+    bit early;
+    bit any_before;
+    bit any_after;
+    bit same_cycle;
+    int same_cycles;
+    string name;
+    name = (kind inside {SWEEP_SNOOP_DATA, SWEEP_SNOOP_PORT}) ? owner_data_name(res) : op.name();
+    any_before  = 1'b0;
+    any_after   = 1'b0;
+    same_cycles = 0;
+    for (int offset = first; offset <= last; offset++) begin
+      if (offset > first && offset < resume) continue;
+      unique case (kind)
+        SWEEP_SNOOP_DATA: begin
+          dirty_snoop_case(res, offset, 4, $sformatf("%s %0d cycles from the expiry", name, offset),
+                           contained);
+          if (res.data_pd || res.data_ptl) begin
+            expect_true(contained, $sformatf("%s at %0d: line contained", name, offset));
+          end else begin
+            expect_true(contained == (offset > 0), $sformatf(
+                        "%s at %0d: contained %0b", name, offset, contained));
+          end
+          early = !contained;
+        end
+        SWEEP_SNOOP_PORT: begin
+          dirty_snoop_case(res, -20, offset, $sformatf(
+                           "%s, result port free %0d cycles from the expiry", name, offset),
+                           contained);
+          if (offset == first) expect_true(!contained, $sformatf("%s written before the expiry", name));
+          if (offset == last) expect_true(contained, $sformatf("%s dropped at the expiry", name));
+          early = !contained;
+        end
+        SWEEP_WRITE_DATA: begin
+          dirty_write_case(op, offset, 4, $sformatf("%s data %0d cycles from the expiry", name, offset),
+                           contained);
+          expect_true(contained, $sformatf("%s data at %0d: line contained", name, offset));
+          early = !contained;
+        end
+        SWEEP_WRITE_PORT: begin
+          dirty_write_case(op, -20, offset, $sformatf(
+                           "%s data, result port free %0d cycles from the expiry", name, offset),
+                           contained);
+          if (offset == first)
+            expect_true(!contained, $sformatf("%s data written before the expiry", name));
+          if (offset == last)
+            expect_true(contained, $sformatf("%s data dropped at the expiry", name));
+          early = !contained;
+        end
+        SWEEP_DBID: begin
+          // A write told that it completed is contained, one that expires first gets
+          // CompDBIDResp with NDERR and is not. A copy-back is contained either way.
+          dbid_wait_case(op, offset, $sformatf(
+                         "%s, data-buffer line free %0d cycles from the expiry", name, offset),
+                         contained);
+          early = reqs[req_count-1].dbid_seen && reqs[req_count-1].dbid_err == RESP_ERR_OK;
+          if (op == REQ_WRITE_BACK_FULL) begin
+            expect_true(contained, $sformatf("%s waiting for its DBID at %0d: line contained", name,
+                                             offset));
+          end else begin
+            expect_true(contained == (reqs[req_count-1].dbid_err == RESP_ERR_OK), $sformatf(
+                        "%s with DBID error %s: contained %0b", name,
+                        reqs[req_count-1].dbid_err.name(), contained));
+            if (offset == first) expect_true(contained, "write told it completed: line contained");
+            if (offset == last) expect_true(!contained, "write given its DBID after the expiry");
+          end
+        end
+        SWEEP_DECLINE: begin
+          decline_case(offset, same_cycle);
+          if (same_cycle) same_cycles++;
+          early = 1'b1;
+        end
+      endcase
+      if (early) any_before = 1'b1;
+      else any_after = 1'b1;
+    end
+    if (both_sides) begin
+      unique case (kind)
+        SWEEP_DBID:
+        expect_true(any_before && any_after, $sformatf(
+                    "%s DBID decided on both sides of the expiry", name));
+        SWEEP_WRITE_PORT:
+        expect_true(any_before && any_after, $sformatf(
+                    "%s result pass taken on both sides of the expiry", name));
+        default:
+        expect_true(any_before && any_after, "result pass taken on both sides of the expiry");
+      endcase
+    end
+    if (kind == SWEEP_DECLINE) expect_true(same_cycles == 1, "an answer in the cycle of the absorb");
+  endtask
+
   // An owner that declines a forwarding snoop ends the direct transfer, so an expiry
   // between its answer and the next pass completes the requester. The result pass
   // waits behind another one in the offer register, and the answer is moved across
   // the expiry cycle, which a first request that is never answered shows.
   task automatic test_decline_window();
     int a;
-    int b;
     int base;
     int expiry;
-    int due;
-    int same_cycle;
-    snp_done_t d;
     phase_name = "expiry after a declined forwarding snoop";
     $display("tb_tracker: %s", phase_name);
     set_ready(100, 100);
@@ -2924,35 +3069,9 @@ module tb_tracker;
     $display("tb_tracker: expiry %0d cycles after the allocation", expiry);
 
     // Move the answer from three cycles before the expiry to one after it
-    same_cycle = 0;
-    for (int offset = -3; offset <= 1; offset++) begin
-      due = base + 256 * ((cyc - base) / 256 + 1);
-      a = add(10, REQ_READ_SHARED, PLAN_DCT, due);
-      reqs[a].stall_snp = 1'b1;
-      reqs[a].may_expire = 1'b1;
-      b = add(2, REQ_READ_SHARED, PLAN_SNOOP, due + 256);
-      p_pres_ready = 0;
-      while (!reqs[a].snp_pushed) step();
-      expect_true(reqs[a].alloc_cyc == due, "declined request allocated at its tick phase");
-      d.owner = owner_t'(reqs[a].trk);
-      d.result = snp_result_t'({$urandom(), $urandom()});
-      d.result.fwded = 1'b0;
-      d.result.data_pull = 1'b0;
-      snp_q.push_back('{due: reqs[a].alloc_cyc + expiry + offset, done: d});
-      while (!reqs[a].absorbed) step();
-      p_pres_ready = 100;
-      drain($sformatf("declined forwarding snoop, answer %0d cycles from the expiry", offset));
-      if (offset <= 0) begin
-        expect_true(reqs[a].cdata_done && reqs[a].resp_err == RESP_ERR_NDERR, $sformatf(
-                    "error CompData after the owner declined, offset %0d", offset));
-      end else begin
-        expect_true(!reqs[a].cdata_sent, "no completion once the expiry came first");
-      end
-      if (reqs[a].snp_done_sent && reqs[a].snp_done_cyc == reqs[a].wdog_cyc - 1) same_cycle++;
-      clear_absorbed();
-      drain("declined forwarding snoop cleared");
-    end
-    expect_true(same_cycle == 1, "an answer in the cycle of the absorb");
+    decline_base = base;
+    decline_expiry = expiry;
+    expiry_sweep(SWEEP_DECLINE, '0, REQ_READ_SHARED, -3, -2, 1, 1'b0);
     cfg.wdog_limit <= 12'hfff;
   endtask
 
@@ -3128,8 +3247,6 @@ module tb_tracker;
   task automatic test_contain_dirty();
     int a;
     bit contained;
-    bit any_taken;
-    bit any_dropped;
     snp_result_t pd;
     snp_result_t ptl;
     snp_result_t clean;
@@ -3167,51 +3284,21 @@ module tb_tracker;
 
     // Owner data arriving around the expiry, with the result pass held off: dirty data
     // is contained whenever it came, clean data only when it is still awaited
-    for (int offset = -3; offset <= 1; offset++) begin
-      dirty_snoop_case(pd, offset, 4, $sformatf("PD data %0d cycles from the expiry", offset),
-                       contained);
-      expect_true(contained, $sformatf("PD data at %0d: line contained", offset));
-      dirty_snoop_case(ptl, offset, 4, $sformatf("partial data %0d cycles from the expiry", offset),
-                       contained);
-      expect_true(contained, $sformatf("partial data at %0d: line contained", offset));
-      dirty_snoop_case(clean, offset, 4, $sformatf("clean data %0d cycles from the expiry", offset),
-                       contained);
-      expect_true(contained == (offset > 0), $sformatf(
-                  "clean data at %0d: contained %0b", offset, contained));
-    end
+    expiry_sweep(SWEEP_SNOOP_DATA, pd, REQ_READ_SHARED, -3, -2, 1, 1'b0);
+    expiry_sweep(SWEEP_SNOOP_DATA, ptl, REQ_READ_SHARED, -3, -2, 1, 1'b0);
+    expiry_sweep(SWEEP_SNOOP_DATA, clean, REQ_READ_SHARED, -3, -2, 1, 1'b0);
 
     // The tag pipe takes the result pass around the expiry: contained only when the
     // pass had not been offered by then
-    any_taken   = 1'b0;
-    any_dropped = 1'b0;
-    for (int offset = -10; offset <= 2; offset++) begin
-      if (offset > -10 && offset < -4) continue;
-      dirty_snoop_case(pd, -20, offset, $sformatf(
-                       "PD data, result port free %0d cycles from the expiry", offset), contained);
-      if (contained) any_dropped = 1'b1;
-      else any_taken = 1'b1;
-      if (offset == -10) expect_true(!contained, "PD data written before the expiry");
-      if (offset == 2) expect_true(contained, "PD data dropped at the expiry");
-      dirty_snoop_case(ptl, -20, offset, $sformatf(
-                       "partial data, result port free %0d cycles from the expiry", offset),
-                       contained);
-      if (offset == -10) expect_true(!contained, "partial data written before the expiry");
-      if (offset == 2) expect_true(contained, "partial data dropped at the expiry");
-    end
-    expect_true(any_taken && any_dropped, "result pass taken on both sides of the expiry");
+    expiry_sweep(SWEEP_SNOOP_PORT, pd, REQ_READ_SHARED, -10, -4, 2, 1'b1);
+    expiry_sweep(SWEEP_SNOOP_PORT, ptl, REQ_READ_SHARED, -10, -4, 2, 1'b0);
     dirty_snoop_case(clean, -20, 2, "clean data, result port free after the expiry", contained);
     expect_true(!contained, "clean data: no containment");
 
     // Copy-back data and the data of writes given CompDBIDResp around the expiry:
     // contained whether or not the data has come
     foreach (lost_writes[k]) begin
-      for (int offset = -3; offset <= 1; offset++) begin
-        dirty_write_case(lost_writes[k], offset, 4, $sformatf(
-                         "%s data %0d cycles from the expiry", lost_writes[k].name(), offset),
-                         contained);
-        expect_true(contained, $sformatf(
-                    "%s data at %0d: line contained", lost_writes[k].name(), offset));
-      end
+      expiry_sweep(SWEEP_WRITE_DATA, clean, lost_writes[k], -3, -2, 1, 1'b0);
     end
     dirty_write_case(REQ_WRITE_EVICT_FULL, -2, 4, "WriteEvictFull data before the expiry",
                      contained);
@@ -3223,23 +3310,7 @@ module tb_tracker;
     // Write data and the tag pipe taking its result pass around the expiry
     foreach (lost_writes[k]) begin
       if (!(k inside {0, 3, 6})) continue;
-      any_taken   = 1'b0;
-      any_dropped = 1'b0;
-      for (int offset = -10; offset <= 2; offset++) begin
-        if (offset > -10 && offset < -4) continue;
-        dirty_write_case(lost_writes[k], -20, offset, $sformatf(
-                         "%s data, result port free %0d cycles from the expiry",
-                         lost_writes[k].name(), offset), contained);
-        if (contained) any_dropped = 1'b1;
-        else any_taken = 1'b1;
-        if (offset == -10)
-          expect_true(!contained, $sformatf("%s data written before the expiry",
-                                            lost_writes[k].name()));
-        if (offset == 2)
-          expect_true(contained, $sformatf("%s data dropped at the expiry", lost_writes[k].name()));
-      end
-      expect_true(any_taken && any_dropped, $sformatf(
-                  "%s result pass taken on both sides of the expiry", lost_writes[k].name()));
+      expiry_sweep(SWEEP_WRITE_PORT, clean, lost_writes[k], -10, -4, 2, 1'b1);
     end
 
     // An atomic keeps the owner's data past the result pass that starts its compute
@@ -3279,8 +3350,6 @@ module tb_tracker;
   // pipe takes the result pass that writes the data
   task automatic test_contain_lost_write();
     bit contained;
-    bit any_before;
-    bit any_after;
     int a;
     req_op_e ops[3];
     phase_name = "containment of lost writes";
@@ -3295,28 +3364,7 @@ module tb_tracker;
     // is contained, one that expires first gets CompDBIDResp with NDERR and is not. A
     // copy-back is contained either way.
     foreach (ops[k]) begin
-      any_before = 1'b0;
-      any_after  = 1'b0;
-      for (int offset = -14; offset <= 2; offset++) begin
-        if (offset > -14 && offset < -8) continue;
-        dbid_wait_case(ops[k], offset, $sformatf("%s, data-buffer line free %0d cycles from the expiry",
-                                                ops[k].name(), offset), contained);
-        if (reqs[req_count-1].dbid_seen && reqs[req_count-1].dbid_err == RESP_ERR_OK)
-          any_before = 1'b1;
-        else any_after = 1'b1;
-        if (ops[k] == REQ_WRITE_BACK_FULL) begin
-          expect_true(contained, $sformatf("%s waiting for its DBID at %0d: line contained",
-                                           ops[k].name(), offset));
-        end else begin
-          expect_true(contained == (reqs[req_count-1].dbid_err == RESP_ERR_OK), $sformatf(
-                      "%s with DBID error %s: contained %0b", ops[k].name(),
-                      reqs[req_count-1].dbid_err.name(), contained));
-          if (offset == -14) expect_true(contained, "write told it completed: line contained");
-          if (offset == 2) expect_true(!contained, "write given its DBID after the expiry");
-        end
-      end
-      expect_true(any_before && any_after, $sformatf(
-                  "%s DBID decided on both sides of the expiry", ops[k].name()));
+      expiry_sweep(SWEEP_DBID, '0, ops[k], -14, -8, 2, 1'b1);
     end
 
     // A write given DBIDResp without Comp still owes its requester a completion

@@ -951,6 +951,41 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // Sweeps of one case across a range of offsets from the expiry or the clear
+  typedef enum {
+    SWEEP_CLEAR_BEHIND_ONE,
+    SWEEP_CLEAR_BEHIND_TWO,
+    SWEEP_CLEAR_AROUND_OUTCOME,
+    SWEEP_CLEAR_BEFORE_RELEASE,
+    SWEEP_EXPIRY_AT_RETIRE,
+    SWEEP_ACK_AT_EXPIRY,
+    SWEEP_ERROR_FLOW_ACK,
+    SWEEP_RECORDS_BEFORE_CLEAR,
+    SWEEP_MEM_AT_EXPIRY,
+    SWEEP_RETIRE_BEHIND_OLDER
+  } sweep_e;
+
+  // Run the case of a sweep once for every offset from first to last
+  task automatic sweep(input sweep_e kind, input int first, input int last);
+    for (int k = first; k <= last; k++) begin
+      unique case (kind)
+        SWEEP_CLEAR_BEHIND_ONE: test_clear_behind(1, k, 0);
+        SWEEP_CLEAR_BEHIND_TWO: test_clear_behind(2, k, 4);
+        SWEEP_CLEAR_AROUND_OUTCOME: test_clear_around_outcome(k);
+        SWEEP_CLEAR_BEFORE_RELEASE: test_clear_before_release(k);
+        SWEEP_EXPIRY_AT_RETIRE: test_expiry_at_retire(k);
+        SWEEP_ACK_AT_EXPIRY: begin
+          test_ack_at_expiry(k, 1'b0);
+          test_ack_at_expiry(k, 1'b1);
+        end
+        SWEEP_ERROR_FLOW_ACK: test_error_flow_ack_at_expiry(k);
+        SWEEP_RECORDS_BEFORE_CLEAR: test_records_before_clear(k);
+        SWEEP_MEM_AT_EXPIRY: test_mem_at_expiry(k);
+        SWEEP_RETIRE_BEHIND_OLDER: test_retire_behind_older(k);
+      endcase
+    end
+  endtask
+
   // An AtomicStore completes with Comp, and the free of its operand line then
   // stalls for stall_ticks tick periods from the completion. A stall shorter than
   // WDOG_LIMIT periods ends with the entry retiring with no record. A longer one
@@ -1076,38 +1111,17 @@ module tb_tracker_absorb;
     expect_true(idle, "idle after reset");
 
     test_comp_ack_expiry();
-    for (int k = 0; k <= 8; k++) begin
-      test_clear_behind(1, k, 0);
-    end
-    for (int k = 0; k <= 8; k++) begin
-      test_clear_behind(2, k, 4);
-    end
+    sweep(SWEEP_CLEAR_BEHIND_ONE, 0, 8);
+    sweep(SWEEP_CLEAR_BEHIND_TWO, 0, 8);
     test_clear_behind(3, 3, 20);
-    for (int k = 0; k <= 12; k++) begin
-      test_clear_around_outcome(k);
-    end
-    for (int k = 0; k <= 4; k++) begin
-      test_clear_before_release(k);
-    end
-    for (int k = 0; k <= 14; k++) begin
-      test_expiry_at_retire(k);
-    end
-    for (int k = -6; k <= 3; k++) begin
-      test_ack_at_expiry(k, 1'b0);
-      test_ack_at_expiry(k, 1'b1);
-    end
-    for (int k = -4; k <= 2; k++) begin
-      test_error_flow_ack_at_expiry(k);
-    end
-    for (int k = 0; k <= 8; k++) begin
-      test_records_before_clear(k);
-    end
-    for (int k = -10; k <= 2; k++) begin
-      test_mem_at_expiry(k);
-    end
-    for (int k = -3; k <= 1; k++) begin
-      test_retire_behind_older(k);
-    end
+    sweep(SWEEP_CLEAR_AROUND_OUTCOME, 0, 12);
+    sweep(SWEEP_CLEAR_BEFORE_RELEASE, 0, 4);
+    sweep(SWEEP_EXPIRY_AT_RETIRE, 0, 14);
+    sweep(SWEEP_ACK_AT_EXPIRY, -6, 3);
+    sweep(SWEEP_ERROR_FLOW_ACK, -4, 2);
+    sweep(SWEEP_RECORDS_BEFORE_CLEAR, 0, 8);
+    sweep(SWEEP_MEM_AT_EXPIRY, -10, 2);
+    sweep(SWEEP_RETIRE_BEHIND_OLDER, -3, 1);
     test_completed_stall(int'(WDOG_LIMIT) - 1);
     test_completed_stall(int'(WDOG_LIMIT) + 2);
 
