@@ -230,6 +230,8 @@ module ehn_tracker_entry
   logic owed_pass_req;
   logic owed_clear;
   logic contain_need;
+  logic dvm_op;
+  logic ack_exp;
 
   // A copy-back whose data may be dirty: every copy-back but WriteEvictFull
   function automatic logic dirty_copy_back(input req_op_e op);
@@ -258,6 +260,10 @@ module ehn_tracker_entry
   // still reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode);
   assign wdata_op = has_wdata(opcode);
+
+  // An illegal DVMOp expects no CompAck, whatever its request asked
+  assign dvm_op = is_dvm_op(opcode);
+  assign ack_exp = exp_ack && !dvm_op;
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
@@ -642,7 +648,7 @@ module ehn_tracker_entry
       .i_src_id      (src_id),
       .i_txn_id      (txn_id),
       .i_stash_nid   (stash_nid),
-      .i_exp_ack     (exp_ack),
+      .i_exp_ack     (ack_exp),
       .i_live        (live),
       .i_ack_en      (i_ack_en),
       .i_ack_src     (i_ack_src),
@@ -764,6 +770,11 @@ module ehn_tracker_entry
   assign unused_fields = ^{i_alloc_req, i_out};
 
   // Assertions
+  a_dvm_error_flow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_alloc && is_dvm_op(i_alloc_req.opcode) |-> i_alloc_req.err != REQ_ERR_NONE)
+  else $error("DVMOp allocated outside the error flow");
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
 

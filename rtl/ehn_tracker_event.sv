@@ -96,7 +96,8 @@ module ehn_tracker_event
       err_flow_r <= (i_alloc_req.err != REQ_ERR_NONE);
       exp_snp_r <= 1'b0;
       exp_mem_r <= 1'b0;
-      exp_wdata_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
+      exp_wdata_r <= (i_alloc_req.err != REQ_ERR_NONE) &&
+          (has_wdata(i_alloc_req.opcode) || is_dvm_op(i_alloc_req.opcode));
       ev_snp_r <= 1'b0;
       ev_mem_r <= 1'b0;
       ev_wdata_r <= 1'b0;
@@ -112,7 +113,7 @@ module ehn_tracker_event
         then_r <= THEN_NONE;
       end else if (has_rdata(i_alloc_req.opcode)) begin
         then_r <= THEN_COMPDATA;
-      end else if (has_wdata(i_alloc_req.opcode)) begin
+      end else if (has_wdata(i_alloc_req.opcode) || is_dvm_op(i_alloc_req.opcode)) begin
         then_r <= THEN_NONE;
       end else begin
         then_r <= THEN_COMP;

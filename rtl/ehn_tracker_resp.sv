@@ -2,6 +2,7 @@
 
 module ehn_tracker_resp
   import ehn_pkg::*;
+  import ehn_tracker_pkg::*;
 #(
     parameter int ID = 0
 ) (
@@ -79,14 +80,22 @@ module ehn_tracker_resp
   logic stash_ack_got_r;
   logic ack_ok;
   logic stash_ack_ok;
+  logic alloc_err;
+  logic alloc_dvm;
+
+  // An illegal DVMOp takes DBIDResp and Comp with NDERR as two responses, both
+  // due from the allocation, so the Comp may leave before its one data beat
+  assign alloc_err = (i_alloc_req.err != REQ_ERR_NONE);
+  assign alloc_dvm = is_dvm_op(i_alloc_req.opcode);
 
   // Store the completion fields
   always_ff @(posedge i_clk) begin
     if (i_alloc) begin
       resp_r <= RESP_I;
       resp_err_r <= RESP_ERR_NDERR;
-      dbid_err_r <= RESP_ERR_NDERR;
-      dbid_op_r <= has_rdata(i_alloc_req.opcode) ? RSP_DBID_RESP : RSP_COMP_DBID_RESP;
+      dbid_err_r <= alloc_dvm ? RESP_ERR_OK : RESP_ERR_NDERR;
+      dbid_op_r <= (has_rdata(i_alloc_req.opcode) || alloc_dvm) ? RSP_DBID_RESP :
+          RSP_COMP_DBID_RESP;
     end else if (i_err_start) begin
       resp_r <= RESP_I;
       resp_err_r <= RESP_ERR_NDERR;
@@ -131,8 +140,8 @@ module ehn_tracker_resp
       early_given_r <= 1'b0;
       to_stash_r <= 1'b0;
     end else if (i_alloc) begin
-      dbid_pend_r <= (i_alloc_req.err != REQ_ERR_NONE) && has_wdata(i_alloc_req.opcode);
-      comp_pend_r <= 1'b0;
+      dbid_pend_r <= alloc_err && (has_wdata(i_alloc_req.opcode) || alloc_dvm);
+      comp_pend_r <= alloc_err && alloc_dvm;
       cdata_pend_r <= 1'b0;
       cdata_busy_r <= 1'b0;
       rsp_busy_r <= 1'b0;

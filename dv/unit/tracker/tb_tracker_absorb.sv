@@ -54,6 +54,8 @@ module tb_tracker_absorb;
   logic absorb_clear;
   logic mem_done_valid;
   trk_id_t mem_done_trk;
+  logic dat_evt_valid;
+  db_evt_t dat_evt;
   logic [N-1:0] absorbing;
   logic idle;
 
@@ -94,8 +96,8 @@ module tb_tracker_absorb;
       .i_snp_done       ('0),
       .i_rsp_valid      (rsp_valid),
       .i_rsp            (rsp),
-      .i_dat_evt_valid  (1'b0),
-      .i_dat_evt        ('0),
+      .i_dat_evt_valid  (dat_evt_valid),
+      .i_dat_evt        (dat_evt),
       .i_mem_done_valid (mem_done_valid),
       .i_mem_done_trk   (mem_done_trk),
       .i_slc_done_valid (1'b0),
@@ -181,6 +183,13 @@ module tb_tracker_absorb;
     bit cdata_released;
     bit wait_mem;
     bit operand;
+    int dbids;
+    rsp_op_e dbid_op;
+    txn_id_t dbid;
+    resp_err_e dbid_err;
+    int dbid_cyc;
+    int comp_cyc;
+    resp_t comp_resp;
   } req_t;
 
   req_t reqs[int];
@@ -305,6 +314,24 @@ module tb_tracker_absorb;
       if (reqs.exists(t)) begin
         reqs[t].comps++;
         reqs[t].comp_err = txrsp.resp_err;
+        reqs[t].comp_resp = txrsp.resp;
+        reqs[t].comp_cyc = cyc;
+      end
+    end
+    if (txrsp_valid && txrsp.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) begin
+      t = int'(txrsp.txn_id);
+      expect_true(reqs.exists(t), $sformatf("%s for TxnID %0d", txrsp.opcode.name(), t));
+      if (reqs.exists(t)) begin
+        reqs[t].dbids++;
+        reqs[t].dbid_op = rsp_op_e'(txrsp.opcode);
+        reqs[t].dbid = txrsp.dbid;
+        reqs[t].dbid_err = txrsp.resp_err;
+        reqs[t].dbid_cyc = cyc;
+        if (txrsp.opcode == RSP_COMP_DBID_RESP) begin
+          reqs[t].comps++;
+          reqs[t].comp_err = txrsp.resp_err;
+          reqs[t].comp_cyc = cyc;
+        end
       end
     end
     if (send_valid) begin
@@ -342,6 +369,7 @@ module tb_tracker_absorb;
     out_valid = 1'b0;
     send_done_valid = 1'b0;
     mem_done_valid = 1'b0;
+    dat_evt_valid = 1'b0;
     for (int e = 0; e < N; e++) begin
       if (pipe_due[e] == cyc + 1 && !out_valid) begin
         out_valid = 1'b1;
@@ -393,7 +421,14 @@ module tb_tracker_absorb;
         cdata_err: RESP_ERR_OK,
         cdata_released: 1'b0,
         wait_mem: 1'b0,
-        operand: 1'b0
+        operand: 1'b0,
+        dbids: 0,
+        dbid_op: RSP_COMP,
+        dbid: '0,
+        dbid_err: RESP_ERR_OK,
+        dbid_cyc: -1,
+        comp_cyc: -1,
+        comp_resp: RESP_I
     };
     return t;
   endfunction
@@ -406,6 +441,19 @@ module tb_tracker_absorb;
     rsp.src_id = node_id_t'(t % 8);
     rsp.txn_id = txn_id_t'(reqs[t].trk);
     rsp_valid = 1'b1;
+  endfunction
+
+  // Deliver one write-data beat for a request's entry in the next cycle, as the
+  // data buffer reports the last beat of a transfer
+  function automatic void data_beat(input int t);
+    dat_evt = '0;
+    dat_evt.owner = owner_t'(reqs[t].trk);
+    dat_evt.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    dat_evt.resp = RESP_I;
+    dat_evt.resp_err = RESP_ERR_OK;
+    dat_evt.last = 1'b1;
+    dat_evt.src_id = node_id_t'(t % 8);
+    dat_evt_valid = 1'b1;
   endfunction
 
   // Let a held pass return its outcome
@@ -1075,6 +1123,85 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // An illegal DVMOp (opcode 0x1d until the package names it) takes the error
+  // flow: DBIDResp with DBID = its entry, then Comp I with NDERR, never
+  // CompDBIDResp, one data beat and no CompAck, even where the request asks for
+  // one. Its data beat arrives beat_at cycles after the allocation, or never
+  // (beat_at < 0), when the entry expires waiting for it with its Comp already
+  // sent, as a write given DBIDResp without Comp, and absorbs. The entry frees
+  // once the beat is in and both responses have left.
+  localparam req_op_e DVM_OP = req_op_e'(6'h1d);
+
+  task automatic test_dvm_error(input int beat_at, input bit ask_ack);
+    int t;
+    int trk;
+    int first;
+    int start;
+    int passes_before;
+    string what;
+    what = $sformatf("illegal DVMOp, data beat at %0d%s", beat_at,
+                     ask_ack ? ", CompAck asked" : "");
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    t = add(line_addr_t'(42'hdd00_0 + beat_at + 100), DVM_OP, ask_ack, 1'b0);
+    alloc.err = REQ_ERR_ILLEGAL;
+    alloc.size = 3'd3;
+    trk = reqs[t].trk;
+    start = cyc;
+    step();
+    while (cyc < start + 12 && !(beat_at >= 0 && cyc == start + beat_at)) step();
+    if (beat_at >= 0 && beat_at < 12) begin
+      data_beat(t);
+      step();
+    end
+    while (cyc < start + 12) step();
+
+    // Both responses have left, apart and in order, and the entry made no pass
+    expect_true(reqs[t].dbids == 1 && reqs[t].dbid_op == RSP_DBID_RESP &&
+                reqs[t].dbid == (TXN_TRK_BASE | txn_id_t'(trk)), $sformatf(
+                "%s: one DBIDResp with DBID = entry %0d (%0d, %s, DBID %0d)", what, trk,
+                reqs[t].dbids, reqs[t].dbid_op.name(), reqs[t].dbid));
+    expect_true(reqs[t].comps == 1 && reqs[t].comp_err == RESP_ERR_NDERR &&
+                reqs[t].comp_resp == RESP_I && reqs[t].comp_cyc > reqs[t].dbid_cyc, $sformatf(
+                "%s: one Comp I with NDERR after the DBIDResp", what));
+    expect_true(reqs[t].passes == 0 && err_flow[trk], $sformatf(
+                "%s: error flow, no pass", what));
+
+    if (beat_at >= 12) begin
+      // Comp has left and the entry still waits for the beat
+      expect_true(u_dut.live[trk], $sformatf("%s: entry waits for its data beat", what));
+      while (cyc < start + beat_at) step();
+      data_beat(t);
+      step();
+    end
+    if (beat_at >= 0) begin
+      run(8);
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry freed after its one beat, with no record", what));
+    end else begin
+      // No beat: the entry expires waiting for it and completes nobody again
+      while (!fired[trk] && cyc - start < EXPIRY_WAIT) step();
+      run(10);
+      expect_true(wdog_by_entry[trk] == 1 && wdog_info[trk][18] && !wdog_info[trk][19] &&
+                  !wdog_info[trk][21] && absorbing[trk], $sformatf(
+                  "%s: expired waiting for write data only, absorbing, info %h", what,
+                  wdog_info[trk]));
+      expect_true(reqs[t].comps == 1 && reqs[t].dbids == 1, $sformatf(
+                  "%s: no further response at the expiry", what));
+
+      // A beat after the expiry is dropped
+      data_beat(t);
+      step();
+      run(4);
+      expect_true(absorbing[trk], $sformatf("%s: late beat dropped, still absorbing", what));
+    end
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+    expect_true(reqs[t].dbids == 1 && reqs[t].comps == 1, $sformatf(
+                "%s: DBIDResp and Comp once each", what));
+  endtask
+
   initial begin
     $display("tb_tracker_absorb: start");
     checks = 0;
@@ -1122,6 +1249,12 @@ module tb_tracker_absorb;
     sweep(SWEEP_RECORDS_BEFORE_CLEAR, 0, 8);
     sweep(SWEEP_MEM_AT_EXPIRY, -10, 2);
     sweep(SWEEP_RETIRE_BEHIND_OLDER, -3, 1);
+    for (int k = 1; k <= 4; k++) begin
+      test_dvm_error(k, 1'b0);
+    end
+    test_dvm_error(40, 1'b0);
+    test_dvm_error(40, 1'b1);
+    test_dvm_error(-1, 1'b0);
     test_completed_stall(int'(WDOG_LIMIT) - 1);
     test_completed_stall(int'(WDOG_LIMIT) + 2);
 
