@@ -585,16 +585,17 @@ module ehn_ingress
   assign rsp_push = grant_fire || retry_fire;
 
   always_comb begin
+    rsp_push_data = '0;
     if (grant_fire) begin
       rsp_push_data.opcode = RSP_PCRD_GRANT;
       rsp_push_data.tgt_id = rn_node(i_cfg.rnf_base, i_cfg.rni_base, grant_rn);
       rsp_push_data.txn_id = '0;
-      rsp_push_data.pcrd_type = grant_class;
+      rsp_push_data.pcrd_type = {1'b0, grant_class};
     end else begin
       rsp_push_data.opcode = RSP_RETRY_ACK;
       rsp_push_data.tgt_id = dec_r.alloc.src_id;
       rsp_push_data.txn_id = dec_r.alloc.txn_id;
-      rsp_push_data.pcrd_type = req_class;
+      rsp_push_data.pcrd_type = {1'b0, req_class};
     end
   end
 

@@ -110,7 +110,7 @@ module ehn_ingress_decode
       o_alloc.err = REQ_ERR_NONE;
     end
     o_allow_retry = i_req.allow_retry;
-    o_pcrd_type = i_req.pcrd_type;
+    o_pcrd_type = i_req.pcrd_type[1:0];
     o_rn_known = src_rnf || src_rni;
   end
 

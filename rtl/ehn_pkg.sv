@@ -60,6 +60,13 @@ package ehn_pkg;
   localparam logic [TXN_ID_W-1:0] TXN_TRK_BASE = 8'h00;
   localparam logic [TXN_ID_W-1:0] TXN_VB_BASE = 8'h40;
   localparam logic [TXN_ID_W-1:0] TXN_MEMIF_BASE = 8'h80;
+  localparam logic [TXN_ID_W-1:0] TXN_DVM_BASE = 8'h50;
+
+  // DVM slots. A slot's ID is {generation, slot}, so the unit owns 8 IDs.
+  localparam int DVM_SLOTS = 4;
+  localparam int DVM_SLOT_W = 2;
+  localparam int DVM_ID_W = DVM_SLOT_W + 1;
+  localparam int DVM_IDS = 2 ** DVM_ID_W;
 
   // SECDED check width of a Hsiao code over n data bits
   function automatic int secded_check_w(input int n);
@@ -91,6 +98,10 @@ package ehn_pkg;
   typedef logic [NUM_RNF-1:0] rnf_vec_t;
   typedef logic [1:0] qos_class_t;
 
+  // Protocol-credit types: the four QoS classes, and DVM slots
+  typedef logic [2:0] pcrd_type_t;
+  localparam pcrd_type_t PCRD_DVM = 3'd4;
+
   // Request opcodes
   typedef enum logic [5:0] {
     REQ_NOP                     = 6'h00,
@@ -121,8 +132,23 @@ package ehn_pkg;
     REQ_ATOMIC_STORE            = 6'h19,
     REQ_ATOMIC_LOAD             = 6'h1a,
     REQ_ATOMIC_SWAP             = 6'h1b,
-    REQ_ATOMIC_COMPARE          = 6'h1c
+    REQ_ATOMIC_COMPARE          = 6'h1c,
+    REQ_DVM_OP                  = 6'h1d
   } req_op_e;
+
+  // DVM operation types, in address bits 6:4 of a DVMOp
+  typedef enum logic [2:0] {
+    DVM_TLBI = 3'd0,
+    DVM_BPI  = 3'd1,
+    DVM_PICI = 3'd2,
+    DVM_VICI = 3'd3,
+    DVM_SYNC = 3'd4
+  } dvm_type_e;
+
+  // DVM payload. Part 1 is address bits 47:4 of the DVMOp, so the type is its
+  // bits 2:0. Part 2 is bits 43:0 of the data beat's first granule.
+  localparam int DVM_TYPE_LSB = 4;
+  localparam int DVM_PART_W = ADDR_W - DVM_TYPE_LSB;
 
   // Atomic operations (AtomicStore and AtomicLoad)
   typedef enum logic [2:0] {
@@ -170,7 +196,8 @@ package ehn_pkg;
     SNP_UNIQUE_STASH         = 5'h0e,
     SNP_MAKE_INVALID_STASH   = 5'h0f,
     SNP_STASH_UNIQUE         = 5'h10,
-    SNP_STASH_SHARED         = 5'h11
+    SNP_STASH_SHARED         = 5'h11,
+    SNP_DVM_OP               = 5'h12
   } snp_op_e;
 
   // Data opcodes
@@ -228,7 +255,7 @@ package ehn_pkg;
     logic [2:0] size;
     addr_t addr;
     logic allow_retry;
-    logic [1:0] pcrd_type;
+    pcrd_type_t pcrd_type;
     logic excl;
     logic [4:0] lpid;
     logic exp_comp_ack;
@@ -246,7 +273,7 @@ package ehn_pkg;
     resp_t fwd_state;
     logic data_pull;
     txn_id_t dbid;
-    logic [1:0] pcrd_type;
+    pcrd_type_t pcrd_type;
   } rsp_flit_t;
 
   typedef struct packed {
@@ -406,13 +433,25 @@ package ehn_pkg;
     req_err_e err;
   } trk_alloc_t;
 
-  // Ingress to tracker: RetryAck or PCrdGrant to send on RSP
+  // Ingress to tracker: RetryAck or PCrdGrant, or the DVM unit's DBIDResp or Comp, to send on RSP
   typedef struct packed {
     rsp_op_e opcode;
     node_id_t tgt_id;
     txn_id_t txn_id;
-    qos_class_t pcrd_type;
+    pcrd_type_t pcrd_type;
+    txn_id_t dbid;
+    resp_err_e resp_err;
   } ingress_rsp_t;
+
+  // Ingress to the DVM unit: one legal DVMOp, given a slot
+  typedef struct packed {
+    node_id_t src_id;
+    txn_id_t txn_id;
+    rn_idx_t rn;
+    logic is_rnf;
+    logic [QOS_W-1:0] qos;
+    logic [DVM_PART_W-1:0] part1;
+  } dvm_alloc_t;
 
   // Merged outcome of one snoop gather
   typedef struct packed {

@@ -85,6 +85,8 @@ module ehn_tracker_tx
     irsp_flit.txn_id = i_irsp.txn_id;
     irsp_flit.opcode = i_irsp.opcode;
     irsp_flit.pcrd_type = i_irsp.pcrd_type;
+    irsp_flit.dbid = i_irsp.dbid;
+    irsp_flit.resp_err = i_irsp.resp_err;
   end
 
   // Decide the ingress turn from the entries' wants of the cycle before, to keep

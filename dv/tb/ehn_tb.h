@@ -48,8 +48,8 @@ constexpr int SLC_DATA_ROW_W = 8 * 72;
 constexpr int DB_META_W = 4 + 32;
 constexpr int DB_ROW_W = 4 * 72 + DB_META_W + secded_check_w(DB_META_W);
 
-constexpr int REQ_FLIT_W = 119;
-constexpr int RSP_FLIT_W = 49;
+constexpr int REQ_FLIT_W = 120;
+constexpr int RSP_FLIT_W = 50;
 constexpr int SNP_FLIT_W = 93;
 constexpr int DAT_FLIT_W = 343;
 
@@ -84,6 +84,7 @@ enum ReqOp : uint8_t {
   REQ_ATOMIC_LOAD = 0x1a,
   REQ_ATOMIC_SWAP = 0x1b,
   REQ_ATOMIC_COMPARE = 0x1c,
+  REQ_DVM_OP = 0x1d,
 };
 
 // Operations of AtomicStore and AtomicLoad
@@ -130,6 +131,7 @@ enum SnpOp : uint8_t {
   SNP_MAKE_INVALID_STASH = 0x0f,
   SNP_STASH_UNIQUE = 0x10,
   SNP_STASH_SHARED = 0x11,
+  SNP_DVM_OP = 0x12,
 };
 
 enum DatOp : uint8_t {
@@ -317,7 +319,7 @@ struct ReqFlit {
     p.put(3, size);
     p.put(48, addr);
     p.put(1, allow_retry);
-    p.put(2, pcrd_type);
+    p.put(3, pcrd_type);
     p.put(1, excl);
     p.put(5, lpid);
     p.put(1, exp_comp_ack);
@@ -340,7 +342,7 @@ struct ReqFlit {
     f.size = u.take(3);
     f.addr = u.take(48);
     f.allow_retry = u.take(1);
-    f.pcrd_type = u.take(2);
+    f.pcrd_type = u.take(3);
     f.excl = u.take(1);
     f.lpid = u.take(5);
     f.exp_comp_ack = u.take(1);
@@ -366,7 +368,7 @@ struct RspFlit {
     p.put(3, fwd_state);
     p.put(1, data_pull);
     p.put(8, dbid);
-    p.put(2, pcrd_type);
+    p.put(3, pcrd_type);
     return b;
   }
 
@@ -383,7 +385,7 @@ struct RspFlit {
     f.fwd_state = u.take(3);
     f.data_pull = u.take(1);
     f.dbid = u.take(8);
-    f.pcrd_type = u.take(2);
+    f.pcrd_type = u.take(3);
     return f;
   }
 };
