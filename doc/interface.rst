@@ -109,7 +109,7 @@ Flits
 
 The field layouts are the packed structures ``req_flit_t``, ``rsp_flit_t``, ``snp_flit_t`` and ``dat_flit_t``
 of ``ehn_pkg``. The first field listed is the most significant. The wire types add the parity bits above the
-payload. The wire widths are 121 bits (REQ), 50 (RSP), 95 (SNP) and 349 (DAT).
+payload. The wire widths are 122 bits (REQ), 51 (RSP), 95 (SNP) and 349 (DAT).
 
 =========================== ==================================================================================
 Field                       Meaning
@@ -121,9 +121,10 @@ return_nid, return_txn_id   REQ to memory: where memory returns data for a direc
 stash_nid, stash_nid_valid  REQ: stash target
 opcode                      see the opcode tables
 size                        log2 of the access size in bytes; 6 for whole-line requests
-addr                        REQ: 48-bit physical address; SNP: address bits 47:3
+addr                        REQ: 48-bit physical address; SNP: address bits 47:3. DVMOp and SnpDVMOp:
+                            the payload (see `DVM operations`_)
 allow_retry                 REQ: 1 for a first attempt, 0 for a request sent with a P-credit
-pcrd_type                   REQ, RSP: P-credit class (the QoS class)
+pcrd_type                   REQ, RSP: P-credit type, the QoS class (0 to 3) or DVM (4)
 excl, lpid                  REQ: exclusive access and logical processor ID
 exp_comp_ack                REQ: the requester will send CompAck
 atomic_op                   REQ: operation of AtomicStore and AtomicLoad
@@ -161,14 +162,15 @@ Code   Opcode                   Code   Opcode
 0x0c   WriteCleanFull           0x1a   AtomicLoad
 0x0d   WriteEvictFull           0x1b   AtomicSwap
 0x0e   WriteUniqueFull          0x1c   AtomicCompare
+                                0x1d   DVMOp
 ====== ======================== ====== ========================
 
 Response opcodes (4 bits): CompAck 0x1, Comp 0x2, CompDBIDResp 0x3, DBIDResp 0x4, RetryAck 0x5, PCrdGrant 0x6,
 ReadReceipt 0x7, SnpResp 0x8, SnpRespFwded 0x9, StashDone 0xa.
 
 Snoop opcodes (5 bits): SnpOnce 0x01, SnpClean 0x02, SnpShared 0x03, SnpNotSharedDirty 0x04, SnpUnique 0x05,
-SnpCleanShared 0x06, SnpCleanInvalid 0x07, SnpMakeInvalid 0x08, and the forwarding and stash snoops 0x09 to
-0x11 of ``snp_op_e``.
+SnpCleanShared 0x06, SnpCleanInvalid 0x07, SnpMakeInvalid 0x08, the forwarding and stash snoops 0x09 to
+0x11 of ``snp_op_e``, and SnpDVMOp 0x12.
 
 Data opcodes (4 bits): CompData 0x1, SnpRespData 0x2, SnpRespDataPtl 0x3, SnpRespDataFwded 0x4,
 CopyBackWrData 0x5, NonCopyBackWrData 0x6.
@@ -187,6 +189,7 @@ Range           Owner
 0x00 to 0x3f    tracker entry. Its DBIDs, the TxnIDs of its snoops and memory reads
 0x40 to 0x4f    victim-buffer entry. Entry e (0 to 7) sends its back-invalidation snoops under
                 0x40 + e or 0x48 + e
+0x50 to 0x57    DVM slot. Its DBIDResp and its SnpDVMOp flits (see `Slots and IDs`_)
 0x80 to 0x8f    memory-interface write slot. The TxnIDs of posted memory writes
 =============== ===================================================================
 
@@ -762,6 +765,179 @@ memory operations to one line             in order: a read or write to a line wa
                                           operation to that line has completed, posted writes included
 ========================================= ========================================================================
 
+DVM operations
+--------------
+
+The slice can serve as the die's DVM node. DVM operations (TLB invalidations, branch-predictor and
+instruction-cache invalidations, and DVM Sync) come from caching requesters and from I/O requesters that
+have the RN-D role, and the slice broadcasts each one to every other DVM participant and gathers their
+answers. It checks an operation's type and keeps the order of the operations, and it leaves the payload
+uninterpreted. One slice of the die is given the role by ``DVM_CTRL.EN``, and software sends every DVMOp to
+that slice, so a DVMOp is not subject to the address map or the slice-hash check.
+
+DVM operations are held in 4 slots of their own. A DVMOp never takes a tracker entry, so DVM traffic never
+fills the tracker, and a participant's answer to a Sync may wait for the participant's own requests to the
+slice.
+
+Participants and legality
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The participants are the caching requesters ``k`` with ``DVM_RNF_MASK`` bit ``k`` set and the I/O requesters
+``j`` with ``DVM_RND_MASK`` bit ``j`` set. The targets of an operation are every participant except its
+requester, so an operation has at most 47 targets.
+
+A DVMOp is legal when ``DVM_CTRL.EN`` is 1 and it comes from a caching requester, or from an I/O requester
+whose ``DVM_RND_MASK`` bit is set. A caching requester may send DVMOps whether or not it is itself a
+participant. Every other DVMOp (from an I/O requester without the RN-D bit, or any DVMOp while
+``DVM_CTRL.EN`` is 0) is illegal. It takes a tracker entry like any other illegal request and completes
+through the error flow (see `Error flow`_) with DBIDResp (DBID = the entry), and Comp with RespErr NDERR. Its
+single data beat is accepted and dropped, and it is logged in the request record with cause 3.
+
+Payload and flits
+~~~~~~~~~~~~~~~~~
+
+A DVMOp carries its payload in two parts of 44 bits each. Part 1 is address bits 47:4 of the request, and
+address bits 3:0 are ignored. The operation type is address bits 6:4 (part 1 bits 2:0). Part 2 is bits 43:0
+of the request's single data beat: NonCopyBackWrData with ``data_id = 0``, whose granule 0 (data bits 63:0)
+holds the payload. Bits 63:44 of granule 0, the other granules and the byte enables are not carried, and
+only granule 0's poison bit is read.
+
+================ ======== ==================================================
+Type             Code     Broadcast
+================ ======== ==================================================
+TLBI             0        yes, TLB invalidation
+BPI              1        yes, branch-predictor invalidation
+PICI             2        yes, physical instruction-cache invalidation
+VICI             3        yes, virtual instruction-cache invalidation
+Sync             4        yes, after every older operation has finished
+reserved         5 to 7   no, Comp with NDERR
+================ ======== ==================================================
+
+The request fields are ``opcode`` = DVMOp (0x1d), ``txn_id``, ``src_id``, ``qos``, ``allow_retry`` and
+``pcrd_type``, and ``addr``. ``exp_comp_ack`` must be 0, because a DVMOp takes no CompAck. The other request
+fields are ignored.
+
+Each target gets two SnpDVMOp flits (opcode 0x12): part 1, then part 2.
+
+================ =================================================================================
+SNP field        SnpDVMOp
+================ =================================================================================
+txn_id           the slot's ID, 0x50 + {generation, slot} (see `Slots and IDs`_)
+tgt_id, src_id   the target's node ID, the slice's node ID
+addr             bit 0 is the part number (0 for part 1, 1 for part 2), bits 44:1 are the part
+fwd_nid          the operation's requester
+qos              the DVMOp's qos
+other fields     zero
+================ =================================================================================
+
+A target answers once per operation, with SnpResp (resp I, RespErr OK, TxnID = the snoop's TxnID), after it
+has received both parts. A target answers a Sync only after it has answered every earlier operation that it
+received, and after it has finished the operations' effects. It may hold a Sync answer while its own requests
+to the slice are outstanding.
+
+Flow
+~~~~
+
+1. The requester sends DVMOp. Ingress checks legality and gives the operation a free slot, or sends RetryAck
+   with ``pcrd_type = 4`` (see `DVM credits`_).
+2. The slot sends DBIDResp to the requester with DBID = the slot's ID and TxnID = the request's TxnID.
+3. The requester sends its data beat with TxnID = that DBID.
+4. Once the beat has arrived and every older slot has been broadcast, the slot is broadcast: two flits to each
+   target, in the order caching requesters 0 to 31, then I/O requesters 0 to 15. A Sync is broadcast only once
+   every older slot has finished.
+5. Each target answers. Once every target has answered, the slot sends Comp to the requester (TxnID = the
+   request's TxnID), and the operation has finished.
+
+A slot finishes without a broadcast when its type is reserved (Comp with NDERR) or when granule 0 of its data
+beat is poisoned, which includes a data parity error in that granule (Comp with DERR). An operation with no
+target finishes as soon as its beat has arrived, with Comp OK. Comp carries NDERR when any answer carried an
+error or was not SnpResp with resp I, and when the slot expired. The slot is freed once it is the oldest live
+slot and its Comp has been sent.
+
+The idle latency from the cycle in which link RX samples the data beat (cycle 0) to the cycle in which the
+first SnpDVMOp flit is valid is at most 6 cycles. An idle SNP channel carries one flit per cycle, so a
+broadcast to 47 targets takes 94 cycles.
+
+Order
+~~~~~
+
+Slots are allocated and freed in ring order (0, 1, 2, 3, 0 and so on). A live slot holds the allocation
+pointer, even when a later slot is already free, so the ring distance from the oldest live slot is the order
+of the operations. Operations are broadcast one at a time, in that order, and their gathers overlap, so
+every target receives the operations in the order the slice accepted them. A Sync is broadcast only once
+every older slot has finished (every answer in, or expired). Comp of an operation can leave before the Comp of
+an older one.
+
+A requester must send a Sync only after every earlier DVMOp of its own has received DBIDResp. A requester's
+Sync is then always ordered after its own earlier operations, even when one of them was retried.
+
+=============================================== ==========================================================
+Case                                            Outcome
+=============================================== ==========================================================
+two DVMOps at one free slot                     ingress takes one request per cycle. The first accepted
+                                                takes the slot, and the second takes the next free slot or
+                                                gets RetryAck
+a DVMOp without a credit while a freed slot     RetryAck. The slot is kept for the granted requester
+is reserved for a queued requester
+SnpDVMOp and a coherent snoop at SNP TX          one flit each in turn. A coherent snoop waits at most one
+                                                flit behind DVM traffic, and their order is free
+two parts of one operation to one target        part 1 before part 2. Other flits may come between them
+two operations to one target                    in the order the slice accepted them
+a DVMOp and a coherent request                  order free. Neither waits for the other
+=============================================== ==========================================================
+
+DVM credits
+~~~~~~~~~~~
+
+DVM credits work like the tracker's, with their own type (``pcrd_type = 4``) and the slots in place of
+entries. A DVMOp with ``allow_retry = 1`` is accepted when a slot is free and not reserved. Otherwise the slice
+sends RetryAck with ``pcrd_type = 4`` and owes the requester one DVM credit. Requesters owed DVM credits are
+queued once each, in order of arrival. When a slot frees and is not reserved, the oldest queued requester gets
+PCrdGrant with ``pcrd_type = 4``, the slot is reserved for it, and it goes back to the tail of the queue if it
+is owed more. It then resends the DVMOp with ``allow_retry = 0`` and ``pcrd_type = 4``, which is always
+accepted. A DVM credit never takes a tracker entry, and a class credit never takes a slot. A DVMOp sent with
+``allow_retry = 0`` and a ``pcrd_type`` other than 4, or any other request sent with ``pcrd_type = 4``, is a
+request without a credit.
+
+While ``DRAIN_REQ`` is set no DVM credit is granted, as for the tracker.
+
+Slots and IDs
+~~~~~~~~~~~~~
+
+Slot ``s`` (0 to 3) uses the ID 0x50 + 4g + s as the DBID of its DBIDResp and the TxnID of its snoops, where
+``g`` is the slot's generation bit. The bit flips each time the slot is allocated, so the slice owns the 8 IDs
+0x50 to 0x57 for DVM. Every inbound RSP and DAT flit with a TxnID in that range goes to the DVM slots and is
+always consumed.
+
+Errors and watchdog
+~~~~~~~~~~~~~~~~~~~
+
+Each slot has a watchdog. It counts the watchdog tick from the slot's allocation and expires in the cycle
+after the tick that brings its count to ``WDOG_LIMIT``, as a tracker entry's does. On expiry the slot logs the
+first target that has not answered (or, before the broadcast, the requester), raises the interrupt, sends
+Comp with NDERR if Comp has not been sent, finishes for the order, and is freed in its turn. Answers and a
+data beat of that use of the slot that arrive later are strays. A silent target therefore costs each
+operation one watchdog period and never blocks the slice. After you clear its participant bit (in the drained
+state), operations no longer wait for it.
+
+The following are logged in the DVM record and change nothing else:
+
+- a stray answer: an RSP flit whose TxnID names a free slot, a slot of the other generation, or whose source
+  is not a target that has received both parts and not yet answered.
+- a stray data beat: a DAT flit whose TxnID names a free slot or the other generation, or a slot that is not
+  waiting for its beat, or that comes from a node other than the slot's requester.
+
+An answer from a pending target that is not SnpResp with resp I and RespErr OK is counted as that target's
+answer and logged, and the slot's Comp carries NDERR. A poisoned payload and a reserved type are logged too.
+
+Modes and reset
+~~~~~~~~~~~~~~~
+
+``DVM_CTRL``, ``DVM_RNF_MASK`` and ``DVM_RND_MASK`` are mode registers. The slice reports drained only when
+every slot is free. A reset of the slice clears every slot and every owed DVM credit. A reset of the slice is
+part of a reset of the whole coherent system (every requester and memory node), because messages sent before
+the reset would otherwise reach slots and IDs used again after it.
+
 Snoop-filter evictions
 ----------------------
 
@@ -1176,3 +1352,15 @@ clear bits. The data-buffer line of an SLC victim is taken with no owner (``OWNE
 can reach it. An outcome with ``exp_slc`` counts one access, and an entry can have up to 3 outstanding. The
 tracker sends CompData and retires only after every access has been reported, and for a read hit its send
 request reaches the data buffer in the cycle after the last done.
+
+The DVM slots sit in ``ehn_dvm``. Ingress decodes a DVMOp, checks its legality, and hands a legal one to
+``ehn_dvm`` as a ``dvm_alloc_t`` in the cycle it accepts it, with no ready, because ingress allocates only
+when it has counted a free slot that is not reserved. ``ehn_dvm`` raises ``o_slot_freed`` for one cycle for
+each slot that it frees, at most one a cycle, and ingress keeps the count of free and reserved slots.
+``ehn_dvm`` offers its DBIDResp and Comp to ingress as ``ingress_rsp_t`` under valid and ready, and ingress
+takes them in turn with its own RetryAck and PCrdGrant into the ingress half of the tracker's outbound RSP
+arbiter. The top level routes every inbound RSP and DAT flit with a TxnID from ``TXN_DVM_BASE`` to
+``TXN_DVM_BASE + DVM_IDS - 1`` to ``ehn_dvm`` alone. ``ehn_dvm`` also sits between the snoop engine and
+link TX on the SNP channel, and chooses between a waiting DVM flit and a waiting coherent snoop round
+robin, flit by flit, with no register on the way, so the coherent snoop latency is unchanged.
+

@@ -126,6 +126,18 @@ Register map
      - GROUP_MAPw (w = 0 to 2)
      - yes
      - Partition group of each requester
+   * - 0x060
+     - DVM_CTRL
+     - yes
+     - DVM broadcast enable
+   * - 0x064
+     - DVM_RNF_MASK
+     - yes
+     - Caching requesters that receive DVM operations
+   * - 0x068
+     - DVM_RND_MASK
+     - yes
+     - I/O requesters with the RN-D role
    * - 0x080 + 8i
      - VB_ABSORB_ADDR_LOi (i = 0 to 15)
      - no
@@ -147,7 +159,7 @@ Register map
      - yes
      - Region size, memory node and valid
    * - 0x200 + 16s
-     - ERRs_STATUS (s = 0 to 10)
+     - ERRs_STATUS (s = 0 to 11)
      - no
      - Error record status
    * - 0x204 + 16s
@@ -255,11 +267,11 @@ zero.
      - 0
      - The fence table overflowed and the whole SLC is fenced
    * - STATUS
-     - 23:16
+     - 24:16
      - IDLE
      - RO
      - \-
-     - Idle flags: bit 23 ingress, 22 tracker, 21 tag pipe, 20 snoop
+     - Idle flags: bit 24 DVM slots, 23 ingress, 22 tracker, 21 tag pipe, 20 snoop
        filter, 19 snoop engine, 18 data buffer, 17 memory interface, 16 SLC
    * - DEGRADE_CLEAR
      - 0
@@ -328,6 +340,25 @@ zero.
      - RW
      - 0
      - Cycles between scrubber steps
+   * - DVM_CTRL
+     - 0
+     - EN
+     - RW
+     - 0
+     - The slice serves DVM operations; while 0 every DVMOp is illegal
+   * - DVM_RNF_MASK
+     - 31:0
+     - MASK
+     - RW
+     - 0
+     - Bit k makes caching requester k a DVM participant
+   * - DVM_RND_MASK
+     - 15:0
+     - MASK
+     - RW
+     - 0
+     - Bit j gives I/O requester j the RN-D role: it may send DVMOps and
+       is a DVM participant
    * - CLASS_FLOOR
      - 8c+6:8c
      - FLOORc
@@ -535,6 +566,10 @@ with severity uncorrected or fatal is valid and its IRQ_ENABLE bit is set.
    * - 10
      - VB_WDOG
      - Expired victim-buffer watchdogs
+   * - 11
+     - DVM
+     - Expired DVM slots, stray and illegal DVM answers, stray DVM data
+       beats, poisoned DVM payloads and reserved DVM types
 
 Corrected-error counters are numbered 0 snoop filter, 1 SLC tag, 2 SLC
 data, 3 data buffer and 4 pLRU.
@@ -729,3 +764,30 @@ line whose back-invalidation did not complete in time.
      - Owner index recorded in the snoop-filter entry
    * - 25:24
      - Snoop-filter state of the entry: 1 shared, 2 unique, 3 owned-shared
+
+A DVM record is uncorrected. For an expired slot and for a DVMOp that was not
+broadcast (poisoned payload or reserved type), its address holds the DVMOp's
+address field (bits 3:0 zero), which carries part 1 of the payload. For a
+stray or illegal answer or a stray data beat, the address is zero.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - DVM INFO bits
+     - Content
+   * - 31:28
+     - Cause: 1 expired slot, 2 stray answer, 3 stray data beat, 4 answer
+       that is not SnpResp I or carries an error, 5 poisoned payload, 6
+       reserved type
+   * - 27:24
+     - RSP or DAT opcode of the flit (causes 2 to 4), zero otherwise
+   * - 22:16
+     - Source node ID of the flit (causes 2 to 4), the first target that
+       had not answered (cause 1, or the requester when the slot expired
+       before its broadcast)
+   * - 15:8
+     - TxnID of the flit (causes 2 to 4), the slot's ID (causes 1, 5 and 6)
+   * - 6:0
+     - The slot's requester (causes 1, 5 and 6); for causes 2 to 4, bits
+       4:3 RespErr and bits 2:0 Resp of the flit (zero for a data beat)
