@@ -6,14 +6,10 @@ package ehn_tracker_pkg;
 
   typedef logic [TRK_ENTRIES-1:0] entry_vec_t;
 
-  // DVMOp request opcode. A local name until ehn_pkg defines REQ_DVM_OP (the
-  // package commit "Package: DVM"), then this becomes REQ_DVM_OP.
-  localparam req_op_e TRK_REQ_DVM_OP = req_op_e'(6'h1d);
-
   // A DVMOp reaches the tracker only when it is illegal, in the error flow. It
   // gets DBIDResp and Comp apart, sends one data beat and no CompAck.
   function automatic logic is_dvm_op(input req_op_e op);
-    return op == TRK_REQ_DVM_OP;
+    return op == REQ_DVM_OP;
   endfunction
 
   // Step that runs once an entry's expected events are in

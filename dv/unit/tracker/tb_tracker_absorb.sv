@@ -1123,15 +1123,12 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
-  // An illegal DVMOp (opcode 0x1d until the package names it) takes the error
-  // flow: DBIDResp with DBID = its entry, then Comp I with NDERR, never
+  // An illegal DVMOp takes the error flow: DBIDResp with DBID = its entry, then Comp I with NDERR, never
   // CompDBIDResp, one data beat and no CompAck, even where the request asks for
   // one. Its data beat arrives beat_at cycles after the allocation, or never
   // (beat_at < 0), when the entry expires waiting for it with its Comp already
   // sent, as a write given DBIDResp without Comp, and absorbs. The entry frees
   // once the beat is in and both responses have left.
-  localparam req_op_e DVM_OP = req_op_e'(6'h1d);
-
   task automatic test_dvm_error(input int beat_at, input bit ask_ack);
     int t;
     int trk;
@@ -1144,7 +1141,7 @@ module tb_tracker_absorb;
     $display("tb_tracker_absorb: %s", what);
     clear_reports();
     first = next_txn;
-    t = add(line_addr_t'(42'hdd00_0 + beat_at + 100), DVM_OP, ask_ack, 1'b0);
+    t = add(line_addr_t'(42'hdd00_0 + beat_at + 100), REQ_DVM_OP, ask_ack, 1'b0);
     alloc.err = REQ_ERR_ILLEGAL;
     alloc.size = 3'd3;
     trk = reqs[t].trk;
