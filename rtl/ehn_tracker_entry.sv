@@ -178,6 +178,9 @@ module ehn_tracker_entry
   logic [3:0] freed_in_pass_r;
   logic wdog_fired;
   logic wdog_pend;
+  logic wdog_done;
+  logic wdog_due;
+  logic retire_ok;
   logic [SLC_PEND_W-1:0] slc_pend_r;
   logic contain_pend_r;
   logic owed_r;
@@ -225,7 +228,15 @@ module ehn_tracker_entry
   logic contain_lost;
   logic contain_error;
   logic owed_pass_req;
+  logic owed_clear;
   logic contain_need;
+  logic dvm_op;
+  logic ack_exp;
+
+  // A copy-back whose data may be dirty: every copy-back but WriteEvictFull
+  function automatic logic dirty_copy_back(input req_op_e op);
+    return is_copy_back(op) && (op != REQ_WRITE_EVICT_FULL);
+  endfunction
 
   // Flow conditions
   assign live = (state_r != ST_FREE);
@@ -249,11 +260,15 @@ module ehn_tracker_entry
   // still reach the requester from elsewhere, so the entry then completes nobody.
   assign rdata_op = has_rdata(opcode);
   assign wdata_op = has_wdata(opcode);
+
+  // An illegal DVMOp expects no CompAck, whatever its request asked
+  assign dvm_op = is_dvm_op(opcode);
+  assign ack_exp = exp_ack && !dvm_op;
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
   assign absorb_go = expired && !absorb && out_of_pipe;
-  assign completes = owe && !direct;
+  assign completes = owe && !direct && !wdog_done;
   assign absorb_cdata = absorb_go && completes && rdata_op;
   assign absorb_dbid = absorb_go && completes && !rdata_op && wdata_op && !dbid_done && !dbid_pend &&
       !dwt;
@@ -264,12 +279,12 @@ module ehn_tracker_entry
   // the data comes. A WriteUnique, stash or not, or a WriteNoSnp owes it once
   // CompDBIDResp is decided, because its requester then takes the write as done.
   // Snoop data that passes the dirty state is owed as it arrives.
-  assign copy_back_op = is_copy_back(opcode) && (opcode != REQ_WRITE_EVICT_FULL);
+  assign copy_back_op = dirty_copy_back(opcode);
   assign comp_write_op = opcode inside {REQ_WRITE_UNIQUE_FULL, REQ_WRITE_UNIQUE_PTL,
                                         REQ_WRITE_UNIQUE_FULL_STASH, REQ_WRITE_UNIQUE_PTL_STASH,
                                         REQ_WRITE_NO_SNP_FULL, REQ_WRITE_NO_SNP_PTL};
   assign owe_alloc = i_alloc && (i_alloc_req.err == REQ_ERR_NONE) &&
-      is_copy_back(i_alloc_req.opcode) && (i_alloc_req.opcode != REQ_WRITE_EVICT_FULL);
+      dirty_copy_back(i_alloc_req.opcode);
   assign owe_comp_dbid = effective && i_out.send_dbid && (i_out.dbid_op == RSP_COMP_DBID_RESP) &&
       comp_write_op;
   assign owe_snoop = i_snp_en && i_snp_res.got_data && (i_snp_res.data_pd || i_snp_res.data_ptl);
@@ -280,6 +295,10 @@ module ehn_tracker_entry
   // still hold the data in the line, so their outcomes leave it owed.
   assign owed_written = effective && (!i_out.then_result || i_out.line_handed);
   assign owed = owed_r || owe_take;
+
+  // Owed data is dropped when the entry absorbs, when the error flow drops it and
+  // when the entry retires
+  assign owed_clear = absorb_go || absorb || err_start || (i_retire && !o_keep);
 
   // A CompData that passes the dirty state carries the owed data to the requester,
   // so the data stays owed until that CompData starts
@@ -304,8 +323,11 @@ module ehn_tracker_entry
       (slc_pend_r == '0) && !alu_wait;
 
   // Flow complete, with every response sent and the CompAck in. Such an entry only
-  // waits for its chain release, its operand free or its retire turn, and its
-  // watchdog no longer expires.
+  // waits for its chain release, its operand free, its containment pass or its
+  // retire turn. Its watchdog counts again from the completion, and expires only
+  // if these steps take longer than the watchdog limit plus one tick, so an entry
+  // that completed expires only if one of them has stalled. It then completes
+  // nobody, since its requester has its completion, and absorbs like any other.
   assign flow_done = (state_r == ST_ACTIVE) && !absorb && satisfied && (then_step == THEN_NONE) &&
       quiet && !ack_wait;
 
@@ -398,12 +420,12 @@ module ehn_tracker_entry
       // error flow drops it
       if (i_alloc) begin
         owed_r <= owe_alloc;
-      end else if (absorb_go || absorb || err_start || (i_retire && !o_keep)) begin
+      end else if (owed_clear) begin
         owed_r <= 1'b0;
       end else begin
         owed_r <= owe_take || (owed_r && !owed_written);
       end
-      if (i_alloc || absorb_go || absorb || err_start || (i_retire && !o_keep) || cdata_now) begin
+      if (i_alloc || owed_clear || cdata_now) begin
         owed_to_req_r <= 1'b0;
       end else if (owed_pass_req) begin
         owed_to_req_r <= 1'b1;
@@ -602,12 +624,15 @@ module ehn_tracker_entry
       .i_rst_n(i_rst_n),
       .i_alloc(i_alloc),
       .i_live (live),
-      .i_done (flow_done),
-      .i_tick (i_tick),
-      .i_limit(i_wdog_limit),
-      .i_taken(i_wdog_taken),
-      .o_fired(wdog_fired),
-      .o_pend (wdog_pend)
+      .i_done  (flow_done),
+      .i_retire(i_retire),
+      .i_tick  (i_tick),
+      .i_limit (i_wdog_limit),
+      .i_taken (i_wdog_taken),
+      .o_fired (wdog_fired),
+      .o_pend  (wdog_pend),
+      .o_done  (wdog_done),
+      .o_due   (wdog_due)
   );
 
   // Responses and the data send. An atomic's CompData leaves from its operand line.
@@ -623,7 +648,7 @@ module ehn_tracker_entry
       .i_src_id      (src_id),
       .i_txn_id      (txn_id),
       .i_stash_nid   (stash_nid),
-      .i_exp_ack     (exp_ack),
+      .i_exp_ack     (ack_exp),
       .i_live        (live),
       .i_ack_en      (i_ack_en),
       .i_ack_src     (i_ack_src),
@@ -695,11 +720,14 @@ module ehn_tracker_entry
 
   // Retire once the flow is complete. An entry that expired with its flow not yet
   // complete waits to absorb instead, and an absorbing entry waits for its
-  // watchdog record to be taken, which another entry's record may hold back.
-  assign o_retire_ready = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
+  // watchdog record to be taken, which another entry's record may hold back. A
+  // completed entry whose watchdog is due leaves the pick, so it expires in the
+  // next cycle, unless an earlier pick retires it in that cycle.
+  assign retire_ok = (state_r == ST_ACTIVE) && (o_keep || (absorb ?
       (cleared && quiet && !chained && !releasing && !snp_open && !snp_queued &&
        !has_operand && !contain_pend_r && !wdog_pend) :
       (flow_done && !releasing && !has_operand && !expired && !contain_pend_r)));
+  assign o_retire_ready = retire_ok && !wdog_due;
 
   // Free the line of an absorbing entry once its completion has left. Late data
   // for the entry then finds no line and is dropped.
@@ -734,6 +762,7 @@ module ehn_tracker_entry
     o_wdog_err.info[20] = cdata_pend || cdata_busy;
     o_wdog_err.info[21] = dbid_pend || comp_pend || rsp_busy;
     o_wdog_err.info[22] = (slc_pend_r != '0);
+    o_wdog_err.info[23] = wdog_done;
   end
 
   // Fields this build does not use
@@ -741,6 +770,11 @@ module ehn_tracker_entry
   assign unused_fields = ^{i_alloc_req, i_out};
 
   // Assertions
+  a_dvm_error_flow :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_alloc && is_dvm_op(i_alloc_req.opcode) |-> i_alloc_req.err != REQ_ERR_NONE)
+  else $error("DVMOp allocated outside the error flow");
+
   a_alloc_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_alloc |-> state_r == ST_FREE);
 
@@ -752,7 +786,12 @@ module ehn_tracker_entry
                    i_accept |-> state_r == ST_NEW || (state_r == ST_READY && offered_r));
 
   a_retire_ready :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> o_retire_ready);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retire |-> retire_ok);
+
+  a_completed_expiry_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   absorb_go && wdog_done |-> !owe || direct)
+  else $error("entry that completed its flow still owed its requester a completion at expiry");
 
   a_retire_not_expired :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -6,6 +6,12 @@ package ehn_tracker_pkg;
 
   typedef logic [TRK_ENTRIES-1:0] entry_vec_t;
 
+  // A DVMOp reaches the tracker only when it is illegal, in the error flow. It
+  // gets DBIDResp and Comp apart, sends one data beat and no CompAck.
+  function automatic logic is_dvm_op(input req_op_e op);
+    return op == REQ_DVM_OP;
+  endfunction
+
   // Step that runs once an entry's expected events are in
   typedef enum logic [2:0] {
     THEN_NONE     = 3'd0,

@@ -54,6 +54,8 @@ module tb_tracker_absorb;
   logic absorb_clear;
   logic mem_done_valid;
   trk_id_t mem_done_trk;
+  logic dat_evt_valid;
+  db_evt_t dat_evt;
   logic [N-1:0] absorbing;
   logic idle;
 
@@ -94,8 +96,8 @@ module tb_tracker_absorb;
       .i_snp_done       ('0),
       .i_rsp_valid      (rsp_valid),
       .i_rsp            (rsp),
-      .i_dat_evt_valid  (1'b0),
-      .i_dat_evt        ('0),
+      .i_dat_evt_valid  (dat_evt_valid),
+      .i_dat_evt        (dat_evt),
       .i_mem_done_valid (mem_done_valid),
       .i_mem_done_trk   (mem_done_trk),
       .i_slc_done_valid (1'b0),
@@ -133,7 +135,9 @@ module tb_tracker_absorb;
   trk_id_t [N-1:0] next;
   logic [N-1:0] fired;
   logic [N-1:0] ack_wait;
-  logic [N-1:0][11:0] wdog_count;
+  logic [N-1:0][12:0] wdog_count;
+  logic [N-1:0] has_operand;
+  logic [N-1:0] flow_done;
 
   for (genvar e = 0; e < N; e++) begin : g_tap
     assign state[e] = u_dut.g_entry[e].u_entry.state_r;
@@ -144,6 +148,8 @@ module tb_tracker_absorb;
     assign fired[e] = u_dut.g_entry[e].u_entry.wdog_fired;
     assign ack_wait[e] = u_dut.g_entry[e].u_entry.ack_wait;
     assign wdog_count[e] = u_dut.g_entry[e].u_entry.u_wdog.count_r;
+    assign has_operand[e] = u_dut.g_entry[e].u_entry.has_operand;
+    assign flow_done[e] = u_dut.g_entry[e].u_entry.flow_done;
   end
 
   ehn_tracker_order_fv u_order (
@@ -176,6 +182,14 @@ module tb_tracker_absorb;
     resp_err_e cdata_err;
     bit cdata_released;
     bit wait_mem;
+    bit operand;
+    int dbids;
+    rsp_op_e dbid_op;
+    txn_id_t dbid;
+    resp_err_e dbid_err;
+    int dbid_cyc;
+    int comp_cyc;
+    resp_t comp_resp;
   } req_t;
 
   req_t reqs[int];
@@ -242,6 +256,12 @@ module tb_tracker_absorb;
     end
     o.exp_mem  = t >= 0 && reqs[t].wait_mem;
     o.resp_err = RESP_ERR_OK;
+
+    // An atomic's operand line, which the entry frees once its flow has completed
+    if (t >= 0 && reqs[t].operand) begin
+      o.has_operand  = 1'b1;
+      o.operand_line = db_line_t'(DB_LINES - 1 - trk);
+    end
     return o;
   endfunction
 
@@ -294,6 +314,24 @@ module tb_tracker_absorb;
       if (reqs.exists(t)) begin
         reqs[t].comps++;
         reqs[t].comp_err = txrsp.resp_err;
+        reqs[t].comp_resp = txrsp.resp;
+        reqs[t].comp_cyc = cyc;
+      end
+    end
+    if (txrsp_valid && txrsp.opcode inside {RSP_DBID_RESP, RSP_COMP_DBID_RESP}) begin
+      t = int'(txrsp.txn_id);
+      expect_true(reqs.exists(t), $sformatf("%s for TxnID %0d", txrsp.opcode.name(), t));
+      if (reqs.exists(t)) begin
+        reqs[t].dbids++;
+        reqs[t].dbid_op = rsp_op_e'(txrsp.opcode);
+        reqs[t].dbid = txrsp.dbid;
+        reqs[t].dbid_err = txrsp.resp_err;
+        reqs[t].dbid_cyc = cyc;
+        if (txrsp.opcode == RSP_COMP_DBID_RESP) begin
+          reqs[t].comps++;
+          reqs[t].comp_err = txrsp.resp_err;
+          reqs[t].comp_cyc = cyc;
+        end
       end
     end
     if (send_valid) begin
@@ -331,6 +369,7 @@ module tb_tracker_absorb;
     out_valid = 1'b0;
     send_done_valid = 1'b0;
     mem_done_valid = 1'b0;
+    dat_evt_valid = 1'b0;
     for (int e = 0; e < N; e++) begin
       if (pipe_due[e] == cyc + 1 && !out_valid) begin
         out_valid = 1'b1;
@@ -381,7 +420,15 @@ module tb_tracker_absorb;
         cdatas: 0,
         cdata_err: RESP_ERR_OK,
         cdata_released: 1'b0,
-        wait_mem: 1'b0
+        wait_mem: 1'b0,
+        operand: 1'b0,
+        dbids: 0,
+        dbid_op: RSP_COMP,
+        dbid: '0,
+        dbid_err: RESP_ERR_OK,
+        dbid_cyc: -1,
+        comp_cyc: -1,
+        comp_resp: RESP_I
     };
     return t;
   endfunction
@@ -394,6 +441,19 @@ module tb_tracker_absorb;
     rsp.src_id = node_id_t'(t % 8);
     rsp.txn_id = txn_id_t'(reqs[t].trk);
     rsp_valid = 1'b1;
+  endfunction
+
+  // Deliver one write-data beat for a request's entry in the next cycle, as the
+  // data buffer reports the last beat of a transfer
+  function automatic void data_beat(input int t);
+    dat_evt = '0;
+    dat_evt.owner = owner_t'(reqs[t].trk);
+    dat_evt.opcode = DAT_NON_COPY_BACK_WR_DATA;
+    dat_evt.resp = RESP_I;
+    dat_evt.resp_err = RESP_ERR_OK;
+    dat_evt.last = 1'b1;
+    dat_evt.src_id = node_id_t'(t % 8);
+    dat_evt_valid = 1'b1;
   endfunction
 
   // Let a held pass return its outcome
@@ -939,6 +999,206 @@ module tb_tracker_absorb;
     check_completions(first, next_txn - 1, what);
   endtask
 
+  // Sweeps of one case across a range of offsets from the expiry or the clear
+  typedef enum {
+    SWEEP_CLEAR_BEHIND_ONE,
+    SWEEP_CLEAR_BEHIND_TWO,
+    SWEEP_CLEAR_AROUND_OUTCOME,
+    SWEEP_CLEAR_BEFORE_RELEASE,
+    SWEEP_EXPIRY_AT_RETIRE,
+    SWEEP_ACK_AT_EXPIRY,
+    SWEEP_ERROR_FLOW_ACK,
+    SWEEP_RECORDS_BEFORE_CLEAR,
+    SWEEP_MEM_AT_EXPIRY,
+    SWEEP_RETIRE_BEHIND_OLDER
+  } sweep_e;
+
+  // Run the case of a sweep once for every offset from first to last
+  task automatic sweep(input sweep_e kind, input int first, input int last);
+    for (int k = first; k <= last; k++) begin
+      unique case (kind)
+        SWEEP_CLEAR_BEHIND_ONE: test_clear_behind(1, k, 0);
+        SWEEP_CLEAR_BEHIND_TWO: test_clear_behind(2, k, 4);
+        SWEEP_CLEAR_AROUND_OUTCOME: test_clear_around_outcome(k);
+        SWEEP_CLEAR_BEFORE_RELEASE: test_clear_before_release(k);
+        SWEEP_EXPIRY_AT_RETIRE: test_expiry_at_retire(k);
+        SWEEP_ACK_AT_EXPIRY: begin
+          test_ack_at_expiry(k, 1'b0);
+          test_ack_at_expiry(k, 1'b1);
+        end
+        SWEEP_ERROR_FLOW_ACK: test_error_flow_ack_at_expiry(k);
+        SWEEP_RECORDS_BEFORE_CLEAR: test_records_before_clear(k);
+        SWEEP_MEM_AT_EXPIRY: test_mem_at_expiry(k);
+        SWEEP_RETIRE_BEHIND_OLDER: test_retire_behind_older(k);
+      endcase
+    end
+  endtask
+
+  // An AtomicStore completes with Comp, and the free of its operand line then
+  // stalls for stall_ticks tick periods from the completion. A stall shorter than
+  // WDOG_LIMIT periods ends with the entry retiring with no record. A longer one
+  // expires the completed entry: it logs once with the completed bit, completes
+  // nobody, absorbs, and a new request to its line completes at once through the
+  // error flow, while a request to another line is served meanwhile. The operand
+  // line is freed once the stall ends, and the clear retires the entry.
+  task automatic test_completed_stall(input int stall_ticks);
+    int a;
+    int c;
+    int o;
+    int trk;
+    int first;
+    int done_cyc;
+    int fire_cyc;
+    bit expire;
+    string what;
+    line_addr_t line;
+    what = $sformatf("operand free stalled %0d tick periods after the completion", stall_ticks);
+    $display("tb_tracker_absorb: %s", what);
+    expire = stall_ticks > int'(WDOG_LIMIT);
+    line = line_addr_t'(42'h9abc_0 + stall_ticks);
+    clear_reports();
+    first = next_txn;
+    frees.delete();
+    force u_dut.u_retire.drop_pick = '0;
+    a = add(line, REQ_ATOMIC_STORE, 1'b0, 1'b0);
+    reqs[a].operand = 1'b1;
+    trk = reqs[a].trk;
+    step();
+    while (reqs[a].comps == 0) step();
+    done_cyc = cyc;
+    run(10);
+    expect_true(u_dut.live[trk] && has_operand[trk] && flow_done[trk], $sformatf(
+                "%s: completed entry holds its operand line", what));
+
+    // Another line is served while the operand free stalls
+    o = add(line + 1, REQ_READ_ONCE, 1'b0, 1'b0);
+    step();
+    while (reqs[o].cdatas == 0 && cyc - done_cyc < 2 * TICK_CYCLES) step();
+    expect_true(reqs[o].cdatas == 1 && reqs[o].cdata_err == RESP_ERR_OK, $sformatf(
+                "%s: a request to another line is served during the stall", what));
+
+    // Hold the stall for its length, or until the completed entry expires
+    fire_cyc = -1;
+    while (cyc < done_cyc + stall_ticks * TICK_CYCLES) begin
+      step();
+      if (fire_cyc < 0 && fired[trk]) fire_cyc = cyc;
+    end
+    if (expire) begin
+      expect_true(fire_cyc >= done_cyc + int'(WDOG_LIMIT) * TICK_CYCLES &&
+                  fire_cyc <= done_cyc + (int'(WDOG_LIMIT) + 1) * TICK_CYCLES + 2, $sformatf(
+                  "%s: expired at cycle %0d, %0d cycles after the completion", what, fire_cyc,
+                  fire_cyc - done_cyc));
+      run(10);
+      expect_true(wdog_by_entry[trk] == 1 && wdog_info[trk][23] && !wdog_info[trk][21] &&
+                  !wdog_info[trk][20], $sformatf(
+                  "%s: one record with the completed bit, info %h", what, wdog_info[trk]));
+      expect_true(absorbing[trk], $sformatf("%s: completed entry absorbing", what));
+
+      // A new request to the line completes at once through the error flow
+      c = add(line, REQ_READ_ONCE, 1'b0, 1'b0);
+      step();
+      run(PIPE_DELAY + 4);
+      expect_true(reqs[c].cdatas == 1 && err_flow[reqs[c].trk], $sformatf(
+                  "%s: request to the absorbed line completed at once", what));
+      expect_true(errored(c) && wdog_by_entry[reqs[c].trk] == 0, $sformatf(
+                  "%s: request to the absorbed line completed with NDERR and no record", what));
+    end else begin
+      expect_true(fire_cyc < 0 && wdog_by_entry[trk] == 0 && u_dut.live[trk], $sformatf(
+                  "%s: entry still waits, with no record", what));
+    end
+
+    // End the stall: the operand line is freed and the entry retires, at once or on
+    // the clear
+    release u_dut.u_retire.drop_pick;
+    run(20);
+    expect_true(frees.size() > 0 && (int'(DB_LINES - 1 - trk) inside {frees}), $sformatf(
+                "%s: operand line freed once the stall ends", what));
+    if (!expire) begin
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry retired with no record", what));
+    end
+    expect_true(reqs[a].comps == 1 && reqs[a].comp_err == RESP_ERR_OK, $sformatf(
+                "%s: the atomic's one Comp, with no error", what));
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+  endtask
+
+  // An illegal DVMOp takes the error flow: DBIDResp with DBID = its entry, then Comp I with NDERR, never
+  // CompDBIDResp, one data beat and no CompAck, even where the request asks for
+  // one. Its data beat arrives beat_at cycles after the allocation, or never
+  // (beat_at < 0), when the entry expires waiting for it with its Comp already
+  // sent, as a write given DBIDResp without Comp, and absorbs. The entry frees
+  // once the beat is in and both responses have left.
+  task automatic test_dvm_error(input int beat_at, input bit ask_ack);
+    int t;
+    int trk;
+    int first;
+    int start;
+    int passes_before;
+    string what;
+    what = $sformatf("illegal DVMOp, data beat at %0d%s", beat_at,
+                     ask_ack ? ", CompAck asked" : "");
+    $display("tb_tracker_absorb: %s", what);
+    clear_reports();
+    first = next_txn;
+    t = add(line_addr_t'(42'hdd00_0 + beat_at + 100), REQ_DVM_OP, ask_ack, 1'b0);
+    alloc.err = REQ_ERR_ILLEGAL;
+    alloc.size = 3'd3;
+    trk = reqs[t].trk;
+    start = cyc;
+    step();
+    while (cyc < start + 12 && !(beat_at >= 0 && cyc == start + beat_at)) step();
+    if (beat_at >= 0 && beat_at < 12) begin
+      data_beat(t);
+      step();
+    end
+    while (cyc < start + 12) step();
+
+    // Both responses have left, apart and in order, and the entry made no pass
+    expect_true(reqs[t].dbids == 1 && reqs[t].dbid_op == RSP_DBID_RESP &&
+                reqs[t].dbid == (TXN_TRK_BASE | txn_id_t'(trk)), $sformatf(
+                "%s: one DBIDResp with DBID = entry %0d (%0d, %s, DBID %0d)", what, trk,
+                reqs[t].dbids, reqs[t].dbid_op.name(), reqs[t].dbid));
+    expect_true(reqs[t].comps == 1 && reqs[t].comp_err == RESP_ERR_NDERR &&
+                reqs[t].comp_resp == RESP_I && reqs[t].comp_cyc > reqs[t].dbid_cyc, $sformatf(
+                "%s: one Comp I with NDERR after the DBIDResp", what));
+    expect_true(reqs[t].passes == 0 && err_flow[trk], $sformatf(
+                "%s: error flow, no pass", what));
+
+    if (beat_at >= 12) begin
+      // Comp has left and the entry still waits for the beat
+      expect_true(u_dut.live[trk], $sformatf("%s: entry waits for its data beat", what));
+      while (cyc < start + beat_at) step();
+      data_beat(t);
+      step();
+    end
+    if (beat_at >= 0) begin
+      run(8);
+      expect_true(!u_dut.live[trk] && wdog_by_entry[trk] == 0, $sformatf(
+                  "%s: entry freed after its one beat, with no record", what));
+    end else begin
+      // No beat: the entry expires waiting for it and completes nobody again
+      while (!fired[trk] && cyc - start < EXPIRY_WAIT) step();
+      run(10);
+      expect_true(wdog_by_entry[trk] == 1 && wdog_info[trk][18] && !wdog_info[trk][19] &&
+                  !wdog_info[trk][21] && absorbing[trk], $sformatf(
+                  "%s: expired waiting for write data only, absorbing, info %h", what,
+                  wdog_info[trk]));
+      expect_true(reqs[t].comps == 1 && reqs[t].dbids == 1, $sformatf(
+                  "%s: no further response at the expiry", what));
+
+      // A beat after the expiry is dropped
+      data_beat(t);
+      step();
+      run(4);
+      expect_true(absorbing[trk], $sformatf("%s: late beat dropped, still absorbing", what));
+    end
+    drain_all(what);
+    check_completions(first, next_txn - 1, what);
+    expect_true(reqs[t].dbids == 1 && reqs[t].comps == 1, $sformatf(
+                "%s: DBIDResp and Comp once each", what));
+  endtask
+
   initial begin
     $display("tb_tracker_absorb: start");
     checks = 0;
@@ -975,38 +1235,25 @@ module tb_tracker_absorb;
     expect_true(idle, "idle after reset");
 
     test_comp_ack_expiry();
-    for (int k = 0; k <= 8; k++) begin
-      test_clear_behind(1, k, 0);
-    end
-    for (int k = 0; k <= 8; k++) begin
-      test_clear_behind(2, k, 4);
-    end
+    sweep(SWEEP_CLEAR_BEHIND_ONE, 0, 8);
+    sweep(SWEEP_CLEAR_BEHIND_TWO, 0, 8);
     test_clear_behind(3, 3, 20);
-    for (int k = 0; k <= 12; k++) begin
-      test_clear_around_outcome(k);
+    sweep(SWEEP_CLEAR_AROUND_OUTCOME, 0, 12);
+    sweep(SWEEP_CLEAR_BEFORE_RELEASE, 0, 4);
+    sweep(SWEEP_EXPIRY_AT_RETIRE, 0, 14);
+    sweep(SWEEP_ACK_AT_EXPIRY, -6, 3);
+    sweep(SWEEP_ERROR_FLOW_ACK, -4, 2);
+    sweep(SWEEP_RECORDS_BEFORE_CLEAR, 0, 8);
+    sweep(SWEEP_MEM_AT_EXPIRY, -10, 2);
+    sweep(SWEEP_RETIRE_BEHIND_OLDER, -3, 1);
+    for (int k = 1; k <= 4; k++) begin
+      test_dvm_error(k, 1'b0);
     end
-    for (int k = 0; k <= 4; k++) begin
-      test_clear_before_release(k);
-    end
-    for (int k = 0; k <= 14; k++) begin
-      test_expiry_at_retire(k);
-    end
-    for (int k = -6; k <= 3; k++) begin
-      test_ack_at_expiry(k, 1'b0);
-      test_ack_at_expiry(k, 1'b1);
-    end
-    for (int k = -4; k <= 2; k++) begin
-      test_error_flow_ack_at_expiry(k);
-    end
-    for (int k = 0; k <= 8; k++) begin
-      test_records_before_clear(k);
-    end
-    for (int k = -10; k <= 2; k++) begin
-      test_mem_at_expiry(k);
-    end
-    for (int k = -3; k <= 1; k++) begin
-      test_retire_behind_older(k);
-    end
+    test_dvm_error(40, 1'b0);
+    test_dvm_error(40, 1'b1);
+    test_dvm_error(-1, 1'b0);
+    test_completed_stall(int'(WDOG_LIMIT) - 1);
+    test_completed_stall(int'(WDOG_LIMIT) + 2);
 
     $display(
         "tb_tracker_absorb: %0d watchdog reports, %0d with the CompAck bit, %0d cycles with two active entries of a line",
