@@ -697,9 +697,13 @@ Request                   Completion
 reads                     CompData, both beats zero, resp I, RespErr NDERR
 writes                    CompDBIDResp with NDERR. The data flits are accepted and dropped
 dataless requests         Comp I with NDERR
+illegal DVMOp             DBIDResp with DBID = the tracker entry (RespErr OK), then Comp I with NDERR as a
+                          separate response, never CompDBIDResp. Its single NonCopyBackWrData beat is accepted
+                          and dropped. Comp may leave before the beat. The entry is freed once the beat has
+                          arrived and both responses have left
 ========================= ================================================================================
 
-CompAck is awaited when the request asked for it. The error is logged in the request error record.
+CompAck is awaited when the request asked for it, except for a DVMOp, which takes none. The error is logged in the request error record.
 
 Retry and protocol credits
 --------------------------
@@ -1140,10 +1144,24 @@ Watchdog expiry
 Each tracker entry has a watchdog. It counts the slice's watchdog tick, one every 256 cycles, from the entry's
 allocation, and expires in the cycle after the tick that brings its count to ``WDOG_LIMIT``. Entries allocated
 between the same two ticks therefore expire in the same cycle, and a younger entry never expires before an
-older one. An entry whose flow has completed does not expire, and it retires with nothing logged and no
-interrupt, even where its retirement waits behind other entries. Its flow has completed once every response and
-CompData beat that it sends has left and the CompAck it expects, if any, has been taken. A CompAck or a last
-completion that crosses the ports within 8 cycles before the expiry may complete the flow before or after it. When it expires, the entry's address and state are logged and the interrupt is raised, and the
+older one. An entry whose flow has completed does not expire on this count. Its flow has completed once every
+response and CompData beat that it sends has left and the CompAck it expects, if any, has been taken. A CompAck
+or a last completion that crosses the ports within 8 cycles before the expiry may complete the flow before or
+after it.
+
+A completed entry still releases its line chain, frees an atomic's operand line, waits for the tag pipe to take
+a containment pass it has asked for, and waits for its retire turn. Its watchdog counts the tick again from zero
+from the cycle in which its flow completes, and the entry retires with nothing logged and no interrupt if it
+retires before that count passes ``WDOG_LIMIT``. Retirement takes the oldest ready entry, one per cycle, so
+waiting for the retire turn alone never takes that long. If the count reaches ``WDOG_LIMIT`` + 1 before the entry
+has retired, the entry is no longer picked for retirement and expires in the next cycle. A retirement picked
+before then still takes place, with nothing logged. The expiry is logged like any other, with bit 23 of the
+record's info field set, and the interrupt is raised. The entry completes nobody, because its requester already
+has its completion, and it becomes absorbing like any other expired entry. It releases its chain, so requests to
+its line complete through the error flow until the absorb clear, it frees its data-buffer lines, and every other
+line is served.
+
+When an entry expires before its flow has completed, its address and state are logged and the interrupt is raised, and the
 entry's flow stops. A pass that is in the tag pipe returns its outcome first, and a response that is already
 due is still sent. If no completion has been sent or is due, and no data can still reach the requester from
 elsewhere, the entry completes its requester with RespErr NDERR. Data can still arrive once a DMT read or a
@@ -1178,6 +1196,8 @@ write given DBIDResp without Comp          Comp I
 atomic given DBIDResp                      AtomicStore: Comp I. AtomicLoad, AtomicSwap and AtomicCompare:
                                            CompData, both beats zero, resp I
 dataless request                           Comp I
+illegal DVMOp waiting for its data beat    none more: its Comp I with NDERR, already sent or due, is its
+                                           only completion
 ========================================== ===========================================================
 
 The entry then stays allocated as an absorbing entry. It closes its snoop gather, and it frees its data-buffer

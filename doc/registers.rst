@@ -745,6 +745,9 @@ expired entry's line.
      - A response (DBIDResp, CompDBIDResp or Comp) was owed or being sent
    * - 22
      - An SLC data access was outstanding
+   * - 23
+     - The entry's flow had completed, and it expired waiting to retire
+       (chain release, operand-line free, containment pass or retire turn)
 
 A victim-buffer watchdog record is uncorrected and holds the address of the
 line whose back-invalidation did not complete in time.
