@@ -827,10 +827,11 @@ package ehn_pkg;
     ERR_SRC_PLRU     = 4'd7,
     ERR_SRC_MEM      = 4'd8,
     ERR_SRC_PROTO    = 4'd9,
-    ERR_SRC_VB_WDOG  = 4'd10
+    ERR_SRC_VB_WDOG  = 4'd10,
+    ERR_SRC_DVM      = 4'd11
   } err_src_e;
 
-  localparam int ERR_SOURCES = 11;
+  localparam int ERR_SOURCES = 12;
 
   typedef enum logic [1:0] {
     ERR_SEV_CORRECTED = 2'd0,
@@ -888,6 +889,9 @@ package ehn_pkg;
     logic poison_mode_err;
     logic scrub_en;
     logic [15:0] scrub_interval;
+    logic dvm_en;
+    rnf_vec_t dvm_rnf_mask;
+    logic [NUM_RNI-1:0] dvm_rnd_mask;
   } cfg_t;
 
   // Map lookup: first matching valid region. Only the regions of the
