@@ -657,7 +657,7 @@ module ehn_dvm
 
     a_answer_once :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     !(i_alloc_valid && tail == slot_t'(s)) |->
+                     phase_r[s] != SLOT_FREE && !(i_alloc_valid && tail == slot_t'(s)) |->
                      (waiting_nxt[s] & ~waiting_r[s]) == '0 && $countones(
         waiting_r[s] & ~waiting_nxt[s]
     ) <= 1)

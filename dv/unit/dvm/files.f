@@ -1,0 +1,6 @@
+rtl/ehn_pkg.sv
+rtl/ehn_rr_arb.sv
+rtl/ehn_err_merge.sv
+rtl/ehn_dvm_cast.sv
+rtl/ehn_dvm.sv
+dv/unit/dvm/tb_dvm.sv
