@@ -184,11 +184,16 @@ module ehn_dvm
   assign beat_reserved = part1_r[beat_slot][TYPE_W-1:0] > DVM_SYNC;
   assign beat_poison = i_dat.poison[0];
 
-  // Answers: register the flit with its target bit
+  // Answers: register the flit with its target bit, and whether that target
+  // had both parts when the answer arrived
   logic rsp_valid_r;
   rsp_flit_t rsp_r;
   rn_vec_t rsp_target_r;
   rn_vec_t rsp_target;
+  logic rsp_got_r;
+  logic rsp_got;
+  slot_t arrive_slot;
+  rn_vec_t cast_got;
   node_id_t rnf_offset;
   node_id_t rni_offset;
 
@@ -212,25 +217,28 @@ module ehn_dvm
     end
   end
 
+  assign arrive_slot = i_rsp.txn_id[DVM_SLOT_W-1:0];
+  assign rsp_got = phase_r[arrive_slot] == SLOT_GATHER ||
+      (phase_r[arrive_slot] == SLOT_CAST && (cast_got & rsp_target) != '0);
+
   always_ff @(posedge i_clk) begin
     if (i_rsp_valid) begin
       rsp_r <= i_rsp;
       rsp_target_r <= rsp_target;
+      rsp_got_r <= rsp_got;
     end
   end
 
   // Count an answer from a target that has both parts and has not answered
   slot_t answer_slot;
-  logic answer_hit;
-  logic answer_good;
-  rn_vec_t cast_got;
-  rn_vec_t answer_got;
+  logic  answer_hit;
+  logic  answer_good;
 
   assign answer_slot = rsp_r.txn_id[DVM_SLOT_W-1:0];
-  assign answer_got = (phase_r[answer_slot] == SLOT_CAST) ? cast_got : '1;
-  assign answer_hit = rsp_valid_r && (phase_r[answer_slot] inside {SLOT_CAST, SLOT_GATHER}) &&
+  assign answer_hit = rsp_valid_r && rsp_got_r &&
+      (phase_r[answer_slot] inside {SLOT_CAST, SLOT_GATHER}) &&
       gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] && !expire[answer_slot] &&
-      ((waiting_r[answer_slot] & answer_got & rsp_target_r) != '0);
+      ((waiting_r[answer_slot] & rsp_target_r) != '0);
   assign answer_good = rsp_r.opcode == RSP_SNP_RESP && rsp_r.resp == RESP_I &&
       rsp_r.resp_err == RESP_ERR_OK;
 
