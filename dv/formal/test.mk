@@ -8,6 +8,9 @@ FORMAL_UNITS := fifo rr_arb databuf_pool memif ingress
 # Same-line order in the tracker and one entry per line in the victim buffer
 FORMAL_UNITS += sf_vb tracker_order
 
+# Ring order of the DVM slots, and Syncs only behind finished operations
+FORMAL_UNITS += dvm
+
 # Equivalence proofs of surviving mutants, each against a copy of the RTL with the row applied
 FORMAL_MUTANTS := m15 m29 m33
 
