@@ -126,6 +126,8 @@ module ehn_dvm
   slot_mask_t comp_due_nxt;
   slot_mask_t report_r;
   slot_mask_t report_nxt;
+  logic report_valid_r;
+  slot_t report_slot_r;
   logic [DVM_SLOTS-1:0][WDOG_W-1:0] wdog_r;
   logic [DVM_SLOTS-1:0][WDOG_W-1:0] wdog_nxt;
 
@@ -161,13 +163,26 @@ module ehn_dvm
     end
   end
 
+  // Compare each count with the limit as it is written, to keep the compare off
+  // the broadcast start
+  slot_mask_t limit_hit_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      limit_hit_r <= '0;
+    end else begin
+      for (int s = 0; s < DVM_SLOTS; s++) begin
+        limit_hit_r[s] <= i_cfg.wdog_limit != '0 && wdog_nxt[s] >= i_cfg.wdog_limit;
+      end
+    end
+  end
+
   // Expire an unfinished slot in the cycle after the tick that brings it to the
   // limit. A slot whose last answer is in is finishing and does not expire.
   always_comb begin
     for (int s = 0; s < DVM_SLOTS; s++) begin
       expire[s] = (phase_r[s] inside {SLOT_BEAT, SLOT_READY, SLOT_CAST, SLOT_GATHER}) &&
-          !(phase_r[s] == SLOT_GATHER && waiting_r[s] == '0) && i_cfg.wdog_limit != '0 &&
-          wdog_r[s] >= i_cfg.wdog_limit;
+          !(phase_r[s] == SLOT_GATHER && waiting_r[s] == '0) && limit_hit_r[s];
     end
   end
 
@@ -269,7 +284,7 @@ module ehn_dvm
   end
 
   assign skip = cand_live && phase_r[cand] == SLOT_DONE;
-  assign start = cand_live && phase_r[cand] == SLOT_READY && !expire[cand] &&
+  assign start = cand_live && phase_r[cand] == SLOT_READY && !limit_hit_r[cand] &&
       (!cast_busy || cast_finish) && (!cand_sync || older_done);
   assign cast_stop = phase_r[cast_slot_r] == SLOT_DONE || expire[cast_slot_r];
 
@@ -363,13 +378,24 @@ module ehn_dvm
   logic slot_freed_r;
 
   assign free = head_r != tail_r && phase_r[head] == SLOT_DONE && !dbid_due_r[head] &&
-      !comp_due_r[head] && !report_r[head] && !(rsp_out_valid_r && rsp_out_slot_r == head) &&
+      !comp_due_r[head] && !report_r[head] && !(report_valid_r && report_slot_r == head) &&
+      !(rsp_out_valid_r && rsp_out_slot_r == head) &&
       bcast_r != head_r && !(cast_busy && cast_slot_r == head);
 
   // Expiry reports, oldest slot first
   slot_t report_slot;
 
   assign report_slot = first_from(report_r, head);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_valid_r <= 1'b0;
+      report_slot_r  <= '0;
+    end else begin
+      report_valid_r <= report_r != '0;
+      report_slot_r  <= report_slot;
+    end
+  end
 
   // Slot updates. Later steps of the list take precedence.
   always_comb begin
@@ -529,16 +555,16 @@ module ehn_dvm
   rn_vec_t report_waiting;
   node_id_t report_missing;
 
-  assign report_waiting = waiting_r[report_slot];
-  assign report_missing = (cast_r[report_slot] && report_waiting != '0) ? node_of(
+  assign report_waiting = waiting_r[report_slot_r];
+  assign report_missing = (cast_r[report_slot_r] && report_waiting != '0) ? node_of(
       first_index(report_waiting), i_cfg.rnf_base, i_cfg.rni_base
-  ) : src_r[report_slot];
+  ) : src_r[report_slot_r];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rpt_valid_r <= '0;
     end else begin
-      rpt_valid_r[RPT_EXPIRY] <= report_r != '0;
+      rpt_valid_r[RPT_EXPIRY] <= report_valid_r;
       rpt_valid_r[RPT_DAT] <= i_dat_valid && (!beat_hit || beat_reserved || beat_poison);
       rpt_valid_r[RPT_RSP] <= rsp_valid_r && (!answer_hit || !answer_good);
     end
@@ -546,15 +572,15 @@ module ehn_dvm
 
   always_ff @(posedge i_clk) begin
     rpt_r[RPT_EXPIRY].sev <= ERR_SEV_UNCORR;
-    rpt_r[RPT_EXPIRY].addr <= {part1_r[report_slot], DVM_TYPE_LSB'(0)};
+    rpt_r[RPT_EXPIRY].addr <= {part1_r[report_slot_r], DVM_TYPE_LSB'(0)};
     rpt_r[RPT_EXPIRY].info <= {
       CAUSE_EXPIRED,
       4'b0,
       1'b0,
       report_missing,
-      slot_id(gen_r[report_slot], report_slot),
+      slot_id(gen_r[report_slot_r], report_slot_r),
       1'b0,
-      src_r[report_slot]
+      src_r[report_slot_r]
     };
 
     rpt_r[RPT_DAT].sev <= ERR_SEV_UNCORR;
@@ -603,7 +629,7 @@ module ehn_dvm
   );
 
   assign o_idle = head_r == tail_r && !cast_busy && !rsp_out_valid_r && !rsp_valid_r &&
-      !slot_freed_r && rpt_valid_r == '0 && !o_err_valid;
+      !slot_freed_r && !report_valid_r && rpt_valid_r == '0 && !o_err_valid;
 
   // Configuration fields that the unit does not read
   /* verilator lint_off UNUSEDSIGNAL */
