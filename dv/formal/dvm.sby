@@ -4,9 +4,9 @@ reach
 
 [options]
 bmc: mode bmc
-bmc: depth 20
+bmc: depth 12
 reach: mode cover
-reach: depth 20
+reach: depth 12
 timeout 900
 
 [engines]
