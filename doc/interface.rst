@@ -852,9 +852,11 @@ Flow
 5. Each target answers. Once every target has answered, the slot sends Comp to the requester (TxnID = the
    request's TxnID), and the operation has finished.
 
-A slot finishes without a broadcast when its type is reserved (Comp with NDERR) or when granule 0 of its data
-beat is poisoned, which includes a data parity error in that granule (Comp with DERR). An operation with no
-target finishes as soon as its beat has arrived, with Comp OK. Comp carries NDERR when any answer carried an
+Any DAT flit from the requester with the slot's present ID, while the slot waits for its beat, is taken as the
+beat. Its opcode, ``data_id`` and byte enables are not checked. The beat decides the outcome in this order:
+a reserved type finishes the slot without a broadcast with Comp NDERR, even when the beat is poisoned, then a
+poisoned granule 0, which includes a data parity error in that granule, finishes it without a broadcast with
+Comp DERR, and then an operation with no target finishes with Comp OK. Comp carries NDERR when any answer carried an
 error or was not SnpResp with resp I, and when the slot expired. The slot is freed once it is the oldest live
 slot and its Comp has been sent.
 
@@ -910,8 +912,14 @@ Slots and IDs
 
 Slot ``s`` (0 to 3) uses the ID 0x50 + 4g + s as the DBID of its DBIDResp and the TxnID of its snoops, where
 ``g`` is the slot's generation bit. The bit flips each time the slot is allocated, so the slice owns the 8 IDs
-0x50 to 0x57 for DVM. Every inbound RSP and DAT flit with a TxnID in that range goes to the DVM slots and is
+0x50 to 0x57 for DVM. The generation bit is 0 at each slot's first allocation after a reset. DBIDResp and Comp
+both carry the slot's ID as DBID. DBIDResp and Comp leave oldest slot first, and a slot's DBIDResp always
+leaves before its Comp. Every inbound RSP and DAT flit with a TxnID in that range goes to the DVM slots and is
 always consumed.
+
+One generation bit tells apart only the slot's present use and the one before it. A target must therefore
+answer an operation before its slot has been allocated twice more. This holds for every target that answers
+within one watchdog period, because a slot whose target has not answered is freed only by its expiry.
 
 Errors and watchdog
 ~~~~~~~~~~~~~~~~~~~
@@ -920,7 +928,11 @@ Each slot has a watchdog. It counts the watchdog tick from the slot's allocation
 after the tick that brings its count to ``WDOG_LIMIT``, as a tracker entry's does. On expiry the slot logs the
 first target that has not answered (or, before the broadcast, the requester), raises the interrupt, sends
 Comp with NDERR if Comp has not been sent, finishes for the order, and is freed in its turn. Answers and a
-data beat of that use of the slot that arrive later are strays. A silent target therefore costs each
+data beat of that use of the slot that arrive later are strays. A slot that has finished does not expire,
+even while its Comp waits for the RSP channel. An answer or data beat that arrives within 2 cycles before the
+expiry may be counted or logged as a stray. A slot that expires during its broadcast completes the pair of
+flits it has started and sends no flit to a further target. The first target that has not answered is taken
+in broadcast order, and includes targets not yet sent to. A silent target therefore costs each
 operation one watchdog period and never blocks the slice. After you clear its participant bit (in the drained
 state), operations no longer wait for it.
 
@@ -932,7 +944,9 @@ The following are logged in the DVM record and change nothing else:
   waiting for its beat, or that comes from a node other than the slot's requester.
 
 An answer from a pending target that is not SnpResp with resp I and RespErr OK is counted as that target's
-answer and logged, and the slot's Comp carries NDERR. A poisoned payload and a reserved type are logged too.
+answer and logged, and the slot's Comp carries NDERR. An answer counts only if its target had received both
+parts before the answer arrived. A poisoned payload and a reserved type are logged too. Reports that arise in
+the same cycle are counted one by one.
 
 Modes and reset
 ~~~~~~~~~~~~~~~
