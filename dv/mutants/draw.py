@@ -13,7 +13,7 @@ import mutant_table
 
 HERE = pathlib.Path(__file__).resolve().parent
 UNITS = ("link", "ingress", "tracker", "tagpipe", "sf", "snoop", "slc", "databuf", "memif", "atomic", "stash",
-         "ras_csr")
+         "ras_csr", "dvm")
 
 # Words in the name of a driven signal that make its line control
 CONTROL_WORDS = set("""state st valid vld ready rdy sel select en enable grant gnt req ack push pop full empty busy
