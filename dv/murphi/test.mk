@@ -55,3 +55,21 @@ model-ehn_pipe: $(MURPHI_DIR)/ehn_pipe.m
 	@mkdir -p $(MURPHI_BUILD)
 	@cp $< $(MURPHI_BUILD)/ehn_pipe.m
 	$(call murphi_check,ehn_pipe)
+
+# The DVM model runs twice: one slot, so that DVMOps are retried and slots reused, and two slots for
+# the order of the ring. Each run sets SLOT_COUNT and OP_LIMIT in a copy.
+MURPHI_DVM_RUNS := retry order
+MURPHI_DVM_retry := 1 2
+MURPHI_DVM_order := 2 2
+MURPHI_DVM_TARGETS := $(MURPHI_DVM_RUNS:%=model-ehn_dvm-%)
+
+.PHONY: $(MURPHI_DVM_TARGETS)
+
+model: $(MURPHI_DVM_TARGETS)
+
+$(MURPHI_DVM_TARGETS): model-ehn_dvm-%: $(MURPHI_DIR)/ehn_dvm.m
+	@mkdir -p $(MURPHI_BUILD)
+	@set -- $(MURPHI_DVM_$*); \
+	sed -e "s/^  SLOT_COUNT: .*/  SLOT_COUNT: $$1;/" -e "s/^  OP_LIMIT: .*/  OP_LIMIT: $$2;/" \
+	  $< > $(MURPHI_BUILD)/ehn_dvm_$*.m
+	$(call murphi_check,ehn_dvm_$*)
