@@ -1,10 +1,11 @@
 Protocol and tag-pipe models
 ============================
 
-Two Murphi models check the slice before its RTL is relied on. The message model
+Three Murphi models check the slice before its RTL is relied on. The message model
 (``dv/murphi/ehn_protocol.m``) runs the coherence protocol between three caching requesters and
 the home. The pipe model (``dv/murphi/ehn_pipe.m``) runs the tag pipe cycle by cycle against a
-tiny snoop filter. Both are checked by rumur. ``make model`` builds and runs them from
+tiny snoop filter. The DVM model (``dv/murphi/ehn_dvm.m``) runs DVM broadcast through the slots
+(see `DVM model`_). All are checked by rumur. ``make model`` builds and runs them from
 ``dv/murphi/test.mk``, outside CI. The message model runs four times, each time with a different set
 of flows switched on by the constants ``DCT_ON``, ``DMT_ON``, ``EXCL_ON``, ``STASH_WRITE_ON`` and
 ``STASH_ONCE_ON`` at its top.
@@ -458,3 +459,146 @@ line, in ``dv/tests/cases/murphi_cases.txt``.
      - In the first case the slice sends SnpUniqueFwd to A and retires after SnpRespFwded and
        CompAck. In the second it sends SnpUnique with RetToSrc to A and SnpUnique to B, no
        forwarding snoop, and CompData_UD_PD only after both answers.
+
+DVM model
+---------
+
+The DVM model holds the slots of the specification's DVM operations with their ring, generation
+bits and watchdogs, the DVM credits, two caching requesters and one RN-D. The caching requesters
+send DVMOps (a TLBI, which stands for every broadcast type, or a Sync). Requester 0 may have two
+outstanding and requester 1 one. Every node is a participant, so each operation has two targets.
+The RN-D also sends a coherent write that needs the single tracker entry, and it holds its answer
+to a Sync while that write is outstanding. Run it with ``make model-ehn_dvm-retry`` or
+``make model-ehn_dvm-order``, which set ``SLOT_COUNT`` and ``OP_LIMIT`` in a copy.
+
+The messages are DVMOp, RetryAck and PCrdGrant of the DVM credit type, DBIDResp, the data beat,
+SnpDVMOp part 1 and part 2, SnpResp and Comp, and for the write its request, RetryAck, PCrdGrant,
+CompDBIDResp and data. REQ, RSP and DAT places are delivered in any order. SnpDVMOp flits to one
+target are delivered in the order the slice sent them. Every message that its receiver does not
+expect ends the run with an error, and so does an answer or beat that the slot counts for another
+operation than the one that sent it (a ghost index of acceptance order travels with each message).
+
+A watchdog expiry is a nondeterministic event, enabled only while the slot waits for a late
+message of its own. A target chooses, when part 2 arrives, to answer late, and a requester chooses,
+when DBIDResp arrives, to hold its beat. Either is sent only after the slot has expired. A slot that
+waited behind an older slot that expired may expire too. The other choices run without expiry, so
+a state from which no rule can fire is a deadlock and not hidden by the watchdog.
+
+A round ends when at most ``OP_LIMIT`` DVMOps have been sent and every message, slot, credit and
+write is idle. It checks that each broadcast operation was answered by every target, and then the
+next round starts with the ring pointers and generation bits as they were.
+
+Checks:
+
+- a Sync's Comp with RespErr OK leaves only when every operation accepted before it has been
+  answered by every target (the Sync's requester included) or has expired
+- a Sync's Comp with OK leaves only when every DVMOp that its requester sent earlier was accepted
+  before it and has been answered by every target or expired
+- each target receives part 1 and then part 2 of every operation exactly once, in the order the
+  slice accepted the operations, and never receives its own operation
+- a requester sends a Sync only after every earlier DVMOp of its own has received DBIDResp (the
+  scoreboard's check)
+- an answer or data beat is counted only for the operation that sent it
+- deadlock freedom, with the write of the RN-D competing for the tracker entry.
+
+.. list-table:: Results of the DVM model (one core, commit 952fa76)
+   :header-rows: 1
+
+   * - Target
+     - Size
+     - States
+     - Time
+     - Result
+   * - model-ehn_dvm-retry
+     - 2 RN-F and 1 RN-D, 1 slot, 2 DVMOps a round, 1 tracker entry
+     - 718,470
+     - 23 s
+     - no error, every cover reached
+   * - model-ehn_dvm-order
+     - the same with 2 slots
+     - 2,412,210
+     - 80 s
+     - no error, every cover reached
+
+The retry run reaches retried DVMOps, a DVM credit that overtakes its RetryAck, expiry before the
+beat and after the broadcast, a late answer while its slot is used again, and an RN-D that holds its
+Sync answer for its own write. The order run reaches a Sync that waits behind an older slot and a
+Comp that overtakes its DBIDResp after an expiry. A cover that a run cannot reach is met at once in
+that run.
+
+What the DVM model leaves out
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With two slots and three DVMOps a round the run passed 10 million states without finishing, and a
+second coherent writer (requester 0) took the one-slot run past 2 million states, so each run
+carries two DVMOps a round and only the RN-D writes. The constants ``OP_LIMIT``, ``SLOT_COUNT`` and
+``RNF_WRITE_ON`` at the top set these sizes. The model also leaves out:
+
+- DVMOps from the RN-D, illegal DVMOps, reserved types and poisoned beats
+- the payload (a message names its slot, generation and ghost operation only)
+- coherent snoops sharing SNP TX, the drain handshake, mode changes and reset
+- the order in which one broadcast reaches the targets (it is posted to every target at once)
+- the timing of the watchdog (a slot younger than an expired one may expire at any time after it).
+
+Decisions
+~~~~~~~~~
+
+#. The mesh keeps the order of SNP flits from the slice to one target. Without it part 2 can
+   overtake part 1 and one operation can overtake an older one at a target.
+#. A requester sends its data beat after DBIDResp even when Comp (after an expiry) arrived first,
+   and its DVMOp ends when it has both. Comp may overtake DBIDResp.
+#. An operation that expired before its broadcast is never broadcast. One that expired after its
+   broadcast still reaches every target, and the late answers are strays.
+#. An expired operation does not hold back a Sync, which completes with OK although one of its
+   older operations completed with NDERR.
+#. A DVM credit may be used by any retried DVMOp of the requester that holds it. A credit that
+   overtakes its RetryAck is kept.
+#. A message is assumed to reach the slice before its slot has been allocated twice more (see the
+   counterexample below). The model holds back a DVMOp that would take such a slot.
+
+Counterexample
+~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Trace
+     - Rule
+   * - Generation alias after two reuses
+     - Requester 0's TLBI takes slot 0 (generation 1) and holds its beat. The slot expires and the
+       beat leaves late. Requester 1's TLBI takes the slot (generation 0) and expires. Requester 0's
+       next DVMOp takes the slot with generation 1 again, and the late beat of the first use is
+       taken as its beat. A late SnpResp aliases the same way.
+     - Decision 6
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault was applied to a copy of the model and run under the same limit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Size
+     - Found by
+   * - a Sync broadcast while an older slot is unfinished
+     - 2 slots
+     - Sync completed before an older operation finished at every target (16 s)
+   * - slots freed out of ring order, age by slot index, lowest free slot taken
+     - 2 slots, 3 DVMOps
+     - unexpected SnpDVMOp, an operation that overtook an older one at a target (37 s)
+   * - no generation bit on answers
+     - 1 slot
+     - answer counted for another operation (1 s)
+   * - no generation bit on answers and beats
+     - 1 slot
+     - data beat taken for another operation (under 1 s)
+   * - DVMOps hold the tracker entry of the coherent write
+     - 1 slot
+     - deadlock: the RN-D's write is retried with no grant to come while it holds its Sync answer (4 s)
+   * - a Sync sent before an earlier retried DVMOp got DBIDResp
+     - 1 slot
+     - the scoreboard's Sync rule check (under 1 s), and without that check, Sync completed before
+       an earlier DVMOp of its requester was accepted (under 1 s)
