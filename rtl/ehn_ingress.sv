@@ -22,6 +22,12 @@ module ehn_ingress
     output trk_alloc_t o_alloc,
     input logic i_retire_valid,
     input qos_class_t i_retire_class,
+    output logic o_dvm_alloc_valid,
+    output dvm_alloc_t o_dvm_alloc,
+    input logic i_dvm_slot_freed,
+    input logic i_dvm_rsp_valid,
+    input ingress_rsp_t i_dvm_rsp,
+    output logic o_dvm_rsp_ready,
     output logic o_rsp_valid,
     output ingress_rsp_t o_rsp,
     input logic i_rsp_ready,
@@ -38,6 +44,8 @@ module ehn_ingress
   localparam int STAMP_W = 16;
   localparam logic [COUNT_W-1:0] ENTRIES = COUNT_W'(TRK_ENTRIES);
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
+  localparam int SLOT_COUNT_W = $clog2(DVM_SLOTS + 1);
+  localparam logic [SLOT_COUNT_W-1:0] SLOTS = SLOT_COUNT_W'(DVM_SLOTS);
 
   // Error info layout
   localparam int INFO_TXN_LSB = 0;
@@ -50,13 +58,15 @@ module ehn_ingress
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic [STAMP_W-1:0] stamp_t;
+  typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
 
   // Decoded request waiting for its credit decision
   typedef struct packed {
     trk_alloc_t alloc;
     logic allow_retry;
-    qos_class_t pcrd_type;
+    pcrd_type_t pcrd_type;
     logic rn_known;
+    logic dvm;
   } dec_t;
 
   // Owed (requester, class) pair in a class queue
@@ -78,6 +88,8 @@ module ehn_ingress
   logic recalc;
   logic recalc_q_r;
   logic credit_ok;
+  logic class_typed;
+  logic trk_req;
   logic no_retry;
   logic no_retry_wait;
   qos_class_t req_class;
@@ -85,9 +97,51 @@ module ehn_ingress
   logic slot_free;
   logic new_alloc;
   logic credit_alloc;
+  logic retry_want;
+  logic grant_want;
   logic retry_fire;
   logic grant_fire;
   logic dec_done;
+
+  // DVM slots and credits
+  logic dvm_req;
+  logic dvm_credit_ok;
+  logic dvm_no_retry;
+  logic dvm_no_retry_wait;
+  logic dvm_credit_alloc;
+  logic dvm_new_alloc;
+  logic dvm_grant_want;
+  logic dvm_retry_want;
+  logic dvm_grant_fire;
+  logic dvm_retry_fire;
+  logic dvm_release;
+  slot_count_t dvm_open_r;
+  slot_count_t dvm_open_nxt;
+  slot_count_t dvm_resv_r;
+  slot_count_t dvm_resv_nxt;
+  owed_t [NUM_RN-1:0] dvm_owed_r;
+  logic [NUM_RN-1:0] dvm_owed_inc;
+  logic [NUM_RN-1:0] dvm_owed_dec;
+  logic dvm_retry_first;
+  logic dvm_grant_more;
+  logic dvm_push;
+  rn_idx_t dvm_push_rn;
+  logic dvm_head_from_push;
+  logic dvm_held_valid_r;
+  rn_idx_t dvm_held_r;
+  logic dvm_head_valid;
+  rn_idx_t dvm_head;
+  // Only the queue head and the held requester are read
+  // verilator lint_off UNUSEDSIGNAL
+  logic dvm_head_load;
+  logic dvm_next_valid;
+  rn_idx_t dvm_next;
+  // verilator lint_on UNUSEDSIGNAL
+
+  // Turns between the class and DVM responses
+  logic class_want;
+  logic dvm_want;
+  logic dvm_turn_r;
 
   // Entry accounting
   count_t [CLASSES-1:0] occ_r;
@@ -149,6 +203,13 @@ module ehn_ingress
   logic spare_valid_r;
   ingress_rsp_t spare_r;
 
+  // RSP merge with the DVM unit
+  logic own_ready;
+  logic pick_dvm;
+  logic pick_hold_r;
+  logic pick_dvm_r;
+  logic merge_turn_r;
+
   // Error log
   logic err_valid_r;
   err_rpt_t err_r;
@@ -179,6 +240,16 @@ module ehn_ingress
     return row[class_idx];
   endfunction
 
+  // Read one requester's owed DVM credits. An index past the last requester reads zero.
+  function automatic owed_t dvm_owed_at(input owed_t [NUM_RN-1:0] owed, input rn_idx_t rn);
+    owed_t value;
+    value = '0;
+    for (int r = 0; r < NUM_RN; r++) begin
+      value = value | (owed[r] & {OWED_W{rn == rn_idx_t'(r)}});
+    end
+    return value;
+  endfunction
+
   // Compare arrival stamps across the counter wrap, as the sign of their
   // difference. The borrow into the top bit comes from a tree of less and
   // equal terms, because synthesis builds the subtraction as a ripple chain.
@@ -204,7 +275,8 @@ module ehn_ingress
       .o_alloc      (dec_nxt.alloc),
       .o_allow_retry(dec_nxt.allow_retry),
       .o_pcrd_type  (dec_nxt.pcrd_type),
-      .o_rn_known   (dec_nxt.rn_known)
+      .o_rn_known   (dec_nxt.rn_known),
+      .o_dvm        (dec_nxt.dvm)
   );
 
   // Take a request while the decode register is free or being emptied. The
@@ -375,26 +447,63 @@ module ehn_ingress
   // Send one RetryAck or PCrdGrant per cycle, grants first. A slot is free while
   // the spare is empty, so that the tracker's ready does not reach the owed counters.
   assign slot_free = !spare_valid_r;
-  assign grant_fire = owed_may_take && slot_free && !i_drain_req && !resync && !no_retry_wait;
+  assign grant_want = owed_may_take && slot_free && !i_drain_req && !resync && !no_retry_wait;
 
-  // Decide the request in the decode register
-  assign credit_ok = !dec_r.allow_retry && dec_r.rn_known && (resv_r[dec_r.pcrd_type] != '0);
-  assign req_class = credit_ok ? dec_r.pcrd_type : dec_r.alloc.qos_class;
+  // Decide the request in the decode register. A legal DVMOp goes to the DVM
+  // slots, and every other request, an illegal DVMOp included, to the tracker.
+  // Only the four class types are class credits.
+  assign trk_req = !dec_r.dvm;
+  assign class_typed = !dec_r.pcrd_type[2];
+  assign credit_ok = trk_req && !dec_r.allow_retry && dec_r.rn_known && class_typed &&
+      (resv_r[dec_r.pcrd_type[1:0]] != '0);
+  assign req_class = credit_ok ? dec_r.pcrd_type[1:0] : dec_r.alloc.qos_class;
   assign no_retry = !credit_ok && !(dec_r.allow_retry && dec_r.rn_known);
-  assign no_retry_wait = dec_valid_r && no_retry;
+  assign no_retry_wait = dec_valid_r && trk_req && no_retry;
   assign credit_alloc = dec_valid_r && !resync && credit_ok;
 
   // A request that cannot be retried (an unknown source, or AllowRetry = 0 with no
   // reserved entry) takes the next free entry ahead of grants. Holding it behind
   // the floors would block the credited requests queued behind it for good.
-  assign new_alloc = dec_valid_r && !resync && !credit_ok &&
+  assign new_alloc = dec_valid_r && trk_req && !resync && !credit_ok &&
       (no_retry ? (free_r != '0) : (!owed_may_take && may_take[req_class]));
   // Grants stop during a drain, so a request that would wait for them is retried
   // instead, and the drain can complete with credits still owed
-  assign retry_fire = dec_valid_r && !resync && !credit_ok && !no_retry && slot_free &&
+  assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
       (i_drain_req ? (owed_may_take || !may_take[req_class]) :
                      (!owed_may_take && !may_take[req_class]));
-  assign dec_done = credit_alloc || new_alloc || retry_fire;
+
+  // Decide a legal DVMOp by the slots, as the tracker rules decide by entries. A
+  // slot may be taken only while no requester waits for a DVM credit.
+  assign dvm_req = dec_valid_r && dec_r.dvm;
+  assign dvm_credit_ok = !dec_r.allow_retry && (dec_r.pcrd_type == PCRD_DVM) && (dvm_resv_r != '0);
+  assign dvm_no_retry = !dec_r.allow_retry && !dvm_credit_ok;
+  assign dvm_no_retry_wait = dvm_req && dvm_no_retry;
+  assign dvm_credit_alloc = dvm_req && dvm_credit_ok;
+  assign dvm_new_alloc = dvm_req && !dvm_credit_ok && (dvm_open_r != '0) &&
+      (dvm_no_retry || !dvm_head_valid);
+  assign dvm_retry_want = dvm_req && dec_r.allow_retry && slot_free &&
+      ((dvm_open_r == '0) || (dvm_head_valid && i_drain_req));
+  assign dvm_grant_want = dvm_head_valid && (dvm_open_r != '0) && slot_free && !i_drain_req &&
+      !dvm_no_retry_wait;
+
+  // Share the response slot between the class and DVM sides, taking turns when both want it
+  assign class_want = grant_want || retry_want;
+  assign dvm_want = dvm_grant_want || dvm_retry_want;
+  assign grant_fire = grant_want && !(dvm_want && dvm_turn_r);
+  assign retry_fire = retry_want && !(dvm_want && dvm_turn_r);
+  assign dvm_grant_fire = dvm_grant_want && !(class_want && !dvm_turn_r);
+  assign dvm_retry_fire = dvm_retry_want && !(class_want && !dvm_turn_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_turn_r <= 1'b0;
+    end else if (class_want && dvm_want) begin
+      dvm_turn_r <= !dvm_turn_r;
+    end
+  end
+
+  assign dec_done = credit_alloc || new_alloc || retry_fire || dvm_credit_alloc || dvm_new_alloc ||
+      dvm_retry_fire;
 
   always_comb begin
     o_alloc = dec_r.alloc;
@@ -403,6 +512,103 @@ module ehn_ingress
   end
 
   assign o_alloc_valid = credit_alloc || new_alloc;
+
+  // Hand a legal DVMOp to its slot
+  assign o_dvm_alloc_valid = dvm_credit_alloc || dvm_new_alloc;
+
+  always_comb begin
+    o_dvm_alloc.src_id = dec_r.alloc.src_id;
+    o_dvm_alloc.txn_id = dec_r.alloc.txn_id;
+    o_dvm_alloc.rn = dec_r.alloc.rn;
+    o_dvm_alloc.is_rnf = dec_r.alloc.is_rnf;
+    o_dvm_alloc.qos = dec_r.alloc.qos;
+    o_dvm_alloc.part1 = dec_r.alloc.addr[ADDR_W-1:DVM_TYPE_LSB];
+  end
+
+  // Count free slots that are not reserved, and reserved ones. An illegal DVMOp
+  // sent with a DVM credit, after the DVM mode changed in a drain, hands its
+  // reservation back, so no slot stays reserved for good.
+  assign dvm_release = o_alloc_valid && (dec_r.alloc.opcode == REQ_DVM_OP) &&
+      !dec_r.allow_retry && (dec_r.pcrd_type == PCRD_DVM) && (dvm_resv_r != '0);
+
+  always_comb begin
+    dvm_open_nxt = dvm_open_r + slot_count_t'(i_dvm_slot_freed) + slot_count_t'(dvm_release) -
+        slot_count_t'(dvm_new_alloc) - slot_count_t'(dvm_grant_fire);
+    dvm_resv_nxt = dvm_resv_r + slot_count_t'(dvm_grant_fire) - slot_count_t'(dvm_credit_alloc) -
+        slot_count_t'(dvm_release);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_open_r <= SLOTS;
+      dvm_resv_r <= '0;
+    end else begin
+      dvm_open_r <= dvm_open_nxt;
+      dvm_resv_r <= dvm_resv_nxt;
+    end
+  end
+
+  // Count owed DVM credits per requester
+  assign dvm_retry_first = (dvm_owed_at(dvm_owed_r, dec_r.alloc.rn) == '0);
+  assign dvm_grant_more  = (dvm_owed_at(dvm_owed_r, dvm_head) > owed_t'(1));
+
+  always_comb begin
+    for (int r = 0; r < NUM_RN; r++) begin
+      dvm_owed_inc[r] = dvm_retry_fire && (dec_r.alloc.rn == rn_idx_t'(r)) &&
+          (dvm_owed_r[r] != OWED_MAX);
+      dvm_owed_dec[r] = dvm_grant_fire && (dvm_head == rn_idx_t'(r));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_owed_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        if (dvm_owed_dec[r]) begin
+          dvm_owed_r[r] <= dvm_owed_r[r] - 1'b1;
+        end else if (dvm_owed_inc[r]) begin
+          dvm_owed_r[r] <= dvm_owed_r[r] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Queue a requester on its first DVM retry and again after a grant while more
+  // are owed. The push is held for a cycle, as for the class queues.
+  assign dvm_push = (dvm_retry_fire && dvm_retry_first) || (dvm_grant_fire && dvm_grant_more);
+  assign dvm_push_rn = dvm_grant_fire ? dvm_head : dec_r.alloc.rn;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_held_valid_r <= 1'b0;
+    end else begin
+      dvm_held_valid_r <= dvm_push && !dvm_head_from_push;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dvm_held_r <= dvm_push_rn;
+  end
+
+  ehn_ingress_queue #(
+      .WIDTH(RN_IDX_W),
+      .DEPTH(NUM_RN)
+  ) u_dvm_queue (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_push          (dvm_push),
+      .i_push_data     (dvm_push_rn),
+      .i_held_valid    (dvm_held_valid_r),
+      .i_held          (dvm_held_r),
+      .o_head_from_push(dvm_head_from_push),
+      .i_pop           (dvm_grant_fire),
+      .o_head_valid    (dvm_head_valid),
+      .o_head          (dvm_head),
+      .o_head_load     (dvm_head_load),
+      .o_next_valid    (dvm_next_valid),
+      .o_next          (dvm_next)
+  );
 
   // Count entries and reservations per class
   assign up_valid = grant_fire || new_alloc;
@@ -582,20 +788,23 @@ module ehn_ingress
   end
 
   // Form RetryAck or PCrdGrant
-  assign rsp_push = grant_fire || retry_fire;
+  assign rsp_push = grant_fire || retry_fire || dvm_grant_fire || dvm_retry_fire;
 
   always_comb begin
     rsp_push_data = '0;
     if (grant_fire) begin
       rsp_push_data.opcode = RSP_PCRD_GRANT;
       rsp_push_data.tgt_id = rn_node(i_cfg.rnf_base, i_cfg.rni_base, grant_rn);
-      rsp_push_data.txn_id = '0;
       rsp_push_data.pcrd_type = {1'b0, grant_class};
+    end else if (dvm_grant_fire) begin
+      rsp_push_data.opcode = RSP_PCRD_GRANT;
+      rsp_push_data.tgt_id = rn_node(i_cfg.rnf_base, i_cfg.rni_base, dvm_head);
+      rsp_push_data.pcrd_type = PCRD_DVM;
     end else begin
       rsp_push_data.opcode = RSP_RETRY_ACK;
       rsp_push_data.tgt_id = dec_r.alloc.src_id;
       rsp_push_data.txn_id = dec_r.alloc.txn_id;
-      rsp_push_data.pcrd_type = {1'b0, req_class};
+      rsp_push_data.pcrd_type = dvm_retry_fire ? PCRD_DVM : {1'b0, req_class};
     end
   end
 
@@ -605,13 +814,13 @@ module ehn_ingress
       rsp_valid_r   <= 1'b0;
       spare_valid_r <= 1'b0;
     end else begin
-      rsp_valid_r   <= (rsp_valid_r && !i_rsp_ready) || spare_valid_r || rsp_push;
-      spare_valid_r <= rsp_valid_r && !i_rsp_ready && (spare_valid_r || rsp_push);
+      rsp_valid_r   <= (rsp_valid_r && !own_ready) || spare_valid_r || rsp_push;
+      spare_valid_r <= rsp_valid_r && !own_ready && (spare_valid_r || rsp_push);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!rsp_valid_r || i_rsp_ready) begin
+    if (!rsp_valid_r || own_ready) begin
       rsp_r <= spare_valid_r ? spare_r : rsp_push_data;
     end
     if (rsp_push) begin
@@ -619,8 +828,28 @@ module ehn_ingress
     end
   end
 
-  assign o_rsp_valid = rsp_valid_r;
-  assign o_rsp = rsp_r;
+  // Offer the DVM unit's DBIDResp and Comp and the own responses in turn. A
+  // response offered and not taken stays offered until it is taken.
+  assign pick_dvm = pick_hold_r ? pick_dvm_r : (i_dvm_rsp_valid && (!rsp_valid_r || merge_turn_r));
+  assign own_ready = i_rsp_ready && !pick_dvm;
+  assign o_dvm_rsp_ready = i_rsp_ready && pick_dvm;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_hold_r  <= 1'b0;
+      pick_dvm_r   <= 1'b0;
+      merge_turn_r <= 1'b0;
+    end else begin
+      pick_hold_r <= o_rsp_valid && !i_rsp_ready;
+      pick_dvm_r  <= pick_dvm;
+      if (rsp_valid_r && i_dvm_rsp_valid && i_rsp_ready) begin
+        merge_turn_r <= !pick_dvm;
+      end
+    end
+  end
+
+  assign o_rsp_valid = rsp_valid_r || i_dvm_rsp_valid;
+  assign o_rsp = pick_dvm ? i_dvm_rsp : rsp_r;
 
   // Log each error-flow request once, when it takes its entry
   always_ff @(posedge i_clk) begin
@@ -652,11 +881,18 @@ module ehn_ingress
   // Assertions
   logic rsp_stall;
 
+  // An illegal DVMOp may carry a DVM credit granted before the DVM mode changed
   a_credit_has_reservation :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   dec_valid_r && !dec_r.allow_retry && dec_r.rn_known |->
-                   resv_r[dec_r.pcrd_type] != '0)
+                   dec_valid_r && trk_req && !dec_r.allow_retry && dec_r.rn_known &&
+                   !(dec_r.alloc.opcode == REQ_DVM_OP && dec_r.pcrd_type == PCRD_DVM) |->
+                   class_typed && resv_r[dec_r.pcrd_type[1:0]] != '0)
   else $error("request without retry permission holds no reserved entry");
+
+  a_dvm_credit_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   dvm_req && !dec_r.allow_retry |-> dvm_credit_ok)
+  else $error("DVMOp without retry permission holds no reserved slot");
 
   a_alloc_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_alloc |-> free_r != '0);
@@ -668,7 +904,43 @@ module ehn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(held_valid_r));
 
   a_one_rsp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && retry_fire));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {grant_fire, retry_fire, dvm_grant_fire, dvm_retry_fire}
+  ));
+
+  a_dvm_slot_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(dvm_open_r) + 32'(dvm_resv_r) <= DVM_SLOTS);
+
+  a_dvm_alloc_has_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (dvm_new_alloc |-> dvm_open_r != '0) and (dvm_credit_alloc |-> dvm_resv_r != '0));
+
+  a_dvm_freed_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_dvm_slot_freed |-> 32'(dvm_open_r) + 32'(dvm_resv_r) < DVM_SLOTS)
+  else $error("DVM slot freed while none is live");
+
+  a_dvm_no_grant_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dvm_grant_fire);
+
+  a_dvm_owed_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvm_retry_fire |-> dvm_owed_at(
+      dvm_owed_r, dec_r.alloc.rn
+  ) != OWED_MAX)
+  else $error("owed DVM credit count full, a retried DVMOp would get no credit");
+
+  a_dvm_queued_owed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvm_head_valid |-> dvm_owed_at(
+      dvm_owed_r, dvm_head
+  ) != '0);
+
+  a_dvm_rsp_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_dvm_rsp_valid && !o_dvm_rsp_ready |=> i_dvm_rsp_valid && $stable(
+      i_dvm_rsp
+  ))
+  else $error("DVM response withdrawn or changed before it was taken");
 
   assign rsp_stall = o_rsp_valid && !i_rsp_ready;
 

@@ -3,7 +3,8 @@
 module ehn_ingress_decode
   import ehn_pkg::*;
 (
-    // Only the requester bases, the address map and the hash check are read
+    // Only the requester bases, the address map, the hash check and the DVM
+    // enable and RN-D mask are read
     // verilator lint_off UNUSEDSIGNAL
     input cfg_t i_cfg,
     // verilator lint_on UNUSEDSIGNAL
@@ -14,9 +15,12 @@ module ehn_ingress_decode
     // verilator lint_on UNUSEDSIGNAL
     output trk_alloc_t o_alloc,
     output logic o_allow_retry,
-    output qos_class_t o_pcrd_type,
-    output logic o_rn_known
+    output pcrd_type_t o_pcrd_type,
+    output logic o_rn_known,
+    output logic o_dvm
 );
+
+  localparam int RNI_IDX_W = $clog2(NUM_RNI);
 
   logic [NODE_ID_W-1:0] rnf_offset;
   logic [NODE_ID_W-1:0] rni_offset;
@@ -29,6 +33,9 @@ module ehn_ingress_decode
   logic ack_never;
   logic illegal;
   logic mapped;
+  logic is_dvm;
+  logic dvm_src_ok;
+  logic dvm_legal;
 
   // The memory node of the region is looked up again by the memory interface
   // verilator lint_off UNUSEDSIGNAL
@@ -68,6 +75,12 @@ module ehn_ingress_decode
       (ack_must && !i_req.exp_comp_ack) || (ack_never && i_req.exp_comp_ack) ||
       (i_req.excl && !excl_ok);
 
+  // Check a DVMOp. Its address carries payload, so the map and the hash are not
+  // checked, and its other fields are ignored.
+  assign is_dvm = (i_req.opcode == REQ_DVM_OP);
+  assign dvm_src_ok = src_rnf || (src_rni && i_cfg.dvm_rnd_mask[rni_offset[RNI_IDX_W-1:0]]);
+  assign dvm_legal = is_dvm && i_cfg.dvm_en && dvm_src_ok && !i_req.exp_comp_ack;
+
   // Check the address map and the slice hash
   always_comb begin
     mapped = map_hit(i_cfg, i_req.addr, map_nid);
@@ -100,7 +113,9 @@ module ehn_ingress_decode
     o_alloc.stash_nid = i_req.stash_nid;
     o_alloc.stash_nid_valid = i_req.stash_nid_valid;
     o_alloc.with_credit = 1'b0;
-    if (illegal) begin
+    if (is_dvm) begin
+      o_alloc.err = dvm_legal ? REQ_ERR_NONE : REQ_ERR_ILLEGAL;
+    end else if (illegal) begin
       o_alloc.err = REQ_ERR_ILLEGAL;
     end else if (!mapped) begin
       o_alloc.err = REQ_ERR_UNMAPPED;
@@ -110,8 +125,9 @@ module ehn_ingress_decode
       o_alloc.err = REQ_ERR_NONE;
     end
     o_allow_retry = i_req.allow_retry;
-    o_pcrd_type = i_req.pcrd_type[1:0];
+    o_pcrd_type = i_req.pcrd_type;
     o_rn_known = src_rnf || src_rni;
+    o_dvm = dvm_legal;
   end
 
   // Assertions
@@ -124,8 +140,11 @@ module ehn_ingress_decode
       else $error("requester index past the last requester");
       assert final (o_alloc.is_rnf == (32'(o_alloc.rn) < NUM_RNF) || !o_rn_known)
       else $error("requester index on the wrong side of the RN-F range");
-      assert final (o_alloc.err != REQ_ERR_NONE || (o_rn_known && op_known && mapped && !misrouted))
+      assert final (o_alloc.err != REQ_ERR_NONE || o_dvm ||
+                    (o_rn_known && op_known && mapped && !misrouted))
       else $error("request without an error from an unknown source or to an unmapped address");
+      assert final (!o_dvm || (o_rn_known && i_cfg.dvm_en && o_alloc.err == REQ_ERR_NONE))
+      else $error("DVMOp taken as legal from an unknown source or while DVM is off");
       assert final (o_alloc.err != REQ_ERR_NONE || !o_alloc.excl || o_alloc.is_rnf)
       else $error("exclusive request from an I/O requester taken without an error");
       assert final (o_alloc.err != REQ_ERR_NONE || !ack_must || o_alloc.exp_comp_ack)
