@@ -11,46 +11,60 @@ module ehn_ingress_fv
     input  req_flit_t    i_req,
     input  logic         i_retire_valid,
     input  qos_class_t   i_retire_class,
+    input  logic         i_dvm_slot_freed,
+    input  logic         i_dvm_rsp_valid,
+    input  ingress_rsp_t i_dvm_rsp,
     input  logic         i_rsp_ready,
     input  node_id_t     i_watch_node,
-    input  qos_class_t   i_watch_class,
+    input  pcrd_type_t   i_watch_type,
     output logic         o_req_ready,
     output logic         o_alloc_valid,
     output trk_alloc_t   o_alloc,
     output logic         o_rsp_valid,
     output ingress_rsp_t o_rsp,
+    output logic         o_dvm_alloc_valid,
+    output logic         o_dvm_rsp_ready,
     output logic [8:0]   o_owed
 );
 
   localparam int OWED_W = 9;
   localparam int OCC_W = TRK_ID_W + 2;
+  localparam int SLOT_W = 3;
 
   logic req_ready;
   logic alloc_valid;
   trk_alloc_t alloc;
   logic rsp_valid;
   ingress_rsp_t rsp;
+  logic dvm_alloc_valid;
+  logic dvm_rsp_ready;
 
   ehn_ingress u_dut (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (i_cfg),
-      .i_node_id     (NODE_ID_W'(0)),
-      .i_slice_idx   (4'd0),
-      .i_drain_req   (i_drain_req),
-      .i_req_valid   (i_req_valid),
-      .i_req         (i_req),
-      .o_req_ready   (req_ready),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc       (alloc),
-      .i_retire_valid(i_retire_valid),
-      .i_retire_class(i_retire_class),
-      .o_rsp_valid   (rsp_valid),
-      .o_rsp         (rsp),
-      .i_rsp_ready   (i_rsp_ready),
-      .o_err_valid   (),
-      .o_err         (),
-      .o_idle        ()
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (i_cfg),
+      .i_node_id        (NODE_ID_W'(0)),
+      .i_slice_idx      (4'd0),
+      .i_drain_req      (i_drain_req),
+      .i_req_valid      (i_req_valid),
+      .i_req            (i_req),
+      .o_req_ready      (req_ready),
+      .o_alloc_valid    (alloc_valid),
+      .o_alloc          (alloc),
+      .i_retire_valid   (i_retire_valid),
+      .i_retire_class   (i_retire_class),
+      .o_dvm_alloc_valid(dvm_alloc_valid),
+      .o_dvm_alloc      (),
+      .i_dvm_slot_freed (i_dvm_slot_freed),
+      .i_dvm_rsp_valid  (i_dvm_rsp_valid),
+      .i_dvm_rsp        (i_dvm_rsp),
+      .o_dvm_rsp_ready  (dvm_rsp_ready),
+      .o_rsp_valid      (rsp_valid),
+      .o_rsp            (rsp),
+      .i_rsp_ready      (i_rsp_ready),
+      .o_err_valid      (),
+      .o_err            (),
+      .o_idle           ()
   );
 
   assign o_req_ready = req_ready;
@@ -58,15 +72,18 @@ module ehn_ingress_fv
   assign o_alloc = alloc;
   assign o_rsp_valid = rsp_valid;
   assign o_rsp = rsp;
+  assign o_dvm_alloc_valid = dvm_alloc_valid;
+  assign o_dvm_rsp_ready = dvm_rsp_ready;
 
-  // Watched (requester, class) pair, set in reset
+  // Watched (requester, credit type) pair, set in reset. The type is a class
+  // or DVM.
   node_id_t watch_node_r;
-  qos_class_t watch_class_r;
+  pcrd_type_t watch_type_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      watch_node_r  <= i_watch_node;
-      watch_class_r <= i_watch_class;
+      watch_node_r <= i_watch_node;
+      watch_type_r <= i_watch_type;
     end
   end
 
@@ -78,9 +95,9 @@ module ehn_ingress_fv
 
   assign rsp_sent = rsp_valid && i_rsp_ready;
   assign retry_sent = rsp_sent && (rsp.opcode == RSP_RETRY_ACK) && (rsp.tgt_id == watch_node_r) &&
-      (rsp.pcrd_type == watch_class_r);
+      (rsp.pcrd_type == watch_type_r);
   assign grant_sent = rsp_sent && (rsp.opcode == RSP_PCRD_GRANT) && (rsp.tgt_id == watch_node_r) &&
-      (rsp.pcrd_type == watch_class_r);
+      (rsp.pcrd_type == watch_type_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -92,26 +109,29 @@ module ehn_ingress_fv
 
   assign o_owed = owed_r;
 
-  // Credits the pair holds, and entries held per class
+  // Credits the pair holds, entries held per class, and live DVM slots
   logic [OWED_W-1:0] credits_r;
   logic credit_used;
   logic [QOS_CLASSES-1:0][OCC_W-1:0] held_r;
+  logic [SLOT_W-1:0] slots_r;
   logic req_taken;
 
   assign req_taken = i_req_valid && req_ready;
   assign credit_used = req_taken && !i_req.allow_retry && (i_req.src_id == watch_node_r) &&
-      (i_req.pcrd_type == watch_class_r);
+      (i_req.pcrd_type == watch_type_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       credits_r <= '0;
       held_r <= '0;
+      slots_r <= '0;
     end else begin
       credits_r <= credits_r + OWED_W'(grant_sent) - OWED_W'(credit_used);
       for (int c = 0; c < QOS_CLASSES; c++) begin
         held_r[c] <= held_r[c] + OCC_W'(alloc_valid && alloc.qos_class == qos_class_t'(c)) -
             OCC_W'(i_retire_valid && i_retire_class == qos_class_t'(c));
       end
+      slots_r <= slots_r + SLOT_W'(dvm_alloc_valid) - SLOT_W'(i_dvm_slot_freed);
     end
   end
 
@@ -149,11 +169,35 @@ module ehn_ingress_fv
   end
 
   // Only the watched pair sends without retry, and only with a credit in hand;
-  // entries retire only in classes that hold one
+  // entries retire only in classes that hold one, and slots only while live
   always_comb begin
     assume (!i_req_valid || i_req.allow_retry ||
-            (i_req.src_id == watch_node_r && i_req.pcrd_type == watch_class_r && credits_r != '0));
+            (i_req.src_id == watch_node_r && i_req.pcrd_type == watch_type_r && credits_r != '0));
     assume (!i_retire_valid || held_r[i_retire_class] != '0);
+    assume (!i_dvm_slot_freed || slots_r != '0);
+  end
+
+  // The DVM unit holds a response until it is taken
+  logic dvm_rsp_wait_r;
+  ingress_rsp_t dvm_rsp_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_rsp_wait_r <= 1'b0;
+    end else begin
+      dvm_rsp_wait_r <= i_dvm_rsp_valid && !dvm_rsp_ready;
+    end
+    dvm_rsp_r <= i_dvm_rsp;
+  end
+
+  always_comb begin
+    if (!i_rst_n) begin
+      assume (!i_dvm_rsp_valid);
+    end
+    if (dvm_rsp_wait_r) begin
+      assume (i_dvm_rsp_valid && i_dvm_rsp == dvm_rsp_r);
+    end
+    assume (!i_dvm_rsp_valid || !(i_dvm_rsp.opcode inside {RSP_RETRY_ACK, RSP_PCRD_GRANT}));
   end
 
   // Properties as immediate assertions
@@ -173,7 +217,7 @@ module ehn_ingress_fv
   // Properties
   a_grant_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_sent |-> owed_r != '0)
-  else $error("PCrdGrant to node %0h class %0d without a RetryAck owed", watch_node_r, watch_class_r);
+  else $error("PCrdGrant to node %0h type %0d without a RetryAck owed", watch_node_r, watch_type_r);
 `endif
 
 endmodule

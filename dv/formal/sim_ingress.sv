@@ -17,8 +17,13 @@ module sim_ingress;
   logic retire_valid;
   qos_class_t retire_class;
   logic rsp_ready;
+  logic dvm_slot_freed;
+  logic dvm_rsp_valid;
+  ingress_rsp_t dvm_rsp;
+  logic dvm_alloc_valid;
+  logic dvm_rsp_ready;
   node_id_t watch_node;
-  qos_class_t watch_class;
+  pcrd_type_t watch_type;
   logic req_ready;
   logic alloc_valid;
   trk_alloc_t alloc;
@@ -38,14 +43,19 @@ module sim_ingress;
       .i_req         (req),
       .i_retire_valid(retire_valid),
       .i_retire_class(retire_class),
+      .i_dvm_slot_freed(dvm_slot_freed),
+      .i_dvm_rsp_valid(dvm_rsp_valid),
+      .i_dvm_rsp(dvm_rsp),
       .i_rsp_ready   (rsp_ready),
       .i_watch_node  (watch_node),
-      .i_watch_class (watch_class),
+      .i_watch_type  (watch_type),
       .o_req_ready   (req_ready),
       .o_alloc_valid (alloc_valid),
       .o_alloc       (alloc),
       .o_rsp_valid   (rsp_valid),
       .o_rsp         (rsp),
+      .o_dvm_alloc_valid(dvm_alloc_valid),
+      .o_dvm_rsp_ready(dvm_rsp_ready),
       .o_owed        (owed)
   );
 
@@ -54,18 +64,31 @@ module sim_ingress;
     return (r < NUM_RNF) ? RNF_BASE + NODE_ID_W'(r) : RNI_BASE + NODE_ID_W'(r - NUM_RNF);
   endfunction
 
-  int credits[NUM_RN][QOS_CLASSES];
+  // Credits held per requester and type, the last type being DVM
+  int credits[NUM_RN][QOS_CLASSES+1];
   int unsigned retire_due[$];
   qos_class_t retire_of[$];
+  int unsigned slot_due[$];
   int retries;
   int grants;
+  int dvm_grants;
+  logic dvm_rsp_taken;
   int watched_grants;
 
-  // Restart the requester and tracker models with the design
+  // Restart the requester, tracker and DVM slot models with the design
   task automatic restart();
     foreach (credits[r, c]) credits[r][c] = 0;
     retire_due.delete();
     retire_of.delete();
+    slot_due.delete();
+    dvm_rsp_valid = 1'b0;
+    dvm_rsp_taken = 1'b0;
+  endtask
+
+  // Draw the watched pair, a DVM type one time in five
+  task automatic draw_watch();
+    watch_node = node_of($urandom_range(NUM_RN - 1));
+    watch_type = ($urandom_range(4) == 0) ? PCRD_DVM : pcrd_type_t'($urandom_range(QOS_CLASSES - 1));
   endtask
 
   initial begin
@@ -74,7 +97,9 @@ module sim_ingress;
     int hold;
     int requester;
     qos_class_t request_class;
+    int credit_type;
     logic have_credit;
+    logic dvm;
 
     cfg = '0;
     cfg.region[0].valid = 1'b1;
@@ -84,9 +109,12 @@ module sim_ingress;
     cfg.floor[1] = 7'd16;
     cfg.floor[2] = 7'd8;
     cfg.floor[3] = 7'd0;
+    cfg.dvm_en = 1'b1;
+    cfg.dvm_rnd_mask = 16'h00ff;
     now = 0;
     retries = 0;
     grants = 0;
+    dvm_grants = 0;
     watched_grants = 0;
     rst_n = 1'b0;
     drain_req = 1'b0;
@@ -95,8 +123,10 @@ module sim_ingress;
     retire_valid = 1'b0;
     retire_class = '0;
     rsp_ready = 1'b0;
-    watch_node = node_of($urandom_range(NUM_RN - 1));
-    watch_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
+    dvm_slot_freed = 1'b0;
+    dvm_rsp_valid = 1'b0;
+    dvm_rsp = '0;
+    draw_watch();
     req_percent = 50;
     hold = 200;
     restart();
@@ -126,8 +156,7 @@ module sim_ingress;
       rst_n = !(cycle % 8000 == 7999);
       if (!rst_n) begin
         restart();
-        watch_node = node_of($urandom_range(NUM_RN - 1));
-        watch_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
+        draw_watch();
       end
       drain_req = (cycle % 8000 < 4);
 
@@ -137,16 +166,18 @@ module sim_ingress;
       if (rst_n && !drain_req && $urandom_range(99) < req_percent) begin
         requester = $urandom_range(NUM_RN - 1);
         request_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
-        have_credit = (credits[requester][request_class] > 0) && ($urandom_range(1) == 0);
+        dvm = ($urandom_range(4) == 0);
+        credit_type = dvm ? QOS_CLASSES : int'(request_class);
+        have_credit = (credits[requester][credit_type] > 0) && ($urandom_range(1) == 0);
         req_valid = 1'b1;
         req.src_id = node_of(requester);
         req.txn_id = TXN_ID_W'($urandom);
-        req.opcode = REQ_READ_NO_SNP;
+        req.opcode = dvm ? REQ_DVM_OP : REQ_READ_NO_SNP;
         req.size = 3'd6;
         req.addr = addr_t'({$urandom, $urandom}) & ~addr_t'(63);
         req.qos = {request_class, 2'b00};
         req.allow_retry = !have_credit;
-        req.pcrd_type = have_credit ? request_class : 2'd0;
+        req.pcrd_type = have_credit ? pcrd_type_t'(credit_type) : '0;
       end
 
       // The tracker retires entries some time after they were given
@@ -158,6 +189,24 @@ module sim_ingress;
         retire_class = retire_of.pop_front();
       end
 
+      // DVM slots free after a while, one a cycle, and the DVM unit offers a response now and then
+      dvm_slot_freed = 1'b0;
+      if (rst_n && slot_due.size() > 0 && slot_due[0] <= now) begin
+        void'(slot_due.pop_front());
+        dvm_slot_freed = 1'b1;
+      end
+      if (dvm_rsp_taken) begin
+        dvm_rsp_valid = 1'b0;
+        dvm_rsp_taken = 1'b0;
+      end
+      if (rst_n && !dvm_rsp_valid && $urandom_range(99) < 10) begin
+        dvm_rsp_valid = 1'b1;
+        dvm_rsp = '0;
+        dvm_rsp.opcode = RSP_COMP;
+        dvm_rsp.tgt_id = node_of($urandom_range(NUM_RN - 1));
+        dvm_rsp.txn_id = TXN_ID_W'($urandom);
+      end
+
       rsp_ready = ($urandom_range(99) < 80);
       #1;
 
@@ -165,6 +214,10 @@ module sim_ingress;
       if (rst_n && req_valid && req_ready && !req.allow_retry) begin
         credits[requester][req.pcrd_type]--;
       end
+      if (rst_n && dvm_alloc_valid) begin
+        slot_due.push_back(now + $urandom_range(hold / 4, hold));
+      end
+      dvm_rsp_taken = dvm_rsp_ready;
       if (rst_n && alloc_valid) begin
         retire_due.push_back(now + $urandom_range(hold / 2, hold));
         retire_of.push_back(alloc.qos_class);
@@ -174,17 +227,18 @@ module sim_ingress;
           retries++;
         end else if (rsp.opcode == RSP_PCRD_GRANT) begin
           grants++;
+          if (rsp.pcrd_type == PCRD_DVM) dvm_grants++;
           for (int r = 0; r < NUM_RN; r++) begin
             if (node_of(r) == rsp.tgt_id) credits[r][rsp.pcrd_type]++;
           end
-          if (rsp.tgt_id == watch_node && rsp.pcrd_type == watch_class) watched_grants++;
+          if (rsp.tgt_id == watch_node && rsp.pcrd_type == watch_type) watched_grants++;
         end
       end
     end
 
-    $display("sim_ingress: %0d RetryAcks, %0d PCrdGrants, %0d to the watched pair", retries,
-             grants, watched_grants);
-    if (grants == 0) $fatal(1, "sim_ingress: no PCrdGrant was sent");
+    $display("sim_ingress: %0d RetryAcks, %0d PCrdGrants (%0d DVM), %0d to the watched pair",
+             retries, grants, dvm_grants, watched_grants);
+    if (grants == 0 || dvm_grants == 0) $fatal(1, "sim_ingress: no class or no DVM PCrdGrant was sent");
     $display("sim_ingress: passed");
     $finish;
   end
