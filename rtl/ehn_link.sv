@@ -31,8 +31,10 @@ module ehn_link
     output req_flit_t o_req,
     input logic i_req_ready,
     output logic o_rsp_valid,
+    output logic o_dvm_rsp_valid,
     output rsp_flit_t o_rsp,
     output logic o_dat_valid,
+    output logic o_dvm_dat_valid,
     output dat_flit_t o_dat,
     input logic i_req_valid,
     input req_flit_t i_req,
@@ -89,6 +91,10 @@ module ehn_link
   logic rsp_drop;
   logic dat_drop;
   logic req_good;
+  logic rsp_good;
+  logic dat_good;
+  logic rsp_dvm;
+  logic dat_dvm;
 
   // REQ FIFO
   logic req_fifo_push;
@@ -198,10 +204,17 @@ module ehn_link
   assign o_req_valid = req_fifo_valid || req_good;
   assign o_req = req_fifo_valid ? req_flit_t'(req_fifo_data) : rxreq_r.f;
 
-  // Deliver RSP and DAT at once, poisoning granules with bad parity
-  assign o_rsp_valid = rxrsp_valid_r && !rsp_drop;
+  // Deliver RSP and DAT at once, poisoning granules with bad parity. Flits in the
+  // DVM TxnID range go to the DVM slots alone.
+  assign rsp_good = rxrsp_valid_r && !rsp_drop;
+  assign dat_good = rxdat_valid_r && !dat_drop;
+  assign rsp_dvm = (rxrsp_r.f.txn_id[TXN_ID_W-1:DVM_ID_W] == TXN_DVM_BASE[TXN_ID_W-1:DVM_ID_W]);
+  assign dat_dvm = (rxdat_r.f.txn_id[TXN_ID_W-1:DVM_ID_W] == TXN_DVM_BASE[TXN_ID_W-1:DVM_ID_W]);
+  assign o_rsp_valid = rsp_good && !rsp_dvm;
+  assign o_dvm_rsp_valid = rsp_good && rsp_dvm;
   assign o_rsp = rxrsp_r.f;
-  assign o_dat_valid = rxdat_valid_r && !dat_drop;
+  assign o_dat_valid = dat_good && !dat_dvm;
+  assign o_dvm_dat_valid = dat_good && dat_dvm;
 
   always_comb begin
     o_dat = rxdat_r.f;
@@ -335,6 +348,14 @@ module ehn_link
 
   // Assertions
   logic req_stall;
+
+  if (TXN_DVM_BASE[DVM_ID_W-1:0] != '0) begin : g_bad_dvm_base
+    $error("the DVM TxnID range must be aligned to its size");
+  end
+
+  a_rx_one_unit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   !(o_rsp_valid && o_dvm_rsp_valid) && !(o_dat_valid && o_dvm_dat_valid));
 
   a_req_fifo_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) req_fifo_push |-> req_fifo_push_ready);

@@ -3,7 +3,8 @@
 module ehn_ras_csr
   import ehn_pkg::*;
 #(
-    localparam int APB_AW = 12
+    localparam int APB_AW = 12,
+    localparam int IDLE_UNITS = 9
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -28,7 +29,7 @@ module ehn_ras_csr
     input logic [VB_TXN_IDS-1:0] i_vb_absorbed,
     input line_addr_t [VB_TXN_IDS-1:0] i_vb_absorb_addr,
     input logic i_init_done,
-    input logic [7:0] i_idle,
+    input logic [IDLE_UNITS-1:0] i_idle,
     input logic [ERR_SOURCES-1:0] i_err_valid,
     input err_rpt_t [ERR_SOURCES-1:0] i_err,
     input logic [CE_SOURCES-1:0] i_ce,
@@ -54,6 +55,9 @@ module ehn_ras_csr
   localparam logic [APB_AW-1:0] ADDR_VB_ABSORBED = 12'h03C;
   localparam logic [APB_AW-1:0] ADDR_WAY_MASK = 12'h040;
   localparam logic [APB_AW-1:0] ADDR_GROUP_MAP = 12'h050;
+  localparam logic [APB_AW-1:0] ADDR_DVM_CTRL = 12'h060;
+  localparam logic [APB_AW-1:0] ADDR_DVM_RNF_MASK = 12'h064;
+  localparam logic [APB_AW-1:0] ADDR_DVM_RND_MASK = 12'h068;
   localparam logic [APB_AW-1:0] ADDR_VB_ABSORB_ADDR = 12'h080;
   localparam logic [APB_AW-1:0] ADDR_REGION = 12'h100;
   localparam logic [APB_AW-1:0] ADDR_ERR = 12'h200;
@@ -129,6 +133,9 @@ module ehn_ras_csr
   alloc_policy_e [GROUPS-1:0] policy_r;
   way_mask_t [GROUPS-1:0] way_mask_r;
   logic [NUM_RN-1:0][GROUP_MAP_W-1:0] group_of_r;
+  logic dvm_en_r;
+  rnf_vec_t dvm_rnf_mask_r;
+  logic [NUM_RNI-1:0] dvm_rnd_mask_r;
 
   // Address map
   logic [MAP_REGIONS-1:0] region_valid_r;
@@ -174,7 +181,8 @@ module ehn_ras_csr
   // Registers that only change in the drained state, by address
   function automatic logic mode_reg(input logic [APB_AW-1:0] addr);
     if (addr inside {ADDR_RNF_BASE, ADDR_RNI_BASE, ADDR_HASH_CTRL, ADDR_DIRECT_CTRL, ADDR_STASH_EN,
-                     ADDR_WDOG_LIMIT, ADDR_SCRUB_INTERVAL, ADDR_CLASS_FLOOR, ADDR_GROUP_POLICY}) begin
+                     ADDR_WDOG_LIMIT, ADDR_SCRUB_INTERVAL, ADDR_CLASS_FLOOR, ADDR_GROUP_POLICY,
+                     ADDR_DVM_CTRL, ADDR_DVM_RNF_MASK, ADDR_DVM_RND_MASK}) begin
       return 1'b1;
     end
     if (addr[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
@@ -296,6 +304,9 @@ module ehn_ras_csr
       policy_r <= {GROUPS{ALLOC_ALL}};
       way_mask_r <= '1;
       group_of_r <= '0;
+      dvm_en_r <= 1'b0;
+      dvm_rnf_mask_r <= '0;
+      dvm_rnd_mask_r <= '0;
     end else if (wr_ok) begin
       case (addr_r)
         ADDR_RNF_BASE: rnf_base_r <= node_id_t'(merge(32'(rnf_base_r), wdata_r, wmask));
@@ -325,6 +336,9 @@ module ehn_ras_csr
             end
           end
         end
+        ADDR_DVM_CTRL: dvm_en_r <= strb_r[0] ? wdata_r[0] : dvm_en_r;
+        ADDR_DVM_RNF_MASK: dvm_rnf_mask_r <= merge(dvm_rnf_mask_r, wdata_r, wmask);
+        ADDR_DVM_RND_MASK: dvm_rnd_mask_r <= NUM_RNI'(merge(32'(dvm_rnd_mask_r), wdata_r, wmask));
         default: begin
           if (addr_r[APB_AW-1:4] == ADDR_WAY_MASK[APB_AW-1:4]) begin
             way_mask_r[addr_r[3:2]] <=
@@ -467,7 +481,11 @@ module ehn_ras_csr
     case (addr_r)
       ADDR_ID: rdata = ID_VALUE;
       ADDR_CTRL: rdata = 32'({scrub_en_r, poison_err_r, bcast_all_r, drain_r});
-      ADDR_STATUS: rdata = {8'd0, i_idle, 12'd0, i_fence_all, i_fence_any, i_init_done, drained};
+      ADDR_STATUS: begin
+        rdata = {
+          (16 - IDLE_UNITS)'(0), i_idle, 12'd0, i_fence_all, i_fence_any, i_init_done, drained
+        };
+      end
       ADDR_RNF_BASE: rdata = 32'(rnf_base_r);
       ADDR_RNI_BASE: rdata = 32'(rni_base_r);
       ADDR_HASH_CTRL: rdata = 32'(hash_check_en_r);
@@ -481,6 +499,9 @@ module ehn_ras_csr
         end
       end
       ADDR_GROUP_POLICY: rdata = 32'(policy_r);
+      ADDR_DVM_CTRL: rdata = 32'(dvm_en_r);
+      ADDR_DVM_RNF_MASK: rdata = dvm_rnf_mask_r;
+      ADDR_DVM_RND_MASK: rdata = 32'(dvm_rnd_mask_r);
       ADDR_VB_ABSORBED: rdata = 32'(i_vb_absorbed);
       ADDR_IRQ_ENABLE: rdata = 32'(irq_enable_r);
       ADDR_IRQ_STATUS: rdata = 32'(irq_pending);
@@ -583,6 +604,9 @@ module ehn_ras_csr
     o_cfg.poison_mode_err = poison_err_r;
     o_cfg.scrub_en = scrub_en_r;
     o_cfg.scrub_interval = scrub_interval_r;
+    o_cfg.dvm_en = dvm_en_r;
+    o_cfg.dvm_rnf_mask = dvm_rnf_mask_r;
+    o_cfg.dvm_rnd_mask = dvm_rnd_mask_r;
   end
 
   assign o_drain_req = drain_r;

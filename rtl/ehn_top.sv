@@ -115,8 +115,10 @@ module ehn_top
   req_flit_t rx_req;
   logic rx_req_ready;
   logic rx_rsp_valid;
+  logic rx_dvm_rsp_valid;
   rsp_flit_t rx_rsp;
   logic rx_dat_valid;
+  logic rx_dvm_dat_valid;
   dat_flit_t rx_dat;
 
   // Units to link TX
@@ -141,6 +143,14 @@ module ehn_top
   logic irsp_valid;
   ingress_rsp_t irsp;
   logic irsp_ready;
+
+  // Ingress and DVM slots
+  logic dvm_alloc_valid;
+  dvm_alloc_t dvm_alloc;
+  logic dvm_slot_freed;
+  logic dvm_rsp_valid;
+  ingress_rsp_t dvm_rsp;
+  logic dvm_rsp_ready;
 
   // Tracker and tag pipe
   logic pres_valid;
@@ -234,6 +244,9 @@ module ehn_top
   logic pipe_snp_valid;
   snp_cmd_t pipe_snp;
   logic pipe_snp_ready;
+  logic snoop_tx_valid;
+  snp_flit_t snoop_tx;
+  logic snoop_tx_ready;
   logic vb_snp_valid;
   snp_cmd_t vb_snp;
   logic vb_snp_ready;
@@ -317,6 +330,7 @@ module ehn_top
   logic idle_db;
   logic idle_memif;
   logic idle_slc;
+  logic idle_dvm;
 
   // Link layer
   ehn_link u_link (
@@ -348,8 +362,10 @@ module ehn_top
       .o_req          (rx_req),
       .i_req_ready    (rx_req_ready),
       .o_rsp_valid    (rx_rsp_valid),
+      .o_dvm_rsp_valid(rx_dvm_rsp_valid),
       .o_rsp          (rx_rsp),
       .o_dat_valid    (rx_dat_valid),
+      .o_dvm_dat_valid(rx_dvm_dat_valid),
       .o_dat          (rx_dat),
       .i_req_valid    (tx_req_valid),
       .i_req          (tx_req),
@@ -369,25 +385,58 @@ module ehn_top
 
   // Request decode, retry and credit grants
   ehn_ingress u_ingress (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_cfg         (cfg),
-      .i_node_id     (i_node_id),
-      .i_slice_idx   (i_slice_idx),
-      .i_drain_req   (drain_req),
-      .i_req_valid   (rx_req_valid),
-      .i_req         (rx_req),
-      .o_req_ready   (rx_req_ready),
-      .o_alloc_valid (alloc_valid),
-      .o_alloc       (alloc),
-      .i_retire_valid(retire_valid),
-      .i_retire_class(retire_class),
-      .o_rsp_valid   (irsp_valid),
-      .o_rsp         (irsp),
-      .i_rsp_ready   (irsp_ready),
-      .o_err_valid   (err_valid[ERR_SRC_REQ]),
-      .o_err         (err[ERR_SRC_REQ]),
-      .o_idle        (idle_ingress)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_cfg            (cfg),
+      .i_node_id        (i_node_id),
+      .i_slice_idx      (i_slice_idx),
+      .i_drain_req      (drain_req),
+      .i_req_valid      (rx_req_valid),
+      .i_req            (rx_req),
+      .o_req_ready      (rx_req_ready),
+      .o_alloc_valid    (alloc_valid),
+      .o_alloc          (alloc),
+      .i_retire_valid   (retire_valid),
+      .i_retire_class   (retire_class),
+      .o_dvm_alloc_valid(dvm_alloc_valid),
+      .o_dvm_alloc      (dvm_alloc),
+      .i_dvm_slot_freed (dvm_slot_freed),
+      .i_dvm_rsp_valid  (dvm_rsp_valid),
+      .i_dvm_rsp        (dvm_rsp),
+      .o_dvm_rsp_ready  (dvm_rsp_ready),
+      .o_rsp_valid      (irsp_valid),
+      .o_rsp            (irsp),
+      .i_rsp_ready      (irsp_ready),
+      .o_err_valid      (err_valid[ERR_SRC_REQ]),
+      .o_err            (err[ERR_SRC_REQ]),
+      .o_idle           (idle_ingress)
+  );
+
+  // DVM slots, between the snoop engine and link TX on SNP
+  ehn_dvm u_dvm (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_node_id    (i_node_id),
+      .i_cfg        (cfg),
+      .i_alloc_valid(dvm_alloc_valid),
+      .i_alloc      (dvm_alloc),
+      .o_slot_freed (dvm_slot_freed),
+      .o_rsp_valid  (dvm_rsp_valid),
+      .o_rsp        (dvm_rsp),
+      .i_rsp_ready  (dvm_rsp_ready),
+      .i_rsp_valid  (rx_dvm_rsp_valid),
+      .i_rsp        (rx_rsp),
+      .i_dat_valid  (rx_dvm_dat_valid),
+      .i_dat        (rx_dat),
+      .i_snp_valid  (snoop_tx_valid),
+      .i_snp        (snoop_tx),
+      .o_snp_ready  (snoop_tx_ready),
+      .o_txsnp_valid(tx_snp_valid),
+      .o_txsnp      (tx_snp),
+      .i_txsnp_ready(tx_snp_ready),
+      .o_err_valid  (err_valid[ERR_SRC_DVM]),
+      .o_err        (err[ERR_SRC_DVM]),
+      .o_idle       (idle_dvm)
   );
 
   // Transaction tracker
@@ -706,9 +755,9 @@ module ehn_top
       .i_vb_valid     (vb_snp_valid),
       .i_vb           (vb_snp),
       .o_vb_ready     (vb_snp_ready),
-      .o_txsnp_valid  (tx_snp_valid),
-      .o_txsnp        (tx_snp),
-      .i_txsnp_ready  (tx_snp_ready),
+      .o_txsnp_valid  (snoop_tx_valid),
+      .o_txsnp        (snoop_tx),
+      .i_txsnp_ready  (snoop_tx_ready),
       .i_rsp_valid    (rx_rsp_valid),
       .i_rsp          (rx_rsp),
       .i_dat_evt_valid(dat_evt_valid),
@@ -885,7 +934,15 @@ module ehn_top
       .i_vb_absorb_addr(vb_absorb_addr),
       .i_init_done(init_done),
       .i_idle({
-        idle_ingress, idle_tracker, idle_tagpipe, idle_sf, idle_snoop, idle_db, idle_memif, idle_slc
+        idle_dvm,
+        idle_ingress,
+        idle_tracker,
+        idle_tagpipe,
+        idle_sf,
+        idle_snoop,
+        idle_db,
+        idle_memif,
+        idle_slc
       }),
       .i_err_valid(err_valid),
       .i_err(err),
