@@ -35,13 +35,17 @@ Modes are changed as follows:
 2. Poll STATUS until DRAINED is 1. DRAINED is 1 while DRAIN_REQ is set and
    every unit reports idle in STATUS.IDLE. The tracker counts entries that
    hold an expired watchdog as idle, and the victim buffer ignores its
-   absorbing records.
+   absorbing records. The DVM slots are idle when every slot is free.
 3. Write the mode registers.
 4. Clear CTRL.DRAIN_REQ.
 
-P-credits that are owed, or granted and not yet used, do not hold the drain.
-No PCrdGrant is sent while DRAIN_REQ is set. The queue of owed credits is
-kept, and grants resume after DRAIN_REQ clears under the floors then set.
+P-credits that are owed, or granted and not yet used, do not hold the drain,
+and this holds for DVM credits too. No PCrdGrant of any type is sent while
+DRAIN_REQ is set. The queues of owed credits are kept, and grants resume after
+DRAIN_REQ clears under the floors then set. A DVM credit granted before you
+clear DVM_CTRL.EN or an RN-D bit stays with its requester. The DVMOp that uses
+it is then illegal, takes the error flow and returns the reserved slot, so no
+slot stays reserved.
 
 Register map
 ------------
@@ -490,13 +494,13 @@ zero.
      - 0
      - Corrected errors, saturating at 0xFFFF; any write clears it
    * - IRQ_ENABLE
-     - 10:0
+     - 11:0
      - ENABLE
      - RW
      - 0
      - Bit s enables the interrupt of error source s
    * - IRQ_STATUS
-     - 10:0
+     - 11:0
      - PENDING
      - RO
      - 0

@@ -21,7 +21,7 @@
 #define EHN_STATUS_FENCE_ACTIVE     (1u << 2)
 #define EHN_STATUS_FENCE_ALL        (1u << 3)
 #define EHN_STATUS_IDLE_SHIFT       16u
-#define EHN_STATUS_IDLE_MASK        0xFFu
+#define EHN_STATUS_IDLE_MASK        0x1FFu
 #define EHN_IDLE_SLC                (1u << 0)
 #define EHN_IDLE_MEMIF              (1u << 1)
 #define EHN_IDLE_DATABUF            (1u << 2)
@@ -30,6 +30,7 @@
 #define EHN_IDLE_TAGPIPE            (1u << 5)
 #define EHN_IDLE_TRACKER            (1u << 6)
 #define EHN_IDLE_INGRESS            (1u << 7)
+#define EHN_IDLE_DVM                (1u << 8)
 
 #define EHN_DEGRADE_CLEAR           0x00Cu
 #define EHN_DEGRADE_CLEAR_GO        (1u << 0)
@@ -93,6 +94,12 @@
 #define EHN_RN_INDEX_RNF(k)         (k)
 #define EHN_RN_INDEX_RNI(j)         (32u + (j))
 
+#define EHN_DVM_CTRL                0x060u
+#define EHN_DVM_CTRL_EN             (1u << 0)
+#define EHN_DVM_RNF_MASK            0x064u
+#define EHN_DVM_RND_MASK            0x068u
+#define EHN_DVM_RND_MASK_MASK       0xFFFFu
+
 /* Address-map regions */
 #define EHN_REGIONS                 8u
 #define EHN_REGION_BASE_LO(n)       (0x100u + 0x10u * (n))
@@ -120,7 +127,8 @@
 #define EHN_ERR_SRC_MEM             8u
 #define EHN_ERR_SRC_PROTO           9u
 #define EHN_ERR_SRC_VB_WDOG         10u
-#define EHN_ERR_SOURCES             11u
+#define EHN_ERR_SRC_DVM             11u
+#define EHN_ERR_SOURCES             12u
 
 #define EHN_ERR_STATUS(s)           (0x200u + 0x10u * (s))
 #define EHN_ERR_ADDR_LO(s)          (0x204u + 0x10u * (s))
@@ -177,6 +185,30 @@
 #define EHN_VB_WDOG_INFO_STATE_SHIFT 24u
 #define EHN_VB_WDOG_INFO_STATE_MASK 0x3u
 
+/* DVM INFO, with the slot IDs 0x50 + 4 * generation + slot */
+#define EHN_DVM_TXN_BASE            0x50u
+#define EHN_DVM_TXN_IDS             8u
+#define EHN_DVM_INFO_CAUSE_SHIFT    28u
+#define EHN_DVM_INFO_CAUSE_MASK     0xFu
+#define EHN_DVM_INFO_OPCODE_SHIFT   24u
+#define EHN_DVM_INFO_OPCODE_MASK    0xFu
+#define EHN_DVM_INFO_NODE_SHIFT     16u
+#define EHN_DVM_INFO_NODE_MASK      0x7Fu
+#define EHN_DVM_INFO_TXN_SHIFT      8u
+#define EHN_DVM_INFO_TXN_MASK       0xFFu
+#define EHN_DVM_INFO_REQUESTER_SHIFT 0u
+#define EHN_DVM_INFO_REQUESTER_MASK 0x7Fu
+#define EHN_DVM_INFO_RESP_ERR_SHIFT 3u
+#define EHN_DVM_INFO_RESP_ERR_MASK  0x3u
+#define EHN_DVM_INFO_RESP_SHIFT     0u
+#define EHN_DVM_INFO_RESP_MASK      0x7u
+#define EHN_DVM_CAUSE_EXPIRED       1u
+#define EHN_DVM_CAUSE_STRAY_ANSWER  2u
+#define EHN_DVM_CAUSE_STRAY_DATA    3u
+#define EHN_DVM_CAUSE_BAD_ANSWER    4u
+#define EHN_DVM_CAUSE_POISON        5u
+#define EHN_DVM_CAUSE_RESERVED_TYPE 6u
+
 /* Corrected-error counters */
 #define EHN_CE_SF                   0u
 #define EHN_CE_SLC_TAG              1u
@@ -191,6 +223,6 @@
 #define EHN_IRQ_ENABLE              0x380u
 #define EHN_IRQ_STATUS              0x384u
 #define EHN_IRQ_SRC(s)              (1u << (s))
-#define EHN_IRQ_MASK                0x7FFu
+#define EHN_IRQ_MASK                0xFFFu
 
 #endif /* EHN_REGS_H */
