@@ -10,6 +10,7 @@ rtl/ehn_link.sv
 rtl/ehn_ingress_decode.sv
 rtl/ehn_ingress_queue.sv
 rtl/ehn_ingress.sv
+rtl/ehn_dvm_cast.sv
 rtl/ehn_dvm.sv
 rtl/ehn_tracker_pkg.sv
 rtl/ehn_tracker_arb.sv
