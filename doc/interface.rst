@@ -792,8 +792,8 @@ requester, so an operation has at most 47 targets.
 
 A DVMOp is legal when ``DVM_CTRL.EN`` is 1 and it comes from a caching requester, or from an I/O requester
 whose ``DVM_RND_MASK`` bit is set. A caching requester may send DVMOps whether or not it is itself a
-participant. Every other DVMOp (from an I/O requester without the RN-D bit, or any DVMOp while
-``DVM_CTRL.EN`` is 0) is illegal. It takes a tracker entry like any other illegal request and completes
+participant. Every other DVMOp (from an I/O requester without the RN-D bit, with ``exp_comp_ack = 1``,
+or any DVMOp while ``DVM_CTRL.EN`` is 0) is illegal. It takes a tracker entry like any other illegal request and completes
 through the error flow (see `Error flow`_) with DBIDResp (DBID = the entry), and Comp with RespErr NDERR. Its
 single data beat is accepted and dropped, and it is logged in the request record with cause 3.
 
@@ -869,9 +869,11 @@ Order
 
 Slots are allocated and freed in ring order (0, 1, 2, 3, 0 and so on). A live slot holds the allocation
 pointer, even when a later slot is already free, so the ring distance from the oldest live slot is the order
-of the operations. Operations are broadcast one at a time, in that order, and their gathers overlap, so
-every target receives the operations in the order the slice accepted them. A Sync is broadcast only once
-every older slot has finished (every answer in, or expired). Comp of an operation can leave before the Comp of
+of the operations. Operations are broadcast one at a time, in that order, and their gathers overlap. The mesh
+delivers the SNP flits that the slice sends to one target in the order they were sent, so every target
+receives the two parts of an operation in order, and the operations in the order the slice accepted them. A Sync is broadcast only once
+every older slot has finished (every answer in, or expired). An expired operation does not hold back a younger
+Sync, and the Sync's Comp carries OK when its own answers do. Comp of an operation can leave before the Comp of
 an older one.
 
 A requester must send a Sync only after every earlier DVMOp of its own has received DBIDResp. A requester's
@@ -896,8 +898,8 @@ DVM credits
 ~~~~~~~~~~~
 
 DVM credits work like the tracker's, with their own type (``pcrd_type = 4``) and the slots in place of
-entries. A DVMOp with ``allow_retry = 1`` is accepted when a slot is free and not reserved. Otherwise the slice
-sends RetryAck with ``pcrd_type = 4`` and owes the requester one DVM credit. Requesters owed DVM credits are
+entries. A DVMOp with ``allow_retry = 1`` is accepted when a slot is free and not reserved and no requester is owed
+a DVM credit. Otherwise the slice sends RetryAck with ``pcrd_type = 4`` and owes the requester one DVM credit. Requesters owed DVM credits are
 queued once each, in order of arrival. When a slot frees and is not reserved, the oldest queued requester gets
 PCrdGrant with ``pcrd_type = 4``, the slot is reserved for it, and it goes back to the tail of the queue if it
 is owed more. It then resends the DVMOp with ``allow_retry = 0`` and ``pcrd_type = 4``, which is always
@@ -905,7 +907,14 @@ accepted. A DVM credit never takes a tracker entry, and a class credit never tak
 ``allow_retry = 0`` and a ``pcrd_type`` other than 4, or any other request sent with ``pcrd_type = 4``, is a
 request without a credit.
 
-While ``DRAIN_REQ`` is set no DVM credit is granted, as for the tracker.
+A DVMOp sent with ``allow_retry = 0`` without a DVM credit is never retried. It takes the next slot that is free
+and not reserved, ahead of DVM grants, and a class credit that it carries is not used. A DVM credit granted
+before ``DVM_CTRL.EN`` or the requester's ``DVM_RND_MASK`` bit is cleared stays with its requester. The DVMOp
+that uses it is illegal, completes through the error flow as a request that cannot be retried, and frees the
+slot reserved for it.
+
+While ``DRAIN_REQ`` is set no DVM credit is granted, as for the tracker. When both have a RetryAck or PCrdGrant
+to send, the class credits and the DVM credits take turns.
 
 Slots and IDs
 ~~~~~~~~~~~~~
@@ -917,9 +926,16 @@ both carry the slot's ID as DBID. DBIDResp and Comp leave oldest slot first, and
 leaves before its Comp. Every inbound RSP and DAT flit with a TxnID in that range goes to the DVM slots and is
 always consumed.
 
-One generation bit tells apart only the slot's present use and the one before it. A target must therefore
-answer an operation before its slot has been allocated twice more. This holds for every target that answers
-within one watchdog period, because a slot whose target has not answered is freed only by its expiry.
+One generation bit tells apart only the slot's present use and the one before it, so a slot also keeps a note,
+for each generation, of the messages still owed to a use that expired: the targets that had not answered, and
+the requester's data beat if it had not arrived. An answer or data beat with the slot's number and a noted
+generation, from a noted node, is a stray, whichever use of the slot it meets, and it clears that node's note.
+The first message from a noted node is therefore dropped. For the data beat it is always the late one, because
+the mesh delivers the flits of one node to the slice in order on each channel and a requester sends the data
+beats of its DVMOps in the order in which it received their DBIDResps. For an answer it can be the answer to
+the present use, but the present use then counts the late answer in its place, so it counts exactly one answer
+from that node once both have arrived. A node that never sends its late message loses its first message to a
+later use of the slot with the same generation, and that use then expires.
 
 Errors and watchdog
 ~~~~~~~~~~~~~~~~~~~
