@@ -1257,7 +1257,7 @@ struct RegsTest : StepTest {
 
     // Ignore writes to unused addresses and read-only registers without an error
     act("unused addresses and read-only registers", [](Env& e) {
-      for (uint32_t a : {0x02cu, 0x038u, 0x05cu, 0x0fcu, 0x180u, 0x2b0u, 0x314u, 0x388u, 0xffcu}) {
+      for (uint32_t a : {0x02cu, 0x038u, 0x05cu, 0x0fcu, 0x180u, 0x2c0u, 0x314u, 0x388u, 0xffcu}) {
         e.apb.push_write(a, 0xffffffffu);
         e.apb.push_check(a, ~0u, 0);
       }

@@ -487,7 +487,7 @@ struct RegisterMapTest : StepTest {
 
     // Read unused addresses as zero, and ignore writes to them without an error
     act("unused addresses", [](Env& e) {
-      for (uint32_t a : {0x05Cu, 0x060u, 0x07Cu, 0x180u, 0x1FCu, 0x2B0u, 0x2FCu, 0x314u, 0x37Cu, 0x388u, 0x400u,
+      for (uint32_t a : {0x05Cu, 0x06Cu, 0x07Cu, 0x180u, 0x1FCu, 0x2C0u, 0x2FCu, 0x314u, 0x37Cu, 0x388u, 0x400u,
                          0x800u, 0xFFCu}) {
         e.apb.push_write(a, 0xffffffffu);
         e.apb.push_check(a, ~0u, 0);

@@ -22,7 +22,7 @@ struct Expected {
 };
 
 const char* const SOURCE_NAMES[EHN_ERR_SOURCES] = {"LINK", "REQ",  "WDOG", "SF",    "SLC_TAG", "SLC_DATA",
-                                                   "DB",   "PLRU", "MEM",  "PROTO", "VB_WDOG"};
+                                                   "DB",   "PLRU", "MEM",  "PROTO", "VB_WDOG",  "DVM"};
 
 // Steps that read a record, compare it and clear it. A miss is kept and reported at the end, so that every
 // record is still checked after the first miss.
@@ -457,7 +457,8 @@ std::vector<ModeReg> mode_registers() {
                             {EHN_HASH_CTRL, 0x1, 0},          {EHN_DIRECT_CTRL, 0x7, 0},
                             {EHN_STASH_EN, 0xffffffffu, 0},   {EHN_WDOG_LIMIT, 0xfff, 0xfff},
                             {EHN_SCRUB_INTERVAL, 0xffff, 0},  {EHN_CLASS_FLOOR, 0x7f7f7f7fu, 0},
-                            {EHN_GROUP_POLICY, 0xff, 0}};
+                            {EHN_GROUP_POLICY, 0xff, 0},      {EHN_DVM_CTRL, 0x1, 0},
+                            {EHN_DVM_RNF_MASK, 0xffffffffu, 0}, {EHN_DVM_RND_MASK, 0xffff, 0}};
   for (uint32_t g = 0; g < 4; g++) m.push_back({EHN_WAY_MASK(g), 0xffff, 0xffff});
   for (uint32_t w = 0; w < 3; w++) m.push_back({EHN_GROUP_MAP(16 * w), 0xffffffffu, 0});
   for (uint32_t n = 0; n < EHN_REGIONS; n++) {

@@ -4,7 +4,7 @@ module tb_csr;
 
   import ehn_pkg::*;
 
-  localparam int MODE_REGS = 40;
+  localparam int MODE_REGS = 43;
 
   logic clk;
   logic rst_n;
@@ -33,7 +33,7 @@ module tb_csr;
   logic vb_absorb_clear;
   logic [VB_TXN_IDS-1:0] vb_absorbed;
   line_addr_t [VB_TXN_IDS-1:0] vb_absorb_addr;
-  logic [7:0] idle;
+  logic [8:0] idle;
   logic [ERR_SOURCES-1:0] err_valid;
   err_rpt_t [ERR_SOURCES-1:0] err;
   logic [CE_SOURCES-1:0] ce;
@@ -172,6 +172,12 @@ module tb_csr;
       mode_addr[n]   = 12'h050 + 12'(4 * w);
       mode_bits[n++] = 32'hffff_ffff;
     end
+    mode_addr[n]   = 12'h060;
+    mode_bits[n++] = 32'h0000_0001;
+    mode_addr[n]   = 12'h064;
+    mode_bits[n++] = 32'hffff_ffff;
+    mode_addr[n]   = 12'h068;
+    mode_bits[n++] = 32'h0000_ffff;
     for (int r = 0; r < MAP_REGIONS; r++) begin
       mode_addr[n]   = 12'h100 + 12'(16 * r);
       mode_bits[n++] = 32'hffff_f000;
@@ -210,7 +216,7 @@ module tb_csr;
       $display("tb_csr: mode writes %s",
                phase == 0 ? "without a drain request" : "with the drain request and a busy unit");
       if (phase == 1) begin
-        idle = 8'hfe;
+        idle = 9'h1fe;
         wr(12'h004, 32'h1, error);
         check(!error, "drain request refused");
       end
