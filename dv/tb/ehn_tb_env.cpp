@@ -259,6 +259,7 @@ void Env::build_models() {
     rni[j]->qos_class = cfg.num_rnf + j < (int)cfg.class_of_rn.size() ? cfg.class_of_rn[cfg.num_rnf + j] : 0;
   mem = std::make_unique<Memory>(*this, cfg.seed * 7 + 3);
   refm = std::make_unique<RefModel>(*this);
+  dvm = std::make_unique<DvmRef>(*this);
   for (int ch = 0; ch < CH_COUNT; ch++) out_[ch].total = rng.range(cfg.tx_credits_min, cfg.tx_credits_max);
 }
 
@@ -361,6 +362,7 @@ void Env::reset_models() {
   for (auto& r : foreign) r->reset();
   mem->reset();
   refm->reset_from_memory();
+  dvm->reset();
   for (uint64_t l : cfg.footprint) refm->ref(l);
   for (int ch = 0; ch < CH_COUNT; ch++) {
     in_[ch] = InLink();
@@ -673,6 +675,18 @@ void Env::link_cycle() {
     } else if (o.ch == CH_SNP) {
       SnpFlit f = SnpFlit::unpack(payload);
       Requester* r = requester_by_node(f.tgt_id);
+
+      // DVM operations go to RN-D I/O requesters too
+      if (f.opcode == SNP_DVM_OP) {
+        counters["dvm_snoop_flits"]++;
+        dvm->snoop(f);
+        if (!r) {
+          fail("SnpDVMOp txn %02x to node %u, which is not a requester", f.txn_id, f.tgt_id);
+          continue;
+        }
+        r->on_snp(f);
+        continue;
+      }
       if (!r || !r->caching) {
         fail("%s txn %02x to node %u, which is not an RN-F", snp_op_name(f.opcode), f.txn_id, f.tgt_id);
         continue;
@@ -740,7 +754,14 @@ void Env::link_cycle() {
         req_sent_cycles_.push_back(now + 1);
         ReqFlit rf = ReqFlit::unpack(il.flit_next);
         req_sampled_[rf.src_id << 8 | rf.txn_id] = now + 1;
+        if (rf.opcode == REQ_DVM_OP) dvm->req_sampled(rf, now + 1, il.par_xor_next);
       }
+
+      // Answers and beats in the DVM ID range go to the DVM slots
+      if (ch == CH_RSP && is_dvm_id((uint32_t)il.flit_next.get(RSP_FLIT_W - 26, 8)))
+        dvm->rsp_sampled(RspFlit::unpack(il.flit_next), now + 1, il.par_xor_next);
+      if (ch == CH_DAT && is_dvm_id((uint32_t)il.flit_next.get(DAT_FLIT_W - 26, 8)))
+        dvm->dat_sampled(DatFlit::unpack(il.flit_next), now + 1, il.par_xor_next);
     }
   }
 
@@ -830,6 +851,7 @@ void Env::progress_line() {
          (unsigned long long)mem->dmt_reads, (unsigned long long)mem->dwt_writes,
          (unsigned long long)counters["fwd_snoops"], (unsigned long long)counters["fwd_data"],
          (unsigned long long)refm->monitor_ops, (unsigned long long)refm->atomics);
+  if (dvm->sampled) dvm->report();
   if (refm->stash_requests)
     note("stash: %llu requests, %llu with a valid target, %llu stash snoops, %llu pulls, %llu refusals, %llu "
          "pulled lines checked",

@@ -5,6 +5,7 @@
 #include <memory>
 
 #include "ehn_tb.h"
+#include "ehn_tb_dvm.h"
 
 namespace ehn {
 
@@ -85,6 +86,11 @@ struct Config {
   // Registers
   int floors[4] = {0, 0, 0, 0};
   uint32_t wdog_limit = 0xfff;
+
+  // DVM registers as programmed, which the DVM reference model reads
+  bool dvm_en = false;
+  uint32_t dvm_rnf_mask = 0;
+  uint32_t dvm_rnd_mask = 0;
 
   // Checks
   uint64_t watchdog_cycles = 20000;
@@ -204,6 +210,7 @@ struct Txn {
   // Stash target as sent
   uint32_t stash_nid = 0;
   bool stash_valid = false;
+  uint64_t serial = 0;  // order of issue at its requester
 };
 
 // Options of the next request a requester issues
@@ -278,7 +285,7 @@ class Requester {
   const Txn* txn(int txn_id) const;
   bool busy(uint64_t line) const { return busy_lines_.count(line) != 0 || pull_lines_.count(line) != 0; }
   int pending_op(uint64_t line) const;
-  int outstanding() const { return (int)txns_.size(); }
+  int outstanding() const { return (int)(txns_.size() + dvm_txns_.size()); }
   LineState state_of(uint64_t line) const;
   const std::map<uint64_t, CacheLine>& cache() const { return cache_; }
   std::map<uint64_t, CacheLine>& cache() { return cache_; }
@@ -342,6 +349,22 @@ class Requester {
   int issue_excl(int op, uint64_t line, int lpid, bool exp_comp_ack);
   int issue_atomic(int op, uint64_t line, int offset, int size, int atomic_op, const LineData& operand);
 
+  // DVM: settings, one answer override, and hooks called when both parts of an operation have arrived and
+  // when a DVMOp of this model completes
+  DvmSettings dvm;
+  DvmAnswerOverride dvm_override;
+  std::function<void(const DvmRx&)> on_dvm_op;
+  std::function<void(const DvmTxn&)> on_dvm_done;
+  // Issue a DVMOp; part1 bits 2:0 are replaced by the type. Returns the TxnID or -1.
+  int issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison = 0, bool hold_data = false);
+  void send_dvm_data(int txn_id);
+  const DvmTxn* dvm_txn(int txn_id) const;
+  int dvm_outstanding() const { return (int)dvm_txns_.size(); }
+  // Operations received and not yet answered
+  int dvm_unanswered() const;
+  bool dvm_may_send() const;
+  uint64_t dvm_issued = 0, dvm_completed = 0, dvm_received = 0, dvm_answered = 0, dvm_retried = 0, dvm_held = 0;
+
  private:
   void random_request();
   void finish(Txn& t);
@@ -396,6 +419,22 @@ class Requester {
   };
   std::map<int, Pull> pulls_;
   std::set<uint64_t> pull_lines_;
+
+  // DVM state
+  void dvm_snoop(const SnpFlit& f);
+  void dvm_cycle();
+  void random_dvm();
+  void send_dvm_req(DvmTxn& t);
+  void send_dvm_beat(DvmTxn& t);
+  void dvm_rsp(DvmTxn& t, const RspFlit& f);
+  void answer_dvm(DvmRx& rx);
+  bool sync_held(const DvmRx& rx) const;
+  std::map<int, DvmTxn> dvm_txns_;
+  std::deque<DvmRx> dvm_rx_;
+  std::deque<int> dvm_wait_;
+  int dvm_credits_ = 0;
+  uint64_t dvm_rx_count_ = 0;
+  uint64_t serial_ = 0;
 };
 
 // Memory node (SN-F)
@@ -698,6 +737,7 @@ class Env {
   std::vector<std::unique_ptr<Requester>> foreign;  // node IDs outside both ranges
   std::unique_ptr<Memory> mem;
   std::unique_ptr<RefModel> refm;
+  std::unique_ptr<DvmRef> dvm;
   Apb apb;
   uint64_t grants_total = 0;
   uint64_t retry_acks = 0;
@@ -784,5 +824,13 @@ void check_error_records(Env& env, uint32_t expect_valid);
 void check_request_record(Env& env, uint64_t addr, uint32_t src, uint32_t txn, uint32_t opcode, uint32_t cause);
 void refused_mode_write(Env& env);
 uint32_t err_source_req();
+
+// DVM registers: the mode write through the drain handshake (which also updates the configuration), a mode
+// write outside the drained state that must be refused, the DVM error record, and the DVM idle flag
+void program_dvm(Env& env, bool en, uint32_t rnf_mask, uint32_t rnd_mask);
+void refused_dvm_write(Env& env);
+void check_dvm_record(Env& env, uint32_t cause, bool check_addr, uint64_t addr, uint32_t info_mask, uint32_t info);
+void check_dvm_idle(Env& env, bool idle);
+uint32_t err_source_dvm();
 
 }  // namespace ehn

@@ -701,6 +701,7 @@ void RefModel::check_invariants() {
 
 void RefModel::final_check() {
   stash_final_check();
+  env_.dvm->final_check();
   int bad = 0;
   for (auto& kv : lines_) {
     uint64_t line = kv.first;
@@ -764,6 +765,384 @@ std::function<bool(Env&)> clean_step(std::vector<uint64_t> lines) {
     }
     return cleaner->step(e);
   };
+}
+
+// DVM node
+
+DvmRef::DvmRef(Env& env) : env_(env) {}
+
+void DvmRef::reset() {
+  ops_.clear();
+  by_id_.clear();
+  order_.clear();
+  last_seq_.clear();
+  no_dbid_.clear();
+  max_broadcast_seq_ = 0;
+  last_id_ = -1;
+}
+
+bool DvmRef::legal(uint32_t src) const {
+  const Config& c = env_.cfg;
+  if (!c.dvm_en) return false;
+  if (src >= c.rnf_base && src < c.rnf_base + NUM_RNF) return true;
+  if (src >= c.rni_base && src < c.rni_base + NUM_RNI) return c.dvm_rnd_mask >> (src - c.rni_base) & 1;
+  return false;
+}
+
+bool DvmRef::participant(uint32_t nid) const {
+  const Config& c = env_.cfg;
+  if (nid >= c.rnf_base && nid < c.rnf_base + NUM_RNF) return c.dvm_rnf_mask >> (nid - c.rnf_base) & 1;
+  if (nid >= c.rni_base && nid < c.rni_base + NUM_RNI) return c.dvm_rnd_mask >> (nid - c.rni_base) & 1;
+  return false;
+}
+
+std::vector<uint32_t> DvmRef::targets_of(uint32_t src) const {
+  std::vector<uint32_t> t;
+  for (uint32_t k = 0; k < NUM_RNF; k++)
+    if ((env_.cfg.dvm_rnf_mask >> k & 1) && env_.cfg.rnf_base + k != src) t.push_back(env_.cfg.rnf_base + k);
+  for (uint32_t j = 0; j < NUM_RNI; j++)
+    if ((env_.cfg.dvm_rnd_mask >> j & 1) && env_.cfg.rni_base + j != src) t.push_back(env_.cfg.rni_base + j);
+  return t;
+}
+
+// The slot's watchdog counts from its allocation, which follows the sampling of the request
+bool DvmRef::may_expire(const Op& op) const {
+  uint64_t limit = (uint64_t)env_.cfg.wdog_limit * 256;
+  uint64_t early = limit > 256 ? limit - 256 : 0;
+  return env_.now >= op.sampled_at + early;
+}
+
+bool DvmRef::all_answered(const Op& op, uint64_t before) const {
+  for (auto& kv : op.targets)
+    if (kv.second.parts != 3 || !kv.second.answered || kv.second.answer_at >= before) return false;
+  return true;
+}
+
+bool DvmRef::finished(const Op& op) const {
+  if (op.state != 2) return false;
+  if (may_expire(op)) return true;
+  return op.beat && (!op.broadcast() || all_answered(op, env_.now));
+}
+
+std::string DvmRef::describe(const Op& op) const {
+  char b[128];
+  snprintf(b, sizeof b, "DVMOp %s of node %u txn %02x (ID %02x)", dvm_type_name(op.type), op.src, op.txn,
+           op.dbid & 0xff);
+  return b;
+}
+
+void DvmRef::stray(const char* what, uint32_t src, uint32_t txn) {
+  strays++;
+  if (!expect_strays) fail("DVM %s from node %u with TxnID %02x, which no live operation waits for", what, src, txn);
+}
+
+void DvmRef::sent(uint32_t src, const DvmTxn& t) {
+  if (t.with_credit || t.retries) return;
+  auto& open = no_dbid_[src];
+  if (t.type == DVM_SYNC && !open.empty())
+    fail("node %u sent a Sync (txn %02x) while its earlier DVMOp txn %02x had no DBIDResp", src, t.id, *open.begin());
+  open.insert((uint32_t)t.id);
+}
+
+void DvmRef::req_sampled(const ReqFlit& f, uint64_t at, uint32_t par_xor) {
+  // A header parity error drops the flit at link RX
+  if (par_xor) return;
+  sampled++;
+  uint32_t k = key(f.src_id, f.txn_id);
+  auto it = ops_.find(k);
+  if (it != ops_.end() && it->second.state != 1) {
+    fail("node %u sent DVMOp txn %02x while that TxnID was still outstanding", f.src_id, f.txn_id);
+    return;
+  }
+  Op& op = ops_[k];
+  op.src = f.src_id;
+  op.txn = f.txn_id;
+  op.seq = ++seq_;
+  op.sampled_at = at;
+  op.qos = f.qos;
+  op.part1 = f.addr >> 4 & DVM_PART_MASK;
+  op.type = dvm_type_of(op.part1);
+  op.legal = legal(f.src_id);
+  op.state = 0;
+  if (op.legal) {
+    order_.push_back({k, op.seq, 0, -1});
+  } else {
+    illegal++;
+  }
+}
+
+void DvmRef::retry(uint32_t src, const DvmTxn& t, const RspFlit& f) {
+  auto it = ops_.find(key(src, (uint32_t)t.id));
+  if (it == ops_.end() || it->second.state != 0) {
+    fail("RetryAck for DVMOp txn %02x of node %u, which the slice has not taken", t.id, src);
+    return;
+  }
+  Op& op = it->second;
+  if (op.legal && f.pcrd_type != PCRD_DVM)
+    fail("RetryAck for %s has pcrd_type %u, expected the DVM type 4", describe(op).c_str(), f.pcrd_type);
+  if (!op.legal && f.pcrd_type == PCRD_DVM)
+    fail("RetryAck for the illegal %s has the DVM pcrd_type", describe(op).c_str());
+  op.state = 1;
+  retries++;
+  settle(op, 1);
+}
+
+void DvmRef::grant(uint32_t) { grants++; }
+
+void DvmRef::dbid(uint32_t src, const DvmTxn& t, const RspFlit& f) {
+  uint32_t k = key(src, (uint32_t)t.id);
+  auto it = ops_.find(k);
+  if (it == ops_.end() || it->second.state != 0) {
+    fail("DBIDResp for DVMOp txn %02x of node %u, which the slice has not taken", t.id, src);
+    return;
+  }
+  Op& op = it->second;
+  op.dbid = (int)f.dbid;
+  if (f.resp_err != ERR_OK) fail("DBIDResp for %s has RespErr %u", describe(op).c_str(), f.resp_err);
+  if (op.legal) {
+    if (!is_dvm_id(f.dbid)) {
+      fail("DBIDResp for %s has DBID %02x, outside the DVM range 0x50 to 0x57", describe(op).c_str(), f.dbid);
+      return;
+    }
+    auto held = by_id_.find(f.dbid);
+    if (held != by_id_.end()) {
+      fail("DBID %02x given to %s while %s still holds it", f.dbid, describe(op).c_str(),
+           describe(ops_[held->second]).c_str());
+      return;
+    }
+    by_id_[f.dbid] = k;
+    if (by_id_.size() > 4) fail("%zu DVM operations live at once, beyond the 4 slots", by_id_.size());
+    max_live = std::max<uint64_t>(max_live, by_id_.size());
+    for (uint32_t n : targets_of(src)) op.targets[n] = Target();
+    if (op.seq < max_broadcast_seq_)
+      fail("%s was accepted before an operation that has already been broadcast", describe(op).c_str());
+    accepted++;
+  } else if (f.dbid >= TRK_ENTRIES) {
+    fail("DBIDResp for the illegal %s has DBID %02x, outside the tracker range", describe(op).c_str(), f.dbid);
+  }
+  op.state = 2;
+  no_dbid_[src].erase((uint32_t)t.id);
+  settle(op, 2);
+}
+
+// Slots are allocated in ring order and each allocation flips the slot's generation, so accepted operations
+// take the IDs 0x50 to 0x57 in turn
+void DvmRef::settle(const Op& op, int state) {
+  if (op.legal)
+    for (auto& a : order_)
+      if (a.key == key(op.src, op.txn) && a.seq == op.seq) {
+        a.state = state;
+        a.id = op.dbid;
+      }
+  resolve_order();
+}
+
+void DvmRef::resolve_order() {
+  while (!order_.empty() && order_.front().state != 0) {
+    const Attempt& a = order_.front();
+    if (a.state == 2) {
+      if (last_id_ >= 0) {
+        int want = (int)DVM_ID_BASE + (last_id_ - (int)DVM_ID_BASE + 1) % (int)DVM_ID_COUNT;
+        if (a.id != want)
+          fail("DVMOp txn %02x of node %u has ID %02x, but the operation accepted before it had %02x, so ring order "
+               "gives %02x",
+               a.key & 0xff, a.key >> 8, a.id, last_id_, want);
+        ids_checked++;
+      }
+      last_id_ = a.id;
+    }
+    order_.pop_front();
+  }
+}
+
+void DvmRef::dat_sampled(const DatFlit& f, uint64_t at, uint32_t par_xor) {
+  if (par_xor & ~0xfu) return;
+  auto b = by_id_.find(f.txn_id);
+  if (b == by_id_.end()) {
+    stray("data beat", f.src_id, f.txn_id);
+    return;
+  }
+  Op& op = ops_[b->second];
+  if (op.beat || f.src_id != op.src) {
+    stray("data beat", f.src_id, f.txn_id);
+    return;
+  }
+  uint64_t g0;
+  std::memcpy(&g0, f.data, 8);
+  op.beat = true;
+  op.beat_at = at;
+  op.part2 = g0 & DVM_PART_MASK;
+  op.poisoned = (f.poison & 1) || (par_xor & 1);
+  if (!op.broadcast()) not_broadcast++;
+}
+
+void DvmRef::rsp_sampled(const RspFlit& f, uint64_t at, uint32_t par_xor) {
+  if (par_xor) return;
+  answers++;
+  auto b = by_id_.find(f.txn_id);
+  if (b == by_id_.end()) {
+    stray("answer", f.src_id, f.txn_id);
+    return;
+  }
+  Op& op = ops_[b->second];
+  auto t = op.targets.find(f.src_id);
+  if (t == op.targets.end() || t->second.parts != 3 || t->second.answered) {
+    stray("answer", f.src_id, f.txn_id);
+    return;
+  }
+  t->second.answered = true;
+  t->second.answer_at = at;
+  if (f.opcode != RSP_SNP_RESP || f.resp != RESP_I || f.resp_err != ERR_OK) {
+    op.bad_answer = true;
+    bad_answers++;
+  }
+}
+
+void DvmRef::snoop(const SnpFlit& f) {
+  snoop_flits++;
+  if (f.src_id != env_.cfg.slice_nid) fail("SnpDVMOp txn %02x from node %u, not the slice", f.txn_id, f.src_id);
+  auto b = by_id_.find(f.txn_id);
+  if (b == by_id_.end()) {
+    fail("SnpDVMOp txn %02x to node %u names no live DVM operation", f.txn_id, f.tgt_id);
+    return;
+  }
+  Op& op = ops_[b->second];
+  std::string what = describe(op);
+  if (!op.beat) {
+    fail("%s was broadcast before its data beat arrived", what.c_str());
+    return;
+  }
+  if (!op.broadcast()) {
+    fail("%s was broadcast, but its %s", what.c_str(), op.poisoned ? "payload is poisoned" : "type is reserved");
+    return;
+  }
+  auto t = op.targets.find(f.tgt_id);
+  if (t == op.targets.end()) {
+    fail("%s went to node %u, %s", what.c_str(), f.tgt_id,
+         f.tgt_id == op.src ? "its own requester" : "which is not a participant");
+    return;
+  }
+  if (f.fwd_nid != op.src || f.qos != op.qos || f.fwd_txn_id || f.ret_to_src || f.do_not_go_to_sd)
+    fail("%s to node %u has fwd_nid %u qos %u fwd_txn_id %02x ret_to_src %u do_not_go_to_sd %u, expected the "
+         "requester %u, qos %u and zero",
+         what.c_str(), f.tgt_id, f.fwd_nid, f.qos, f.fwd_txn_id, f.ret_to_src, f.do_not_go_to_sd, op.src, op.qos);
+
+  // Older operations: broadcast first, and finished before a Sync
+  if (op.flits == 0) {
+    for (auto& kv : ops_) {
+      const Op& o = kv.second;
+      if (&o == &op || o.state != 2 || !o.legal || o.seq > op.seq || may_expire(o)) continue;
+      if (!o.beat) {
+        fail("%s was broadcast before the data beat of the older %s arrived", what.c_str(), describe(o).c_str());
+      } else if (o.broadcast() && o.flits < 2 * (int)o.targets.size()) {
+        fail("%s started its broadcast before the older %s had finished its own (%d of %zu flits)", what.c_str(),
+             describe(o).c_str(), o.flits, 2 * o.targets.size());
+      } else if (op.type == DVM_SYNC && !finished(o)) {
+        fail("%s was broadcast before the older %s had every answer", what.c_str(), describe(o).c_str());
+      }
+    }
+    op.first_flit_at = env_.now;
+    max_broadcast_seq_ = std::max(max_broadcast_seq_, op.seq);
+    broadcasts++;
+  }
+  op.flits++;
+
+  int part_no = (int)(f.addr & 1);
+  uint64_t part = f.addr >> 1 & DVM_PART_MASK;
+  Target& tg = t->second;
+  if (part_no == 0) {
+    if (tg.parts & 1) fail("%s: part 1 to node %u twice", what.c_str(), f.tgt_id);
+    if (part != op.part1)
+      fail("%s: part 1 to node %u is %011llx, expected %011llx", what.c_str(), f.tgt_id, (unsigned long long)part,
+           (unsigned long long)op.part1);
+    auto last = last_seq_.find(f.tgt_id);
+    if (last != last_seq_.end() && last->second >= op.seq)
+      fail("%s reached node %u after a younger operation", what.c_str(), f.tgt_id);
+    last_seq_[f.tgt_id] = op.seq;
+    tg.parts |= 1;
+    tg.first_at = env_.now;
+  } else {
+    if (!(tg.parts & 1)) fail("%s: part 2 to node %u before part 1", what.c_str(), f.tgt_id);
+    if (tg.parts & 2) fail("%s: part 2 to node %u twice", what.c_str(), f.tgt_id);
+    if (part != op.part2)
+      fail("%s: part 2 to node %u is %011llx, expected %011llx", what.c_str(), f.tgt_id, (unsigned long long)part,
+           (unsigned long long)op.part2);
+    tg.parts |= 2;
+  }
+}
+
+void DvmRef::comp(uint32_t src, const DvmTxn& t, const RspFlit& f) {
+  auto it = ops_.find(key(src, (uint32_t)t.id));
+  if (it == ops_.end() || it->second.state != 2) {
+    fail("Comp for DVMOp txn %02x of node %u, which the slice has not accepted", t.id, src);
+    return;
+  }
+  Op& op = it->second;
+  std::string what = describe(op);
+  if (f.resp != RESP_I) fail("Comp of %s has resp %s", what.c_str(), resp_name(f.resp));
+  int want = ERR_NDERR;
+  bool either = false;
+  if (op.legal) {
+    bool expire = may_expire(op);
+    if (op.part1 != t.part1) fail("%s: the slice took part 1 %011llx, the requester sent %011llx", what.c_str(),
+                                  (unsigned long long)op.part1, (unsigned long long)t.part1);
+    if (op.beat && !op.poisoned && op.part2 != t.part2)
+      fail("%s: the slice took part 2 %011llx, the requester sent %011llx", what.c_str(), (unsigned long long)op.part2,
+           (unsigned long long)t.part2);
+    if (!op.beat && !expire) {
+      fail("Comp of %s before its data beat arrived", what.c_str());
+      return;
+    }
+    if (!op.beat) {
+      want = ERR_NDERR;
+    } else if (op.type > DVM_SYNC) {
+      want = ERR_NDERR;
+    } else if (op.poisoned) {
+      want = ERR_DERR;
+    } else {
+      bool all = all_answered(op, env_.now);
+      if (!all && !expire) {
+        for (auto& kv : op.targets)
+          if (kv.second.parts != 3 || !kv.second.answered) {
+            fail("Comp of %s before node %u %s", what.c_str(), kv.first,
+                 kv.second.parts != 3 ? "received both parts" : "answered");
+            return;
+          }
+      }
+      want = op.bad_answer || !all ? ERR_NDERR : ERR_OK;
+      either = expire;
+    }
+  }
+  if ((int)f.resp_err != want && !(either && f.resp_err == ERR_NDERR))
+    fail("Comp of %s has RespErr %u, expected %d", what.c_str(), f.resp_err, want);
+  if (f.resp_err != ERR_OK) comp_errors++;
+  completed++;
+  if (op.type == DVM_SYNC && op.legal) syncs++;
+  auto held = by_id_.find((uint32_t)op.dbid);
+  if (op.legal && held != by_id_.end() && held->second == it->first) by_id_.erase(held);
+  no_dbid_[src].erase((uint32_t)t.id);
+  ops_.erase(it);
+}
+
+void DvmRef::final_check() {
+  int n = 0;
+  for (auto& kv : ops_) {
+    const Op& op = kv.second;
+    if (n++ < 4)
+      fail("end of test: %s is still open (state %d, beat %d, %d flits)", describe(op).c_str(), op.state, op.beat,
+           op.flits);
+  }
+}
+
+void DvmRef::report() const {
+  note("dvm: %llu DVMOps sampled, %llu accepted, %llu completed (%llu Syncs, %llu with an error), %llu retried, "
+       "%llu DVM grants, %llu broadcasts of %llu flits, %llu answers, %llu illegal, %llu not broadcast, %llu "
+       "strays, %llu IDs checked, %llu live at most",
+       (unsigned long long)sampled, (unsigned long long)accepted, (unsigned long long)completed,
+       (unsigned long long)syncs, (unsigned long long)comp_errors, (unsigned long long)retries,
+       (unsigned long long)grants, (unsigned long long)broadcasts, (unsigned long long)snoop_flits,
+       (unsigned long long)answers, (unsigned long long)illegal, (unsigned long long)not_broadcast,
+       (unsigned long long)strays, (unsigned long long)ids_checked, (unsigned long long)max_live);
 }
 
 }  // namespace ehn

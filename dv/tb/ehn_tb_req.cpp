@@ -169,6 +169,11 @@ void Requester::reset() {
   lp[0] = Monitor();
   lp[1] = Monitor();
   next = ReqExtras();
+  dvm_txns_.clear();
+  dvm_rx_.clear();
+  dvm_wait_.clear();
+  dvm_credits_ = 0;
+  dvm_override = DvmAnswerOverride();
   for (int c = 0; c < 4; c++) {
     credits_[c] = 0;
     pair_mark_[c] = 0;
@@ -183,13 +188,13 @@ LineState Requester::state_of(uint64_t line) const {
 }
 
 int Requester::alloc_txn_id() {
-  if (txns_.size() >= 256) return -1;
+  if (txns_.size() + dvm_txns_.size() >= 256) return -1;
   for (int tries = 0; tries < 1024; tries++) {
     int id = (int)rng_.below(256);
-    if (!txns_.count(id)) return id;
+    if (!txns_.count(id) && !dvm_txns_.count(id)) return id;
   }
   for (int id = 0; id < 256; id++)
-    if (!txns_.count(id)) return id;
+    if (!txns_.count(id) && !dvm_txns_.count(id)) return id;
   return -1;
 }
 
@@ -224,6 +229,7 @@ int Requester::issue(int op, uint64_t line, bool exp_comp_ack, int qos_cls, bool
   t.qos = (qos_cls & 3) << 2 | (int)rng_.below(4);
   t.expect_error = expect_error;
   t.first_issue = env_.now;
+  t.serial = ++serial_;
   t.state_at_issue = state_of(line);
   t.excl = next.excl;
   t.lpid = next.lpid;
@@ -776,8 +782,10 @@ void Requester::cycle() {
   for (auto& kv : txns_)
     if (kv.second.dbid_seen && !kv.second.data_sent && kv.second.data_send_at <= env_.now) ready.push_back(kv.first);
   for (int id : ready) send_wdata(txns_[id]);
+  dvm_cycle();
 
   if (!random_traffic) return;
+  if (dvm.issue_prob > 0 && rng_.chance(dvm.issue_prob)) random_dvm();
   for (int k = 0; k < 2; k++)
     if (lp[k].store_due && !lp[k].busy && lp[k].due <= env_.now) exclusive_store(k);
   if (outstanding() >= (max_outstanding >= 0 ? max_outstanding : env_.cfg.max_outstanding)) return;
@@ -885,6 +893,26 @@ void Requester::take_rsp(const RspFlit& f) {
     return;
   }
 
+  // DVM credits and the responses to DVMOps
+  if (f.opcode == RSP_PCRD_GRANT && f.pcrd_type == PCRD_DVM) {
+    env_.dvm->grant(node_id);
+    if (dvm_wait_.empty()) {
+      dvm_credits_++;
+      return;
+    }
+    DvmTxn& t = dvm_txns_[dvm_wait_.front()];
+    dvm_wait_.pop_front();
+    t.waiting_credit = false;
+    t.with_credit = true;
+    t.pcrd_type = PCRD_DVM;
+    send_dvm_req(t);
+    return;
+  }
+  if (f.opcode != RSP_PCRD_GRANT && dvm_txns_.count((int)f.txn_id)) {
+    dvm_rsp(dvm_txns_[(int)f.txn_id], f);
+    return;
+  }
+
   if (f.opcode == RSP_PCRD_GRANT) {
     env_.count_grant();
     int c = f.pcrd_type & 3;
@@ -897,6 +925,16 @@ void Requester::take_rsp(const RspFlit& f) {
     }
     int id = credit_wait_[c].front();
     credit_wait_[c].pop_front();
+
+    // An illegal DVMOp waits for a class credit like any other request
+    auto dv = dvm_txns_.find(id);
+    if (dv != dvm_txns_.end()) {
+      dv->second.waiting_credit = false;
+      dv->second.with_credit = true;
+      dv->second.pcrd_type = c;
+      send_dvm_req(dv->second);
+      return;
+    }
     Txn& t = txns_[id];
     uint64_t waited = env_.grants_total - pair_mark_[c];
     bool counted = env_.cfg.grant_check_from && pair_cycle_[c] >= env_.cfg.grant_check_from;
@@ -1298,6 +1336,10 @@ void Requester::on_dat(const DatFlit& f) {
 }
 
 void Requester::on_snp(const SnpFlit& f) {
+  if (f.opcode == SNP_DVM_OP) {
+    dvm_snoop(f);
+    return;
+  }
   snoops++;
   if (!caching) {
     fail("RN-I %u received a snoop", node_id);
@@ -1609,6 +1651,315 @@ bool Requester::take_pull(const DatFlit& f) {
   pulls_.erase(it);
   env_.note_progress();
   return true;
+}
+
+const char* dvm_type_name(int type) {
+  static const char* n[] = {"TLBI", "BPI", "PICI", "VICI", "Sync", "reserved 5", "reserved 6", "reserved 7"};
+  return n[type & 7];
+}
+
+bool Requester::dvm_may_send() const {
+  if (!env_.cfg.dvm_en) return false;
+  return caching || (env_.cfg.dvm_rnd_mask >> index & 1);
+}
+
+int Requester::dvm_unanswered() const {
+  int n = 0;
+  for (auto& rx : dvm_rx_)
+    if (!rx.answered) n++;
+  return n;
+}
+
+const DvmTxn* Requester::dvm_txn(int txn_id) const {
+  auto it = dvm_txns_.find(txn_id);
+  return it == dvm_txns_.end() ? nullptr : &it->second;
+}
+
+int Requester::issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison, bool hold_data) {
+  int id = alloc_txn_id();
+  if (id < 0) return -1;
+  DvmTxn& t = dvm_txns_[id];
+  t.id = id;
+  t.type = type & 7;
+  t.part1 = (part1 & DVM_PART_MASK & ~7ull) | (uint64_t)(type & 7);
+  t.part2 = part2 & DVM_PART_MASK;
+  t.qos = (uint32_t)((qos_class & 3) << 2 | (int)rng_.below(4));
+  t.poison = poison;
+  t.hold_data = hold_data;
+  t.first_issue = env_.now;
+  dvm_issued++;
+  op_count[REQ_DVM_OP]++;
+  env_.counters["dvm_issued"]++;
+  send_dvm_req(t);
+  return id;
+}
+
+void Requester::send_dvm_req(DvmTxn& t) {
+  ReqFlit f;
+  f.qos = t.qos;
+  f.tgt_id = env_.cfg.slice_nid;
+  f.src_id = node_id;
+  f.txn_id = (uint32_t)t.id;
+  f.opcode = REQ_DVM_OP;
+
+  // Address bits 3:0, size and lpid are ignored by the slice, so they are random
+  f.addr = t.part1 << 4 | rng_.below(16);
+  f.size = rng_.below(8);
+  f.lpid = rng_.below(32);
+  f.allow_retry = t.with_credit ? 0 : 1;
+  f.pcrd_type = t.with_credit ? (uint32_t)t.pcrd_type : 0;
+  f.exp_comp_ack = 0;
+  t.issue = env_.now;
+  env_.dvm->sent(node_id, t);
+  env_.send(CH_REQ, f.pack());
+  debug("RN%s%d DVMOp %s txn %02x part1 %011llx credit %d", caching ? "F" : "I", index, dvm_type_name(t.type), t.id,
+        (unsigned long long)t.part1, t.with_credit);
+}
+
+// One beat with part 2 in bits 43:0 of granule 0. The rest of the beat and the byte enables are not carried.
+void Requester::send_dvm_beat(DvmTxn& t) {
+  DatFlit d;
+  d.tgt_id = t.home;
+  d.src_id = node_id;
+  d.txn_id = (uint32_t)t.dbid;
+  d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+  d.data_id = 0;
+  d.poison = t.poison & 0xf;
+  d.be = rng_.chance(dvm.odd_enables) ? (uint32_t)rng_.next() : 0xffu;
+  for (int i = 0; i < BEAT_BYTES; i++) d.data[i] = (uint8_t)rng_.next();
+  uint64_t g0 = t.part2 | (rng_.next() << DVM_PART_BITS);
+  std::memcpy(d.data, &g0, 8);
+  env_.send(CH_DAT, d.pack());
+  t.data_sent = true;
+  debug("RN%s%d DVM beat txn %02x dbid %02x part2 %011llx", caching ? "F" : "I", index, t.id, t.dbid,
+        (unsigned long long)t.part2);
+}
+
+void Requester::send_dvm_data(int txn_id) {
+  auto it = dvm_txns_.find(txn_id);
+  if (it == dvm_txns_.end() || !it->second.dbid_seen || it->second.data_sent) {
+    fail("RN %u: no DVMOp txn %02x waiting to send its beat", node_id, txn_id);
+    return;
+  }
+  send_dvm_beat(it->second);
+}
+
+void Requester::dvm_rsp(DvmTxn& t, const RspFlit& f) {
+  if (f.opcode == RSP_RETRY_ACK) {
+    if (t.with_credit && t.pcrd_type == (int)PCRD_DVM) {
+      fail("RN %u: DVMOp txn %02x sent with a DVM credit got RetryAck", node_id, t.id);
+      return;
+    }
+    if (t.waiting_credit || t.dbid_seen) {
+      fail("RN %u: RetryAck for DVMOp txn %02x that is not waiting for a response", node_id, t.id);
+      return;
+    }
+    env_.dvm->retry(node_id, t, f);
+    t.retries++;
+    t.waiting_credit = true;
+    dvm_retried++;
+    retried++;
+    env_.note_progress();
+
+    // Illegal DVMOps are retried with their class credit like other requests
+    if (f.pcrd_type != PCRD_DVM) {
+      int cls = (int)(f.pcrd_type & 3);
+      credit_wait_[cls].push_back(t.id);
+      if (credits_[cls] > 0) {
+        credits_[cls]--;
+        credit_wait_[cls].pop_back();
+        t.waiting_credit = false;
+        t.with_credit = true;
+        t.pcrd_type = cls;
+        send_dvm_req(t);
+      }
+      return;
+    }
+    if (dvm_credits_ > 0) {
+      dvm_credits_--;
+      t.waiting_credit = false;
+      t.with_credit = true;
+      t.pcrd_type = PCRD_DVM;
+      send_dvm_req(t);
+      return;
+    }
+    dvm_wait_.push_back(t.id);
+    return;
+  }
+
+  if (f.src_id != env_.cfg.slice_nid) {
+    fail("RN %u: RSP %s for DVMOp txn %02x from node %u", node_id, rsp_op_name(f.opcode), t.id, f.src_id);
+    return;
+  }
+
+  if (f.opcode == RSP_DBID_RESP) {
+    if (t.dbid_seen || t.waiting_credit) {
+      fail("RN %u: DBIDResp for DVMOp txn %02x that is not waiting for one", node_id, t.id);
+      return;
+    }
+    env_.dvm->dbid(node_id, t, f);
+    t.dbid_seen = true;
+    t.dbid = (int)f.dbid;
+    t.dbid_at = env_.now;
+    t.home = f.src_id;
+    t.data_at = env_.now + rng_.below((uint32_t)dvm.data_delay_max + 1);
+    env_.note_progress();
+    return;
+  }
+
+  if (f.opcode == RSP_COMP) {
+    if (!t.dbid_seen) {
+      fail("RN %u: Comp for DVMOp txn %02x before its DBIDResp", node_id, t.id);
+      return;
+    }
+
+    // The beat is owed once DBIDResp has come, even after the Comp
+    if (!t.data_sent && !t.hold_data) send_dvm_beat(t);
+    t.comp_seen = true;
+    t.comp_err = (int)f.resp_err;
+    t.comp_at = env_.now;
+    env_.dvm->comp(node_id, t, f);
+    dvm_completed++;
+    completed++;
+    env_.note_progress();
+    debug("RN%s%d DVMOp %s txn %02x done, RespErr %u", caching ? "F" : "I", index, dvm_type_name(t.type), t.id,
+          f.resp_err);
+    DvmTxn done = t;
+    dvm_txns_.erase(t.id);
+    if (on_dvm_done) on_dvm_done(done);
+    return;
+  }
+  fail("RN %u: unexpected RSP %s for DVMOp txn %02x", node_id, rsp_op_name(f.opcode), t.id);
+}
+
+// SnpDVMOp: part 1 then part 2 of each operation, and only to a participant that did not send it
+void Requester::dvm_snoop(const SnpFlit& f) {
+  const char* who = caching ? "RN-F" : "RN-I";
+  if (f.src_id != env_.cfg.slice_nid || f.tgt_id != node_id) {
+    fail("%s %d: SnpDVMOp txn %02x from node %u to node %u", who, index, f.txn_id, f.src_id, f.tgt_id);
+    return;
+  }
+  if (!env_.dvm->participant(node_id)) {
+    fail("%s %d (node %u) is not a DVM participant and received SnpDVMOp txn %02x", who, index, node_id, f.txn_id);
+    return;
+  }
+  if (f.fwd_nid == node_id) {
+    fail("%s %d received SnpDVMOp txn %02x of its own DVMOp", who, index, f.txn_id);
+    return;
+  }
+  int part_no = (int)(f.addr & 1);
+  uint64_t part = f.addr >> 1 & DVM_PART_MASK;
+  DvmRx* open = nullptr;
+  for (auto& rx : dvm_rx_)
+    if (rx.txn == f.txn_id && rx.seen[0] && !rx.seen[1]) open = &rx;
+
+  if (part_no == 0) {
+    if (open) {
+      fail("%s %d: part 1 of SnpDVMOp txn %02x twice, without part 2 between", who, index, f.txn_id);
+      return;
+    }
+    DvmRx rx;
+    rx.txn = f.txn_id;
+    rx.requester = f.fwd_nid;
+    rx.part[0] = part;
+    rx.seen[0] = true;
+    rx.index = dvm_rx_count_++;
+    dvm_rx_.push_back(rx);
+    return;
+  }
+  if (!open) {
+    fail("%s %d: part 2 of SnpDVMOp txn %02x without its part 1", who, index, f.txn_id);
+    return;
+  }
+  if (open->requester != f.fwd_nid) {
+    fail("%s %d: SnpDVMOp txn %02x part 1 names requester %u and part 2 %u", who, index, f.txn_id, open->requester,
+         f.fwd_nid);
+    return;
+  }
+  open->part[1] = part;
+  open->seen[1] = true;
+  open->complete_at = env_.now;
+  open->due = env_.now + (uint64_t)rng_.range(dvm.answer_min, std::max(dvm.answer_min, dvm.answer_max));
+  dvm_received++;
+  env_.counters["dvm_received"]++;
+  if (on_dvm_op) on_dvm_op(*open);
+
+  // A held Sync waits for the coherent requests outstanding now, including any the hook has just issued
+  if (open->is_sync() && dvm.hold_sync)
+    for (auto& kv : txns_) open->hold_for.push_back(kv.second.serial);
+  debug("%s%d SnpDVMOp %s txn %02x from %u", who, index, dvm_type_name(dvm_type_of(open->part[0])), f.txn_id,
+        f.fwd_nid);
+}
+
+bool Requester::sync_held(const DvmRx& rx) const {
+  if (rx.hold_for.empty()) return false;
+  for (auto& kv : txns_)
+    for (uint64_t s : rx.hold_for)
+      if (kv.second.serial == s) return true;
+  return false;
+}
+
+void Requester::answer_dvm(DvmRx& rx) {
+  RspFlit r;
+  r.tgt_id = env_.cfg.slice_nid;
+  r.src_id = node_id;
+  r.txn_id = rx.txn;
+  r.opcode = RSP_SNP_RESP;
+  r.resp = RESP_I;
+  r.resp_err = ERR_OK;
+  DvmAnswerOverride& o = dvm_override;
+  if (o.armed && (o.match < 0 || o.match == (int64_t)rx.index)) {
+    o.armed = false;
+    r.opcode = o.opcode;
+    r.resp = o.resp;
+    r.resp_err = o.resp_err;
+    env_.counters["dvm_overrides"]++;
+  }
+  rx.answered = true;
+  rx.answered_at = env_.now;
+  dvm_answered++;
+  if (r.opcode == 0) return;
+  env_.send(CH_RSP, r.pack());
+}
+
+void Requester::dvm_cycle() {
+  // Send beats whose delay has passed
+  for (auto& kv : dvm_txns_) {
+    DvmTxn& t = kv.second;
+    if (t.dbid_seen && !t.data_sent && !t.hold_data && !t.comp_seen && t.data_at <= env_.now) send_dvm_beat(t);
+  }
+
+  // Answer in any order, except that a Sync waits for every earlier operation and, when held, for own requests
+  bool earlier_open = false;
+  for (auto& rx : dvm_rx_) {
+    if (rx.answered) continue;
+    bool ready = rx.seen[1] && !dvm.silent && rx.due <= env_.now;
+    if (ready && rx.is_sync() && earlier_open) ready = false;
+    if (ready && rx.is_sync() && sync_held(rx)) {
+      ready = false;
+      dvm_held++;
+    }
+    if (ready) {
+      answer_dvm(rx);
+    } else {
+      earlier_open = true;
+    }
+  }
+  while (!dvm_rx_.empty() && dvm_rx_.front().answered) dvm_rx_.pop_front();
+}
+
+// A random legal DVMOp. A Sync goes out only once every earlier DVMOp of this model has its DBIDResp.
+void Requester::random_dvm() {
+  if (!dvm_may_send() || dvm_outstanding() >= dvm.max_outstanding) return;
+  int weights[5] = {5, 1, 1, 1, dvm.sync_weight};
+  int total = 0;
+  for (int w : weights) total += w;
+  int r = (int)rng_.below((uint32_t)total), type = 0;
+  while (r >= weights[type]) r -= weights[type++];
+  if (type == DVM_SYNC)
+    for (auto& kv : dvm_txns_)
+      if (!kv.second.dbid_seen) return;
+  issue_dvm(type, rng_.next(), rng_.next());
 }
 
 }  // namespace ehn
