@@ -3,7 +3,7 @@
 #include "ehn_tb_env.h"
 
 #if __has_include("ehn_regs.h")
-#include "ehn_regs.h"
+#include "ehn_tb_dvm_regs.h"
 #define EHN_HAVE_REGS 1
 #endif
 
@@ -39,6 +39,16 @@ void program_registers(Env& env) {
   apb.push_write(EHN_HASH_CTRL, 0);
   apb.push_write(EHN_IRQ_ENABLE, EHN_IRQ_MASK);
 
+  // DVM roles, only where the test asks for them
+  if (c.dvm_en || c.dvm_rnf_mask || c.dvm_rnd_mask) {
+    apb.push_write(EHN_DVM_RNF_MASK, c.dvm_rnf_mask);
+    apb.push_write(EHN_DVM_RND_MASK, c.dvm_rnd_mask & EHN_DVM_RND_MASK_MASK);
+    apb.push_write(EHN_DVM_CTRL, c.dvm_en ? EHN_DVM_CTRL_EN : 0);
+    apb.push_check(EHN_DVM_RNF_MASK, ~0u, c.dvm_rnf_mask);
+    apb.push_check(EHN_DVM_RND_MASK, ~0u, c.dvm_rnd_mask & EHN_DVM_RND_MASK_MASK);
+    apb.push_check(EHN_DVM_CTRL, ~0u, c.dvm_en ? EHN_DVM_CTRL_EN : 0);
+  }
+
   // Read back what the slice kept
   apb.push_check(EHN_RNF_BASE, EHN_NODE_ID_MASK, c.rnf_base);
   apb.push_check(EHN_RNI_BASE, EHN_NODE_ID_MASK, c.rni_base);
@@ -72,6 +82,55 @@ void check_request_record(Env& env, uint64_t addr, uint32_t src, uint32_t txn, u
 void refused_mode_write(Env& env) { env.apb.push_write(EHN_CLASS_FLOOR, 0x01010101u, true); }
 
 uint32_t err_source_req() { return EHN_ERR_SRC_REQ; }
+
+// The configuration changes at once, so call this only while no DVMOp is in flight
+void program_dvm(Env& env, bool en, uint32_t rnf_mask, uint32_t rnd_mask) {
+  env.cfg.dvm_en = en;
+  env.cfg.dvm_rnf_mask = rnf_mask;
+  env.cfg.dvm_rnd_mask = rnd_mask & EHN_DVM_RND_MASK_MASK;
+  program_drain(env, true);
+  env.apb.push_write(EHN_DVM_RNF_MASK, rnf_mask);
+  env.apb.push_write(EHN_DVM_RND_MASK, rnd_mask);
+  env.apb.push_write(EHN_DVM_CTRL, en ? EHN_DVM_CTRL_EN : 0);
+  env.apb.push_check(EHN_DVM_RNF_MASK, ~0u, rnf_mask);
+  env.apb.push_check(EHN_DVM_RND_MASK, ~0u, rnd_mask & EHN_DVM_RND_MASK_MASK);
+  env.apb.push_check(EHN_DVM_CTRL, ~0u, en ? EHN_DVM_CTRL_EN : 0);
+  program_drain(env, false);
+}
+
+// Outside the drained state every DVM register keeps its value
+void refused_dvm_write(Env& env) {
+  const Config& c = env.cfg;
+  env.apb.push_write(EHN_DVM_CTRL, c.dvm_en ? 0 : EHN_DVM_CTRL_EN, true);
+  env.apb.push_write(EHN_DVM_RNF_MASK, ~c.dvm_rnf_mask, true);
+  env.apb.push_write(EHN_DVM_RND_MASK, ~c.dvm_rnd_mask & EHN_DVM_RND_MASK_MASK, true);
+  env.apb.push_check(EHN_DVM_CTRL, ~0u, c.dvm_en ? EHN_DVM_CTRL_EN : 0);
+  env.apb.push_check(EHN_DVM_RNF_MASK, ~0u, c.dvm_rnf_mask);
+  env.apb.push_check(EHN_DVM_RND_MASK, ~0u, c.dvm_rnd_mask);
+}
+
+// The DVM record is uncorrected. Check it, then clear it.
+void check_dvm_record(Env& env, uint32_t cause, bool check_addr, uint64_t addr, uint32_t info_mask, uint32_t info) {
+  uint32_t s = EHN_ERR_SRC_DVM;
+  uint32_t cause_field = EHN_DVM_INFO_CAUSE_MASK << EHN_DVM_INFO_CAUSE_SHIFT;
+  env.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID | EHN_ERR_STATUS_SEV_MASK << EHN_ERR_STATUS_SEV_SHIFT,
+                     EHN_ERR_STATUS_VALID | EHN_ERR_SEV_UNCORR << EHN_ERR_STATUS_SEV_SHIFT);
+  if (check_addr) {
+    env.apb.push_check(EHN_ERR_ADDR_LO(s), ~0u, (uint32_t)addr);
+    env.apb.push_check(EHN_ERR_ADDR_HI(s), EHN_ERR_ADDR_HI_MASK, (uint32_t)(addr >> 32));
+  }
+  env.apb.push_check(EHN_ERR_INFO(s), cause_field | info_mask, cause << EHN_DVM_INFO_CAUSE_SHIFT | (info & info_mask));
+  env.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_SRC(s), EHN_IRQ_SRC(s));
+  env.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
+  env.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, 0);
+}
+
+void check_dvm_idle(Env& env, bool idle) {
+  uint32_t bit = EHN_IDLE_DVM << EHN_STATUS_IDLE_SHIFT;
+  env.apb.push_check(EHN_STATUS, bit, idle ? bit : 0);
+}
+
+uint32_t err_source_dvm() { return EHN_ERR_SRC_DVM; }
 #else
 void program_drain(Env&, bool) { fail("the register header is missing"); }
 void program_registers(Env&) { fail("the register header is missing, so the registers cannot be programmed"); }
@@ -81,6 +140,11 @@ void check_request_record(Env&, uint64_t, uint32_t, uint32_t, uint32_t, uint32_t
 }
 void refused_mode_write(Env&) { fail("the register header is missing"); }
 uint32_t err_source_req() { return 1; }
+void program_dvm(Env&, bool, uint32_t, uint32_t) { fail("the register header is missing"); }
+void refused_dvm_write(Env&) { fail("the register header is missing"); }
+void check_dvm_record(Env&, uint32_t, bool, uint64_t, uint32_t, uint32_t) { fail("the register header is missing"); }
+void check_dvm_idle(Env&, bool) { fail("the register header is missing"); }
+uint32_t err_source_dvm() { return 11; }
 #endif
 
 }  // namespace ehn
