@@ -241,6 +241,12 @@ TOP_SEED_contain-dirty-writeback-slc := 205
 TOP_SEED_contain-dirty-writeback-ptl := 206
 TOP_SEED_contain-dirty-writeclean := 207
 
+# DVM broadcast
+TOP_TESTS += dvm-random dvm-sync-storm dvm-rnd
+TOP_SEED_dvm-random := 221
+TOP_SEED_dvm-sync-storm := 222
+TOP_SEED_dvm-rnd := 223
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
