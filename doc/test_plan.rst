@@ -508,6 +508,57 @@ prints the injections per array, the counts, the poisoned and clean deliveries, 
 sets.
 
 
+DVM broadcast
+-------------
+
+Every requester model can send DVMOps and, as a participant, receive SnpDVMOp. A caching model is a target
+when its bit is set in ``DVM_RNF_MASK``, and an I/O model when its bit is set in ``DVM_RND_MASK``, which also
+lets it send DVMOps. A target checks that it is a participant, that the operation is not its own, and that
+part 1 of each operation comes before part 2. It answers each operation once with SnpResp I after a delay drawn
+from its own range, and answers a Sync only once every operation that it received earlier has been answered. A
+target set to hold Syncs also waits until the coherent requests that it had outstanding when the Sync arrived
+have completed. A requester model sends random legal types with random payloads, answers RetryAck with
+``pcrd_type = 4`` by waiting for the DVM PCrdGrant, sends part 2 in granule 0 of its one NonCopyBackWrData beat,
+and sends a Sync only once every earlier DVMOp of its own has had DBIDResp.
+
+The reference model follows the DVMOps in the order in which link RX samples them, which is the order in which
+the slice accepts them, and checks the following:
+
+- A legal DVMOp gets DBIDResp with an ID from 0x50 to 0x57, and the IDs of accepted operations follow the ring
+  order of the slots with their generation bit. An illegal one gets a tracker DBID and Comp with NDERR.
+- At most 4 operations are live, and no ID is given again while its operation is live.
+- Every participant except the requester receives each operation exactly once, part 1 then part 2, with the
+  payload and the requester as sent. Non-participants receive nothing.
+- Operations are broadcast one at a time in order, each after its data beat, so every target receives them in
+  the order in which they were accepted. A Sync is broadcast only once every older operation has every answer.
+- Comp follows every answer to its operation. Its RespErr is OK, NDERR after an answer that is not SnpResp I
+  with RespErr OK or for a reserved type, and DERR for a poisoned granule 0.
+- Every requester kept the Sync rule (a check of the harness itself).
+- An answer or beat that no live operation waits for fails the run, unless the test sends strays on purpose.
+
+Operations whose watchdog may have expired are let off the answer and order checks. The coherence invariants
+run throughout, and each test ends with the flush, the memory check and no error record.
+
+=================== =============================================================================================
+Test                What it covers
+=================== =============================================================================================
+dvm-random          8 RN-F and 2 RN-I with random coherent traffic and a DVM stream from every RN-F and from
+                    RN-I 0 (RN-D). RN-F 7 sends DVMOps but is not a participant, and RN-I 1 has no RN-D role.
+                    Targets answer after 1 to 80 cycles, and RN-F 1, RN-F 4 and RN-I 0 hold Syncs for their
+                    own requests
+dvm-sync-storm      RN-I 0 (RN-D) writes to the slice whenever a Sync reaches it and holds the Sync answer until
+                    the write completes, while the 7 other RN-F and 3 other RN-D keep 8 DVMOps each outstanding,
+                    so the slots and the DVM credits stay taken. Every Sync and every write must complete, with
+                    4 slots live at once and at least 100 DVMOps retried
+dvm-rnd             4 RN-F and 6 RN-I, of which 4 have the RN-D role and send DVMOps at twice the RN-F rate; two
+                    of them hold Syncs. RN-I 4 and 5 run plain I/O traffic and must receive no SnpDVMOp
+=================== =============================================================================================
+
+Each test fails when fewer than its floor of DVMOps or Syncs complete (100 and 10, 200 in dvm-sync-storm). A
+design in which a DVMOp takes a tracker entry fails dvm-sync-storm, because the storm then fills the tracker and
+the write that the held Sync waits for is never given an entry. The three tests take ``--cycles``.
+
+
 Further seeds
 -------------
 
