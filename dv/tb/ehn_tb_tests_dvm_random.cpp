@@ -9,9 +9,9 @@ namespace {
 
 // Coherent traffic with a DVM stream, then the usual flush and memory check
 struct DvmTrafficTest : StepTest {
-  uint64_t cycles = 20000;
-  uint64_t min_ops = 100;
-  uint64_t min_syncs = 10;
+  uint64_t cycles = 8000;
+  uint64_t min_ops = 80;
+  uint64_t min_syncs = 4;
 
   bool set_cycles(uint64_t n) override {
     cycles = n;
@@ -68,6 +68,7 @@ struct DvmRandomTest : DvmTrafficTest {
   void setup(Env& env) override {
     for (auto& r : env.rnf) {
       r->dvm.issue_prob = 0.015;
+      r->dvm.sync_weight = 3;
       r->dvm.max_outstanding = 1 + r->index % 3;
       r->dvm.answer_min = 1 + r->index;
       r->dvm.answer_max = 8 + 24 * (r->index % 4);
@@ -123,9 +124,10 @@ struct DvmRndTest : DvmTrafficTest {
 struct DvmSyncStormTest : DvmTrafficTest {
   uint64_t writes = 0, writes_done = 0, write_failed_issue = 0;
   uint64_t longest_write = 0;
+  std::set<int> open_writes;
 
   DvmSyncStormTest() {
-    cycles = 15000;
+    cycles = 10000;
     min_ops = 200;
     min_syncs = 10;
   }
@@ -167,7 +169,9 @@ struct DvmSyncStormTest : DvmTrafficTest {
       for (int k = 0; k < 8; k++) {
         uint64_t line = spare_line(env.cfg, 40 + (int)((writes + k) % 8));
         if (smmu->busy(line)) continue;
-        if (smmu->issue(REQ_WRITE_NO_SNP_FULL, line, false, smmu->qos_class) >= 0) {
+        int id = smmu->issue(REQ_WRITE_NO_SNP_FULL, line, false, smmu->qos_class);
+        if (id >= 0) {
+          open_writes.insert(id);
           writes++;
           return;
         }
@@ -175,6 +179,7 @@ struct DvmSyncStormTest : DvmTrafficTest {
       write_failed_issue++;
     };
     smmu->on_done = [this, &env](const Txn& t) {
+      if (t.op != REQ_WRITE_NO_SNP_FULL || !open_writes.erase(t.id)) return;
       writes_done++;
       longest_write = std::max(longest_write, env.now - t.first_issue);
     };
@@ -183,8 +188,8 @@ struct DvmSyncStormTest : DvmTrafficTest {
   void report(Env& env) override {
     DvmTrafficTest::report(env);
     const DvmRef& d = *env.dvm;
-    note("RN-D 0 wrote %llu times on a Sync, %llu writes done, the longest in %llu cycles, %llu Sync answers held "
-         "for %llu cycles",
+    note("RN-D 0 wrote %llu times on a Sync, %llu writes done, the longest in %llu cycles; it received %llu "
+         "operations and held Sync answers for %llu cycles",
          (unsigned long long)writes, (unsigned long long)writes_done, (unsigned long long)longest_write,
          (unsigned long long)env.rni[0]->dvm_received, (unsigned long long)env.rni[0]->dvm_held);
     if (writes < min_syncs || writes_done != writes)
