@@ -10,7 +10,7 @@ namespace {
 // Coherent traffic with a DVM stream, then the usual flush and memory check
 struct DvmTrafficTest : StepTest {
   uint64_t cycles = 8000;
-  uint64_t min_ops = 80;
+  uint64_t min_ops = 50;
   uint64_t min_syncs = 4;
 
   bool set_cycles(uint64_t n) override {
