@@ -554,7 +554,7 @@ dvm-rnd             4 RN-F and 6 RN-I, of which 4 have the RN-D role and send DV
                     of them hold Syncs. RN-I 4 and 5 run plain I/O traffic and must receive no SnpDVMOp
 =================== =============================================================================================
 
-Each test fails when fewer than its floor of DVMOps or Syncs complete (50 and 4, or 200 and 10 in
+Each test fails when fewer than its floor of DVMOps or Syncs complete (30 and 4, or 200 and 10 in
 dvm-sync-storm). A
 design in which a DVMOp takes a tracker entry fails dvm-sync-storm, because the storm then fills the tracker and
 the write that the held Sync waits for is never given an entry. The three tests take ``--cycles``.

@@ -433,6 +433,7 @@ class Requester {
   std::deque<DvmRx> dvm_rx_;
   std::deque<int> dvm_wait_;
   int dvm_credits_ = 0;
+  bool dvm_sync_due_ = false;
   uint64_t dvm_rx_count_ = 0;
   uint64_t serial_ = 0;
 };

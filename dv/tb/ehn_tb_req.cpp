@@ -173,6 +173,7 @@ void Requester::reset() {
   dvm_rx_.clear();
   dvm_wait_.clear();
   dvm_credits_ = 0;
+  dvm_sync_due_ = false;
   dvm_override = DvmAnswerOverride();
   for (int c = 0; c < 4; c++) {
     credits_[c] = 0;
@@ -1948,17 +1949,25 @@ void Requester::dvm_cycle() {
   while (!dvm_rx_.empty() && dvm_rx_.front().answered) dvm_rx_.pop_front();
 }
 
-// A random legal DVMOp. A Sync goes out only once every earlier DVMOp of this model has its DBIDResp.
+// A random legal DVMOp. A Sync goes out only once every earlier DVMOp of this model has its DBIDResp, and
+// nothing else is sent while it waits.
 void Requester::random_dvm() {
   if (!dvm_may_send() || dvm_outstanding() >= dvm.max_outstanding) return;
-  int weights[5] = {5, 1, 1, 1, dvm.sync_weight};
-  int total = 0;
-  for (int w : weights) total += w;
-  int r = (int)rng_.below((uint32_t)total), type = 0;
-  while (r >= weights[type]) r -= weights[type++];
-  if (type == DVM_SYNC)
+  int type = DVM_SYNC;
+  if (!dvm_sync_due_) {
+    int weights[5] = {5, 1, 1, 1, dvm.sync_weight};
+    int total = 0;
+    for (int w : weights) total += w;
+    int r = (int)rng_.below((uint32_t)total);
+    type = 0;
+    while (r >= weights[type]) r -= weights[type++];
+  }
+  if (type == DVM_SYNC) {
+    dvm_sync_due_ = true;
     for (auto& kv : dvm_txns_)
       if (!kv.second.dbid_seen) return;
+    dvm_sync_due_ = false;
+  }
   issue_dvm(type, rng_.next(), rng_.next());
 }
 

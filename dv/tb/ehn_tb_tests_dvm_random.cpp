@@ -10,7 +10,7 @@ namespace {
 // Coherent traffic with a DVM stream, then the usual flush and memory check
 struct DvmTrafficTest : StepTest {
   uint64_t cycles = 8000;
-  uint64_t min_ops = 50;
+  uint64_t min_ops = 30;
   uint64_t min_syncs = 4;
 
   bool set_cycles(uint64_t n) override {
@@ -114,7 +114,7 @@ struct DvmRndTest : DvmTrafficTest {
     uint64_t from_rnd = 0;
     for (int j = 0; j < 4; j++) from_rnd += env.rni[j]->dvm_completed;
     note("%llu DVMOps from RN-D requesters", (unsigned long long)from_rnd);
-    if (from_rnd < min_ops / 2) fail("only %llu DVMOps from RN-D requesters completed", (unsigned long long)from_rnd);
+    if (from_rnd < min_ops / 3) fail("only %llu DVMOps from RN-D requesters completed", (unsigned long long)from_rnd);
   }
 };
 
