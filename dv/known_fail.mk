@@ -15,13 +15,5 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# The test writes 0xffffffff to 0x060 as an unused address, but the register map now places DVM_CTRL there,
-# a mode register, so the write outside the drained state is refused with PSLVERR.
-KNOWN_FAIL += test-top-register-map
-
-# The test's list of mode registers lacks DVM_CTRL, DVM_RNF_MASK and DVM_RND_MASK, so its sweep of the register
-# space takes them for unused addresses and gets PSLVERR on the write to 0x060.
-KNOWN_FAIL += test-top-mode-refusals
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
