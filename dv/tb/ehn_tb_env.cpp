@@ -753,6 +753,7 @@ void Env::link_cycle() {
       ol.return_at.pop_front();
       ol.to_return++;
     }
+    if (credit_hold >> ch & 1) continue;
     if (ol.to_return > 0 && rng.chance(cfg.credit_return_prob)) {
       ol.to_return--;
       ol.held_by_slice++;

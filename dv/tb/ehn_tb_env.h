@@ -685,6 +685,8 @@ class Env {
   bool mapped(uint64_t addr) const;
   bool irq() const;
   uint64_t out_flits(int ch) const { return out_[ch].received; }
+  // Credits that the slice holds on an outbound channel
+  int out_credits(int ch) const { return out_[ch].held_by_slice; }
   size_t in_queued(int ch) const { return in_[ch].queue.size(); }
   Test* test() const { return test_; }
   void note_progress() { last_progress_ = now; }
@@ -705,6 +707,8 @@ class Env {
   std::map<std::string, uint64_t> counters;
   // SF sets left out of the exactness check (sets that may be degraded)
   std::set<uint64_t> sf_exempt_sets;
+  // Outbound channels, a bit each, on which the partner returns no credit until the bit is cleared
+  uint32_t credit_hold = 0;
   // Parity bits to invert on a flit that a model sends toward the slice
   std::function<uint32_t(Chan ch, const Bits& payload)> corrupt_in;
 
