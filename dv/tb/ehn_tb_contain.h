@@ -104,12 +104,15 @@ struct ContainCase : DirectTest {
     wait_cycles(16);
   }
 
-  // Every RN-F but the requester was snooped for the line since the snoop list was cleared
-  void expect_broadcast(int requester, uint64_t line) {
-    act("", [this, requester, line](Env& e) {
-      int missed = 0, first = -1;
+  // Every RN-F but the requester was snooped for the line since the snoop list was cleared, with ret_to_src
+  // where the flow needs data
+  void expect_broadcast(int requester, uint64_t line, bool with_data = false) {
+    act("", [this, requester, line, with_data](Env& e) {
+      int missed = 0, first = -1, no_data = 0;
       for (int r = 0; r < e.cfg.num_rnf; r++) {
-        if (r == requester || first_snoop(r, line)) continue;
+        const SnoopSeen* snoop = r == requester ? nullptr : first_snoop(r, line);
+        if (snoop && !snoop->ret_to_src) no_data++;
+        if (r == requester || snoop) continue;
         if (first < 0) first = r;
         missed++;
       }
@@ -118,6 +121,44 @@ struct ContainCase : DirectTest {
               missed, first);
       else
         note("every RN-F but RN-F %d was snooped for line %llx", requester, (unsigned long long)line);
+      if (with_data && no_data)
+        defer("line %llx in a degraded set: %d RN-Fs were snooped without ret_to_src", (unsigned long long)line,
+              no_data);
+    });
+  }
+
+  // A read that found no cached copy of a contained line: CompData from the slice, every granule poisoned, DERR
+  void expect_poisoned_read(int requester, uint64_t line, int op) {
+    act("", [this, requester, line, op](Env& e) {
+      const Txn* t = last(*e.rnf[requester], line);
+      if (!t || t->op != op) {
+        fail("RN-F %d's %s of line %llx did not complete", requester, req_op_name(op), (unsigned long long)line);
+        return;
+      }
+      if (t->data_src != e.cfg.slice_nid || t->rpoison != 0xff || t->rerr_beat[0] != ERR_DERR ||
+          t->rerr_beat[1] != ERR_DERR)
+        defer("RN-F %d's %s of line %llx: CompData from node %u with poison %02x and RespErr %d and %d, expected "
+              "the slice, ff and DERR", requester, req_op_name(op), (unsigned long long)line, t->data_src,
+              t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
+      else
+        note("RN-F %d's %s of line %llx came poisoned with DERR", requester, req_op_name(op),
+             (unsigned long long)line);
+    });
+  }
+
+  // Read the line twice from the RN-I, so that the SLC holds it, and check that the second read hit
+  void fill_slc(uint64_t line) {
+    act("RN-I reads the line twice, the second time from the SLC", [line](Env& e) {
+      e.rni[0]->issue(REQ_READ_ONCE, line, false, 0);
+    });
+    wait_quiet();
+    act("", [this, line](Env& e) {
+      memory_reads.erase(line);
+      e.rni[0]->issue(REQ_READ_ONCE, line, false, 0);
+    });
+    wait_quiet();
+    act("", [this, line](Env&) {
+      if (memory_reads[line]) fail("the second ReadOnce of line %llx read memory", (unsigned long long)line);
     });
   }
 
@@ -129,6 +170,7 @@ struct ContainCase : DirectTest {
       e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);
       e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
       for (uint64_t line : lines) e.sf_exempt_sets.erase(line & (uint64_t)(e.cfg.sf_sets - 1));
+      e.refm->clear_containment();
     });
     wait_apb();
   }

@@ -111,20 +111,7 @@ struct LateDataTest : ContainCase {
     };
     prologue(0);
     set_modes(0, policy_all(slc_before ? EHN_POLICY_ALL : EHN_POLICY_NONE));
-    if (slc_before) {
-      act("RN-I reads the line twice, the second time from the SLC", [this](Env& e) {
-        e.rni[0]->issue(REQ_READ_ONCE, y, false, 0);
-      });
-      wait_quiet();
-      act("", [this](Env& e) {
-        memory_reads.erase(y);
-        e.rni[0]->issue(REQ_READ_ONCE, y, false, 0);
-      });
-      wait_quiet();
-      act("", [this](Env&) {
-        if (memory_reads[y]) fail("the second ReadOnce of line %llx read memory", (unsigned long long)y);
-      });
-    }
+    if (slc_before) fill_slc(y);
     act("B takes the line dirty", [](Env&) {});
     take_dirty(1, y);
     wait_quiet();
@@ -155,19 +142,7 @@ struct LateDataTest : ContainCase {
     });
     wait_quiet();
     expect_broadcast(3, y);
-    act("", [this](Env& e) {
-      const Txn* t = last(*e.rnf[3], y);
-      if (!t || t->op != REQ_READ_SHARED) {
-        fail("D's ReadShared did not complete");
-        return;
-      }
-      if (t->data_src != e.cfg.slice_nid || t->rpoison != 0xff || t->rerr_beat[0] != ERR_DERR ||
-          t->rerr_beat[1] != ERR_DERR)
-        defer("D's ReadShared: CompData from node %u with poison %02x and RespErr %d and %d, expected the slice, "
-              "ff and DERR", t->data_src, t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
-      else
-        note("D's ReadShared came poisoned with DERR");
-    });
+    expect_poisoned_read(3, y, REQ_READ_SHARED);
     clear_containment({y});
     set_modes(0, 0);
     finish();

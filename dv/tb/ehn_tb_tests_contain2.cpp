@@ -1,16 +1,15 @@
 // Containment after the expiry of writes, dataless requests, atomics and stashes
 
 #include <algorithm>
-#include <cstdarg>
 
 #include "ehn_tb_arrays.h"
-#include "ehn_tb_direct.h"
+#include "ehn_tb_contain.h"
 
 namespace ehn {
 
 namespace {
 
-constexpr uint64_t TICK = EHN_WDOG_LIMIT_UNIT;
+constexpr uint64_t TICK = CONTAIN_UNIT;
 
 // The completion that an expiry sends may leave a few cycles either side of the interrupt
 constexpr uint64_t COMPLETION_SLACK = 8;
@@ -18,9 +17,8 @@ constexpr uint64_t COMPLETION_SLACK = 8;
 enum class Flow { WRITE_FULL, WRITE_PTL, CLEAN_UNIQUE, MAKE_UNIQUE, ATOMIC, ATOMIC_LOAD, STASH };
 
 // B holds the line, which the SLC holds dirty, and answers the expiring request's snoop only after the expiry
-struct ContainFlowTest : DirectTest {
+struct ContainFlowTest : ContainCase {
   const Flow flow;
-  const uint32_t limit = 8;
   uint64_t z = 0;
 
   // The expiring request and what reached its requester
@@ -43,7 +41,7 @@ struct ContainFlowTest : DirectTest {
 
   bool count_writes = false;
   int memory_writes = 0;
-  uint32_t wdog_addr[2] = {}, wdog_info = 0, proto_info = 0, status_read = 0;
+  uint32_t wdog_addr[2] = {}, wdog_info = 0, proto_info = 0;
   uint64_t fenced_before = 0;
   bool slc_held = false;
 
@@ -65,26 +63,11 @@ struct ContainFlowTest : DirectTest {
   bool is_write() const { return flow == Flow::WRITE_FULL || flow == Flow::WRITE_PTL; }
 
   void configure(Config& cfg) override {
-    DirectTest::configure(cfg);
-    cfg.num_rnf = NUM_RNF;
-    cfg.wdog_limit = limit;
-    cfg.fwd_drop_prob = 0;
+    ContainCase::configure(cfg);
     cfg.snoop_keep = true;
-    cfg.accept_data_errors = true;
-    cfg.mem_accept_poison = true;
     z = spare_line(cfg, 3);
     cfg.footprint.push_back(z);
     op = opcode_of(flow);
-  }
-
-  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    char text[240];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    note("ERROR (reported at the end): %s", text);
-    if (deferred_failure.empty()) deferred_failure = text;
   }
 
   // Record the snoop that B is to answer late
@@ -100,21 +83,7 @@ struct ContainFlowTest : DirectTest {
     env.mem->on_write = [this](uint64_t line, bool) {
       if (count_writes && line == y) memory_writes++;
     };
-    watch(env);
-    StepTest::start(env);
-  }
-
-  void expect_fence(bool on, const char* why) {
-    std::string text = why;
-    act("", [this](Env& e) { e.apb.push_read(EHN_STATUS, &status_read); });
-    wait_apb();
-    act("", [this, on, text](Env&) {
-      bool fenced = (status_read & EHN_STATUS_FENCE_ACTIVE) != 0;
-      if (fenced != on)
-        defer("STATUS.FENCE_ACTIVE is %d %s, expected %d", fenced ? 1 : 0, text.c_str(), on ? 1 : 0);
-      else
-        note("STATUS.FENCE_ACTIVE is %d %s", on ? 1 : 0, text.c_str());
-    });
+    ContainCase::start(env);
   }
 
   // Hook the requesters: B answers late, and the expiring request's responses are recorded
@@ -188,7 +157,7 @@ struct ContainFlowTest : DirectTest {
   }
 
   // Check the watchdog record of the line and clear it, then take the line as contained and its value as lost
-  void expect_expiry() {
+  void expect_flow_expiry() {
     wait_for("the watchdog interrupt", [](Env& e) { return e.irq(); }, 4 * TICK * limit);
     act("", [this](Env& e) {
       irq_at = e.now;
@@ -332,7 +301,7 @@ struct ContainFlowTest : DirectTest {
     act("F's ReadUnique waits behind it", [this](Env& e) {
       if (e.rnf[5]->issue(REQ_READ_UNIQUE, y, true, 0, true) < 0) fail("F's ReadUnique not issued");
     });
-    expect_expiry();
+    expect_flow_expiry();
     wait_for("the expiring request and the chained ReadUnique complete", [this](Env& e) {
       return !requester->busy(y) && !e.rnf[5]->busy(y);
     }, 400);
@@ -392,12 +361,8 @@ struct ContainFlowTest : DirectTest {
 
     // The drain counts the absorbing entry as idle
     drain_within("drain with the absorbing entry", 2000, true);
-    act("drain released; absorb clear", [](Env& e) {
-      program_drain(e, false);
-      e.apb.push_write(EHN_ABSORB_CLEAR, EHN_ABSORB_CLEAR_TRACKER);
-    });
-    wait_apb();
-    wait_cycles(16);
+    act("drain released", [](Env& e) { program_drain(e, false); });
+    absorb_clear();
 
     // A read that finds no cached copy is poisoned, and the SLC copy is gone without a write-back
     flush_line(y);
@@ -407,26 +372,9 @@ struct ContainFlowTest : DirectTest {
       if (e.rnf[3]->issue(REQ_READ_SHARED, y, true, 0) < 0) fail("D's ReadShared not issued");
     });
     wait_quiet();
+    expect_broadcast(3, y, true);
+    expect_poisoned_read(3, y, REQ_READ_SHARED);
     act("", [this](Env& e) {
-      int missed = 0, no_data = 0;
-      for (int r = 0; r < e.cfg.num_rnf; r++) {
-        const SnoopSeen* snoop = r == 3 ? nullptr : first_snoop(r, y);
-        if (r != 3 && !snoop) missed++;
-        if (snoop && !snoop->ret_to_src) no_data++;
-      }
-      if (missed) defer("D's read of the contained line left %d RN-Fs unsnooped", missed);
-      if (no_data) defer("D's read of the contained line snooped %d RN-Fs without ret_to_src", no_data);
-      const Txn* t = last(*e.rnf[3], y);
-      if (!t || t->op != REQ_READ_SHARED) {
-        fail("D's ReadShared did not complete");
-        return;
-      }
-      if (t->data_src != e.cfg.slice_nid || t->rpoison != 0xff || t->rerr_beat[0] != ERR_DERR ||
-          t->rerr_beat[1] != ERR_DERR)
-        defer("D's ReadShared: CompData from node %u with poison %02x and RespErr %d and %d, expected the slice, "
-              "ff and DERR", t->data_src, t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
-      else
-        note("D's ReadShared snooped every RN-F and came poisoned with DERR");
       if (e.refm->fenced_misses != fenced_before + 1) defer("the reference model saw no fenced miss");
       if (memory_writes)
         defer("memory took %d writes of the line after the request, although the SLC copy must be dropped",
@@ -437,14 +385,7 @@ struct ContainFlowTest : DirectTest {
     });
 
     // Clear the containment, then the line is served again
-    flush_line(y);
-    act("fence and degraded sets cleared", [this](Env& e) {
-      e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
-      e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);
-      e.apb.push_check(EHN_STATUS, EHN_STATUS_FENCE_ACTIVE, 0);
-      e.refm->clear_containment();
-    });
-    wait_apb();
+    clear_containment({y});
     act("the line is served again", [this](Env& e) {
       if (e.rnf[6]->issue(REQ_READ_UNIQUE, y, true, 0) < 0) fail("ReadUnique not issued");
     });
