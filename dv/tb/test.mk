@@ -241,6 +241,11 @@ TOP_SEED_contain-dirty-writeback-slc := 205
 TOP_SEED_contain-dirty-writeback-ptl := 206
 TOP_SEED_contain-dirty-writeclean := 207
 
+# Containment of a snoop decided and not sent, and of two expiries in one tick
+TOP_TESTS += contain-snoop-unsent contain-same-tick
+TOP_SEED_contain-snoop-unsent := 212
+TOP_SEED_contain-same-tick := 213
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)

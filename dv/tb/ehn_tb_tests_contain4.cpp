@@ -1,0 +1,388 @@
+// Containment of unsent snoops and of expiries in one tick
+
+#include <algorithm>
+
+#include "ehn_tb_contain.h"
+
+namespace ehn {
+
+namespace {
+
+constexpr uint64_t UNIT = CONTAIN_UNIT;
+
+// The completion that an expiry sends may leave a few cycles either side of the interrupt
+constexpr uint64_t COMPLETION_SLACK = 8;
+
+// WDOG INFO fields
+constexpr uint32_t INFO_SNOOP_AWAITED = 1u << 16;
+
+struct RecordCase : ContainCase {
+  uint32_t wdog[4] = {};
+  uint32_t proto_status = 0;
+  uint64_t irq_at = 0;
+  bool count_writes = false;
+  std::map<uint64_t, int> memory_writes;
+
+  void start(Env& env) override {
+    env.mem->on_write = [this](uint64_t line, bool) {
+      if (count_writes) memory_writes[line]++;
+    };
+    ContainCase::start(env);
+  }
+
+  // Wait for the interrupt, then check the watchdog record against the lines that may fill it and clear it
+  void expect_record(const std::vector<uint64_t>& lines, int opcode, uint32_t overflow, const char* what) {
+    wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); },
+             4 * UNIT * limit);
+    act("", [this](Env& e) {
+      irq_at = e.now;
+      note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - armed_at));
+      uint32_t s = EHN_ERR_SRC_WDOG;
+      e.apb.push_read(EHN_ERR_STATUS(s), &wdog[0]);
+      e.apb.push_read(EHN_ERR_ADDR_LO(s), &wdog[1]);
+      e.apb.push_read(EHN_ERR_ADDR_HI(s), &wdog[2]);
+      e.apb.push_read(EHN_ERR_INFO(s), &wdog[3]);
+      e.apb.push_check(EHN_IRQ_STATUS, EHN_IRQ_SRC(s), EHN_IRQ_SRC(s));
+      e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+    act("", [this, lines, opcode, overflow](Env& e) {
+      uint64_t addr = wdog[1] | (uint64_t)(wdog[2] & EHN_ERR_ADDR_HI_MASK) << 32;
+      uint32_t sev = wdog[0] >> EHN_ERR_STATUS_SEV_SHIFT & EHN_ERR_STATUS_SEV_MASK;
+      uint32_t count = wdog[0] >> EHN_ERR_STATUS_OVF_SHIFT & EHN_ERR_STATUS_OVF_MASK;
+      uint32_t op = wdog[3] >> 6 & 0x3f;
+      note("watchdog record: status %08x, address %llx, INFO %08x (opcode %02x, snoop responses awaited %u)",
+           wdog[0], (unsigned long long)addr, wdog[3], op, wdog[3] & INFO_SNOOP_AWAITED ? 1 : 0);
+      if (!(wdog[0] & EHN_ERR_STATUS_VALID) || sev != EHN_ERR_SEV_UNCORR)
+        defer("watchdog record status %08x, expected valid and uncorrected", wdog[0]);
+      bool named = false;
+      for (uint64_t line : lines) named |= addr == e.line_addr(line);
+      if (!named) defer("watchdog record address %llx names none of the expired lines", (unsigned long long)addr);
+      if (op != (uint32_t)opcode) defer("watchdog record opcode %02x, expected %02x", op, opcode);
+      if (count != overflow) defer("watchdog record OVERFLOW %u, expected %u", count, overflow);
+    });
+  }
+
+  // Check the protocol record that late snoop answers leave, and clear it
+  void expect_protocol_record() {
+    act("", [this](Env& e) {
+      uint32_t s = EHN_ERR_SRC_PROTO;
+      e.apb.push_read(EHN_ERR_STATUS(s), &proto_status);
+      e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
+    });
+    wait_apb();
+    act("", [this](Env&) {
+      if (!(proto_status & EHN_ERR_STATUS_VALID))
+        defer("no protocol record after the late snoop answers");
+      else
+        note("protocol record status %08x", proto_status);
+    });
+  }
+
+  // Memory took no write of the line since the writes were counted
+  void expect_no_write(uint64_t line) {
+    act("", [this, line](Env&) {
+      if (memory_writes[line])
+        defer("memory took %d writes of line %llx, whose dirty copy was dropped", memory_writes[line],
+              (unsigned long long)line);
+    });
+  }
+
+  // The line is served clean once the containment is cleared
+  void expect_served(int requester, uint64_t line) {
+    act("", [requester, line](Env& e) {
+      if (e.rnf[requester]->issue(REQ_READ_UNIQUE, line, true, 0) < 0) fail("ReadUnique not issued");
+    });
+    wait_quiet();
+    act("", [this, requester, line](Env& e) {
+      const Txn* t = last(*e.rnf[requester], line);
+      if (!t || t->op != REQ_READ_UNIQUE || t->rpoison || t->rerr != ERR_OK)
+        defer("the ReadUnique of line %llx after the clears was not served clean", (unsigned long long)line);
+    });
+  }
+};
+
+// The partner keeps back the SNP credits, so the SnpUnique of C's ReadUnique to B's dirty line is decided but
+// cannot leave the slice before the expiry. The entry still sends the containment pass. Once the credits
+// return, B gets the snoop and its dirty answer is dropped, so the next read broadcasts and comes poisoned.
+struct UnsentSnoopTest : RecordCase {
+  static constexpr int SHARER_BASE = 16;
+  static constexpr int SHARERS = 16;
+
+  uint64_t released_at = 0, answer_at = 0;
+  uint32_t snoop_txn = ~0u;
+  int holders = 0;
+
+  void configure(Config& cfg) override {
+    RecordCase::configure(cfg);
+    idle_link(cfg);
+    cfg.snoop_keep = true;
+  }
+
+  void build(Env& env) override {
+    env.rnf[1]->snoop_answered = [this](const SnpFlit& f, const SnpAnswer&, uint64_t at) {
+      if ((f.addr >> 3) != y || answer_at) return;
+      snoop_txn = f.txn_id;
+      answer_at = at;
+    };
+    prologue(0);
+    set_modes(0, policy_all(EHN_POLICY_ALL));
+    fill_slc(y);
+    act("B takes the line dirty", [](Env&) {});
+    take_dirty(1, y);
+    wait_quiet();
+    exempt(y);
+
+    // Share another line among as many caches as the SNP channel has credits
+    act("RN-Fs 16 to 31 share another line", [this](Env& e) {
+      for (int r = SHARER_BASE; r < SHARER_BASE + SHARERS; r++)
+        if (e.rnf[r]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("RN-F %d's ReadShared not issued", r);
+    });
+    wait_quiet();
+    act("the partner keeps back the SNP credits", [this](Env& e) {
+      holders = 0;
+      for (int r = SHARER_BASE; r < SHARER_BASE + SHARERS; r++) holders += e.rnf[r]->state_of(x) != LS_I;
+      e.credit_hold = 1u << CH_SNP;
+      note("%d caches hold the other line, the slice holds %d SNP credits", holders, e.out_credits(CH_SNP));
+      if (holders != e.out_credits(CH_SNP))
+        fail("%d sharers for %d SNP credits, so the next snoops do not use every credit", holders,
+             e.out_credits(CH_SNP));
+    });
+
+    // Use up the credits with the snoops of E's ReadUnique
+    act("E's ReadUnique of the other line snoops every sharer", [this](Env& e) {
+      if (e.rnf[4]->issue(REQ_READ_UNIQUE, x, true, 0) < 0) fail("E's ReadUnique not issued");
+    });
+    wait_quiet();
+    act("", [this](Env& e) {
+      if (!is_unique(e.rnf[4]->state_of(x))) fail("E holds the other line in %s", state_name(e.rnf[4]->state_of(x)));
+      if (e.out_credits(CH_SNP)) fail("the slice still holds %d SNP credits", e.out_credits(CH_SNP));
+    });
+
+    // The expiring request
+    act("C ReadUnique of B's line, its snoop waits for a credit", [this](Env& e) {
+      snoops.clear();
+      armed_at = e.now;
+      count_writes = true;
+      memory_writes.clear();
+      if (e.rnf[2]->issue(REQ_READ_UNIQUE, y, true, 0, true) < 0) fail("C's ReadUnique not issued");
+    });
+    expect_record({y}, REQ_READ_UNIQUE, 0, "the snoop held for a credit");
+    act("", [this](Env& e) {
+      e.refm->contain(y);
+      if (first_snoop(1, y)) defer("B was snooped before the SNP credits returned");
+      if (e.out_credits(CH_SNP)) defer("the slice got SNP credits while they were held back");
+    });
+    wait_for("C's completion", [this](Env& e) { return !e.rnf[2]->busy(y); }, 1000);
+    act("", [this](Env& e) {
+      const Txn* t = last(*e.rnf[2], y);
+      if (!t || t->op != REQ_READ_UNIQUE) {
+        fail("C's ReadUnique did not complete");
+        return;
+      }
+      note("C's ReadUnique completed %+lld cycles from the interrupt", (long long)t->done_at - (long long)irq_at);
+      if (t->done_at + COMPLETION_SLACK < irq_at)
+        defer("C's ReadUnique completed %llu cycles before the expiry", (unsigned long long)(irq_at - t->done_at));
+    });
+    expect_fence(true, "after an expiry with a snoop decided and not sent");
+
+    // Requests to the absorbed line complete through the error flow without a snoop
+    act("RN-I ReadOnce of the line while the snoop waits", [this](Env& e) {
+      if (e.rni[0]->issue(REQ_READ_ONCE, y, false, 0, true) < 0) fail("RN-I ReadOnce not issued");
+    });
+    wait_for("the RN-I ReadOnce", [this](Env& e) { return !e.rni[0]->busy(y); }, 1000);
+
+    // The snoop leaves once the credits return, and B's dirty answer is dropped
+    act("the SNP credits return", [this](Env& e) {
+      e.credit_hold = 0;
+      released_at = e.now;
+    });
+    wait_for("B's answer", [this](Env& e) { return answer_at && e.now > answer_at + 200; }, 2000);
+    act("", [this](Env& e) {
+      const SnoopSeen* s = first_snoop(1, y);
+      if (!s) {
+        fail("B was never snooped for the line");
+        return;
+      }
+      note("B got %s txn %02x %llu cycles after the credits returned, and answered %llu cycles later",
+           snp_op_name(s->op), s->txn, (unsigned long long)(s->cycle - released_at),
+           (unsigned long long)(answer_at - s->cycle));
+      if (s->cycle < released_at) defer("B's snoop left before the SNP credits returned");
+      if (e.rnf[1]->state_of(y) != LS_I) defer("B holds the line in %s after its answer", state_name(e.rnf[1]->state_of(y)));
+
+      // B's dirty data is lost, so any value of the line is accepted from here
+      e.refm->make_invalid_done(y);
+    });
+    expect_protocol_record();
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    absorb_clear();
+
+    // No cache holds the line, and the SLC copy must be gone
+    act("D ReadShared of the line", [this](Env& e) {
+      snoops.clear();
+      if (e.rnf[3]->issue(REQ_READ_SHARED, y, true, 0) < 0) fail("D's ReadShared not issued");
+    });
+    wait_quiet();
+    expect_broadcast(3, y, true);
+    expect_poisoned_read(3, y, REQ_READ_SHARED);
+    expect_no_write(y);
+    act("", [this](Env&) { count_writes = false; });
+
+    clear_containment({y});
+    expect_served(6, y);
+    set_modes(0, 0);
+    finish();
+  }
+};
+
+// Two ReadUniques to two dirty lines in different sets are allocated between the same two ticks, and both
+// owners answer after the expiry. Both entries expire in one cycle, and each sends its own containment pass.
+struct SameTickTest : RecordCase {
+  // Issue the pair this many cycles after a tick, far from the next one
+  static constexpr uint64_t TICK_OFFSET = 64;
+
+  uint64_t y2 = 0;
+  uint64_t phase = 0;
+  bool late = false;
+  uint64_t answers[2] = {};
+
+  void configure(Config& cfg) override {
+    RecordCase::configure(cfg);
+    y2 = spare_line(cfg, 4);
+    cfg.footprint.push_back(y2);
+  }
+
+  int owner_of(uint64_t line) const { return line == y ? 1 : line == y2 ? 5 : -1; }
+
+  void hooks(Env& env) {
+    env.rnf[2]->comp_ack_delay = [this](const Txn& t) {
+      return t.line == x && t.op == REQ_READ_SHARED ? ACK_HOLD : -1;
+    };
+    for (int k = 0; k < 2; k++) {
+      Requester* owner = env.rnf[k ? 5 : 1].get();
+      uint64_t* at = &answers[k];
+      owner->snoop_delay = [this, owner](const SnpFlit& f) {
+        return owner_of(f.addr >> 3) == owner->index && late ? (int)(UNIT * (limit + 4)) : -1;
+      };
+      owner->snoop_answered = [this, owner, at](const SnpFlit& f, const SnpAnswer&, uint64_t cycle) {
+        if (owner_of(f.addr >> 3) == owner->index && late && !*at) *at = cycle;
+      };
+    }
+  }
+
+  void build(Env& env) override {
+    hooks(env);
+    prologue(0);
+    set_modes(0, policy_all(EHN_POLICY_ALL));
+    fill_slc(y);
+    fill_slc(y2);
+    act("B and G take the two lines dirty", [](Env&) {});
+    take_dirty(1, y);
+    take_dirty(5, y2);
+    wait_quiet();
+    exempt(y);
+    exempt(y2);
+
+    // Find the tick's phase from an expiry that contains nothing
+    act("C ReadShared of a third line, C withholds its CompAck", [this](Env& e) {
+      armed_at = e.now;
+      if (e.rnf[2]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("C's ReadShared not issued");
+    });
+    expect_record({x}, REQ_READ_SHARED, 0, "the withheld CompAck");
+    act("", [this](Env& e) {
+      phase = irq_at % UNIT;
+      e.rnf[2]->discard_comp_acks(x);
+    });
+    expect_fence(false, "after an expiry with every snoop answered");
+    absorb_clear();
+
+    // The pair, between the same two ticks
+    wait_for("", [this](Env& e) { return (e.now + UNIT - phase) % UNIT == TICK_OFFSET; }, 2 * UNIT);
+    act("C and D ReadUnique of the two lines in one cycle, the owners answer after the expiry", [this](Env& e) {
+      snoops.clear();
+      late = true;
+      armed_at = e.now;
+      count_writes = true;
+      memory_writes.clear();
+      if (e.rnf[2]->issue(REQ_READ_UNIQUE, y, true, 0, true) < 0) fail("C's ReadUnique not issued");
+      if (e.rnf[3]->issue(REQ_READ_UNIQUE, y2, true, 0, true) < 0) fail("D's ReadUnique not issued");
+    });
+    expect_record({y, y2}, REQ_READ_UNIQUE, 1, "the two unanswered snoops");
+    act("", [this](Env& e) {
+      e.refm->contain(y);
+      e.refm->contain(y2);
+    });
+    wait_for("C's and D's completions", [this](Env& e) { return !e.rnf[2]->busy(y) && !e.rnf[3]->busy(y2); },
+             1000);
+    act("", [this](Env& e) {
+      for (auto p : {std::make_pair(2, y), std::make_pair(3, y2)}) {
+        const Txn* t = last(*e.rnf[p.first], p.second);
+        if (!t || t->op != REQ_READ_UNIQUE) {
+          fail("RN-F %d's ReadUnique did not complete", p.first);
+          return;
+        }
+        note("RN-F %d's ReadUnique of line %llx completed %+lld cycles from the interrupt", p.first,
+             (unsigned long long)p.second, (long long)t->done_at - (long long)irq_at);
+        if (t->done_at + COMPLETION_SLACK < irq_at)
+          defer("RN-F %d's ReadUnique completed %llu cycles before the expiry", p.first,
+                (unsigned long long)(irq_at - t->done_at));
+      }
+    });
+    expect_fence(true, "after two expiries with a snoop outstanding");
+
+    // A later tick must log nothing more, so both expiries were in the record's one report
+    wait_cycles(2 * UNIT);
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+
+    // The owners' late dirty answers are dropped
+    wait_for("the owners' late answers", [this](Env& e) {
+      return answers[0] && answers[1] && e.now > std::max(answers[0], answers[1]) + 200;
+    }, 4 * UNIT * limit);
+    act("", [this](Env& e) {
+      late = false;
+      note("the owners answered %llu and %llu cycles after the requests", (unsigned long long)(answers[0] - armed_at),
+           (unsigned long long)(answers[1] - armed_at));
+      for (int k : {1, 5}) {
+        uint64_t line = k == 1 ? y : y2;
+        if (e.rnf[k]->state_of(line) != LS_I)
+          defer("RN-F %d holds line %llx in %s after its answer", k, (unsigned long long)line,
+                state_name(e.rnf[k]->state_of(line)));
+      }
+      e.refm->make_invalid_done(y);
+      e.refm->make_invalid_done(y2);
+    });
+    expect_protocol_record();
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    absorb_clear();
+
+    // The next request to each line broadcasts and finds no copy
+    act("E ReadShared of both lines", [this](Env& e) {
+      snoops.clear();
+      if (e.rnf[4]->issue(REQ_READ_SHARED, y, true, 0) < 0) fail("E's ReadShared not issued");
+      if (e.rnf[4]->issue(REQ_READ_SHARED, y2, true, 0) < 0) fail("E's ReadShared not issued");
+    });
+    wait_quiet();
+    for (uint64_t line : {y, y2}) {
+      expect_broadcast(4, line, true);
+      expect_poisoned_read(4, line, REQ_READ_SHARED);
+      expect_no_write(line);
+    }
+    act("", [this](Env&) { count_writes = false; });
+
+    clear_containment({y, y2});
+    expect_served(6, y);
+    expect_served(6, y2);
+    set_modes(0, 0);
+    finish();
+  }
+};
+
+TestRegistration reg_contain_snoop_unsent("contain-snoop-unsent", maker<UnsentSnoopTest>());
+TestRegistration reg_contain_same_tick("contain-same-tick", maker<SameTickTest>());
+
+}  // namespace
+
+}  // namespace ehn
