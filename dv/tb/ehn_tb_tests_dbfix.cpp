@@ -13,7 +13,7 @@ namespace ehn {
 
 namespace {
 
-enum class FixCase { WAITING, REREAD, RACE, SECOND_FLIP };
+enum class FixCase { WAITING, REREAD, RACE, SECOND_FLIP, REREAD_COUNT };
 
 // Fixed memory latency, so that the fill data of one burst arrives back to back
 constexpr int MEM_LATENCY = 60;
@@ -44,6 +44,10 @@ constexpr uint64_t PARTIAL_MASK = 0x00ff00ff00ff00ffull;
 constexpr int SWEEP_ROUNDS = 12;
 constexpr int SWEEP_STEP = 4;
 
+// Rounds of fills whose rows take a second flip in another granule, and the cycles between two fills
+constexpr int COUNT_ROUNDS = 4;
+constexpr uint64_t COUNT_SPACING = 100;
+
 // One upset data-buffer row, from the write that stored it until the next write of the row
 struct Episode {
   int bank = 0;
@@ -56,6 +60,9 @@ struct Episode {
   int bit[2] = {-1, -1};
   bool second_wanted = false;
   bool second_due = false;
+  int other_granule = -1;  // granule of a second flip that stays correctable, -1 for none
+  int reads_other = 0;     // reads that found that flip
+  uint64_t other_last_at = 0;
   int reads_clean = 0, reads_corrected = 0, reads_uncorrectable = 0;
   uint64_t first_corrected_at = 0, first_uncorrectable_at = 0, last_read_at = 0;
   int waiting_at_correction = 0;  // corrected rows of the bank that waited when this one was found
@@ -87,6 +94,7 @@ struct DbFixTest : StepTest {
   uint32_t ce_count = 0;
   uint64_t corrected_rows = 0, written_back = 0, rewritten = 0, freed = 0, reread = 0, uncorrectable_rows = 0;
   uint64_t rounds_reached = 0, busy_drops = 0;
+  uint64_t second_counted = 0, found_by_reread = 0;
 
   explicit DbFixTest(FixCase c) : which(c) {}
 
@@ -113,11 +121,12 @@ struct DbFixTest : StepTest {
   static uint64_t fresh_line(const Config& cfg, int round, int k) { return region_line(cfg, 6000 + 64 * round + k); }
   static uint64_t fresh_line(const Env& e, int round, int k) { return fresh_line(e.cfg, round, k); }
 
-  static int flipped_in(const Bits& stored, const Episode& ep) {
+  static int flipped_in(const Bits& stored, const Episode& ep, int granule) {
     int n = 0;
-    for (int i = ep.granule * GRANULE_W; i < (ep.granule + 1) * GRANULE_W; i++) n += stored.bit(i) != ep.good.bit(i);
+    for (int i = granule * GRANULE_W; i < (granule + 1) * GRANULE_W; i++) n += stored.bit(i) != ep.good.bit(i);
     return n;
   }
+  static int flipped_in(const Bits& stored, const Episode& ep) { return flipped_in(stored, ep, ep.granule); }
 
   void arm(int bank, const LineData& data, uint64_t line, const std::string& source, bool must, bool second = false) {
     armed.push_back({bank, data, line, source, must, second});
@@ -181,6 +190,10 @@ struct DbFixTest : StepTest {
       ep.granule = (int)(next_upset % 4);
       ep.bit[0] = ep.granule * GRANULE_W + (int)(5 + 7 * next_upset % 59);
       ep.bit[1] = ep.granule * GRANULE_W + (int)(ep.bit[0] % GRANULE_W + 1) % 64;
+      if (which == FixCase::REREAD_COUNT) {
+        ep.other_granule = (ep.granule + 1) % 4;
+        ep.bit[1] = ep.other_granule * GRANULE_W + (ep.bit[0] % GRANULE_W + 17) % 64;
+      }
       next_upset++;
       data.flip(ep.bit[0]);
       open[{bank, row}] = episodes.size();
@@ -200,6 +213,10 @@ struct DbFixTest : StepTest {
     if (it == open.end()) return;
     Episode& ep = episodes[it->second];
     ep.last_read_at = env.now;
+    if (ep.other_granule >= 0 && flipped_in(env.db[bank]->peek(row), ep, ep.other_granule)) {
+      ep.reads_other++;
+      ep.other_last_at = env.now;
+    }
     int bits = flipped_in(env.db[bank]->peek(row), ep);
     if (bits == 0) {
       ep.reads_clean++;
@@ -266,7 +283,7 @@ struct DbFixTest : StepTest {
     act("", [this](Env& e) { e.apb.push_read(EHN_CE_COUNT(EHN_CE_DB), &ce_count); });
     wait_apb();
     act("", [this, what](Env& e) {
-      uint64_t expected = 0;
+      uint64_t expected = 0, found_by_demand = 0;
       bool reached = false;
       for (size_t i = episode_base; i < episodes.size(); i++) {
         Episode& ep = episodes[i];
@@ -277,18 +294,37 @@ struct DbFixTest : StepTest {
              ep.outcome != Episode::OPEN && ep.reads_corrected
                  ? (" " + std::to_string(ep.closed_at - ep.first_corrected_at) + " cycles after the correction").c_str()
                  : "");
+        if (ep.other_granule >= 0)
+          note("    second flip in granule %d found by %d reads%s", ep.other_granule, ep.reads_other,
+               ep.reads_other == 1 && ep.other_last_at == ep.last_read_at && ep.outcome == Episode::WRITTEN_BACK
+                   ? ", only by the re-read before the write-back"
+                   : "");
         if (ep.reads_corrected) {
           expected++;
           corrected_rows++;
+        }
+
+        // A second flip in another granule is a second error of the row. One that only the re-read before the
+        // write-back found must be counted. One that a demand read found first is taken either way, because the
+        // specification counts a row once however many reads find it.
+        bool reread_only =
+            ep.reads_other == 1 && ep.other_last_at == ep.last_read_at && ep.outcome == Episode::WRITTEN_BACK;
+        if (ep.reads_other) second_counted++;
+        if (reread_only) {
+          expected++;
+          found_by_reread++;
+        } else if (ep.reads_other) {
+          found_by_demand++;
         }
         if (ep.reads_uncorrectable) uncorrectable_rows++;
         written_back += ep.outcome == Episode::WRITTEN_BACK;
         rewritten += ep.outcome == Episode::REWRITTEN;
         freed += ep.outcome == Episode::OPEN;
         if (ep.reads_corrected > 1) reread++;
-        reached |= which == FixCase::REREAD ? ep.reads_corrected > 1
-                   : which == FixCase::SECOND_FLIP ? ep.reads_uncorrectable > 0
-                                                   : true;
+        reached |= which == FixCase::REREAD         ? ep.reads_corrected > 1
+                   : which == FixCase::SECOND_FLIP  ? ep.reads_uncorrectable > 0
+                   : which == FixCase::REREAD_COUNT ? reread_only
+                                                    : true;
         if (!ep.reads_corrected && !ep.reads_uncorrectable)
           problem("line " + hex(ep.line) + ": the upset row was never read while upset");
         if (ep.must_write_back && ep.reads_corrected && !ep.reads_uncorrectable &&
@@ -323,10 +359,18 @@ struct DbFixTest : StepTest {
       }
       rounds_reached += reached;
       uint32_t n = ce_count & EHN_CE_COUNT_MASK;
-      note("%s: %llu corrected rows, data-buffer corrected-error count %u", what.c_str(), (unsigned long long)expected,
-           n);
-      if (n != expected)
-        problem(what + ": corrected-error count " + std::to_string(n) + ", expected " + std::to_string(expected));
+      if (found_by_demand) {
+        note("%s: %llu corrected errors and %llu second flips found by a demand read, data-buffer corrected-error "
+             "count %u", what.c_str(), (unsigned long long)expected, (unsigned long long)found_by_demand, n);
+        if (n < expected || n > expected + found_by_demand)
+          problem(what + ": corrected-error count " + std::to_string(n) + ", expected " + std::to_string(expected) +
+                  " to " + std::to_string(expected + found_by_demand));
+      } else {
+        note("%s: %llu corrected errors, data-buffer corrected-error count %u", what.c_str(),
+             (unsigned long long)expected, n);
+        if (n != expected)
+          problem(what + ": corrected-error count " + std::to_string(n) + ", expected " + std::to_string(expected));
+      }
       for (auto& s : row_errors) problem(s);
       row_errors.clear();
       open.clear();
@@ -489,6 +533,21 @@ struct DbFixTest : StepTest {
     read_back(round, 14);
   }
 
+  // Fills of bank 0, far enough apart that the bank is free for each write-back, so that a corrected row is read
+  // once more, just before its write-back. A cycle after the read that corrects a row, a bit of another granule
+  // flips, which that re-read alone can find.
+  void count_round(int round) {
+    clear_count();
+    act("", [this, round](Env&) { note("round %d: 2 fills of bank 0, a second flip in each row", round); });
+    for (int k = 0; k < 2; k++) {
+      act("", [this, round, k](Env& e) { fills(e, round, k, 1, 0, true); });
+      wait_cycles(COUNT_SPACING);
+    }
+    check_round("round " + std::to_string(round));
+    check_records();
+    read_back(round, 2);
+  }
+
   void set_policy(uint32_t policy) {
     act("", [policy](Env& e) {
       program_drain(e, true);
@@ -512,6 +571,9 @@ struct DbFixTest : StepTest {
       case FixCase::REREAD:
       case FixCase::SECOND_FLIP:
         for (; r < SWEEP_ROUNDS; r++) sweep_round(r, MEM_LATENCY - 24 + SWEEP_STEP * r, which == FixCase::SECOND_FLIP);
+        break;
+      case FixCase::REREAD_COUNT:
+        for (; r < COUNT_ROUNDS; r++) count_round(r);
         break;
       case FixCase::RACE:
         act("", [this](Env& e) {
@@ -540,6 +602,12 @@ struct DbFixTest : StepTest {
         problem("no row was read after its second upset and before its write-back");
       if (which == FixCase::REREAD || which == FixCase::SECOND_FLIP)
         note("%llu of %d rounds reached the case", (unsigned long long)rounds_reached, SWEEP_ROUNDS);
+      if (which == FixCase::REREAD_COUNT) {
+        note("%llu second flips found, %llu of them only by the re-read before the write-back; %llu of %d rounds "
+             "reached the case", (unsigned long long)second_counted, (unsigned long long)found_by_reread,
+             (unsigned long long)rounds_reached, COUNT_ROUNDS);
+        if (!found_by_reread) problem("no second flip was found only by the re-read before the write-back");
+      }
     });
     epilogue();
   }
@@ -557,11 +625,15 @@ struct DbFixRaceTest : DbFixTest {
 struct DbFixSecondFlipTest : DbFixTest {
   DbFixSecondFlipTest() : DbFixTest(FixCase::SECOND_FLIP) {}
 };
+struct DbFixRereadCountTest : DbFixTest {
+  DbFixRereadCountTest() : DbFixTest(FixCase::REREAD_COUNT) {}
+};
 
 TestRegistration reg_db_fix_waiting("db-fix-waiting", maker<DbFixWaitingTest>());
 TestRegistration reg_db_fix_reread("db-fix-reread", maker<DbFixRereadTest>());
 TestRegistration reg_db_fix_race("db-fix-race", maker<DbFixRaceTest>());
 TestRegistration reg_db_fix_second_flip("db-fix-second-flip", maker<DbFixSecondFlipTest>());
+TestRegistration reg_db_fix_reread_count("db-fix-reread-count", maker<DbFixRereadCountTest>());
 
 }  // namespace
 

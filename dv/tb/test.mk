@@ -204,6 +204,10 @@ TOP_SEED_db-fix-second-flip := 184
 TOP_TESTS += db-fix-held
 TOP_SEED_db-fix-held := 185
 
+# A second single-bit flip that only the re-read before the write-back finds
+TOP_TESTS += db-fix-reread-count
+TOP_SEED_db-fix-reread-count := 214
+
 # Back-invalidation of a partial dirty line, and the RespErr of a completed partial line
 TOP_TESTS += udp-backinv-none udp-backinv-all udp-backinv-hit udp-completed-error
 TOP_SEED_udp-backinv-none := 167
