@@ -162,9 +162,22 @@ struct ContainCase : DirectTest {
     });
   }
 
-  // Flush the line, then clear the fences and the degraded sets
+  // Every RN-F gives the lines up
+  void flush_lines(const std::vector<uint64_t>& lines) {
+    act("", [lines](Env& e) {
+      for (uint64_t line : lines)
+        for (auto& r : e.rnf) {
+          LineState st = r->state_of(line);
+          if (st == LS_SD || st == LS_UD) r->issue(REQ_WRITE_BACK_FULL, line, false, 0);
+          if (st == LS_SC || st == LS_UC || st == LS_UCE) r->issue(REQ_EVICT, line, false, 0);
+        }
+    });
+    wait_quiet();
+  }
+
+  // Flush the lines, then clear the fences and the degraded sets
   void clear_containment(const std::vector<uint64_t>& lines) {
-    for (uint64_t line : lines) flush_line(line);
+    flush_lines(lines);
     act("fence and degraded sets cleared", [lines](Env& e) {
       e.apb.push_write(EHN_FENCE_CLEAR, EHN_FENCE_CLEAR_GO);
       e.apb.push_write(EHN_DEGRADE_CLEAR, EHN_DEGRADE_CLEAR_GO);

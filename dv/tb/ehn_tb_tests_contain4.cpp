@@ -1,6 +1,7 @@
 // Containment of unsent snoops and of expiries in one tick
 
 #include <algorithm>
+#include <memory>
 
 #include "ehn_tb_contain.h"
 
@@ -30,13 +31,20 @@ struct RecordCase : ContainCase {
     ContainCase::start(env);
   }
 
-  // Wait for the interrupt, then check the watchdog record against the lines that may fill it and clear it
+  // Wait for the interrupt, then check the watchdog record
   void expect_record(const std::vector<uint64_t>& lines, int opcode, uint32_t overflow, const char* what) {
     wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); },
              4 * UNIT * limit);
     act("", [this](Env& e) {
       irq_at = e.now;
       note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - armed_at));
+    });
+    read_record(lines, opcode, overflow);
+  }
+
+  // Check the watchdog record against the lines that may fill it, and clear it
+  void read_record(const std::vector<uint64_t>& lines, int opcode, uint32_t overflow) {
+    act("", [this](Env& e) {
       uint32_t s = EHN_ERR_SRC_WDOG;
       e.apb.push_read(EHN_ERR_STATUS(s), &wdog[0]);
       e.apb.push_read(EHN_ERR_ADDR_LO(s), &wdog[1]);
@@ -88,6 +96,35 @@ struct RecordCase : ContainCase {
     });
   }
 
+  // Hold back the SNP credits and use up those that the slice holds: as many caches as it has credits share a
+  // line, which another cache then reads unique
+  void use_snoop_credits(uint64_t line, int first_sharer, int reader) {
+    auto holders = std::make_shared<int>(0);
+    act("caches share a line", [line, first_sharer](Env& e) {
+      for (int r = first_sharer; r < first_sharer + LINK_CREDITS; r++)
+        if (e.rnf[r]->issue(REQ_READ_SHARED, line, true, 0) < 0) fail("RN-F %d's ReadShared not issued", r);
+    });
+    wait_quiet();
+    act("the partner keeps back the SNP credits", [line, first_sharer, holders](Env& e) {
+      *holders = 0;
+      for (int r = first_sharer; r < first_sharer + LINK_CREDITS; r++) *holders += e.rnf[r]->state_of(line) != LS_I;
+      e.credit_hold = 1u << CH_SNP;
+      note("%d caches hold the line, the slice holds %d SNP credits", *holders, e.out_credits(CH_SNP));
+      if (*holders != e.out_credits(CH_SNP))
+        fail("%d sharers for %d SNP credits, so the next snoops do not use every credit", *holders,
+             e.out_credits(CH_SNP));
+    });
+    act("a ReadUnique of the line snoops every sharer", [line, reader](Env& e) {
+      if (e.rnf[reader]->issue(REQ_READ_UNIQUE, line, true, 0) < 0) fail("RN-F %d's ReadUnique not issued", reader);
+    });
+    wait_quiet();
+    act("", [line, reader](Env& e) {
+      if (!is_unique(e.rnf[reader]->state_of(line)))
+        fail("RN-F %d holds the shared line in %s", reader, state_name(e.rnf[reader]->state_of(line)));
+      if (e.out_credits(CH_SNP)) fail("the slice still holds %d SNP credits", e.out_credits(CH_SNP));
+    });
+  }
+
   // The line is served clean once the containment is cleared
   void expect_served(int requester, uint64_t line) {
     act("", [requester, line](Env& e) {
@@ -106,12 +143,8 @@ struct RecordCase : ContainCase {
 // cannot leave the slice before the expiry. The entry still sends the containment pass. Once the credits
 // return, B gets the snoop and its dirty answer is dropped, so the next read broadcasts and comes poisoned.
 struct UnsentSnoopTest : RecordCase {
-  static constexpr int SHARER_BASE = 16;
-  static constexpr int SHARERS = 16;
-
   uint64_t released_at = 0, answer_at = 0;
   uint32_t snoop_txn = ~0u;
-  int holders = 0;
 
   void configure(Config& cfg) override {
     RecordCase::configure(cfg);
@@ -133,31 +166,8 @@ struct UnsentSnoopTest : RecordCase {
     wait_quiet();
     exempt(y);
 
-    // Share another line among as many caches as the SNP channel has credits
-    act("RN-Fs 16 to 31 share another line", [this](Env& e) {
-      for (int r = SHARER_BASE; r < SHARER_BASE + SHARERS; r++)
-        if (e.rnf[r]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("RN-F %d's ReadShared not issued", r);
-    });
-    wait_quiet();
-    act("the partner keeps back the SNP credits", [this](Env& e) {
-      holders = 0;
-      for (int r = SHARER_BASE; r < SHARER_BASE + SHARERS; r++) holders += e.rnf[r]->state_of(x) != LS_I;
-      e.credit_hold = 1u << CH_SNP;
-      note("%d caches hold the other line, the slice holds %d SNP credits", holders, e.out_credits(CH_SNP));
-      if (holders != e.out_credits(CH_SNP))
-        fail("%d sharers for %d SNP credits, so the next snoops do not use every credit", holders,
-             e.out_credits(CH_SNP));
-    });
-
-    // Use up the credits with the snoops of E's ReadUnique
-    act("E's ReadUnique of the other line snoops every sharer", [this](Env& e) {
-      if (e.rnf[4]->issue(REQ_READ_UNIQUE, x, true, 0) < 0) fail("E's ReadUnique not issued");
-    });
-    wait_quiet();
-    act("", [this](Env& e) {
-      if (!is_unique(e.rnf[4]->state_of(x))) fail("E holds the other line in %s", state_name(e.rnf[4]->state_of(x)));
-      if (e.out_credits(CH_SNP)) fail("the slice still holds %d SNP credits", e.out_credits(CH_SNP));
-    });
+    // Use up the SNP credits with E's ReadUnique of another line that RN-Fs 16 to 31 share
+    use_snoop_credits(x, 16, 4);
 
     // The expiring request
     act("C ReadUnique of B's line, its snoop waits for a credit", [this](Env& e) {
@@ -380,6 +390,247 @@ struct SameTickTest : RecordCase {
   }
 };
 
+// The SNP credits are held back while 48 ReadUniques to lines that 16 owners hold dirty arrive between the
+// same two ticks. The snoop engine takes the first of their snoops, and the tag pipe holds back the other
+// requests until the engine has room. The credits return at an offset from the expiry, so that the requests
+// held back enter the tag pipe one after another around the expiry. A snooped owner answers only after the
+// expiry, so its dirty data is dropped and its line must be contained. An owner never snooped keeps its line.
+struct QueuedSnoopTest : RecordCase {
+  static constexpr int LINES = 48;
+  static constexpr int OWNERS = 16;
+  static constexpr uint64_t TICK_OFFSET = 32;
+
+  // Reads of the lines at a time afterwards. Each broadcast takes a cycle per RN-F, and a read must not wait
+  // past the short watchdog limit.
+  static constexpr int READ_BATCH = 8;
+
+  struct Round {
+    int offset;    // return of the credits relative to the predicted interrupt
+    bool measure;  // credits returned long after the expiry, to find the expiry's timing
+    std::vector<uint64_t> lines;
+    uint64_t issued_at = 0, released_at = 0, irq_at = 0;
+    std::vector<bool> snooped;
+  };
+  std::vector<Round> rounds;
+  std::map<uint64_t, size_t> round_of;
+  uint64_t phase = 0, expiry_after_issue = 0;
+  bool late = false;
+
+  QueuedSnoopTest() {
+    limit = 3;
+    rounds.push_back({0, true});
+    rounds.push_back({0, true});
+    for (int d : {-32, -12, -6, -3, 0, 4}) rounds.push_back({d, false});
+  }
+
+  // RN-Fs 0 to 15 own the lines, and RN-Fs 16 to 31 read them
+  static int owner(int i) { return i % OWNERS; }
+  static int reader(int i) { return OWNERS + i % OWNERS; }
+
+  void configure(Config& cfg) override {
+    RecordCase::configure(cfg);
+    idle_link(cfg);
+    cfg.snoop_keep = true;
+    for (size_t r = 0; r < rounds.size(); r++) {
+      for (int i = 0; i < LINES; i++) {
+        uint64_t line = region_line(cfg, 7000 + 17 * (r * LINES + (uint64_t)i));
+        rounds[r].lines.push_back(line);
+        round_of[line] = r;
+        cfg.footprint.push_back(line);
+      }
+      rounds[r].snooped.assign(LINES, false);
+    }
+  }
+
+  void hooks(Env& env) {
+    for (int k = 0; k < OWNERS; k++)
+      env.rnf[k]->snoop_delay = [this](const SnpFlit& f) {
+        return late && round_of.count(f.addr >> 3) ? (int)(UNIT * (limit + 2)) : -1;
+      };
+  }
+
+  // Give each owner three of the round's lines in UD
+  void take_lines(size_t r) {
+    act("", [this, r](Env& e) {
+      for (int i = 0; i < LINES; i++)
+        if (e.rnf[owner(i)]->issue(REQ_READ_UNIQUE, rounds[r].lines[i], true, 0) < 0)
+          fail("RN-F %d's ReadUnique not issued", owner(i));
+    });
+    wait_quiet();
+    act("", [this, r](Env& e) {
+      for (int i = 0; i < LINES; i++) {
+        uint64_t line = rounds[r].lines[i];
+        if (!is_unique(e.rnf[owner(i)]->state_of(line))) {
+          fail("RN-F %d holds line %llx in %s", owner(i), (unsigned long long)line,
+               state_name(e.rnf[owner(i)]->state_of(line)));
+          return;
+        }
+        e.rnf[owner(i)]->store(line, true);
+        e.sf_exempt_sets.insert(line & (uint64_t)(e.cfg.sf_sets - 1));
+      }
+    });
+  }
+
+  void issue(Env& e, size_t r) {
+    Round& w = rounds[r];
+    snoops.clear();
+    late = true;
+    armed_at = w.issued_at = e.now;
+    count_writes = true;
+    memory_writes.clear();
+    for (int i = 0; i < LINES; i++)
+      if (e.rnf[reader(i)]->issue(REQ_READ_UNIQUE, w.lines[i], true, 0, true) < 0)
+        fail("RN-F %d's ReadUnique not issued", reader(i));
+  }
+
+  void release(Env& e, size_t r) {
+    e.credit_hold = 0;
+    rounds[r].released_at = e.now;
+  }
+
+  // Sort the lines by whether their owner was snooped, and take the snooped ones as contained
+  void sort_lines(Env& e, size_t r) {
+    Round& w = rounds[r];
+    int snooped = 0;
+    for (int i = 0; i < LINES; i++) {
+      uint64_t line = w.lines[i];
+      const SnoopSeen* s = first_snoop(owner(i), line);
+      w.snooped[i] = s != nullptr;
+      LineState held = e.rnf[owner(i)]->state_of(line);
+      if (s) {
+        snooped++;
+        if (s->cycle < w.released_at) defer("line %llx: its owner was snooped before the SNP credits returned",
+                                            (unsigned long long)line);
+        if (held != LS_I) defer("line %llx: its owner holds it in %s after its answer", (unsigned long long)line,
+                                state_name(held));
+        e.refm->make_invalid_done(line);
+        e.refm->contain(line);
+      } else if (held != LS_UD) {
+        defer("line %llx: its owner was never snooped but holds it in %s", (unsigned long long)line,
+              state_name(held));
+      }
+    }
+    note("round %zu: credits returned %+lld cycles from the interrupt, %d of %d owners snooped", r,
+         (long long)w.released_at - (long long)w.irq_at, snooped, LINES);
+    if (w.measure && snooped == LINES)
+      fail("the snoop engine took all %d snoops, so no request waited for room in it", LINES);
+  }
+
+  // A snooped line broadcasts and comes poisoned. Any other line comes from its owner, checked by the reference.
+  void judge(Env& e, size_t r) {
+    Round& w = rounds[r];
+    int contained = 0;
+    for (int i = 0; i < LINES; i++) {
+      uint64_t line = w.lines[i];
+      const Txn* t = last(*e.rnf[reader(i)], line);
+      if (!t || t->op != REQ_READ_SHARED) {
+        fail("RN-F %d's ReadShared of line %llx did not complete", reader(i), (unsigned long long)line);
+        return;
+      }
+      if (memory_writes[line])
+        defer("memory took %d writes of line %llx since the ReadUniques", memory_writes[line],
+              (unsigned long long)line);
+      bool poisoned = t->data_src == e.cfg.slice_nid && t->rpoison == 0xff && t->rerr_beat[0] == ERR_DERR &&
+                      t->rerr_beat[1] == ERR_DERR;
+      if (!w.snooped[i]) {
+        if (t->rpoison || t->rerr_beat[0] != ERR_OK || t->rerr_beat[1] != ERR_OK)
+          defer("line %llx, whose owner was never snooped, came with poison %02x and RespErr %d and %d",
+                (unsigned long long)line, t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
+        continue;
+      }
+      int missed = 0;
+      for (int k = 0; k < e.cfg.num_rnf; k++)
+        if (k != reader(i) && !first_snoop(k, line)) missed++;
+      if (missed || !poisoned) {
+        defer("round %zu: line %llx lost its owner's dirty answer, but the read left %d RN-Fs unsnooped and came "
+              "from node %u with poison %02x and RespErr %d and %d", r, (unsigned long long)line, missed,
+              t->data_src, t->rpoison, t->rerr_beat[0], t->rerr_beat[1]);
+        continue;
+      }
+      contained++;
+    }
+    note("round %zu: %d snooped lines contained", r, contained);
+  }
+
+  void round(size_t r) {
+    const Round& w = rounds[r];
+    std::string label = "round " + std::to_string(r) + ": ";
+    label += w.measure ? "credits returned long after the expiry"
+                       : "credits returned " + std::to_string(w.offset) + " cycles from the expiry";
+    act(label, [](Env&) {});
+    take_lines(r);
+    use_snoop_credits(x, 16, 0);
+
+    // Issue the ReadUniques at a fixed distance from the watchdog tick once its phase is known
+    if (r > 0) wait_for("", [this](Env& e) { return (e.now + UNIT - phase) % UNIT == TICK_OFFSET; }, 2 * UNIT);
+    act("", [this, r](Env& e) { issue(e, r); });
+    if (w.measure) {
+      wait_for("the watchdog interrupt", [this, r](Env&) { return rise_after(rounds[r].issued_at) != 0; },
+               4 * UNIT * limit);
+      wait_cycles(100);
+      act("", [this, r](Env& e) {
+        Round& m = rounds[r];
+        m.irq_at = rise_after(m.issued_at);
+        phase = m.irq_at % UNIT;
+        expiry_after_issue = m.irq_at - m.issued_at;
+        release(e, r);
+      });
+    } else {
+      wait_for("", [this, r](Env& e) {
+        const Round& m = rounds[r];
+        return (long long)e.now >= (long long)(m.issued_at + expiry_after_issue) + m.offset;
+      }, 4 * UNIT * limit);
+      act("", [this, r](Env& e) { release(e, r); });
+      wait_for("the watchdog interrupt", [this, r](Env&) { return rise_after(rounds[r].issued_at) != 0; },
+               4 * UNIT * limit);
+      act("", [this, r](Env&) { rounds[r].irq_at = rise_after(rounds[r].issued_at); });
+    }
+
+    // Every reader gets its completion, and every snooped owner answers
+    wait_for("the completions and the owners' answers", [this, r](Env& e) {
+      const Round& m = rounds[r];
+      for (int i = 0; i < LINES; i++)
+        if (e.rnf[reader(i)]->busy(m.lines[i])) return false;
+      return e.now > m.released_at + UNIT * (limit + 2) + 600;
+    }, UNIT * (limit + 4) + 4000);
+    act("", [this, r](Env& e) { sort_lines(e, r); });
+    read_record(rounds[r].lines, REQ_READ_UNIQUE, LINES - 1);
+    expect_fence(true, "after expiries with snoops unanswered");
+    act("", [](Env& e) { e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID); });
+    wait_apb();
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+    act("", [this](Env&) { late = false; });
+    absorb_clear();
+
+    // Each reader reads its lines once more
+    act("", [this](Env&) { snoops.clear(); });
+    for (int first = 0; first < LINES; first += READ_BATCH) {
+      act("", [this, r, first](Env& e) {
+        for (int i = first; i < first + READ_BATCH; i++)
+          if (e.rnf[reader(i)]->issue(REQ_READ_SHARED, rounds[r].lines[i], true, 0) < 0)
+            fail("RN-F %d's ReadShared not issued", reader(i));
+      });
+      wait_quiet();
+    }
+    act("", [this, r](Env& e) { judge(e, r); });
+    act("", [this](Env&) { count_writes = false; });
+    clear_containment(w.lines);
+    act("", [](Env& e) { check_error_records(e, 0); });
+    wait_apb();
+  }
+
+  void build(Env& env) override {
+    hooks(env);
+    prologue(0);
+    set_modes(0, policy_all(EHN_POLICY_ALL));
+    for (size_t r = 0; r < rounds.size(); r++) round(r);
+    set_modes(0, 0);
+    finish();
+  }
+};
+
+TestRegistration reg_contain_snoop_queued("contain-snoop-queued", maker<QueuedSnoopTest>());
 TestRegistration reg_contain_snoop_unsent("contain-snoop-unsent", maker<UnsentSnoopTest>());
 TestRegistration reg_contain_same_tick("contain-same-tick", maker<SameTickTest>());
 

@@ -246,9 +246,10 @@ TOP_SEED_contain-dirty-writeback-ptl := 206
 TOP_SEED_contain-dirty-writeclean := 207
 
 # Containment of a snoop decided and not sent, and of two expiries in one tick
-TOP_TESTS += contain-snoop-unsent contain-same-tick
+TOP_TESTS += contain-snoop-unsent contain-same-tick contain-snoop-queued
 TOP_SEED_contain-snoop-unsent := 212
 TOP_SEED_contain-same-tick := 213
+TOP_SEED_contain-snoop-queued := 215
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
