@@ -32,18 +32,18 @@ struct RecordCase : ContainCase {
   }
 
   // Wait for the interrupt, then check the watchdog record
-  void expect_record(const std::vector<uint64_t>& lines, int opcode, uint32_t overflow, const char* what) {
+  void expect_record(const std::vector<std::pair<uint64_t, int>>& expiries, uint32_t overflow, const char* what) {
     wait_for(std::string("the watchdog interrupt after ") + what, [](Env& e) { return e.irq(); },
              4 * UNIT * limit);
     act("", [this](Env& e) {
       irq_at = e.now;
       note("watchdog interrupt %llu cycles after the request", (unsigned long long)(e.now - armed_at));
     });
-    read_record(lines, opcode, overflow);
+    read_record(expiries, overflow);
   }
 
-  // Check the watchdog record against the lines that may fill it, and clear it
-  void read_record(const std::vector<uint64_t>& lines, int opcode, uint32_t overflow) {
+  // Check the watchdog record against the expired lines and their opcodes, and clear it
+  void read_record(const std::vector<std::pair<uint64_t, int>>& expiries, uint32_t overflow) {
     act("", [this](Env& e) {
       uint32_t s = EHN_ERR_SRC_WDOG;
       e.apb.push_read(EHN_ERR_STATUS(s), &wdog[0]);
@@ -54,7 +54,7 @@ struct RecordCase : ContainCase {
       e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
     });
     wait_apb();
-    act("", [this, lines, opcode, overflow](Env& e) {
+    act("", [this, expiries, overflow](Env& e) {
       uint64_t addr = wdog[1] | (uint64_t)(wdog[2] & EHN_ERR_ADDR_HI_MASK) << 32;
       uint32_t sev = wdog[0] >> EHN_ERR_STATUS_SEV_SHIFT & EHN_ERR_STATUS_SEV_MASK;
       uint32_t count = wdog[0] >> EHN_ERR_STATUS_OVF_SHIFT & EHN_ERR_STATUS_OVF_MASK;
@@ -63,10 +63,13 @@ struct RecordCase : ContainCase {
            wdog[0], (unsigned long long)addr, wdog[3], op, wdog[3] & INFO_SNOOP_AWAITED ? 1 : 0);
       if (!(wdog[0] & EHN_ERR_STATUS_VALID) || sev != EHN_ERR_SEV_UNCORR)
         defer("watchdog record status %08x, expected valid and uncorrected", wdog[0]);
-      bool named = false;
-      for (uint64_t line : lines) named |= addr == e.line_addr(line);
-      if (!named) defer("watchdog record address %llx names none of the expired lines", (unsigned long long)addr);
-      if (op != (uint32_t)opcode) defer("watchdog record opcode %02x, expected %02x", op, opcode);
+      int opcode = -1;
+      for (auto& expiry : expiries)
+        if (addr == e.line_addr(expiry.first)) opcode = expiry.second;
+      if (opcode < 0)
+        defer("watchdog record address %llx names none of the expired lines", (unsigned long long)addr);
+      else if (op != (uint32_t)opcode)
+        defer("watchdog record opcode %02x, expected %02x for its line", op, opcode);
       if (count != overflow) defer("watchdog record OVERFLOW %u, expected %u", count, overflow);
     });
   }
@@ -177,7 +180,7 @@ struct UnsentSnoopTest : RecordCase {
       memory_writes.clear();
       if (e.rnf[2]->issue(REQ_READ_UNIQUE, y, true, 0, true) < 0) fail("C's ReadUnique not issued");
     });
-    expect_record({y}, REQ_READ_UNIQUE, 0, "the snoop held for a credit");
+    expect_record({{y, REQ_READ_UNIQUE}}, 0, "the snoop held for a credit");
     act("", [this](Env& e) {
       e.refm->contain(y);
       if (first_snoop(1, y)) defer("B was snooped before the SNP credits returned");
@@ -246,37 +249,56 @@ struct UnsentSnoopTest : RecordCase {
   }
 };
 
-// Two ReadUniques to two dirty lines in different sets are allocated between the same two ticks, and both
-// owners answer after the expiry. Both entries expire in one cycle, and each sends its own containment pass.
+// Four requests to four dirty lines in different sets are allocated between the same two ticks, and every
+// owner answers after the expiry: two ReadUniques, which complete with CompData on the DAT channel, and two
+// WriteUniqueFulls, which had CompDBIDResp and owe nothing at the expiry. All four expire in one cycle, and
+// each must send its own containment pass.
 struct SameTickTest : RecordCase {
-  // Issue the pair this many cycles after a tick, far from the next one
+  // Issue the requests this many cycles after a tick, far from the next one
   static constexpr uint64_t TICK_OFFSET = 64;
 
-  uint64_t y2 = 0;
+  struct Expiring {
+    int requester;  // RN-F index, or -1 for the RN-I
+    int op;
+    int owner;
+    int spare;  // spare line index
+    uint64_t line = 0;
+    uint64_t answered_at = 0;
+  };
+  std::vector<Expiring> flows = {{2, REQ_READ_UNIQUE, 1, 2},
+                                 {3, REQ_READ_UNIQUE, 5, 4},
+                                 {-1, REQ_WRITE_UNIQUE_FULL, 8, 5},
+                                 {9, REQ_WRITE_UNIQUE_FULL, 10, 6}};
+  std::vector<uint64_t> lines;
   uint64_t phase = 0;
   bool late = false;
-  uint64_t answers[2] = {};
 
   void configure(Config& cfg) override {
     RecordCase::configure(cfg);
-    y2 = spare_line(cfg, 4);
-    cfg.footprint.push_back(y2);
+    for (auto& f : flows) {
+      f.line = spare_line(cfg, f.spare);
+      lines.push_back(f.line);
+      if (f.line != y) cfg.footprint.push_back(f.line);
+    }
   }
 
-  int owner_of(uint64_t line) const { return line == y ? 1 : line == y2 ? 5 : -1; }
+  static Requester* requester_of(Env& e, const Expiring& f) {
+    return f.requester < 0 ? e.rni[0].get() : e.rnf[f.requester].get();
+  }
 
   void hooks(Env& env) {
     env.rnf[2]->comp_ack_delay = [this](const Txn& t) {
       return t.line == x && t.op == REQ_READ_SHARED ? ACK_HOLD : -1;
     };
-    for (int k = 0; k < 2; k++) {
-      Requester* owner = env.rnf[k ? 5 : 1].get();
-      uint64_t* at = &answers[k];
-      owner->snoop_delay = [this, owner](const SnpFlit& f) {
-        return owner_of(f.addr >> 3) == owner->index && late ? (int)(UNIT * (limit + 4)) : -1;
+    for (auto& flow : flows) {
+      Requester* owner = env.rnf[flow.owner].get();
+      uint64_t line = flow.line;
+      uint64_t* at = &flow.answered_at;
+      owner->snoop_delay = [this, line](const SnpFlit& f) {
+        return late && (f.addr >> 3) == line ? (int)(UNIT * (limit + 4)) : -1;
       };
-      owner->snoop_answered = [this, owner, at](const SnpFlit& f, const SnpAnswer&, uint64_t cycle) {
-        if (owner_of(f.addr >> 3) == owner->index && late && !*at) *at = cycle;
+      owner->snoop_answered = [this, line, at](const SnpFlit& f, const SnpAnswer&, uint64_t cycle) {
+        if (late && (f.addr >> 3) == line && !*at) *at = cycle;
       };
     }
   }
@@ -285,21 +307,18 @@ struct SameTickTest : RecordCase {
     hooks(env);
     prologue(0);
     set_modes(0, policy_all(EHN_POLICY_ALL));
-    fill_slc(y);
-    fill_slc(y2);
-    act("B and G take the two lines dirty", [](Env&) {});
-    take_dirty(1, y);
-    take_dirty(5, y2);
+    for (auto& f : flows) fill_slc(f.line);
+    act("the owners take the four lines dirty", [](Env&) {});
+    for (auto& f : flows) take_dirty(f.owner, f.line);
     wait_quiet();
-    exempt(y);
-    exempt(y2);
+    for (auto& f : flows) exempt(f.line);
 
     // Find the tick's phase from an expiry that contains nothing
-    act("C ReadShared of a third line, C withholds its CompAck", [this](Env& e) {
+    act("C ReadShared of another line, C withholds its CompAck", [this](Env& e) {
       armed_at = e.now;
       if (e.rnf[2]->issue(REQ_READ_SHARED, x, true, 0) < 0) fail("C's ReadShared not issued");
     });
-    expect_record({x}, REQ_READ_SHARED, 0, "the withheld CompAck");
+    expect_record({{x, REQ_READ_SHARED}}, 0, "the withheld CompAck");
     act("", [this](Env& e) {
       phase = irq_at % UNIT;
       e.rnf[2]->discard_comp_acks(x);
@@ -307,61 +326,72 @@ struct SameTickTest : RecordCase {
     expect_fence(false, "after an expiry with every snoop answered");
     absorb_clear();
 
-    // The pair, between the same two ticks
+    // The four requests, between the same two ticks
     wait_for("", [this](Env& e) { return (e.now + UNIT - phase) % UNIT == TICK_OFFSET; }, 2 * UNIT);
-    act("C and D ReadUnique of the two lines in one cycle, the owners answer after the expiry", [this](Env& e) {
-      snoops.clear();
-      late = true;
-      armed_at = e.now;
-      count_writes = true;
-      memory_writes.clear();
-      if (e.rnf[2]->issue(REQ_READ_UNIQUE, y, true, 0, true) < 0) fail("C's ReadUnique not issued");
-      if (e.rnf[3]->issue(REQ_READ_UNIQUE, y2, true, 0, true) < 0) fail("D's ReadUnique not issued");
-    });
-    expect_record({y, y2}, REQ_READ_UNIQUE, 1, "the two unanswered snoops");
+    act("two ReadUniques and two WriteUniqueFulls in one cycle, the owners answer after the expiry",
+        [this](Env& e) {
+          snoops.clear();
+          late = true;
+          armed_at = e.now;
+          count_writes = true;
+          memory_writes.clear();
+          for (auto& f : flows) {
+            bool read = f.op == REQ_READ_UNIQUE;
+            if (requester_of(e, f)->issue(f.op, f.line, read, 0, read) < 0)
+              fail("%s of line %llx not issued", req_op_name(f.op), (unsigned long long)f.line);
+          }
+        });
+    std::vector<std::pair<uint64_t, int>> expiries;
+    for (auto& f : flows) expiries.push_back({f.line, f.op});
+    expect_record(expiries, (uint32_t)flows.size() - 1, "the four unanswered snoops");
     act("", [this](Env& e) {
-      e.refm->contain(y);
-      e.refm->contain(y2);
+      for (auto& f : flows) e.refm->contain(f.line);
     });
-    wait_for("C's and D's completions", [this](Env& e) { return !e.rnf[2]->busy(y) && !e.rnf[3]->busy(y2); },
-             1000);
+    wait_for("the requests' completions", [this](Env& e) {
+      for (auto& f : flows)
+        if (requester_of(e, f)->busy(f.line)) return false;
+      return true;
+    }, 1000);
     act("", [this](Env& e) {
-      for (auto p : {std::make_pair(2, y), std::make_pair(3, y2)}) {
-        const Txn* t = last(*e.rnf[p.first], p.second);
-        if (!t || t->op != REQ_READ_UNIQUE) {
-          fail("RN-F %d's ReadUnique did not complete", p.first);
+      for (auto& f : flows) {
+        const Txn* t = last(*requester_of(e, f), f.line);
+        if (!t || t->op != f.op) {
+          fail("the %s of line %llx did not complete", req_op_name(f.op), (unsigned long long)f.line);
           return;
         }
-        note("RN-F %d's ReadUnique of line %llx completed %+lld cycles from the interrupt", p.first,
-             (unsigned long long)p.second, (long long)t->done_at - (long long)irq_at);
-        if (t->done_at + COMPLETION_SLACK < irq_at)
-          defer("RN-F %d's ReadUnique completed %llu cycles before the expiry", p.first,
+        note("the %s of line %llx completed %+lld cycles from the interrupt", req_op_name(f.op),
+             (unsigned long long)f.line, (long long)t->done_at - (long long)irq_at);
+        if (f.op == REQ_READ_UNIQUE && t->done_at + COMPLETION_SLACK < irq_at)
+          defer("the ReadUnique of line %llx completed %llu cycles before the expiry", (unsigned long long)f.line,
                 (unsigned long long)(irq_at - t->done_at));
       }
     });
-    expect_fence(true, "after two expiries with a snoop outstanding");
+    expect_fence(true, "after four expiries with a snoop outstanding");
 
-    // A later tick must log nothing more, so both expiries were in the record's one report
+    // A later tick must log nothing more, so every expiry was in the record's one report
     wait_cycles(2 * UNIT);
     act("", [](Env& e) { check_error_records(e, 0); });
     wait_apb();
 
-    // The owners' late dirty answers are dropped
+    // The owners' late answers are dropped, and the lines' values are lost
     wait_for("the owners' late answers", [this](Env& e) {
-      return answers[0] && answers[1] && e.now > std::max(answers[0], answers[1]) + 200;
+      uint64_t last_answer = 0;
+      for (auto& f : flows) {
+        if (!f.answered_at) return false;
+        last_answer = std::max(last_answer, f.answered_at);
+      }
+      return e.now > last_answer + 200;
     }, 4 * UNIT * limit);
     act("", [this](Env& e) {
       late = false;
-      note("the owners answered %llu and %llu cycles after the requests", (unsigned long long)(answers[0] - armed_at),
-           (unsigned long long)(answers[1] - armed_at));
-      for (int k : {1, 5}) {
-        uint64_t line = k == 1 ? y : y2;
-        if (e.rnf[k]->state_of(line) != LS_I)
-          defer("RN-F %d holds line %llx in %s after its answer", k, (unsigned long long)line,
-                state_name(e.rnf[k]->state_of(line)));
+      for (auto& f : flows) {
+        note("RN-F %d answered for line %llx %llu cycles after the request", f.owner, (unsigned long long)f.line,
+             (unsigned long long)(f.answered_at - armed_at));
+        if (e.rnf[f.owner]->state_of(f.line) != LS_I)
+          defer("RN-F %d holds line %llx in %s after its answer", f.owner, (unsigned long long)f.line,
+                state_name(e.rnf[f.owner]->state_of(f.line)));
+        e.refm->make_invalid_done(f.line);
       }
-      e.refm->make_invalid_done(y);
-      e.refm->make_invalid_done(y2);
     });
     expect_protocol_record();
     act("", [](Env& e) { check_error_records(e, 0); });
@@ -369,22 +399,21 @@ struct SameTickTest : RecordCase {
     absorb_clear();
 
     // The next request to each line broadcasts and finds no copy
-    act("E ReadShared of both lines", [this](Env& e) {
+    act("E ReadShared of the four lines", [this](Env& e) {
       snoops.clear();
-      if (e.rnf[4]->issue(REQ_READ_SHARED, y, true, 0) < 0) fail("E's ReadShared not issued");
-      if (e.rnf[4]->issue(REQ_READ_SHARED, y2, true, 0) < 0) fail("E's ReadShared not issued");
+      for (auto& f : flows)
+        if (e.rnf[4]->issue(REQ_READ_SHARED, f.line, true, 0) < 0) fail("E's ReadShared not issued");
     });
     wait_quiet();
-    for (uint64_t line : {y, y2}) {
+    for (uint64_t line : lines) {
       expect_broadcast(4, line, true);
       expect_poisoned_read(4, line, REQ_READ_SHARED);
       expect_no_write(line);
     }
     act("", [this](Env&) { count_writes = false; });
 
-    clear_containment({y, y2});
-    expect_served(6, y);
-    expect_served(6, y2);
+    clear_containment(lines);
+    for (uint64_t line : lines) expect_served(6, line);
     set_modes(0, 0);
     finish();
   }
@@ -594,7 +623,9 @@ struct QueuedSnoopTest : RecordCase {
       return e.now > m.released_at + UNIT * (limit + 2) + 600;
     }, UNIT * (limit + 4) + 4000);
     act("", [this, r](Env& e) { sort_lines(e, r); });
-    read_record(rounds[r].lines, REQ_READ_UNIQUE, LINES - 1);
+    std::vector<std::pair<uint64_t, int>> expiries;
+    for (uint64_t line : rounds[r].lines) expiries.push_back({line, REQ_READ_UNIQUE});
+    read_record(expiries, LINES - 1);
     expect_fence(true, "after expiries with snoops unanswered");
     act("", [](Env& e) { e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID); });
     wait_apb();
