@@ -394,14 +394,21 @@ db-fix-held              SLC fills, reads from memory with SLC allocation off, R
                          12 reads of other lines during the hold. The entry keeps its data-buffer line until
                          it retires, so a corrected row must be written back before the CompAck arrives, is
                          never taken by another read meanwhile, and is counted once (a known failure)
+db-fix-reread-count      4 rounds of 2 bank-0 fills, 100 cycles apart so that the bank is free for each
+                         write-back, with a second bit upset in another granule of the row a cycle after the
+                         correcting read. Only the re-read before the write-back finds the second flip, and the
+                         data-buffer corrected-error counter must count both errors of the row, as the
+                         requirements count every single-bit error. A second flip that a demand read finds
+                         first may be counted or not. It fails if no second flip was found by the re-read
+                         alone (a known failure, because the slice counts such a row once)
 ======================== =====================================================================================
 
 Watchdog expiry and containment
 -------------------------------
 
 These tests are written from the specification's section on watchdog expiry. They set a short watchdog limit,
-hold a response in the requester or memory model, and judge each outcome by the cycles they measure between
-the expiry's interrupt and the absorb clear.
+hold a response in the requester or memory model or the SNP credits in the link partner, and judge each outcome
+by the cycles they measure between the expiry's interrupt and the absorb clear.
 
 ======================== =====================================================================================
 Test                     What it covers
@@ -450,6 +457,28 @@ contain-atomic-load      the same for AtomicLoad, which the table of completions
                          beats zero or Comp I, either with NDERR
 contain-stash            the same for StashOnceUnique with a valid target: Comp at once, nothing at the
                          expiry, and no stash snoop to the target
+contain-snoop-unsent     the link partner keeps back the SNP credits once 16 sharers of another line have used
+                         them, so the SnpUnique of C's ReadUnique to B's dirty line, which the SLC also holds,
+                         is decided but not sent at the expiry: the record, NDERR to C, the fence, an RN-I
+                         ReadOnce through the error flow while the snoop waits, the snoop sent to B only once
+                         the credits return, B's dirty answer in the protocol record, and after the absorb clear
+                         a ReadShared that snoops every RN-F with ret_to_src and comes poisoned with DERR, with
+                         no memory write of the line
+contain-same-tick        two ReadUniques and two WriteUniqueFulls (given CompDBIDResp, so they owe nothing at
+                         the expiry) to four dirty lines in different sets, issued in one cycle 64 cycles after
+                         a watchdog tick, with every owner answering after the expiry. An earlier expiry with a
+                         withheld CompAck gives the tick's phase and leaves no fence. The four expire in one
+                         cycle: one record with OVERFLOW 3 and none at the later ticks, the fence, the late
+                         answers in the protocol record, and after the absorb clear a read of each line that
+                         snoops every RN-F and comes poisoned with DERR
+contain-snoop-queued     48 ReadUniques to lines that 16 owners hold dirty, issued between two ticks while the
+                         SNP credits are held back, so that the snoop engine fills and the tag pipe holds the
+                         remaining requests back. The credits return long after the expiry in two rounds that
+                         measure its timing, then 32, 12, 6 and 3 cycles before the interrupt, at it and 4
+                         cycles after it, so that held requests enter the tag pipe around the expiry. Every
+                         owner answers after the expiry. A line whose owner was snooped must be contained, so a
+                         later read snoops every RN-F and comes poisoned with DERR. A line whose owner was
+                         never snooped is read clean from its owner. The record has OVERFLOW 47
 ======================== =====================================================================================
 
 The dirty-data sweeps time dirty data against the expiry of the entry that takes it. Each round gives B one fresh
