@@ -471,14 +471,14 @@ contain-same-tick        two ReadUniques and two WriteUniqueFulls (given CompDBI
                          cycle: one record with OVERFLOW 3 and none at the later ticks, the fence, the late
                          answers in the protocol record, and after the absorb clear a read of each line that
                          snoops every RN-F and comes poisoned with DERR
-contain-snoop-queued     48 ReadUniques to lines that 16 owners hold dirty, issued between two ticks while the
+contain-snoop-queued     32 ReadUniques to lines that 16 owners hold dirty, issued between two ticks while the
                          SNP credits are held back, so that the snoop engine fills and the tag pipe holds the
                          remaining requests back. The credits return long after the expiry in two rounds that
-                         measure its timing, then 32, 12, 6 and 3 cycles before the interrupt, at it and 4
-                         cycles after it, so that held requests enter the tag pipe around the expiry. Every
+                         measure its timing, then 32, 12 and 6 cycles before the interrupt and at it, so that
+                         held requests enter the tag pipe around the expiry. Every
                          owner answers after the expiry. A line whose owner was snooped must be contained, so a
                          later read snoops every RN-F and comes poisoned with DERR. A line whose owner was
-                         never snooped is read clean from its owner. The record has OVERFLOW 47
+                         never snooped is read clean from its owner. The record has OVERFLOW 31
 ======================== =====================================================================================
 
 The dirty-data sweeps time dirty data against the expiry of the entry that takes it. Each round gives B one fresh

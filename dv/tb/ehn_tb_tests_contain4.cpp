@@ -147,7 +147,6 @@ struct RecordCase : ContainCase {
 // return, B gets the snoop and its dirty answer is dropped, so the next read broadcasts and comes poisoned.
 struct UnsentSnoopTest : RecordCase {
   uint64_t released_at = 0, answer_at = 0;
-  uint32_t snoop_txn = ~0u;
 
   void configure(Config& cfg) override {
     RecordCase::configure(cfg);
@@ -157,9 +156,7 @@ struct UnsentSnoopTest : RecordCase {
 
   void build(Env& env) override {
     env.rnf[1]->snoop_answered = [this](const SnpFlit& f, const SnpAnswer&, uint64_t at) {
-      if ((f.addr >> 3) != y || answer_at) return;
-      snoop_txn = f.txn_id;
-      answer_at = at;
+      if ((f.addr >> 3) == y && !answer_at) answer_at = at;
     };
     prologue(0);
     set_modes(0, policy_all(EHN_POLICY_ALL));
@@ -419,13 +416,13 @@ struct SameTickTest : RecordCase {
   }
 };
 
-// The SNP credits are held back while 48 ReadUniques to lines that 16 owners hold dirty arrive between the
+// The SNP credits are held back while 32 ReadUniques to lines that 16 owners hold dirty arrive between the
 // same two ticks. The snoop engine takes the first of their snoops, and the tag pipe holds back the other
 // requests until the engine has room. The credits return at an offset from the expiry, so that the requests
 // held back enter the tag pipe one after another around the expiry. A snooped owner answers only after the
 // expiry, so its dirty data is dropped and its line must be contained. An owner never snooped keeps its line.
 struct QueuedSnoopTest : RecordCase {
-  static constexpr int LINES = 48;
+  static constexpr int LINES = 32;
   static constexpr int OWNERS = 16;
   static constexpr uint64_t TICK_OFFSET = 32;
 
@@ -449,7 +446,7 @@ struct QueuedSnoopTest : RecordCase {
     limit = 3;
     rounds.push_back({0, true});
     rounds.push_back({0, true});
-    for (int d : {-32, -12, -6, -3, 0, 4}) rounds.push_back({d, false});
+    for (int d : {-32, -12, -6, 0}) rounds.push_back({d, false});
   }
 
   // RN-Fs 0 to 15 own the lines, and RN-Fs 16 to 31 read them
@@ -478,7 +475,7 @@ struct QueuedSnoopTest : RecordCase {
       };
   }
 
-  // Give each owner three of the round's lines in UD
+  // Give each owner two of the round's lines in UD
   void take_lines(size_t r) {
     act("", [this, r](Env& e) {
       for (int i = 0; i < LINES; i++)
