@@ -204,6 +204,10 @@ TOP_SEED_db-fix-second-flip := 184
 TOP_TESTS += db-fix-held
 TOP_SEED_db-fix-held := 185
 
+# A second single-bit flip that only the re-read before the write-back finds
+TOP_TESTS += db-fix-reread-count
+TOP_SEED_db-fix-reread-count := 214
+
 # Back-invalidation of a partial dirty line, and the RespErr of a completed partial line
 TOP_TESTS += udp-backinv-none udp-backinv-all udp-backinv-hit udp-completed-error
 TOP_SEED_udp-backinv-none := 167
@@ -246,6 +250,12 @@ TOP_TESTS += dvm-random dvm-sync-storm dvm-rnd
 TOP_SEED_dvm-random := 221
 TOP_SEED_dvm-sync-storm := 222
 TOP_SEED_dvm-rnd := 223
+
+# Containment of a snoop decided and not sent, and of two expiries in one tick
+TOP_TESTS += contain-snoop-unsent contain-same-tick contain-snoop-queued
+TOP_SEED_contain-snoop-unsent := 212
+TOP_SEED_contain-same-tick := 213
+TOP_SEED_contain-snoop-queued := 215
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
