@@ -580,7 +580,7 @@ struct RegisterMapTest : StepTest {
     act("", [](Env& e) { e.apb.push_write_strb(EHN_IRQ_ENABLE, EHN_IRQ_SRC(EHN_ERR_SRC_REQ), 0x1); });
     check_irq(true, "request record pending, its enable set");
     act("", [](Env& e) {
-      e.apb.push_check(EHN_IRQ_ENABLE, ~0u, EHN_IRQ_SRC(EHN_ERR_SRC_REQ) | (EHN_IRQ_MASK & 0x700u));
+      e.apb.push_check(EHN_IRQ_ENABLE, ~0u, EHN_IRQ_SRC(EHN_ERR_SRC_REQ) | (EHN_IRQ_MASK & ~0xFFu));
       e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_REQ), EHN_ERR_STATUS_VALID);
       e.apb.push_check(EHN_IRQ_STATUS, ~0u, 0);
     });
