@@ -151,6 +151,12 @@ module ehn_tagpipe
   line_addr_t s6_addr_r;
   vb_id_t s6_vb_r;
 
+  // Copies of the S2 sets for the tracker's way-lock compare, which reads them in
+  // every entry. They are kept apart from s2_r so that its own readers do not share
+  // that load.
+  (* keep *) logic [SF_SET_W-1:0] lock_sf_set_r;
+  (* keep *) logic [SLC_SET_W-1:0] lock_slc_set_r;
+
   // SLC ways written by victim passes, locked until their victim entry is freed
   logic [VB_ENTRIES-1:0] vb_lock_valid_r;
   logic [VB_ENTRIES-1:0][SLC_SET_W-1:0] vb_lock_set_r;
@@ -295,6 +301,8 @@ module ehn_tagpipe
 
   always_ff @(posedge i_clk) begin
     s2_r <= s1;
+    lock_sf_set_r <= s1.pass.addr[SF_SET_W-1:0];
+    lock_slc_set_r <= s1.pass.addr[SLC_SET_W-1:0];
     s3_r <= s2_r;
     s4_r <= s3_r;
     s5_r <= s4_r;
@@ -309,8 +317,8 @@ module ehn_tagpipe
 
   // S2 read
 
-  assign o_lock_sf_set  = s2_r.pass.addr[SF_SET_W-1:0];
-  assign o_lock_slc_set = s2_r.pass.addr[SLC_SET_W-1:0];
+  assign o_lock_sf_set  = lock_sf_set_r;
+  assign o_lock_slc_set = lock_slc_set_r;
 
   // Add the ways that victim passes are still writing in the pass's SLC set
   always_comb begin
@@ -574,6 +582,12 @@ module ehn_tagpipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_slc_rd_valid && o_slc_wr_valid |-> o_slc_rd.set[1:0] != o_slc_wr.set[1:0])
   else $error("SLC tag read and write to one bank in one cycle");
+
+  a_lock_sets_copy_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s2_valid_r |-> lock_sf_set_r == s2_r.pass.addr[SF_SET_W-1:0] &&
+                   lock_slc_set_r == s2_r.pass.addr[SLC_SET_W-1:0])
+  else $error("way-lock set copy differs from the S2 pass");
 
   a_table_op_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

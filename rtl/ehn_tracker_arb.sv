@@ -97,19 +97,29 @@ module ehn_tracker_arb #(
   assign o_valid = (group_req != '0);
   assign o_grant_idx = {group_idx, grant_member_idx};
 
-  // Move the group priority past the granted group, and that group's member priority past its member
+  // Move the group priority past the granted group, and that group's member priority past its
+  // member. The next priorities are worked out from the requests alone, and the advance, which
+  // comes late from the tag pipe's ready, only loads them.
+  group_vec_t  group_above_nxt;
+  member_vec_t member_above_nxt[GROUPS];
+
+  always_comb begin
+    group_above_nxt = o_valid ? group_below(group_grant) : group_above_r;
+    for (int g = 0; g < GROUPS; g++) begin
+      member_above_nxt[g] = group_grant[g] ? member_below(member_grant[g]) : member_above_r[g];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       group_above_r <= '0;
       for (int g = 0; g < GROUPS; g++) begin
         member_above_r[g] <= '0;
       end
-    end else if (i_advance && o_valid) begin
-      group_above_r <= group_below(group_grant);
+    end else if (i_advance) begin
+      group_above_r <= group_above_nxt;
       for (int g = 0; g < GROUPS; g++) begin
-        if (group_grant[g]) begin
-          member_above_r[g] <= member_below(member_grant[g]);
-        end
+        member_above_r[g] <= member_above_nxt[g];
       end
     end
   end
