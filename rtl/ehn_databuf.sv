@@ -163,6 +163,7 @@ module ehn_databuf
   db_line_t merge_rd_line;
   logic wr_valid;
   logic wr_beat;
+  logic [1:0] inbound_next;
   db_line_t wr_line;
   logic [DATA_W-1:0] wr_data;
   db_meta_t wr_meta;
@@ -216,6 +217,7 @@ module ehn_databuf
       .i_ram_rdata        (i_ram_rdata),
       .o_wr_valid         (wr_valid),
       .o_wr_beat          (wr_beat),
+      .o_wr_next          (inbound_next),
       .o_wr_line          (wr_line),
       .o_wr_data          (wr_data),
       .o_wr_meta          (wr_meta),
@@ -319,7 +321,7 @@ module ehn_databuf
       .o_rd_beat   (alu_rd_beat),
       .o_rd_line   (alu_rd_line),
       .i_ram_rdata (i_ram_rdata),
-      .i_wr_busy   (inbound_wr),
+      .i_wr_busy   (inbound_wr | slc_wr),
       .o_wr_valid  (alu_wr_valid),
       .o_wr_beat   (alu_wr_beat),
       .o_wr_line   (alu_wr_line),
@@ -333,8 +335,23 @@ module ehn_databuf
       .o_idle      (idle_alu)
   );
 
-  // SLC line reads and writes
+  // SLC line reads and writes. A line write is granted a cycle ahead, on the
+  // banks that stage C of the inbound pipeline will leave free, and the SLC
+  // registers the grant. Its data-done then waits on no data-buffer logic in
+  // its own cycle. The SLC writes ahead of the atomic compute, which waits.
   logic [1:0][DB_ROW_W-1:0] slc_wr_row;
+  logic [1:0] slc_blocked_r;
+  logic [1:0] slc_wr_taken;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      slc_blocked_r <= '1;
+    end else begin
+      slc_blocked_r <= inbound_next;
+    end
+  end
+
+  assign o_slc_wr_ready = ~inbound_next;
 
   ehn_databuf_slc u_slc (
       .i_clk       (i_clk),
@@ -346,11 +363,11 @@ module ehn_databuf
       .i_wr_valid  (i_slc_wr_valid),
       .i_wr_line   (i_slc_wr_line),
       .i_wr_data   (i_slc_wr_data),
-      .o_wr_ready  (o_slc_wr_ready),
+      .o_wr_ready  (slc_wr_taken),
       .i_merge_busy(merge_rd_valid || alu_rd_valid),
       .i_send_want (i_tsend_valid || i_msend_valid),
       .o_grant     (slc_rd_grant),
-      .i_wr_busy   (inbound_wr | alu_wr),
+      .i_wr_busy   (slc_blocked_r),
       .o_ram_we    (slc_wr),
       .o_ram_wdata (slc_wr_row),
       .i_beat_any  (beat_any),
@@ -563,6 +580,11 @@ module ehn_databuf
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (inbound_wr & slc_wr) == '0 && (inbound_wr & alu_wr) == '0 && (alu_wr & slc_wr) == '0 &&
                    (busy_we & fix_we) == '0);
+
+  // A granted SLC write is taken in the cycle that the grant names
+  a_slc_wr_granted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   slc_wr == (i_slc_wr_valid & ~slc_blocked_r) && slc_wr_taken == ~slc_blocked_r);
 
   // The lines of an atomic take no inbound data while it computes
   a_alu_line_alone :

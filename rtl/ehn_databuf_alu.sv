@@ -28,7 +28,7 @@ module ehn_databuf_alu
     output db_line_t o_rd_line,
     input logic [1:0][DB_ROW_W-1:0] i_ram_rdata,
 
-    // RAM write, after inbound writes
+    // RAM write, after inbound and SLC writes
     input logic [1:0] i_wr_busy,
     output logic o_wr_valid,
     output logic o_wr_beat,

@@ -331,12 +331,16 @@ module ehn_databuf_fix
     end
 
     // Decode the row in the check stage from its registered line. The reader's valid and
-    // the candidate checks come late, and the row's readers there have time to spare.
+    // the candidate checks come late, and the row's readers there have time to spare. The
+    // decode reads a copy of the line of its own, since it loads every bit.
+    (* keep *) line_t c_mask_line_r;
+
     always_ff @(posedge i_clk) begin
       c_line_r <= read_line;
+      c_mask_line_r <= read_line;
     end
 
-    assign c_mask = row_mask(c_line_r);
+    assign c_mask = row_mask(c_mask_line_r);
 
     // Check the row as it leaves the RAM. A flipped check bit shows as a
     // syndrome of one bit, which is cleared by adding the syndrome back to the
@@ -541,6 +545,9 @@ module ehn_databuf_fix
     a_read_waiting :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) read_fire |-> due_r[read_line] &&
                      !gone_r[read_line] && !moving[read_line]);
+
+    a_mask_line_copy :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> c_mask_line_r == c_line_r);
 
     a_slot_free :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r |-> !(&w_valid_r));

@@ -23,7 +23,7 @@ module ehn_databuf_slc
     input  logic i_send_want,
     output logic o_grant,
 
-    // Write port use by the inbound pipeline, per beat bank
+    // Beat banks that the inbound pipeline may write this cycle, from a register
     input logic [BEATS_PER_LINE-1:0] i_wr_busy,
     output logic [BEATS_PER_LINE-1:0] o_ram_we,
     output logic [BEATS_PER_LINE-1:0][DB_ROW_W-1:0] o_ram_wdata,

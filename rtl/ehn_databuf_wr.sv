@@ -49,6 +49,7 @@ module ehn_databuf_wr
     // RAM write
     output logic o_wr_valid,
     output logic o_wr_beat,
+    output logic [1:0] o_wr_next,
     output db_line_t o_wr_line,
     output logic [DATA_W-1:0] o_wr_data,
     output db_meta_t o_wr_meta,
@@ -104,6 +105,7 @@ module ehn_databuf_wr
     logic keep;
     logic write;
     logic rmw;
+    logic read;
     logic is_wr;
     owner_t owner;
     db_line_t line;
@@ -122,6 +124,7 @@ module ehn_databuf_wr
   typedef struct packed {
     logic write;
     logic rmw;
+    logic read;
     logic keep;
     logic is_wr;
     logic hit_last;
@@ -236,6 +239,16 @@ module ehn_databuf_wr
     a_nxt.data = i_dat.data;
   end
 
+  // Copies of the beat's line and beat for the line-state lookups of stage A,
+  // which read them in every line, kept apart from a_r
+  (* keep *) db_line_t a_look_line_r;
+  (* keep *) logic a_look_beat_r;
+
+  always_ff @(posedge i_clk) begin
+    a_look_line_r <= a_nxt.line;
+    a_look_beat_r <= a_nxt.beat;
+  end
+
   // Drop a beat at any stage before its write once its line has been let go
   // of. The owner link is cleared a cycle after the release, and a line may be
   // taken again two cycles after it, so without this a beat looked up just
@@ -253,11 +266,21 @@ module ehn_databuf_wr
     end
   end
 
-  assign a_lost = release_r[a_r.line];
+  assign a_lost = release_r[a_look_line_r];
   assign b_lost = release_r[b_r.line];
   assign c_lost = release_r[c_r.line];
 
-  // Choose a direct write, a merge or no write (stage B)
+  // Skip the RAM read when stage D will take the old row from a write register.
+  // The read would be thrown away, and an error found in it would go uncounted.
+  logic bypass_soon;
+
+  assign bypass_soon = (b_valid_r && b_r.write && (b_r.line == a_r.line) && (b_r.beat == a_r.beat)) ||
+      (c_valid_r && c_r.write && (c_r.line == a_r.line) && (c_r.beat == a_r.beat));
+
+  // Choose a direct write, a merge or no write (stage B). The merge read does
+  // not wait for the snoop engine's check of snoop data, which comes late. A
+  // beat that the check refuses reads its row for nothing, and the row is
+  // still checked for a single-bit error.
   logic b_is_wr;
   logic b_is_ptl;
   logic b_snoop_data;
@@ -266,6 +289,8 @@ module ehn_databuf_wr
   logic b_old_all;
   logic b_keep;
   logic b_noop;
+  logic b_keep_read;
+  logic b_noop_read;
   logic [1:0] b_class;
 
   always_comb begin
@@ -273,9 +298,11 @@ module ehn_databuf_wr
     b_is_ptl = (a_r.opcode == DAT_SNP_RESP_DATA_PTL);
     b_snoop_data = b_is_ptl || (a_r.opcode == DAT_SNP_RESP_DATA);
     b_mask = (b_is_wr || b_is_ptl) ? a_r.be : '1;
-    b_old_any = any_r[a_r.line][a_r.beat];
-    b_old_all = all_r[a_r.line][a_r.beat];
-    b_keep = a_r.route && a_r.has && !a_lost && (!b_snoop_data || i_chk_legal);
+    b_old_any = any_r[a_look_line_r][a_look_beat_r];
+    b_old_all = all_r[a_look_line_r][a_look_beat_r];
+    b_keep_read = a_r.route && a_r.has && !a_lost;
+    b_noop_read = !b_keep_read || (b_mask == '0) || (!b_is_wr && b_old_all);
+    b_keep = b_keep_read && (!b_snoop_data || i_chk_legal);
     b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
     b_class = b_is_wr ? 2'(CLASS_WRITE) :
         (a_r.opcode == DAT_COMP_DATA) ? 2'(CLASS_MEMORY) : 2'(CLASS_SNOOP);
@@ -283,6 +310,8 @@ module ehn_databuf_wr
     b_nxt.keep = b_keep;
     b_nxt.write = !b_noop;
     b_nxt.rmw = !b_noop && b_old_any && !(b_is_wr && (b_mask == '1));
+    b_nxt.read = a_valid_r && !b_noop_read && b_old_any && !(b_is_wr && (b_mask == '1)) &&
+        !bypass_soon;
     b_nxt.is_wr = b_is_wr;
     b_nxt.owner = a_r.owner;
     b_nxt.line = a_r.line;
@@ -307,13 +336,7 @@ module ehn_databuf_wr
     o_chk.src_id = a_r.src_id;
   end
 
-  // Skip the RAM read when stage D will take the old row from a write register.
-  // The read would be thrown away, and an error found in it would go uncounted.
-  logic bypass_soon;
-
-  assign bypass_soon = (b_valid_r && b_r.write && (b_r.line == a_r.line) && (b_r.beat == a_r.beat)) ||
-      (c_valid_r && c_r.write && (c_r.line == a_r.line) && (c_r.beat == a_r.beat));
-  assign o_rd_valid = a_valid_r && b_nxt.rmw && !bypass_soon;
+  assign o_rd_valid = b_nxt.read;
   assign o_rd_beat = a_r.beat;
   assign o_rd_line = a_r.line;
 
@@ -445,6 +468,7 @@ module ehn_databuf_wr
   always_comb begin
     c_nxt.write = b_r.write && !b_lost;
     c_nxt.rmw = b_r.rmw;
+    c_nxt.read = b_r.read;
     c_nxt.keep = b_r.keep && !b_lost;
     c_nxt.is_wr = b_r.is_wr;
     c_nxt.hit_last = hit_last;
@@ -497,7 +521,7 @@ module ehn_databuf_wr
     o_merge_err.info[7:0] = c_r.old_syndrome;
   end
 
-  assign o_ce = c_valid_r && c_r.from_ram && c_r.old_single;
+  assign o_ce = c_valid_r && c_r.read && c_r.old_single;
 
   // Take the newest copy of the old row (stage D)
   beat_data_t old_data;
@@ -558,7 +582,14 @@ module ehn_databuf_wr
     end
   end
 
-  // Write the row
+  // Write the row, and tell a cycle ahead which bank stage C may write, so that
+  // the SLC's line writes can be granted from registers
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      o_wr_next[b] = b_valid_r && c_nxt.write && (c_nxt.beat == b[0]);
+    end
+  end
+
   assign o_wr_valid  = c_valid_r && c_r.write && !c_lost;
   assign o_wr_beat   = c_r.beat;
   assign o_wr_line   = c_r.line;
@@ -610,6 +641,21 @@ module ehn_databuf_wr
   assign o_idle = !a_valid_r && !b_valid_r && !c_valid_r;
 
   // Assertions
+  a_look_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   a_valid_r |-> a_look_line_r == a_r.line && a_look_beat_r == a_r.beat)
+  else $error("stage A lookup copies differ from the beat");
+
+  a_merge_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) c_valid_r && c_r.from_ram |-> c_r.read)
+  else $error("merge took an old row that was not read");
+
+  a_wr_next :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_wr_valid |-> ($past(
+      o_wr_next
+  ) & (2'b01 << o_wr_beat)) != '0)
+  else $error("inbound write in a bank not announced a cycle ahead");
+
   a_take_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_take_valid[0] && a_valid_r && a_r.route && a_r.has |-> i_take_line[0] != a_r.line);

@@ -35,7 +35,8 @@ module ehn_slc_data
     input logic i_dbrd_ready,
     input slc_db_rdata_t i_dbrd_data,
 
-    // Data-buffer line write, one beat bank each
+    // Data-buffer line write, one beat bank each. The ready tells a cycle
+    // ahead whether a beat offered in the next cycle is taken.
     output logic [BEATS_PER_LINE-1:0] o_dbwr_valid,
     output db_line_t o_dbwr_line,
     output slc_db_wdata_t o_dbwr_data,
@@ -606,7 +607,11 @@ module ehn_slc_data
   end
 
   // Steps of the output stage: both beats into the data buffer, the bank
-  // write-back, the poison request, then the done
+  // write-back, the poison request, then the done. The done comes from this
+  // unit's registers alone, so that no path runs from the data buffer or the
+  // tag pipe through here into the tracker: the data buffer's grant is
+  // registered, and a poison request is done a cycle after it was taken.
+  logic [BEATS_PER_LINE-1:0] db_ready_r;
   logic [BEATS_PER_LINE-1:0] db_done_r;
   logic wb_done_r;
   logic maint_done_r;
@@ -619,7 +624,15 @@ module ehn_slc_data
   assign db_need = (out_valid && out_to_db) ? '1 : '0;
   assign o_dbwr_valid = db_need & ~db_done_r;
   assign o_dbwr_line = out.cmd.line;
-  assign db_now = o_dbwr_valid & i_dbwr_ready;
+  assign db_now = o_dbwr_valid & db_ready_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      db_ready_r <= '0;
+    end else begin
+      db_ready_r <= i_dbwr_ready;
+    end
+  end
   assign db_all = ((db_need & ~db_done_r & ~db_now) == '0);
 
   always_comb begin
@@ -760,7 +773,7 @@ module ehn_slc_data
   for (genvar beat = 0; beat < BEATS_PER_LINE; beat++) begin : g_dbwr_hold
     a_dbwr_hold :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     o_dbwr_valid[beat] && !i_dbwr_ready[beat] |=>
+                     o_dbwr_valid[beat] && !db_ready_r[beat] |=>
                      o_dbwr_valid[beat] && $stable(
         o_dbwr_line
     ) && $stable(

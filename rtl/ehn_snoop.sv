@@ -165,6 +165,25 @@ module ehn_snoop
     pop[port] = cur_pop;
   end
 
+  // Keep the node ID of every caching requester in a register, so that the
+  // flit's target comes from the one-hot pick with no add behind it. The base
+  // is a mode register and changes only while the slice is drained.
+  node_id_t [NUM_RNF-1:0] rnf_node_r;
+  node_id_t target_node;
+
+  always_ff @(posedge i_clk) begin
+    for (int k = 0; k < NUM_RNF; k++) begin
+      rnf_node_r[k] <= i_cfg.rnf_base + NODE_ID_W'(k);
+    end
+  end
+
+  always_comb begin
+    target_node = '0;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      target_node = target_node | ({NODE_ID_W{first[k]}} & rnf_node_r[k]);
+    end
+  end
+
   // Form the flit. A forwarding snoop never asks for data back, because its
   // owner sends the line to the requester, and a stash snoop only offers it.
   logic cur_fwd;
@@ -177,7 +196,7 @@ module ehn_snoop
   always_comb begin
     o_txsnp = '0;
     o_txsnp.qos = '0;
-    o_txsnp.tgt_id = i_cfg.rnf_base + NODE_ID_W'(target);
+    o_txsnp.tgt_id = target_node;
     o_txsnp.src_id = i_node_id;
     o_txsnp.txn_id = TXN_ID_W'(cur.owner);
     o_txsnp.fwd_nid = cur.fwd_nid;
@@ -315,6 +334,11 @@ module ehn_snoop
   assign o_idle = !head_valid[PORT_PIPE] && !head_valid[PORT_VB] && !gather_busy && !o_err_valid;
 
   // Assertions
+  a_target_node :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_txsnp_valid |-> o_txsnp.tgt_id == i_cfg.rnf_base + NODE_ID_W'(target))
+  else $error("snoop target node differs from the base plus the target");
+
   a_txsnp_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_txsnp_valid && !i_txsnp_ready |=> o_txsnp_valid && $stable(

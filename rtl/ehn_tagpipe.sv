@@ -175,7 +175,11 @@ module ehn_tagpipe
   prep_t s3_prep;
   snoop_facts_t s3_snoop;
 
-  // S4 to S6
+  // S4 to S6. The stash unit gets copies of the first-pass flag and the stash
+  // classes of its own, which are read across the whole S4 decision.
+  (* keep *) logic s4_stash_first_r;
+  (* keep *) logic s4_stash_write_r;
+  (* keep *) logic s4_stash_once_r;
   look_t s4_look_r;
   prep_t s4_prep_r;
   snoop_facts_t s4_snoop_r;
@@ -376,6 +380,9 @@ module ehn_tagpipe
     s4_copy_r.table_opcode <= table_opcode(s3_r.pass.opcode);
     s4_copy_r.table_excl <= s3_r.pass.excl && !(s3_r.stash_write || s3_r.stash_once);
     s4_copy_r.table_op <= op_hot(table_opcode(s3_r.pass.opcode));
+    s4_stash_first_r <= s3_prep.first;
+    s4_stash_write_r <= s3_r.stash_write;
+    s4_stash_once_r <= s3_r.stash_once;
   end
 
   // S4 decide
@@ -398,6 +405,9 @@ module ehn_tagpipe
       .i_prep           (s4_prep_r),
       .i_snoop          (s4_snoop_r),
       .i_copy           (s4_copy_r),
+      .i_stash_first    (s4_stash_first_r),
+      .i_stash_write    (s4_stash_write_r),
+      .i_stash_once     (s4_stash_once_r),
       .i_resv           (i_resv),
       .i_victim_wr_claim(victim_wr_claim),
       .i_memrd_free     (i_memrd_free),
@@ -588,6 +598,12 @@ module ehn_tagpipe
                    s2_valid_r |-> lock_sf_set_r == s2_r.pass.addr[SF_SET_W-1:0] &&
                    lock_slc_set_r == s2_r.pass.addr[SLC_SET_W-1:0])
   else $error("way-lock set copy differs from the S2 pass");
+
+  a_stash_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s4_valid_r |-> s4_stash_first_r == s4_prep_r.first &&
+                   s4_stash_write_r == s4_r.stash_write && s4_stash_once_r == s4_r.stash_once)
+  else $error("stash unit's copies differ from the S4 pass");
 
   a_table_op_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -391,11 +391,14 @@ module tb_slc;
     end
   end
 
-  // Data-buffer write port: every granule must arrive as a clean code word
+  // Data-buffer write port: every granule must arrive as a clean code word. The
+  // ready grants the write of the next cycle, as the data buffer's does.
+  logic [1:0] dbwr_grant_r;
+
   always @(posedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < 2; b++) begin
-        if (dbwr_valid[b] && dbwr_ready[b]) begin
+        if (dbwr_valid[b] && dbwr_grant_r[b]) begin
           for (int g = b * 4; g < b * 4 + 4; g++) begin
             gran_t data;
             int cls;
@@ -410,6 +413,7 @@ module tb_slc;
         end
       end
     end
+    dbwr_grant_r <= rst_n ? dbwr_ready : '0;
   end
 
   // Done and maintenance monitor

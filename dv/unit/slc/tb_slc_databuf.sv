@@ -89,6 +89,13 @@ module tb_slc_databuf;
     @(negedge clk);
   endtask
 
+  // The data buffer grants an SLC write a cycle ahead of the write
+  logic [1:0] slc_wr_grant_r;
+
+  always @(posedge clk) begin
+    slc_wr_grant_r <= rst_n ? slc_wr_ready : '0;
+  end
+
   task automatic slc_write(input db_line_t line);
     for (int g = 0; g < GRANS_PER_LINE; g++) begin
       line_data[g] = {$urandom(), $urandom()};
@@ -101,8 +108,8 @@ module tb_slc_databuf;
     while (slc_wr_valid != '0) begin
       logic [1:0] accepted;
       #1;
-      if (slc_wr_ready != 2'b11) slc_wait++;
-      accepted = slc_wr_valid & slc_wr_ready;
+      if (slc_wr_grant_r != 2'b11) slc_wait++;
+      accepted = slc_wr_valid & slc_wr_grant_r;
       @(negedge clk);
       slc_wr_valid = slc_wr_valid & ~accepted;
     end
