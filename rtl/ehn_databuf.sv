@@ -472,10 +472,12 @@ module ehn_databuf
     end
   end
 
-  // Count each corrected row once and write it back while its line stays
-  // held. A merge or an atomic compute rewrites the row that it reads, which
-  // cancels the write-back.
+  // Count each corrected row once, and an error that only the re-read before
+  // the write-back finds once more, and write the row back while its line
+  // stays held. A merge or an atomic compute rewrites the row that it reads,
+  // which cancels the write-back.
   logic [1:0] ce_row;
+  logic [1:0] ce_reread;
 
   ehn_databuf_fix u_fix (
       .i_clk        (i_clk),
@@ -493,7 +495,8 @@ module ehn_databuf
       .o_we         (fix_we),
       .o_waddr      (fix_waddr),
       .o_wdata      (fix_wdata),
-      .o_count      (ce_row)
+      .o_count      (ce_row),
+      .o_recount    (ce_reread)
   );
 
   // Keep the line address of every line from its take
@@ -534,7 +537,8 @@ module ehn_databuf
       .o_rpt  (o_err)
   );
 
-  // Send the counts one per cycle, since both banks may count at once
+  // Send the counts one per cycle, since both banks, and their re-reads, may
+  // count at once
   localparam int CE_OWED_W = 4;
 
   logic [CE_OWED_W-1:0] ce_owed_r;
@@ -544,7 +548,8 @@ module ehn_databuf
 
   always_comb begin
     ce_owed_sum = (CE_OWED_W + 1)'(ce_owed_r) + (CE_OWED_W + 1)'(ce_row[0]) +
-        (CE_OWED_W + 1)'(ce_row[1]);
+        (CE_OWED_W + 1)'(ce_row[1]) + (CE_OWED_W + 1)'(ce_reread[0]) +
+        (CE_OWED_W + 1)'(ce_reread[1]);
     ce_owed_sat = ce_owed_sum[CE_OWED_W] ? '1 : ce_owed_sum[CE_OWED_W-1:0];
   end
 

@@ -31,8 +31,10 @@ module ehn_databuf_fix
     output logic [1:0][DB_LINE_W-1:0] o_waddr,
     output logic [1:0][DB_ROW_W-1:0] o_wdata,
 
-    // Corrected rows, each counted once
-    output logic [1:0] o_count
+    // Corrected rows counted by the reads of the other sources, and further
+    // single-bit errors that only the re-read found
+    output logic [1:0] o_count,
+    output logic [1:0] o_recount
 );
 
   localparam int META_LSB = GRANS_PER_BEAT * GRAN_ECC_W;
@@ -487,6 +489,67 @@ module ehn_databuf_fix
       end
     end
 
+    // Note the first word in error (granules before the metadata word) and its
+    // syndrome in every row as it leaves the RAM, and keep it for the row whose
+    // count the read makes
+    localparam int WORDS = GRANS_PER_BEAT + 1;
+    localparam int WORD_W = $clog2(WORDS);
+    localparam int WORD_SPAN = 1 << WORD_W;
+    localparam int SYN_W = (GRAN_CHK_W > DB_META_CHK_W) ? GRAN_CHK_W : DB_META_CHK_W;
+
+    typedef struct packed {
+      logic [WORD_W-1:0] word;
+      logic [SYN_W-1:0]  syndrome;
+    } spot_t;
+
+    logic [WORD_SPAN-1:0] word_single;
+    logic [WORD_SPAN-1:0][SYN_W-1:0] word_syndrome;
+    spot_t read_spot;
+    spot_t s2_spot_r;
+    spot_t s3_spot_r;
+    spot_t [DB_LINES-1:0] spot_r;
+
+    always_comb begin
+      word_single   = '0;
+      word_syndrome = '0;
+      for (int g = 0; g < GRANS_PER_BEAT; g++) begin
+        word_single[g]   = single[g];
+        word_syndrome[g] = SYN_W'(syndrome[g]);
+      end
+      word_single[GRANS_PER_BEAT] = meta_single;
+      word_syndrome[GRANS_PER_BEAT] = SYN_W'(meta_syndrome);
+      read_spot = '0;
+      for (int w = WORDS - 1; w >= 0; w--) begin
+        if (word_single[w]) begin
+          read_spot.word = WORD_W'(w);
+          read_spot.syndrome = word_syndrome[w];
+        end
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      s2_spot_r <= read_spot;
+      s3_spot_r <= s2_spot_r;
+      if (report_set && !s3_seen_r) begin
+        spot_r[s3_line_r] <= s3_spot_r;
+      end
+    end
+
+    // Count a single-bit error that the re-read finds in another word, or at
+    // another bit of the counted word, since no other read reported it. A row
+    // that still holds its counted error finds that one again. Such a count is
+    // made once per row until the row is rewritten or let go of.
+    logic [DB_LINES-1:0] recounted_r;
+    logic [DB_LINES-1:0] recounted_nxt;
+    spot_t c_spot;
+    logic c_other;
+
+    assign c_spot = spot_r[c_line_r];
+    assign c_other = ((word_single & ~(WORD_SPAN'(1) << c_spot.word)) != '0) ||
+        (word_single[c_spot.word] && (word_syndrome[c_spot.word] != c_spot.syndrome));
+    assign o_recount[b] = c_valid_r && !c_stale && !recounted_r[c_line_r] && c_other &&
+        (double == '0) && !meta_double;
+
     // Update the counted and owed rows. A report sets its row after the
     // clears, since it can only name a row that was unchanged last cycle.
     always_comb begin
@@ -508,6 +571,11 @@ module ehn_databuf_fix
         counted_nxt[s3_line_r] = 1'b1;
         due_nxt[s3_line_r] = !stuck_r[s3_line_r];
       end
+      recounted_nxt = recounted_r & ~gone_r;
+      if (o_recount[b]) begin
+        recounted_nxt[c_line_r] = 1'b1;
+      end
+      recounted_nxt = recounted_nxt & counted_nxt;
     end
 
     always_ff @(posedge i_clk) begin
@@ -515,10 +583,12 @@ module ehn_databuf_fix
         counted_r <= '0;
         due_r <= '0;
         stuck_r <= '0;
+        recounted_r <= '0;
       end else begin
         counted_r <= counted_nxt;
         due_r <= due_nxt;
         stuck_r <= stuck_nxt;
+        recounted_r <= recounted_nxt;
       end
     end
 
@@ -558,6 +628,10 @@ module ehn_databuf_fix
 
     a_report_unchanged :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) report_set |-> !gone_r[s3_line_r]);
+
+    a_recount_counted :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_recount[b] |-> counted_r[c_line_r])
+    else $error("re-read counted an error in a row that was never counted");
 
     a_stuck_counted :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) (stuck_r & ~counted_r) == '0);

@@ -248,6 +248,60 @@ module tb_databuf;
     repeat (3) @(negedge clk);
   endtask
 
+  // Reads of the watched row of beat bank 1
+  int watch_reads;
+
+  always @(posedge clk) begin
+    if (rst_n && ram_re[1] && ram_raddr[1] == watch_line) watch_reads++;
+  end
+
+  // A second single-bit flip that only the re-read before the write-back
+  // finds, in another word of a row whose first error was counted by the send,
+  // is counted too. A flip at another bit of the counted granule is a double
+  // error there, so the second flip goes to another granule.
+  task automatic reread_new_flip_case(input int second_word);
+    db_line_t line;
+    beat_data_t [1:0] sent;
+    logic [DB_ROW_W-1:0] good_row;
+    int first_bit;
+    int second_bit;
+    int ce_before;
+
+    take(OLD_OWNER, line);
+    for (int b = 0; b < 2; b++) begin
+      sent[b] = {8{$urandom()}};
+      send_beat(beat_flit(1, OLD_OWNER, b[0], sent[b]));
+    end
+    repeat (5) @(negedge clk);
+    good_row = ram[1][line];
+    first_bit = $urandom_range(GRAN_W - 1);
+    second_bit = second_word * GRAN_ECC_W + $urandom_range(GRAN_W - 1);
+    ram[1][line][first_bit] = !ram[1][line][first_bit];
+    ce_before = ce_seen;
+    watch_line = line;
+    watch_reads = 0;
+
+    // Flip the second bit once the send has read the row, before the re-read
+    send_line(OLD_OWNER, line, 1'b0);
+    while (watch_reads == 0) @(negedge clk);
+    ram[1][line][second_bit] = !ram[1][line][second_bit];
+    repeat (12) @(negedge clk);
+
+    expect_true(flits.size() == 2 && flits[0].data == sent[0] && flits[1].data == sent[1],
+                $sformatf("second flip in word %0d: line sent wrong", second_word));
+    expect_true(watch_reads >= 2, $sformatf(
+                "second flip in word %0d: row not read again before its write-back", second_word));
+    expect_true(ram[1][line] == good_row, $sformatf(
+                "second flip in word %0d: corrected row not written back", second_word));
+    expect_true(ce_seen == ce_before + 2, $sformatf(
+                "second flip in word %0d: %0d corrections counted, expected 2",
+                second_word,
+                ce_seen - ce_before
+                ));
+    free_line(line);
+    repeat (3) @(negedge clk);
+  endtask
+
   // Take a line and fill both of its beats
   task automatic fill_line(input owner_t owner, output db_line_t line,
                            output beat_data_t [1:0] data);
@@ -537,6 +591,11 @@ module tb_databuf;
         RACE_OFFSETS - 1);
     for (int by_free = 0; by_free < 2; by_free++) begin
       for (int offset = 0; offset < RACE_OFFSETS; offset++) race_case(by_free[0], offset);
+    end
+
+    $display("tb_databuf: a second flip that only the re-read before the write-back finds");
+    for (int word = 1; word < GRANS_PER_BEAT; word++) begin
+      for (int i = 0; i < 3; i++) reread_new_flip_case(word);
     end
 
     $display("tb_databuf: a second flip in a row waiting for its write-back");
