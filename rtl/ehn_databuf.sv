@@ -252,6 +252,15 @@ module ehn_databuf
     end
   end
 
+  // Keep a copy of the poison policy, a mode register that changes only while
+  // the slice is drained, so that no path runs from the registers through this
+  // unit into the link in one cycle
+  logic poison_mode_err_r;
+
+  always_ff @(posedge i_clk) begin
+    poison_mode_err_r <= i_cfg.poison_mode_err;
+  end
+
   // Sends
   logic send_rd_valid;
   db_line_t send_rd_line;
@@ -260,7 +269,7 @@ module ehn_databuf
   ehn_databuf_tx u_tx (
       .i_clk             (i_clk),
       .i_rst_n           (i_rst_n),
-      .i_poison_mode_err (i_cfg.poison_mode_err),
+      .i_poison_mode_err (poison_mode_err_r),
       .i_node_id         (i_node_id),
       .i_tsend_valid     (i_tsend_valid),
       .i_tsend           (i_tsend),

@@ -547,8 +547,22 @@ module ehn_databuf_fix
     assign c_spot = spot_r[c_line_r];
     assign c_other = ((word_single & ~(WORD_SPAN'(1) << c_spot.word)) != '0) ||
         (word_single[c_spot.word] && (word_syndrome[c_spot.word] != c_spot.syndrome));
-    assign o_recount[b] = c_valid_r && !c_stale && !recounted_r[c_line_r] && c_other &&
+    logic recount;
+    logic recount_r;
+
+    assign recount = c_valid_r && !c_stale && !recounted_r[c_line_r] && c_other &&
         (double == '0) && !meta_double;
+
+    // Report the count a cycle late, to keep the check off the count adder
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        recount_r <= 1'b0;
+      end else begin
+        recount_r <= recount;
+      end
+    end
+
+    assign o_recount[b] = recount_r;
 
     // Update the counted and owed rows. A report sets its row after the
     // clears, since it can only name a row that was unchanged last cycle.
@@ -572,7 +586,7 @@ module ehn_databuf_fix
         due_nxt[s3_line_r] = !stuck_r[s3_line_r];
       end
       recounted_nxt = recounted_r & ~gone_r;
-      if (o_recount[b]) begin
+      if (recount) begin
         recounted_nxt[c_line_r] = 1'b1;
       end
       recounted_nxt = recounted_nxt & counted_nxt;
@@ -630,7 +644,7 @@ module ehn_databuf_fix
     assert property (@(posedge i_clk) disable iff (!i_rst_n) report_set |-> !gone_r[s3_line_r]);
 
     a_recount_counted :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_recount[b] |-> counted_r[c_line_r])
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) recount |-> counted_r[c_line_r])
     else $error("re-read counted an error in a row that was never counted");
 
     a_stuck_counted :

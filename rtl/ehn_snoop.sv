@@ -165,6 +165,15 @@ module ehn_snoop
     pop[port] = cur_pop;
   end
 
+  // Keep a copy of the caching requesters' base, a mode register that changes
+  // only while the slice is drained, so that no path runs from the registers
+  // through this unit into another in one cycle
+  node_id_t rnf_base_r;
+
+  always_ff @(posedge i_clk) begin
+    rnf_base_r <= i_cfg.rnf_base;
+  end
+
   // Keep the node ID of every caching requester in a register, so that the
   // flit's target comes from the one-hot pick with no add behind it. The base
   // is a mode register and changes only while the slice is drained.
@@ -173,7 +182,7 @@ module ehn_snoop
 
   always_ff @(posedge i_clk) begin
     for (int k = 0; k < NUM_RNF; k++) begin
-      rnf_node_r[k] <= i_cfg.rnf_base + NODE_ID_W'(k);
+      rnf_node_r[k] <= rnf_base_r + NODE_ID_W'(k);
     end
   end
 
@@ -263,7 +272,7 @@ module ehn_snoop
   ) u_gather (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
-      .i_rnf_base      (i_cfg.rnf_base),
+      .i_rnf_base      (rnf_base_r),
       .i_open_valid    (open_valid_r),
       .i_open_owner    (open_owner_r),
       .i_open_targets  (open_targets_r),
@@ -336,7 +345,7 @@ module ehn_snoop
   // Assertions
   a_target_node :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   o_txsnp_valid |-> o_txsnp.tgt_id == i_cfg.rnf_base + NODE_ID_W'(target))
+                   o_txsnp_valid |-> o_txsnp.tgt_id == rnf_base_r + NODE_ID_W'(target))
   else $error("snoop target node differs from the base plus the target");
 
   a_txsnp_hold :
