@@ -101,51 +101,51 @@ the rest.
 Results
 -------
 
-These figures were measured by ``make synth`` on the present RTL and constraints. The top level's own cells are
-buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
+These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
+are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
+The cells and area per unit are those of the first run on commit 4e7d23e.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,456     1,445.1
-ehn_ingress   35,317    4,646.6
-ehn_tracker   143,000   18,799.7
-ehn_tagpipe   42,222    5,941.6
-ehn_sf        42,789    5,871.6
-ehn_slc       43,747    6,433.0
-ehn_snoop     51,666    7,066.4
-ehn_databuf   77,377    11,003.1
-ehn_atomic    25,775    3,595.6
-ehn_memif     32,947    4,571.2
-ehn_ras_csr   9,499     1,263.5
-ehn_err_merge 4,213     620.3
-top level     8,349     635.3
-**Total**     527,246   72,022.3
+ehn_link      9,448     1,442.5
+ehn_ingress   32,411    4,455.6
+ehn_tracker   143,047   18,778.5
+ehn_tagpipe   41,326    5,895.9
+ehn_sf        42,642    5,885.8
+ehn_slc       43,208    6,397.9
+ehn_snoop     51,683    7,142.6
+ehn_databuf   84,834    11,931.7
+ehn_atomic    25,863    3,593.9
+ehn_memif     32,888    4,562.2
+ehn_ras_csr   9,414     1,261.4
+ehn_err_merge 4,182     616.6
+top level     8,259     622.9
+**Total**     530,099   72,716.2
 ============= ========= ===========
 
-=============================================== =================
-Measure at the slow corner                      Value
-=============================================== =================
-registers                                       97,676
-worst setup slack                               −344.8 ps
-total negative setup slack                      −48,236.1 ps
-failing endpoints                               475
-worst setup slack from ``i_rst_n``              +138.1 ps
-worst setup slack, layout estimate              +0 ps
-=============================================== =================
+The first row below is the RTL of release 1.0 (commit db51d27), which this RTL replaces. The slack from
+``i_rst_n`` is kept out of the worst and total slack, as described above.
 
-Of the 475 failing endpoints, 445 start at one bit of the tag pipe's S2 stage register ``s2_r``, whose net
-drives 141 gates with no buffer and takes 429 ps on that alone. The worst of these paths runs through 24
-levels into the tracker's request arbiter (``member_above_r``), and others end in the tracker entries' states
-and at the snoop-filter and SLC tag address ports. The layout estimate, which buffers that net, meets the
-clock with no margin. The rest start at the tag pipe's S3 and S4 registers (18 endpoints), at the data
-buffer's inbound write stage ``u_wr.a_r`` (10), whose paths run through the snoop engine's data check to the
-data-buffer read address ports, and in two tracker entries.
+=========== ========== ============ ============ ========== ========== ============ ==========
+Commit      Registers  Worst setup  Total neg.   Failing    Cells      Worst from   Layout
+                       slack (ps)   slack (ps)   endpoints             ``i_rst_n``  estimate
+=========== ========== ============ ============ ========== ========== ============ ==========
+db51d27     97,676     −344.8       −48,236.1    475        527,246    +138.1 ps    +0 ps
+4e7d23e     99,412     −28.4        −1,025.1     50         530,099    +132.8 ps    +25 ps
+4e7d23e     99,412     −28.4        −1,025.1     50         530,099    +132.8 ps    +25 ps
+=========== ========== ============ ============ ========== ========== ============ ==========
 
-The figures move by hundreds of picoseconds from one run to the next on nearly the same RTL. Other runs of
-``make synth`` gave −18.1 ps on 5 endpoints (the tag pipe's timing changes alone, on the RTL before this
-release's last error-handling changes), and −20.3 ps on 4 and −101.5 ps on 20 (this release's RTL before
-its last tracker changes). In each of those runs the tag pipe's own paths met the clock.
+Both runs on commit 4e7d23e give the same netlist and miss the clock by 28.4 ps on 50 endpoints. Forty-two
+of them lie in the exclusive monitor, from ``update_same_r`` into ``slot_addr_r`` (worst −21.0 ps). Seven run
+in the tag pipe from S3 (``s3_r``, the requester index) through the lookup into ``s4_look_r`` (worst
+−28.4 ps). One runs from the link's ``rxdat_r`` through the data buffer's owner lookup into its stage A
+register ``a_r`` (−28.2 ps). Each of these stays within a unit or crosses one boundary. The layout estimate
+meets the clock by 25 ps.
+
+The figures move by tens to hundreds of picoseconds whenever the RTL changes, also where the change does not
+touch the failing paths, because synthesis then shapes the whole block anew. On the RTL of release 1.0 and
+the RTL before it, other runs gave −18.1 ps on 5 endpoints, −20.3 ps on 4 and −101.5 ps on 20.
 
 The setup slack is timed on the netlist as written, under an ideal clock, with wire loads estimated from
 fan-out and with high-fanout nets not yet buffered. The layout estimate adds the buffers, wires and clock
@@ -158,20 +158,81 @@ in S5 from registers that S4 fills. S3 also works out whether the flow snoops th
 whether the owner may forward, S4 finds the snoop-filter allocation from whether the decided entry lists a
 holder, and S5 makes the stash unit's last change to the snoop-filter entry. The victim buffer picks its
 victim pass a cycle before it offers it, and the tag pipe's issue stage checks each victim entry's set from the
-victim buffer's registers. The atomic ALU gives each operand chunk its own copy of the offset
-register. Paths that earlier runs showed failing and that the present run does not list are the snoop gather's SD-owner
-register, the tag pipe's S6 outcome into the tracker entries, the exclusive monitor's slot update, the memory
-interface's write-response registers and ``drop_pick_r``, the data buffer's send check from ``i_db_rdata``,
-and ingress's ``owed_r`` and ``resv_r``.
+victim buffer's registers. The atomic ALU gives each operand chunk its own copy of the offset register.
+
+These changes took the failing paths of release 1.0 off the clock:
+
+- The tracker's way-lock compare reads copies of the S2 sets (``lock_sf_set_r`` and ``lock_slc_set_r`` in the
+  tag pipe), so the address bits of ``s2_r`` no longer drive the compare in all 64 entries. In release 1.0 one
+  such bit drove 141 gates with no buffer and took 429 ps, on paths that ran on through the tag pipe's issue
+  stage into the tracker's request arbiter. The mask still returns in the same cycle and is registered at S3,
+  so every outcome and the pipe's latency are unchanged.
+- The tracker's request arbiter works out its next priorities from the requests alone, and the advance, which
+  comes late from the tag pipe's ready, only loads them.
+- The SLC's data-done comes from SLC registers only. The data buffer grants an SLC line write a cycle ahead,
+  for the beat banks that its inbound stage B will not write, and the SLC registers the grant. The SLC now
+  writes ahead of the atomic compute, which waits for a free bank. In the run of commit 838ce68 the data
+  buffer's inbound stage C reached the tracker entries' states through the SLC in one cycle.
+- The inbound merge read no longer waits for the snoop engine's check of snoop data. A beat that the check
+  refuses reads its row for nothing, and a single-bit error in that row is still counted and written back.
+- Registers that drove a wide decode have copies of their own, kept apart by the ``keep`` attribute: the line
+  and beat of the data buffer's inbound stage A for the line-state lookups, the re-read line of the
+  write-back engine for its row decode, and the first-pass flag and stash classes of S4 for the stash unit.
+- The snoop engine keeps the node ID of every caching requester in a register, so the SNP flit's target is
+  picked from the one-hot target with no add behind it. It and the data buffer keep copies of the mode
+  registers that they read on such paths (the caching requesters' base and the poison policy).
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. On the present RTL it gives 488,852 cells and 94,335 registers, and a worst setup slack of
-−510.9 ps on 874 endpoints, the worst from the victim buffer's ``valid_r`` into a snoop-filter macro's address
-pins through unbuffered fan-out. Its layout estimate meets the clock by 80 ps. The figures of the run that the
-second layout used are given with the layout's, below.
+libraries. It has not been run on the present RTL. On the RTL of release 1.0 (commit db51d27) it gave
+488,852 cells and 94,335 registers, and a worst setup slack of −510.9 ps on 874 endpoints, the worst from the
+victim buffer's ``valid_r`` into a snoop-filter macro's address pins through unbuffered fan-out, and its
+layout estimate met the clock by 80 ps. The figures of the run that the second layout used are given with the
+layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
+
+Paths across units
+~~~~~~~~~~~~~~~~~~
+
+A path that starts at a register of one unit and ends at a register of another crosses one unit boundary.
+The paths below cross two in one cycle: they enter a unit from another unit's output and leave it at one of
+its own outputs. They were found in the netlist of the first run on commit 4e7d23e, by timing every endpoint
+through the outputs of all other units and then through the outputs of the unit in the middle. Each row
+groups the endpoints by the unit that their paths start in, pass through and end in, and gives the worst
+slack and the number of endpoints. An end named ``port`` is an output of ``ehn_top`` (an SRAM address or
+enable, or the APB). Where the start, the middle and the end are three different units, the path breaks the
+rule that a path crosses at most one unit besides its own, and the design must still be changed there. Most
+of these run from the victim buffer's registers or the data buffer's line pool through the tag pipe's issue
+stage, and from the SLC's fetch queue through the data buffer's read port.
+
+=================== =================== =================== ============ ==========
+Starts in           Passes through      Ends in             Worst slack  Endpoints
+=================== =================== =================== ============ ==========
+``ehn_databuf``     ``ehn_snoop``       ``ehn_databuf``     +53.0 ps     642
+``ehn_tagpipe``     ``ehn_slc``         port                +98.9 ps     3,308
+``ehn_tagpipe``     ``ehn_sf``          port                +124.0 ps    5,168
+``ehn_sf``          ``ehn_tagpipe``     port                +180.9 ps    109
+``ehn_sf``          ``ehn_tagpipe``     ``ehn_tracker``     +185.0 ps    7,084
+``ehn_slc``         ``ehn_databuf``     port                +259.5 ps    688
+``ehn_sf``          ``ehn_databuf``     port                +287.1 ps    2
+``ehn_tracker``     ``ehn_tagpipe``     ``ehn_tracker``     +292.9 ps    275
+``ehn_sf``          ``ehn_tagpipe``     ``ehn_slc``         +320.8 ps    93
+``ehn_sf``          ``ehn_tagpipe``     ``ehn_sf``          +419.8 ps    38
+``ehn_tracker``     ``ehn_ras_csr``     port                +448.3 ps    1
+``ehn_tagpipe``     ``ehn_tracker``     ``ehn_tagpipe``     +487.3 ps    32
+``ehn_sf``          ``ehn_tagpipe``     ``ehn_databuf``     +497.9 ps    1,504
+``ehn_slc``         ``ehn_tagpipe``     ``ehn_slc``         +556.7 ps    682
+``ehn_databuf``     ``ehn_tagpipe``     ``ehn_memif``       +626.4 ps    112
+``ehn_slc``         ``ehn_databuf``     ``ehn_tracker``     +706.0 ps    419
+``ehn_slc``         ``ehn_databuf``     ``ehn_memif``       +830.0 ps    58
+``ehn_databuf``     ``ehn_tagpipe``     ``ehn_slc``         +830.4 ps    28
+``ehn_ras_csr``     ``ehn_ingress``     ``ehn_link``        +831.5 ps    1,506
+``ehn_databuf``     ``ehn_tagpipe``     ``ehn_databuf``     +851.2 ps    70
+``ehn_link``        ``ehn_tracker``     ``ehn_ingress``     +916.0 ps    20
+``ehn_slc``         ``ehn_databuf``     ``ehn_slc``         +994.9 ps    8
+``ehn_databuf``     ``ehn_tagpipe``     ``ehn_sf``          +1,146.9 ps  48
+=================== =================== =================== ============ ==========
 
 Layout
 ------
