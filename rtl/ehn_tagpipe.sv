@@ -151,6 +151,12 @@ module ehn_tagpipe
   line_addr_t s6_addr_r;
   vb_id_t s6_vb_r;
 
+  // Copies of the S2 sets for the tracker's way-lock compare, which reads them in
+  // every entry. They are kept apart from s2_r so that its own readers do not share
+  // that load.
+  (* keep *) logic [SF_SET_W-1:0] lock_sf_set_r;
+  (* keep *) logic [SLC_SET_W-1:0] lock_slc_set_r;
+
   // SLC ways written by victim passes, locked until their victim entry is freed
   logic [VB_ENTRIES-1:0] vb_lock_valid_r;
   logic [VB_ENTRIES-1:0][SLC_SET_W-1:0] vb_lock_set_r;
@@ -169,7 +175,11 @@ module ehn_tagpipe
   prep_t s3_prep;
   snoop_facts_t s3_snoop;
 
-  // S4 to S6
+  // S4 to S6. The stash unit gets copies of the first-pass flag and the stash
+  // classes of its own, which are read across the whole S4 decision.
+  (* keep *) logic s4_stash_first_r;
+  (* keep *) logic s4_stash_write_r;
+  (* keep *) logic s4_stash_once_r;
   look_t s4_look_r;
   prep_t s4_prep_r;
   snoop_facts_t s4_snoop_r;
@@ -295,6 +305,8 @@ module ehn_tagpipe
 
   always_ff @(posedge i_clk) begin
     s2_r <= s1;
+    lock_sf_set_r <= s1.pass.addr[SF_SET_W-1:0];
+    lock_slc_set_r <= s1.pass.addr[SLC_SET_W-1:0];
     s3_r <= s2_r;
     s4_r <= s3_r;
     s5_r <= s4_r;
@@ -309,8 +321,8 @@ module ehn_tagpipe
 
   // S2 read
 
-  assign o_lock_sf_set  = s2_r.pass.addr[SF_SET_W-1:0];
-  assign o_lock_slc_set = s2_r.pass.addr[SLC_SET_W-1:0];
+  assign o_lock_sf_set  = lock_sf_set_r;
+  assign o_lock_slc_set = lock_slc_set_r;
 
   // Add the ways that victim passes are still writing in the pass's SLC set
   always_comb begin
@@ -368,6 +380,9 @@ module ehn_tagpipe
     s4_copy_r.table_opcode <= table_opcode(s3_r.pass.opcode);
     s4_copy_r.table_excl <= s3_r.pass.excl && !(s3_r.stash_write || s3_r.stash_once);
     s4_copy_r.table_op <= op_hot(table_opcode(s3_r.pass.opcode));
+    s4_stash_first_r <= s3_prep.first;
+    s4_stash_write_r <= s3_r.stash_write;
+    s4_stash_once_r <= s3_r.stash_once;
   end
 
   // S4 decide
@@ -390,6 +405,9 @@ module ehn_tagpipe
       .i_prep           (s4_prep_r),
       .i_snoop          (s4_snoop_r),
       .i_copy           (s4_copy_r),
+      .i_stash_first    (s4_stash_first_r),
+      .i_stash_write    (s4_stash_write_r),
+      .i_stash_once     (s4_stash_once_r),
       .i_resv           (i_resv),
       .i_victim_wr_claim(victim_wr_claim),
       .i_memrd_free     (i_memrd_free),
@@ -574,6 +592,18 @@ module ehn_tagpipe
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    o_slc_rd_valid && o_slc_wr_valid |-> o_slc_rd.set[1:0] != o_slc_wr.set[1:0])
   else $error("SLC tag read and write to one bank in one cycle");
+
+  a_lock_sets_copy_s2 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s2_valid_r |-> lock_sf_set_r == s2_r.pass.addr[SF_SET_W-1:0] &&
+                   lock_slc_set_r == s2_r.pass.addr[SLC_SET_W-1:0])
+  else $error("way-lock set copy differs from the S2 pass");
+
+  a_stash_copies :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   s4_valid_r |-> s4_stash_first_r == s4_prep_r.first &&
+                   s4_stash_write_r == s4_r.stash_write && s4_stash_once_r == s4_r.stash_once)
+  else $error("stash unit's copies differ from the S4 pass");
 
   a_table_op_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
