@@ -1151,9 +1151,13 @@ protocol error (unexpected response) logged and dropped. See `Unexpected respons
 A data-buffer row with a corrected single-bit error is written back in a cycle in which no other source writes
 its bank, when its line stays allocated after the read (an SLC fill line, for example). A line that is freed
 after its last read needs no write-back. A merge read needs no write-back, because the merge rewrites the row. The write-back is dropped when
-the row is rewritten or the line is freed first. Every corrected row is counted once, however many reads find
-it before its write-back, and there is no limit on how many rows may wait for write-back at one time. The row
-is read again just before its write-back. A row that this read finds uncorrectable (a second flip) is not
+the row is rewritten or the line is freed first. A corrected row is counted once, however many reads of the
+data paths find it before its write-back, and there is no limit on how many rows may wait for write-back at one
+time. The row is read again just before its write-back. That re-read counts one more error when it finds a
+single-bit error in a word other than the first word in which the counting read found its error (granules 0
+to 3, then the metadata word), or at another bit of that word, and finds no uncorrectable error in the row.
+Such a count is made at most once per row until the row is rewritten or its line is freed, and a re-read of a
+row that is rewritten or freed in the cycle of the re-read counts nothing. A row that this read finds uncorrectable (a second flip) is not
 written back, and is logged as uncorrectable by the next read of its line.
 
 The poison-policy register chooses what leaves the slice with uncorrectable data. In poison mode the good

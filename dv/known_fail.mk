@@ -15,10 +15,5 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# A second single-bit flip that only the data buffer's re-read before the write-back finds, in a row whose
-# first error was already counted, is corrected and written back but not counted, as the specification says.
-# The requirements count every single-bit error, so the test expects the corrected-error counter to count both.
-KNOWN_FAIL += test-top-db-fix-reread-count
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
