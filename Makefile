@@ -153,7 +153,9 @@ pnr: synth-slice
 	$(MAKE) --no-print-directory pnr-equiv
 	@echo "pnr: done, figures in $(PNR_DIR)/figures.txt"
 
-# Place and route the synthesized netlist, timing it with the slice constraints as they are
+# Place and route the synthesized netlist, timing it with the slice constraints as they are. The flow runs as
+# a job of its own process group, so that an interrupt or a stop of make ends all of it and the run time is
+# still written.
 pnr-flow:
 	@test -f $(PNR_NETLIST) || { echo "pnr-flow: no netlist $(PNR_NETLIST), run make synth-slice" >&2; exit 1; }
 	@rm -rf $(PNR_WORK)
@@ -161,10 +163,24 @@ pnr-flow:
 	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
 	cp $(SYNTH_SDC) $(PNR_RESULTS)/1_2_yosys.sdc
 	@echo "pnr-flow: $(SLICE) from $(PNR_NETLIST) with $(PNR_THREADS) threads, log in $(PNR_DIR)/flow.log"
-	@start=$$(date +%s); status=0; \
-	  $(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish \
-	    2>&1 | tee $(PNR_DIR)/flow.log || status=$$?; \
-	  echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/runtime_s; \
+	@start=$$(date +%s); \
+	  runtime() { echo $$(( $$(date +%s) - start )) > $(PNR_DIR)/runtime_s; }; \
+	  stop() { \
+	    kill -TERM -- -$$flow 2> /dev/null || true; \
+	    wait $$flow || true; \
+	    runtime; \
+	    echo "pnr-flow: interrupted after $$(cat $(PNR_DIR)/runtime_s) s" >&2; \
+	    exit $$1; \
+	  }; \
+	  set -m; \
+	  { $(PNR_FLOW) -o $(abspath $(PNR_RESULTS))/1_2_yosys.v -o $(abspath $(PNR_RESULTS))/1_2_yosys.sdc finish \
+	    2>&1 | tee $(PNR_DIR)/flow.log; } & \
+	  flow=$$!; \
+	  trap 'stop 130' INT; \
+	  trap 'stop 143' TERM; \
+	  status=0; \
+	  wait $$flow || status=$$?; \
+	  runtime; \
 	  if [ $$status -ne 0 ]; then echo "pnr-flow: failed after $$(cat $(PNR_DIR)/runtime_s) s" >&2; exit $$status; fi
 	@echo "pnr-flow: routed in $$(cat $(PNR_DIR)/runtime_s) s"
 
