@@ -63,6 +63,7 @@ module ehn_dvm
   typedef logic [DVM_SLOTS-1:0] slot_mask_t;
   typedef logic [DVM_SLOT_W-1:0] slot_t;
   typedef logic [PTR_W-1:0] ptr_t;
+  typedef logic [DVM_ID_W-1:0] id_t;
 
   // Lowest set bit of a target mask
   function automatic rn_idx_t first_index(input rn_vec_t mask);
@@ -97,6 +98,23 @@ module ehn_dvm
     return rni_base + NODE_ID_W'(index - RN_IDX_W'(NUM_RNF));
   endfunction
 
+  // One-hot target bit of a node, zero for a node that is no requester
+  function automatic rn_vec_t target_of(input node_id_t node, input node_id_t rnf_base,
+                                        input node_id_t rni_base);
+    node_id_t rnf_offset;
+    node_id_t rni_offset;
+    rn_vec_t  target;
+    rnf_offset = node - rnf_base;
+    rni_offset = node - rni_base;
+    target = '0;
+    if (32'(rnf_offset) < NUM_RNF) begin
+      target[RN_IDX_W'(rnf_offset[RNF_IDX_W-1:0])] = 1'b1;
+    end else if (32'(rni_offset) < NUM_RNI) begin
+      target[RN_IDX_W'(NUM_RNF)+RN_IDX_W'(rni_offset[RN_IDX_W-3:0])] = 1'b1;
+    end
+    return target;
+  endfunction
+
   function automatic txn_id_t slot_id(input logic gen, input slot_t slot);
     return TXN_DVM_BASE + TXN_ID_W'({gen, slot});
   endfunction
@@ -107,6 +125,7 @@ module ehn_dvm
   slot_mask_t gen_r;
   slot_mask_t gen_nxt;
   node_id_t [DVM_SLOTS-1:0] src_r;
+  rn_idx_t [DVM_SLOTS-1:0] rn_r;
   txn_id_t [DVM_SLOTS-1:0] txn_r;
   logic [DVM_SLOTS-1:0][QOS_W-1:0] qos_r;
   logic [DVM_SLOTS-1:0][DVM_PART_W-1:0] part1_r;
@@ -130,6 +149,13 @@ module ehn_dvm
   slot_t report_slot_r;
   logic [DVM_SLOTS-1:0][WDOG_W-1:0] wdog_r;
   logic [DVM_SLOTS-1:0][WDOG_W-1:0] wdog_nxt;
+
+  // Notes of expired uses, by slot ID: targets that still owe an answer, and
+  // requesters that still owe a data beat
+  rn_vec_t [DVM_IDS-1:0] note_rsp_r;
+  rn_vec_t [DVM_IDS-1:0] note_rsp_nxt;
+  rn_vec_t [DVM_IDS-1:0] note_dat_r;
+  rn_vec_t [DVM_IDS-1:0] note_dat_nxt;
 
   // Ring pointers, each with a wrap bit
   ptr_t head_r;
@@ -186,16 +212,25 @@ module ehn_dvm
     end
   end
 
-  // Data beat, checked at the port
-  slot_t beat_slot;
-  logic  beat_hit;
-  logic  beat_reserved;
-  logic  beat_poison;
+  // Data beat, checked at the port. A beat from a requester noted under its ID
+  // is the late beat of an expired use.
+  slot_t   beat_slot;
+  id_t     beat_id;
+  rn_vec_t beat_source;
+  logic    beat_noted;
+  logic    beat_fits;
+  logic    beat_hit;
+  logic    beat_reserved;
+  logic    beat_poison;
 
   assign beat_slot = i_dat.txn_id[DVM_SLOT_W-1:0];
-  assign beat_hit = i_dat_valid && phase_r[beat_slot] == SLOT_BEAT &&
+  assign beat_id = i_dat.txn_id[DVM_ID_W-1:0];
+  assign beat_source = target_of(i_dat.src_id, i_cfg.rnf_base, i_cfg.rni_base);
+  assign beat_noted = i_dat_valid && (note_dat_r[beat_id] & beat_source) != '0;
+  assign beat_fits = i_dat_valid && phase_r[beat_slot] == SLOT_BEAT &&
       gen_r[beat_slot] == i_dat.txn_id[DVM_SLOT_W] && i_dat.src_id == src_r[beat_slot] &&
-      !expire[beat_slot];
+      !beat_noted;
+  assign beat_hit = beat_fits && !expire[beat_slot];
   assign beat_reserved = part1_r[beat_slot][TYPE_W-1:0] > DVM_SYNC;
   assign beat_poison = i_dat.poison[0];
 
@@ -209,20 +244,9 @@ module ehn_dvm
   logic rsp_got;
   slot_t arrive_slot;
   rn_vec_t cast_got;
-  node_id_t rnf_offset;
-  node_id_t rni_offset;
+  rn_vec_t cast_todo;
 
-  assign rnf_offset = i_rsp.src_id - i_cfg.rnf_base;
-  assign rni_offset = i_rsp.src_id - i_cfg.rni_base;
-
-  always_comb begin
-    rsp_target = '0;
-    if (32'(rnf_offset) < NUM_RNF) begin
-      rsp_target[RN_IDX_W'(rnf_offset[RNF_IDX_W-1:0])] = 1'b1;
-    end else if (32'(rni_offset) < NUM_RNI) begin
-      rsp_target[RN_IDX_W'(NUM_RNF)+RN_IDX_W'(rni_offset[RN_IDX_W-3:0])] = 1'b1;
-    end
-  end
+  assign rsp_target = target_of(i_rsp.src_id, i_cfg.rnf_base, i_cfg.rni_base);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -244,16 +268,23 @@ module ehn_dvm
     end
   end
 
-  // Count an answer from a target that has both parts and has not answered
+  // Count an answer from a target that has both parts and has not answered,
+  // unless the target is noted under the answer's ID
   slot_t answer_slot;
+  id_t   answer_id;
+  logic  answer_noted;
+  logic  answer_fits;
   logic  answer_hit;
   logic  answer_good;
 
   assign answer_slot = rsp_r.txn_id[DVM_SLOT_W-1:0];
-  assign answer_hit = rsp_valid_r && rsp_got_r &&
+  assign answer_id = rsp_r.txn_id[DVM_ID_W-1:0];
+  assign answer_noted = rsp_valid_r && (note_rsp_r[answer_id] & rsp_target_r) != '0;
+  assign answer_fits = rsp_valid_r && rsp_got_r &&
       (phase_r[answer_slot] inside {SLOT_CAST, SLOT_GATHER}) &&
-      gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] && !expire[answer_slot] &&
-      ((waiting_r[answer_slot] & rsp_target_r) != '0);
+      gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] &&
+      ((waiting_r[answer_slot] & rsp_target_r) != '0) && !answer_noted;
+  assign answer_hit = answer_fits && !expire[answer_slot];
   assign answer_good = rsp_r.opcode == RSP_SNP_RESP && rsp_r.resp == RESP_I &&
       rsp_r.resp_err == RESP_ERR_OK;
 
@@ -305,6 +336,7 @@ module ehn_dvm
       .o_busy         (cast_busy),
       .o_finish       (cast_finish),
       .o_got          (cast_got),
+      .o_todo         (cast_todo),
       .i_snp_valid    (i_snp_valid),
       .i_snp          (i_snp),
       .o_snp_ready    (o_snp_ready),
@@ -498,6 +530,52 @@ module ehn_dvm
     end
   end
 
+  // Note what an expiring use is still owed: the targets that were sent part 1
+  // and have not answered, or the requester's beat. A message that fits the use
+  // in the cycle of expiry is owed no more. A noted message clears its note.
+  always_comb begin
+    note_rsp_nxt = note_rsp_r;
+    note_dat_nxt = note_dat_r;
+
+    // Clear on the late message
+    if (answer_noted) begin
+      note_rsp_nxt[answer_id] = note_rsp_r[answer_id] & ~rsp_target_r;
+    end
+    if (beat_noted) begin
+      note_dat_nxt[beat_id] = note_dat_r[beat_id] & ~beat_source;
+    end
+
+    // Set on expiry
+    for (int s = 0; s < DVM_SLOTS; s++) begin
+      rn_vec_t owed;
+      id_t id;
+      id = {gen_r[s], slot_t'(s)};
+      owed = waiting_r[s];
+      if (cast_busy && cast_slot_r == slot_t'(s)) begin
+        owed = owed & ~cast_todo;
+      end
+      if (answer_fits && answer_slot == slot_t'(s)) begin
+        owed = owed & ~rsp_target_r;
+      end
+      if (expire[s] && (phase_r[s] inside {SLOT_CAST, SLOT_GATHER})) begin
+        note_rsp_nxt[id] = note_rsp_nxt[id] | owed;
+      end
+      if (expire[s] && phase_r[s] == SLOT_BEAT && !(beat_fits && beat_slot == slot_t'(s))) begin
+        note_dat_nxt[id] = note_dat_nxt[id] | (rn_vec_t'(1) << rn_r[s]);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      note_rsp_r <= '0;
+      note_dat_r <= '0;
+    end else begin
+      note_rsp_r <= note_rsp_nxt;
+      note_dat_r <= note_dat_nxt;
+    end
+  end
+
   // The generation bit starts at 1, so a slot's first use after reset has
   // generation 0
   always_ff @(posedge i_clk) begin
@@ -537,6 +615,7 @@ module ehn_dvm
     waiting_r <= waiting_nxt;
     if (i_alloc_valid) begin
       src_r[tail] <= i_alloc.src_id;
+      rn_r[tail] <= i_alloc.rn;
       txn_r[tail] <= i_alloc.txn_id;
       qos_r[tail] <= i_alloc.qos;
       part1_r[tail] <= i_alloc.part1;

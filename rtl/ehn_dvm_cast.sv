@@ -19,6 +19,7 @@ module ehn_dvm_cast
     output logic                       o_busy,
     output logic                       o_finish,
     output logic      [    NUM_RN-1:0] o_got,
+    output logic      [    NUM_RN-1:0] o_todo,
     input  logic                       i_snp_valid,
     input  snp_flit_t                  i_snp,
     output logic                       o_snp_ready,
@@ -77,6 +78,7 @@ module ehn_dvm_cast
   logic hold_r;
   logic hold_dvm_r;
   logic last_dvm_r;
+  logic snp_wait_r;
   logic fire;
 
   logic load;
@@ -86,31 +88,34 @@ module ehn_dvm_cast
   rn_idx_t pick;
   rn_vec_t pick_bit;
 
-  // Choose between the two sources flit by flit. A flit that was offered and
-  // not taken keeps the channel, so the payload holds until ready.
+  // Choose between the two sources flit by flit, from registers alone. The
+  // snoop engine's valid arrives late, so it reaches the choice only through
+  // snp_wait_r: a coherent snoop that found the channel taken by a DVM flit
+  // gets the next flit. A flit offered and not taken keeps the channel, so the
+  // payload holds until ready.
   always_comb begin
     if (hold_r) begin
       grant_dvm = hold_dvm_r;
-    end else if (flit_valid_r && i_snp_valid) begin
-      grant_dvm = !last_dvm_r;
     end else begin
-      grant_dvm = flit_valid_r;
+      grant_dvm = flit_valid_r && !(last_dvm_r && snp_wait_r);
     end
   end
 
-  assign o_txsnp_valid = flit_valid_r || i_snp_valid;
+  assign o_txsnp_valid = grant_dvm || i_snp_valid;
   assign o_txsnp = grant_dvm ? flit_r : i_snp;
   assign o_snp_ready = !grant_dvm && i_txsnp_ready && i_rst_n;
-  assign fire = flit_valid_r && grant_dvm && i_txsnp_ready;
+  assign fire = grant_dvm && i_txsnp_ready;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       hold_r <= 1'b0;
       hold_dvm_r <= 1'b0;
       last_dvm_r <= 1'b0;
+      snp_wait_r <= 1'b0;
     end else begin
       hold_r <= o_txsnp_valid && !i_txsnp_ready;
       hold_dvm_r <= grant_dvm;
+      snp_wait_r <= i_snp_valid && !o_snp_ready;
       if (o_txsnp_valid && i_txsnp_ready) begin
         last_dvm_r <= grant_dvm;
       end
@@ -202,6 +207,7 @@ module ehn_dvm_cast
 
   assign o_busy = active_r;
   assign o_got  = got_r;
+  assign o_todo = todo_r;
 
   // Assertions
   a_start_when_free :
@@ -229,6 +235,10 @@ module ehn_dvm_cast
       o_txsnp
   ))
   else $error("SNP flit changed before it was taken");
+
+  a_grant_has_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_dvm |-> flit_valid_r)
+  else $error("SNP TX granted to the DVM side with no flit");
 
   a_snp_waits_one :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
