@@ -11,6 +11,7 @@ module tb_dvm;
   localparam node_id_t RNF_BASE = 7'h10;
   localparam node_id_t RNI_BASE = 7'h50;
   localparam logic [11:0] LIMIT_OFF = 12'h000;
+  localparam int HELD = 1000000;
 
   typedef logic [NUM_RN-1:0] rn_vec_t;
 
@@ -36,6 +37,8 @@ module tb_dvm;
     bit expired;
     rn_vec_t got;
     rn_vec_t answered;
+    rn_vec_t late;
+    bit late_beat;
     int flits;
     int first_valid;
     int beat_cycle;
@@ -122,6 +125,13 @@ module tb_dvm;
   snp_flit_t coherent[$];
   err_rpt_t expected_rpts[$];
   err_rpt_t seen_rpts[$];
+
+  // Notes of expired uses by slot ID, and answers held back by a directed case,
+  // keyed by operation and target
+  rn_vec_t note_rsp[DVM_IDS];
+  rn_vec_t note_dat[DVM_IDS];
+  bit hold_answer[int];
+  rsp_flit_t held_answer[int];
   int cycle;
   int seq;
   int free_slots;
@@ -342,6 +352,16 @@ module tb_dvm;
     rsp_valid = 1'b1;
     rsp = flit;
     good = flit.opcode == RSP_SNP_RESP && flit.resp == RESP_I && flit.resp_err == RESP_ERR_OK;
+
+    // The first answer from a noted target is the late one, whatever use it meets
+    if (t >= 0 && note_rsp[flit.txn_id[DVM_ID_W-1:0]][t]) begin
+      note_rsp[flit.txn_id[DVM_ID_W-1:0]][t] = 1'b0;
+      n_stray++;
+      expected_rpts.push_back(
+          record(4'd2, '0, flit.opcode, flit.src_id, flit.txn_id, {3'b0, flit.resp_err, flit.resp}
+          ));
+      return;
+    end
     if (i >= 0 && t >= 0 && !ops[i].comp_seen && !ops[i].expired && ops[i].got[t] &&
         !ops[i].answered[t] && !may_expire(
             ops[i]
@@ -355,6 +375,9 @@ module tb_dvm;
             ));
       end
     end else begin
+      if (i >= 0 && t >= 0 && (ops[i].expired || may_expire(ops[i]))) begin
+        ops[i].late[t] = 1'b1;
+      end
       n_stray++;
       expected_rpts.push_back(
           record(4'd2, '0, flit.opcode, flit.src_id, flit.txn_id, {3'b0, flit.resp_err, flit.resp}
@@ -365,9 +388,19 @@ module tb_dvm;
   // Classify a data beat at the port and update the model
   task automatic send_beat(input dat_flit_t flit);
     int i;
+    int r;
     i = find_op(flit.txn_id);
+    r = index_of(flit.src_id);
     dat_valid = 1'b1;
     dat = flit;
+
+    // The first beat from a noted requester is the late one
+    if (r >= 0 && note_dat[flit.txn_id[DVM_ID_W-1:0]][r]) begin
+      note_dat[flit.txn_id[DVM_ID_W-1:0]][r] = 1'b0;
+      n_stray++;
+      expected_rpts.push_back(record(4'd3, '0, flit.opcode, flit.src_id, flit.txn_id, 8'b0));
+      return;
+    end
     if (i >= 0 && !ops[i].beat_in && !ops[i].expired && !may_expire(
             ops[i]
         ) && flit.src_id == ops[i].src) begin
@@ -383,6 +416,10 @@ module tb_dvm;
             record(4'd5, {ops[i].part1, 4'b0}, 4'b0, '0, ops[i].id, {1'b0, ops[i].src}));
       end
     end else begin
+      if (i >= 0 && flit.src_id == ops[i].src && !ops[i].beat_in &&
+          (ops[i].expired || may_expire(ops[i]))) begin
+        ops[i].late_beat = 1'b1;
+      end
       n_stray++;
       expected_rpts.push_back(record(4'd3, '0, flit.opcode, flit.src_id, flit.txn_id, 8'b0));
     end
@@ -566,7 +603,9 @@ module tb_dvm;
     ops[i].last_flit = cycle;
     if (part == 1) begin
       ops[i].got[t] = 1'b1;
-      if (!silent[t]) begin
+      if (hold_answer.exists(ops[i].seq * NUM_RN + t)) begin
+        held_answer[ops[i].seq*NUM_RN+t] = answer_of(ops[i].id, t);
+      end else if (!silent[t]) begin
         rsp_item_t item;
         item.due = cycle + (slow[t] ? $urandom_range(answer_max * 4, answer_max * 2) :
                             $urandom_range(answer_max, answer_min));
@@ -655,6 +694,26 @@ module tb_dvm;
     end
   endtask
 
+  // Note what an expired operation is still owed, once its slot frees and its
+  // broadcast is over: the beat if it never arrived, or else the answers of the
+  // targets that were sent part 1
+  task automatic note_expired(input op_t op);
+    rn_vec_t sent;
+    int k;
+    k = int'(op.id[DVM_ID_W-1:0]);
+    if (!op.beat_in) begin
+      if (!op.late_beat) begin
+        note_dat[k][op.rn] = 1'b1;
+      end
+      return;
+    end
+    sent = '0;
+    for (int n = 0; n < (op.flits + 1) / 2; n++) begin
+      sent[nth_target(op.targets, n)] = 1'b1;
+    end
+    note_rsp[k] |= sent & ~op.answered & ~op.late;
+  endtask
+
   // Observe the outputs of this cycle
   task automatic observe();
     // Freeing in ring order, after the Comp
@@ -664,6 +723,9 @@ module tb_dvm;
       end else begin
         if (!ops[0].comp_seen) begin
           fail($sformatf("slot of operation %0d freed before its Comp", ops[0].seq));
+        end
+        if (ops[0].expired) begin
+          note_expired(ops[0]);
         end
         void'(ops.pop_front());
         free_slots++;
@@ -828,6 +890,12 @@ module tb_dvm;
     beats.delete();
     expected_rpts.delete();
     seen_rpts.delete();
+    hold_answer.delete();
+    held_answer.delete();
+    for (int k = 0; k < DVM_IDS; k++) begin
+      note_rsp[k] = '0;
+      note_dat[k] = '0;
+    end
     seq = 0;
     free_slots = DVM_SLOTS;
     coherent_behind = 0;
@@ -1012,6 +1080,92 @@ module tb_dvm;
     cfg.wdog_limit = 12'hfff;
   endtask
 
+  // Directed: a requester holds its beat until the slot expires, and sends it
+  // once its next DVMOp has the slot with the same generation, two uses later
+  task automatic case_late_beat();
+    int idx;
+    begin_phase("a late beat two uses of its slot later");
+    quiet_knobs();
+    reset_all(2);
+    cfg.wdog_limit = 12'd2;
+    cfg.dvm_rnf_mask = 32'h0000_000f;
+    cfg.dvm_rnd_mask = 16'h0000;
+    plans.push_back(plan(cycle, 0, 0, 1'b0, HELD));
+    for (int k = 1; k < 8; k++) begin
+      plans.push_back(plan(cycle + k, k % 4, (k == 6) ? 4 : k % 4, 1'b0, 0));
+    end
+    plans.push_back(plan(cycle + 8, 0, 1, 1'b0, 20));
+
+    // Release the old beat as soon as the new DBIDResp is out
+    idx = -1;
+    for (int c = 0; c < 3000 && idx < 0; c++) begin
+      run(1);
+      foreach (ops[i]) begin
+        if (ops[i].seq == 8 && ops[i].dbid_seen) begin
+          idx = i;
+        end
+      end
+    end
+    if (idx < 0 || id_of(8) != id_of(0)) begin
+      fail("the third use of slot 0 did not get its DBIDResp");
+    end
+    foreach (beats[i]) begin
+      if (beats[i].due > cycle + HELD / 2) begin
+        beats[i].due = cycle;
+      end
+    end
+    run(100);
+    end_phase(1'b1);
+    if (note_dat[0] != '0) begin
+      fail("the late beat's note was not used");
+    end
+  endtask
+
+  // Directed: a target holds its answer until the slot expires, and sends it
+  // once it has both parts of the slot's use two later, before or after its
+  // new answer
+  task automatic case_late_answer(input bit old_first);
+    int key_old;
+    int key_new;
+    begin_phase(old_first ? "a late answer two uses later, ahead of the new answer" :
+                            "a late answer two uses later, behind the new answer");
+    quiet_knobs();
+    reset_all(2);
+    cfg.wdog_limit = 12'd2;
+    cfg.dvm_rnf_mask = 32'h0000_000f;
+    cfg.dvm_rnd_mask = 16'h0000;
+    key_old = 0 * NUM_RN + 3;
+    key_new = 8 * NUM_RN + 3;
+    hold_answer[key_old] = 1'b1;
+    hold_answer[key_new] = 1'b1;
+    plans.push_back(plan(cycle, 0, 0, 1'b0, 0));
+    for (int k = 1; k < 8; k++) begin
+      plans.push_back(plan(cycle + k, k % 4, k % 4, 1'b0, 0));
+    end
+    plans.push_back(plan(cycle + 8, 0, 2, 1'b0, 0));
+
+    // Wait until target 3 has both parts of the third use of slot 0
+    for (int c = 0; c < 3000 && !held_answer.exists(key_new); c++) begin
+      run(1);
+    end
+    if (!held_answer.exists(key_old) || !held_answer.exists(key_new)) begin
+      fail("target 3 did not receive both operations on slot 0");
+    end else begin
+      rsp_item_t item;
+      item.flit = held_answer[key_old];
+      item.due  = cycle + (old_first ? 1 : 40);
+      answers.push_back(item);
+      item.flit = held_answer[key_new];
+      item.due  = cycle + (old_first ? 40 : 1);
+      answers.push_back(item);
+    end
+    run(150);
+    end_phase(1'b1);
+    if (note_rsp[0] != '0) begin
+      fail("the late answer's note was not used");
+    end
+  endtask
+
   // Random traffic with backpressure and strays
   task automatic case_random(input int cycles, input bit with_reset);
     begin_phase(
@@ -1080,6 +1234,14 @@ module tb_dvm;
     case_types();
     case_sync_order();
     case_expiry();
+    case_late_beat();
+    case_late_answer(1'b1);
+    case_late_answer(1'b0);
+
+    // Clear the notes that the silent target left, which would otherwise take
+    // its first answer to each noted slot ID
+    cfg.wdog_limit = 12'hfff;
+    reset_all(2);
     case_random(RANDOM_CYCLES, 1'b0);
     cfg.wdog_limit = LIMIT_OFF;
     case_random(RANDOM_CYCLES / 2, 1'b0);
