@@ -126,6 +126,7 @@ module ehn_dvm
   slot_mask_t gen_nxt;
   node_id_t [DVM_SLOTS-1:0] src_r;
   rn_idx_t [DVM_SLOTS-1:0] rn_r;
+  rn_idx_t [DVM_SLOTS-1:0] first_r;
   txn_id_t [DVM_SLOTS-1:0] txn_r;
   logic [DVM_SLOTS-1:0][QOS_W-1:0] qos_r;
   logic [DVM_SLOTS-1:0][DVM_PART_W-1:0] part1_r;
@@ -273,18 +274,16 @@ module ehn_dvm
   slot_t answer_slot;
   id_t   answer_id;
   logic  answer_noted;
-  logic  answer_fits;
   logic  answer_hit;
   logic  answer_good;
 
   assign answer_slot = rsp_r.txn_id[DVM_SLOT_W-1:0];
   assign answer_id = rsp_r.txn_id[DVM_ID_W-1:0];
   assign answer_noted = rsp_valid_r && (note_rsp_r[answer_id] & rsp_target_r) != '0;
-  assign answer_fits = rsp_valid_r && rsp_got_r &&
+  assign answer_hit = rsp_valid_r && rsp_got_r &&
       (phase_r[answer_slot] inside {SLOT_CAST, SLOT_GATHER}) &&
-      gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] &&
+      gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] && !expire[answer_slot] &&
       ((waiting_r[answer_slot] & rsp_target_r) != '0) && !answer_noted;
-  assign answer_hit = answer_fits && !expire[answer_slot];
   assign answer_good = rsp_r.opcode == RSP_SNP_RESP && rsp_r.resp == RESP_I &&
       rsp_r.resp_err == RESP_ERR_OK;
 
@@ -332,6 +331,7 @@ module ehn_dvm
       .i_start_part1  (part1_r[cand]),
       .i_start_part2  (part2_r[cand]),
       .i_start_targets(waiting_r[cand]),
+      .i_start_first  (first_r[cand]),
       .i_stop         (cast_stop),
       .o_busy         (cast_busy),
       .o_finish       (cast_finish),
@@ -531,17 +531,19 @@ module ehn_dvm
   end
 
   // Note what an expiring use is still owed: the targets that were sent part 1
-  // and have not answered, or the requester's beat. A message that fits the use
+  // and have not answered, or the requester's beat. An answer that fits the use
   // in the cycle of expiry is owed no more. A noted message clears its note.
+  // Both are worked out bit by bit, as the answer's target is one-hot, which
+  // keeps the wide answer checks off the note registers.
   always_comb begin
     note_rsp_nxt = note_rsp_r;
     note_dat_nxt = note_dat_r;
 
     // Clear on the late message
-    if (answer_noted) begin
+    if (rsp_valid_r) begin
       note_rsp_nxt[answer_id] = note_rsp_r[answer_id] & ~rsp_target_r;
     end
-    if (beat_noted) begin
+    if (i_dat_valid) begin
       note_dat_nxt[beat_id] = note_dat_r[beat_id] & ~beat_source;
     end
 
@@ -554,8 +556,8 @@ module ehn_dvm
       if (cast_busy && cast_slot_r == slot_t'(s)) begin
         owed = owed & ~cast_todo;
       end
-      if (answer_fits && answer_slot == slot_t'(s)) begin
-        owed = owed & ~rsp_target_r;
+      if (rsp_valid_r && rsp_got_r && answer_id == id) begin
+        owed = owed & ~(rsp_target_r & ~note_rsp_r[id]);
       end
       if (expire[s] && (phase_r[s] inside {SLOT_CAST, SLOT_GATHER})) begin
         note_rsp_nxt[id] = note_rsp_nxt[id] | owed;
@@ -616,6 +618,7 @@ module ehn_dvm
     if (i_alloc_valid) begin
       src_r[tail] <= i_alloc.src_id;
       rn_r[tail] <= i_alloc.rn;
+      first_r[tail] <= first_index(alloc_targets);
       txn_r[tail] <= i_alloc.txn_id;
       qos_r[tail] <= i_alloc.qos;
       part1_r[tail] <= i_alloc.part1;

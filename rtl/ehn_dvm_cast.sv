@@ -15,6 +15,7 @@ module ehn_dvm_cast
     input  logic      [DVM_PART_W-1:0] i_start_part1,
     input  logic      [DVM_PART_W-1:0] i_start_part2,
     input  logic      [    NUM_RN-1:0] i_start_targets,
+    input  rn_idx_t                    i_start_first,
     input  logic                       i_stop,
     output logic                       o_busy,
     output logic                       o_finish,
@@ -84,9 +85,10 @@ module ehn_dvm_cast
   logic load;
   logic part2_next;
   logic more;
-  rn_vec_t pick_mask;
   rn_idx_t pick;
   rn_vec_t pick_bit;
+  rn_idx_t next_target;
+  rn_vec_t next_todo;
 
   // Choose between the two sources flit by flit, from registers alone. The
   // snoop engine's valid arrives late, so it reaches the choice only through
@@ -130,9 +132,13 @@ module ehn_dvm_cast
   assign more = (todo_r != '0) && !i_stop;
   assign o_finish = active_r && load && !part2_next && !more;
 
-  assign pick_mask = i_start ? i_start_targets : todo_r;
-  assign pick = first_index(pick_mask);
+  // A new operation comes with its first target already found, which keeps
+  // the search off the start of a broadcast
+  assign pick = first_index(todo_r);
   assign pick_bit = rn_vec_t'(1) << pick;
+  assign next_target = i_start ? i_start_first : pick;
+  assign next_todo = i_start ? (i_start_targets & ~(rn_vec_t'(1) << i_start_first)) :
+      (todo_r & ~pick_bit);
 
   always_comb begin
     flit_valid_nxt = flit_valid_r;
@@ -153,11 +159,11 @@ module ehn_dvm_cast
       end else if (i_start || (active_r && more)) begin
         flit_valid_nxt = 1'b1;
         flit_part2_nxt = 1'b0;
-        flit_target_nxt = pick;
-        todo_nxt = pick_mask & ~pick_bit;
+        flit_target_nxt = next_target;
+        todo_nxt = next_todo;
         flit_nxt = '0;
         flit_nxt.qos = i_start ? i_start_qos : qos_r;
-        flit_nxt.tgt_id = node_of(pick, i_rnf_base, i_rni_base);
+        flit_nxt.tgt_id = node_of(next_target, i_rnf_base, i_rni_base);
         flit_nxt.src_id = i_node_id;
         flit_nxt.txn_id = i_start ? i_start_id : id_r;
         flit_nxt.fwd_nid = i_start ? i_start_src : src_r;
@@ -215,8 +221,10 @@ module ehn_dvm_cast
   else $error("broadcast started while another was running");
 
   a_start_has_target :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> i_start_targets != '0)
-  else $error("broadcast started with no target");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_start |-> i_start_targets[i_start_first] &&
+                   (i_start_targets & ((rn_vec_t'(1) << i_start_first) - 1'b1)) == '0)
+  else $error("broadcast started with no target, or not at its first target");
 
   a_flit_in_broadcast :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) flit_valid_r |-> active_r)
