@@ -44,8 +44,6 @@ module ehn_ingress
   localparam int STAMP_W = 16;
   localparam logic [COUNT_W-1:0] ENTRIES = COUNT_W'(TRK_ENTRIES);
   localparam logic [OWED_W-1:0] OWED_MAX = '1;
-  localparam int SLOT_COUNT_W = $clog2(DVM_SLOTS + 1);
-  localparam logic [SLOT_COUNT_W-1:0] SLOTS = SLOT_COUNT_W'(DVM_SLOTS);
 
   // Error info layout
   localparam int INFO_TXN_LSB = 0;
@@ -58,7 +56,6 @@ module ehn_ingress
   typedef logic [NEED_W-1:0] need_t;
   typedef logic [OWED_W-1:0] owed_t;
   typedef logic [STAMP_W-1:0] stamp_t;
-  typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
 
   // Decoded request waiting for its credit decision
   typedef struct packed {
@@ -105,9 +102,6 @@ module ehn_ingress
 
   // DVM slots and credits
   logic dvm_req;
-  logic dvm_credit_ok;
-  logic dvm_no_retry;
-  logic dvm_no_retry_wait;
   logic dvm_credit_alloc;
   logic dvm_new_alloc;
   logic dvm_grant_want;
@@ -115,28 +109,7 @@ module ehn_ingress
   logic dvm_grant_fire;
   logic dvm_retry_fire;
   logic dvm_release;
-  slot_count_t dvm_open_r;
-  slot_count_t dvm_open_nxt;
-  slot_count_t dvm_resv_r;
-  slot_count_t dvm_resv_nxt;
-  owed_t [NUM_RN-1:0] dvm_owed_r;
-  logic [NUM_RN-1:0] dvm_owed_inc;
-  logic [NUM_RN-1:0] dvm_owed_dec;
-  logic dvm_retry_first;
-  logic dvm_grant_more;
-  logic dvm_push;
-  rn_idx_t dvm_push_rn;
-  logic dvm_head_from_push;
-  logic dvm_held_valid_r;
-  rn_idx_t dvm_held_r;
-  logic dvm_head_valid;
   rn_idx_t dvm_head;
-  // Only the queue head and the held requester are read
-  // verilator lint_off UNUSEDSIGNAL
-  logic dvm_head_load;
-  logic dvm_next_valid;
-  rn_idx_t dvm_next;
-  // verilator lint_on UNUSEDSIGNAL
 
   // Turns between the class and DVM responses
   logic class_want;
@@ -238,16 +211,6 @@ module ehn_ingress
       row = row | (owed[r] & {(CLASSES * OWED_W) {rn == rn_idx_t'(r)}});
     end
     return row[class_idx];
-  endfunction
-
-  // Read one requester's owed DVM credits. An index past the last requester reads zero.
-  function automatic owed_t dvm_owed_at(input owed_t [NUM_RN-1:0] owed, input rn_idx_t rn);
-    owed_t value;
-    value = '0;
-    for (int r = 0; r < NUM_RN; r++) begin
-      value = value | (owed[r] & {OWED_W{rn == rn_idx_t'(r)}});
-    end
-    return value;
   endfunction
 
   // Compare arrival stamps across the counter wrap, as the sign of their
@@ -472,19 +435,28 @@ module ehn_ingress
       (i_drain_req ? (owed_may_take || !may_take[req_class]) :
                      (!owed_may_take && !may_take[req_class]));
 
-  // Decide a legal DVMOp by the slots, as the tracker rules decide by entries. A
-  // slot may be taken only while no requester waits for a DVM credit.
+  // Decide a legal DVMOp by the DVM slots and their credits
   assign dvm_req = dec_valid_r && dec_r.dvm;
-  assign dvm_credit_ok = !dec_r.allow_retry && (dec_r.pcrd_type == PCRD_DVM) && (dvm_resv_r != '0);
-  assign dvm_no_retry = !dec_r.allow_retry && !dvm_credit_ok;
-  assign dvm_no_retry_wait = dvm_req && dvm_no_retry;
-  assign dvm_credit_alloc = dvm_req && dvm_credit_ok;
-  assign dvm_new_alloc = dvm_req && !dvm_credit_ok && (dvm_open_r != '0) &&
-      (dvm_no_retry || !dvm_head_valid);
-  assign dvm_retry_want = dvm_req && dec_r.allow_retry && slot_free &&
-      ((dvm_open_r == '0) || (dvm_head_valid && i_drain_req));
-  assign dvm_grant_want = dvm_head_valid && (dvm_open_r != '0) && slot_free && !i_drain_req &&
-      !dvm_no_retry_wait;
+
+  ehn_ingress_dvm u_dvm (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_drain_req     (i_drain_req),
+      .i_req_valid     (dvm_req),
+      .i_allow_retry   (dec_r.allow_retry),
+      .i_pcrd_type     (dec_r.pcrd_type),
+      .i_rn            (dec_r.alloc.rn),
+      .i_rsp_free      (slot_free),
+      .i_release_credit(dvm_release),
+      .i_slot_freed    (i_dvm_slot_freed),
+      .o_credit_alloc  (dvm_credit_alloc),
+      .o_new_alloc     (dvm_new_alloc),
+      .o_grant_want    (dvm_grant_want),
+      .o_retry_want    (dvm_retry_want),
+      .i_grant_fire    (dvm_grant_fire),
+      .i_retry_fire    (dvm_retry_fire),
+      .o_grant_rn      (dvm_head)
+  );
 
   // Share the response slot between the class and DVM sides, taking turns when both want it
   assign class_want = grant_want || retry_want;
@@ -525,90 +497,10 @@ module ehn_ingress
     o_dvm_alloc.part1 = dec_r.alloc.addr[ADDR_W-1:DVM_TYPE_LSB];
   end
 
-  // Count free slots that are not reserved, and reserved ones. An illegal DVMOp
-  // sent with a DVM credit, after the DVM mode changed in a drain, hands its
-  // reservation back, so no slot stays reserved for good.
+  // An illegal DVMOp sent with a DVM credit, after the DVM mode changed in a
+  // drain, returns the slot reserved for it
   assign dvm_release = o_alloc_valid && (dec_r.alloc.opcode == REQ_DVM_OP) &&
-      !dec_r.allow_retry && (dec_r.pcrd_type == PCRD_DVM) && (dvm_resv_r != '0);
-
-  always_comb begin
-    dvm_open_nxt = dvm_open_r + slot_count_t'(i_dvm_slot_freed) + slot_count_t'(dvm_release) -
-        slot_count_t'(dvm_new_alloc) - slot_count_t'(dvm_grant_fire);
-    dvm_resv_nxt = dvm_resv_r + slot_count_t'(dvm_grant_fire) - slot_count_t'(dvm_credit_alloc) -
-        slot_count_t'(dvm_release);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dvm_open_r <= SLOTS;
-      dvm_resv_r <= '0;
-    end else begin
-      dvm_open_r <= dvm_open_nxt;
-      dvm_resv_r <= dvm_resv_nxt;
-    end
-  end
-
-  // Count owed DVM credits per requester
-  assign dvm_retry_first = (dvm_owed_at(dvm_owed_r, dec_r.alloc.rn) == '0);
-  assign dvm_grant_more  = (dvm_owed_at(dvm_owed_r, dvm_head) > owed_t'(1));
-
-  always_comb begin
-    for (int r = 0; r < NUM_RN; r++) begin
-      dvm_owed_inc[r] = dvm_retry_fire && (dec_r.alloc.rn == rn_idx_t'(r)) &&
-          (dvm_owed_r[r] != OWED_MAX);
-      dvm_owed_dec[r] = dvm_grant_fire && (dvm_head == rn_idx_t'(r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dvm_owed_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RN; r++) begin
-        if (dvm_owed_dec[r]) begin
-          dvm_owed_r[r] <= dvm_owed_r[r] - 1'b1;
-        end else if (dvm_owed_inc[r]) begin
-          dvm_owed_r[r] <= dvm_owed_r[r] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Queue a requester on its first DVM retry and again after a grant while more
-  // are owed. The push is held for a cycle, as for the class queues.
-  assign dvm_push = (dvm_retry_fire && dvm_retry_first) || (dvm_grant_fire && dvm_grant_more);
-  assign dvm_push_rn = dvm_grant_fire ? dvm_head : dec_r.alloc.rn;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      dvm_held_valid_r <= 1'b0;
-    end else begin
-      dvm_held_valid_r <= dvm_push && !dvm_head_from_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    dvm_held_r <= dvm_push_rn;
-  end
-
-  ehn_ingress_queue #(
-      .WIDTH(RN_IDX_W),
-      .DEPTH(NUM_RN)
-  ) u_dvm_queue (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_push          (dvm_push),
-      .i_push_data     (dvm_push_rn),
-      .i_held_valid    (dvm_held_valid_r),
-      .i_held          (dvm_held_r),
-      .o_head_from_push(dvm_head_from_push),
-      .i_pop           (dvm_grant_fire),
-      .o_head_valid    (dvm_head_valid),
-      .o_head          (dvm_head),
-      .o_head_load     (dvm_head_load),
-      .o_next_valid    (dvm_next_valid),
-      .o_next          (dvm_next)
-  );
+      !dec_r.allow_retry && (dec_r.pcrd_type == PCRD_DVM);
 
   // Count entries and reservations per class
   assign up_valid = grant_fire || new_alloc;
@@ -889,11 +781,6 @@ module ehn_ingress
                    class_typed && resv_r[dec_r.pcrd_type[1:0]] != '0)
   else $error("request without retry permission holds no reserved entry");
 
-  a_dvm_credit_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   dvm_req && !dec_r.allow_retry |-> dvm_credit_ok)
-  else $error("DVMOp without retry permission holds no reserved slot");
-
   a_alloc_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_alloc |-> free_r != '0);
 
@@ -907,33 +794,6 @@ module ehn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {grant_fire, retry_fire, dvm_grant_fire, dvm_retry_fire}
   ));
-
-  a_dvm_slot_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   32'(dvm_open_r) + 32'(dvm_resv_r) <= DVM_SLOTS);
-
-  a_dvm_alloc_has_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (dvm_new_alloc |-> dvm_open_r != '0) and (dvm_credit_alloc |-> dvm_resv_r != '0));
-
-  a_dvm_freed_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_dvm_slot_freed |-> 32'(dvm_open_r) + 32'(dvm_resv_r) < DVM_SLOTS)
-  else $error("DVM slot freed while none is live");
-
-  a_dvm_no_grant_in_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dvm_grant_fire);
-
-  a_dvm_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvm_retry_fire |-> dvm_owed_at(
-      dvm_owed_r, dec_r.alloc.rn
-  ) != OWED_MAX)
-  else $error("owed DVM credit count full, a retried DVMOp would get no credit");
-
-  a_dvm_queued_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) dvm_head_valid |-> dvm_owed_at(
-      dvm_owed_r, dvm_head
-  ) != '0);
 
   a_dvm_rsp_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -2,6 +2,7 @@ rtl/ehn_pkg.sv
 rtl/ehn_fifo.sv
 rtl/ehn_ingress_decode.sv
 rtl/ehn_ingress_queue.sv
+rtl/ehn_ingress_dvm.sv
 rtl/ehn_ingress.sv
 dv/formal/ehn_ingress_fv.sv
 dv/formal/sim_ingress.sv

@@ -2,5 +2,6 @@ rtl/ehn_pkg.sv
 rtl/ehn_fifo.sv
 rtl/ehn_ingress_decode.sv
 rtl/ehn_ingress_queue.sv
+rtl/ehn_ingress_dvm.sv
 rtl/ehn_ingress.sv
 dv/unit/ingress/tb_ingress.sv
