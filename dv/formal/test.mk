@@ -13,6 +13,7 @@ FORMAL_UNITS += dvm
 
 # Equivalence proofs of surviving mutants, each against a copy of the RTL with the row applied
 FORMAL_MUTANTS := m15 m29 m33
+FORMAL_MUTANTS += m45
 
 # Hard limit for one proof file, in seconds; each .sby sets its own timeout too
 FORMAL_TIMEOUT ?= 1200
