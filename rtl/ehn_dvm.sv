@@ -551,7 +551,7 @@ module ehn_dvm
     for (int s = 0; s < DVM_SLOTS; s++) begin
       rn_vec_t owed;
       id_t id;
-      id = {gen_r[s], slot_t'(s)};
+      id   = {gen_r[s], slot_t'(s)};
       owed = waiting_r[s];
       if (cast_busy && cast_slot_r == slot_t'(s)) begin
         owed = owed & ~cast_todo;

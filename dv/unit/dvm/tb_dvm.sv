@@ -416,8 +416,9 @@ module tb_dvm;
             record(4'd5, {ops[i].part1, 4'b0}, 4'b0, '0, ops[i].id, {1'b0, ops[i].src}));
       end
     end else begin
-      if (i >= 0 && flit.src_id == ops[i].src && !ops[i].beat_in &&
-          (ops[i].expired || may_expire(ops[i]))) begin
+      if (i >= 0 && flit.src_id == ops[i].src && !ops[i].beat_in && (ops[i].expired || may_expire(
+              ops[i]
+          ))) begin
         ops[i].late_beat = 1'b1;
       end
       n_stray++;
@@ -1087,7 +1088,7 @@ module tb_dvm;
     begin_phase("a late beat two uses of its slot later");
     quiet_knobs();
     reset_all(2);
-    cfg.wdog_limit = 12'd2;
+    cfg.wdog_limit   = 12'd2;
     cfg.dvm_rnf_mask = 32'h0000_000f;
     cfg.dvm_rnd_mask = 16'h0000;
     plans.push_back(plan(cycle, 0, 0, 1'b0, HELD));
@@ -1127,7 +1128,8 @@ module tb_dvm;
   task automatic case_late_answer(input bit old_first);
     int key_old;
     int key_new;
-    begin_phase(old_first ? "a late answer two uses later, ahead of the new answer" :
+    begin_phase(
+        old_first ? "a late answer two uses later, ahead of the new answer" :
                             "a late answer two uses later, behind the new answer");
     quiet_knobs();
     reset_all(2);
