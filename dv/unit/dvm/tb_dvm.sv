@@ -12,6 +12,7 @@ module tb_dvm;
   localparam node_id_t RNI_BASE = 7'h50;
   localparam logic [11:0] LIMIT_OFF = 12'h000;
   localparam int HELD = 1000000;
+  localparam int ERROR_LIMIT = 50;
 
   typedef logic [NUM_RN-1:0] rn_vec_t;
 
@@ -172,6 +173,10 @@ module tb_dvm;
   task automatic fail(input string text);
     errors++;
     $error("tb_dvm: [%s] cycle %0d: %s", phase_name, cycle, text);
+    if (errors >= ERROR_LIMIT) begin
+      $error("tb_dvm: FAIL, stopped after %0d errors", errors);
+      $finish;
+    end
   endtask
 
   function automatic node_id_t node_of(input int index);
@@ -1198,8 +1203,11 @@ module tb_dvm;
 
     // Reset once a broadcast is under way, then allocate in the first cycle after
     run(cycles / 2);
-    while (!(txsnp_valid && txsnp.opcode == SNP_DVM_OP)) begin
+    for (int c = 0; c < DRAIN_LIMIT && !(txsnp_valid && txsnp.opcode == SNP_DVM_OP); c++) begin
       run(1);
+    end
+    if (!(txsnp_valid && txsnp.opcode == SNP_DVM_OP)) begin
+      fail("no broadcast under way to reset in");
     end
     $display("tb_dvm: reset at cycle %0d with %0d operations live", cycle, ops.size());
     reset_all(3);
