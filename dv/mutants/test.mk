@@ -1,7 +1,7 @@
 # Mutant runs
 
 # Units whose share of the mutants runs in CI
-MUTANT_UNITS ?= common snoop tagpipe link ras_csr memif databuf atomic slc sf tracker ingress stash
+MUTANT_UNITS ?= common snoop tagpipe link ras_csr memif databuf atomic slc sf tracker ingress stash dvm
 MUTANT_TABLE := dv/mutants/table.tsv
 PYTHON ?= python3
 
