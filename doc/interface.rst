@@ -887,8 +887,10 @@ two DVMOps at one free slot                     ingress takes one request per cy
                                                 gets RetryAck
 a DVMOp without a credit while a freed slot     RetryAck. The slot is kept for the granted requester
 is reserved for a queued requester
-SnpDVMOp and a coherent snoop at SNP TX          one flit each in turn. A coherent snoop waits at most one
-                                                flit behind DVM traffic, and their order is free
+SnpDVMOp and a coherent snoop at SNP TX          a coherent snoop that finds a DVM flit on offer waits for
+                                                that flit and is sent before the next one. A coherent
+                                                snoop is never held while no DVM flit is on offer. Their
+                                                order is otherwise free
 two parts of one operation to one target        part 1 before part 2. Other flits may come between them
 two operations to one target                    in the order the slice accepted them
 a DVMOp and a coherent request                  order free. Neither waits for the other
@@ -935,7 +937,9 @@ the mesh delivers the flits of one node to the slice in order on each channel an
 beats of its DVMOps in the order in which it received their DBIDResps. For an answer it can be the answer to
 the present use, but the present use then counts the late answer in its place, so it counts exactly one answer
 from that node once both have arrived. A node that never sends its late message loses its first message to a
-later use of the slot with the same generation, and that use then expires.
+later use of the slot with the same generation, and that use then expires. A target is noted only if it was
+sent part 1. An answer or data beat that fits the use in the cycle in which the slot expires is not noted.
+Notes are kept through a drain and cleared by a reset of the slice.
 
 Errors and watchdog
 ~~~~~~~~~~~~~~~~~~~
