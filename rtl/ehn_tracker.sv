@@ -135,6 +135,7 @@ module ehn_tracker
   entry_vec_t snp_en;
   entry_vec_t mem_en;
   entry_vec_t wdata_en;
+  entry_vec_t wbeat_en;
   entry_vec_t ack_en;
   entry_vec_t slc_en;
   entry_vec_t mon_en;
@@ -224,11 +225,14 @@ module ehn_tracker
   // Route outcomes and events to their entries
   logic ack_in;
   logic dat_last;
+  logic dat_write;
   logic slc_in;
 
   assign ack_in   = i_rsp_valid && i_rsp.opcode == RSP_COMP_ACK && i_rsp.txn_id < txn_id_t'(N);
   assign dat_last = i_dat_evt_valid && i_dat_evt.last && i_dat_evt.owner < owner_t'(N);
   assign slc_in   = i_slc_done_valid && i_slc_done.trk_valid;
+  assign dat_write = i_dat_evt_valid && i_dat_evt.owner < owner_t'(N) &&
+      (i_dat_evt.opcode == DAT_COPY_BACK_WR_DATA || i_dat_evt.opcode == DAT_NON_COPY_BACK_WR_DATA);
 
   always_comb begin
     out_en     = '0;
@@ -236,6 +240,7 @@ module ehn_tracker
     snp_en     = '0;
     mem_en     = '0;
     wdata_en   = '0;
+    wbeat_en   = '0;
     ack_en     = '0;
     slc_en     = '0;
     mon_en     = '0;
@@ -258,6 +263,9 @@ module ehn_tracker
     if (dat_last && (i_dat_evt.opcode == DAT_COPY_BACK_WR_DATA ||
                      i_dat_evt.opcode == DAT_NON_COPY_BACK_WR_DATA)) begin
       wdata_en[trk_id_t'(i_dat_evt.owner)] = 1'b1;
+    end
+    if (dat_write) begin
+      wbeat_en[trk_id_t'(i_dat_evt.owner)] = 1'b1;
     end
     if (ack_in) begin
       ack_en[trk_id_t'(i_rsp.txn_id)] = 1'b1;
@@ -553,6 +561,7 @@ module ehn_tracker
         .i_snp_res      (i_snp_done.result),
         .i_mem_en       (mem_en[gi]),
         .i_wdata_en     (wdata_en[gi]),
+        .i_wbeat_en     (wbeat_en[gi]),
         .i_wdata_res    ({i_dat_evt.resp, i_dat_evt.resp_err}),
         .i_ack_en       (ack_en[gi]),
         .i_ack_src      (i_rsp.src_id),

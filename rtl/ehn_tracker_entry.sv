@@ -35,6 +35,7 @@ module ehn_tracker_entry
     input snp_result_t i_snp_res,
     input logic i_mem_en,
     input logic i_wdata_en,
+    input logic i_wbeat_en,
     input wdata_result_t i_wdata_res,
     input logic i_ack_en,
     input node_id_t i_ack_src,
@@ -264,6 +265,30 @@ module ehn_tracker_entry
   // An illegal DVMOp expects no CompAck, whatever its request asked
   assign dvm_op = is_dvm_op(opcode);
   assign ack_exp = exp_ack && !dvm_op;
+
+  // Count write beats in the error flow. Such an entry holds no line, so the data
+  // buffer's beat parity for it may be off by the single beat of an earlier DVMOp
+  // of this entry, and its last flag is ignored. A DVMOp ends on its one beat.
+  logic err_count_r;
+  logic err_beat_r;
+  logic wdata_hit;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      err_count_r <= 1'b0;
+      err_beat_r  <= 1'b0;
+    end else if (i_alloc) begin
+      err_count_r <= (i_alloc_req.err != REQ_ERR_NONE);
+      err_beat_r  <= 1'b0;
+    end else if (err_start) begin
+      err_count_r <= 1'b1;
+      err_beat_r  <= 1'b0;
+    end else if (err_count_r && i_wbeat_en) begin
+      err_beat_r <= 1'b1;
+    end
+  end
+
+  assign wdata_hit = err_count_r ? (i_wbeat_en && (dvm_op || err_beat_r)) : i_wdata_en;
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
@@ -502,7 +527,7 @@ module ehn_tracker_entry
       .i_out          (i_out),
       .i_snp_en       (i_snp_en),
       .i_snp_res      (i_snp_res),
-      .i_wdata_en     (i_wdata_en),
+      .i_wdata_en     (wdata_hit),
       .i_wdata_res    (i_wdata_res),
       .i_mon_en       (i_mon_en),
       .i_mon_exok     (i_mon_exok),
@@ -560,7 +585,7 @@ module ehn_tracker_entry
       .i_snp_en      (i_snp_en),
       .i_snp_fwded   (i_snp_res.fwded),
       .i_mem_en      (i_mem_en),
-      .i_wdata_en    (i_wdata_en),
+      .i_wdata_en    (wdata_hit),
       .i_mon_en      (i_mon_en),
       .i_alu_en      (i_alu_en),
       .o_err_flow    (err_flow),

@@ -122,6 +122,8 @@ module tb_tracker;
     int cdata_cyc;
     int comp_cyc;
     bit err_flow;
+    bit single_beat;
+    int wd_beats;
     bit may_expire;
     bit absorbed;
     bit absorbed_live;
@@ -625,7 +627,15 @@ module tb_tracker;
     reqs[id].resp_err = RESP_ERR_NDERR;
     reqs[id].snp_exp = 1'b0;
     reqs[id].mem_exp = 1'b0;
-    if (reqs[id].kind == KIND_WRITE) begin
+    reqs[id].wd_beats = 0;
+    if (reqs[id].a.opcode == REQ_DVM_OP) begin
+      reqs[id].single_beat = 1'b1;
+      reqs[id].dbid_exp = 1'b1;
+      reqs[id].dbid_op = RSP_DBID_RESP;
+      reqs[id].dbid_err = RESP_ERR_OK;
+      reqs[id].wd_exp = 1'b1;
+      reqs[id].then_act = THEN_COMP;
+    end else if (reqs[id].kind == KIND_WRITE) begin
       reqs[id].dbid_exp = 1'b1;
       reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
       reqs[id].dbid_err = RESP_ERR_NDERR;
@@ -819,11 +829,22 @@ module tb_tracker;
     e.resp_err = coin(10) ? RESP_ERR_DERR : RESP_ERR_OK;
     e.sunk = reqs[id].err_flow;
     due = cyc + rand_range(1, 10);
+
+    // Send the one beat of a DVMOp. The data buffer marks it last or not, as the
+    // beat parity of a lineless owner happens to stand.
+    if (reqs[id].single_beat) begin
+      e.data_id = 1'b0;
+      e.last = coin(50);
+      dat_q.push_back('{due: due, evt: e});
+      return;
+    end
+
+    // Mark the last flag of an error-flow write on either beat, for the same reason
     e.data_id = 1'b0;
-    e.last = 1'b0;
+    e.last = reqs[id].err_flow ? coin(50) : 1'b0;
     dat_q.push_back('{due: due, evt: e});
     e.data_id = 1'b1;
-    e.last = 1'b1;
+    e.last = !e.last;
     dat_q.push_back('{due: due + rand_range(0, 3), evt: e});
   endfunction
 
@@ -1562,6 +1583,7 @@ module tb_tracker;
   task automatic step();
     int id;
     bit driven;
+    bit wd_hit;
     @(posedge clk);
 
     // Reservations while a replay waits for a resource
@@ -1731,8 +1753,10 @@ module tb_tracker;
                 txrsp.opcode == RSP_COMP && reqs[id].then_act == THEN_COMP &&
                         !reqs[id].comp_seen && (!reqs[id].snp_exp || reqs[id].snp_got) &&
                         (!reqs[id].mem_exp || reqs[id].mem_got) &&
-                        (!reqs[id].wd_exp || reqs[id].wd_got),
+                        (!reqs[id].wd_exp || reqs[id].wd_got || reqs[id].single_beat),
                 $sformatf("request %0d unexpected %s", id, txrsp.opcode.name()));
+            expect_true(!reqs[id].single_beat || reqs[id].dbid_seen, $sformatf(
+                        "request %0d Comp ahead of its DBIDResp", id));
             expect_true(txrsp.resp == reqs[id].resp && txrsp.resp_err == reqs[id].resp_err,
                         $sformatf("request %0d Comp fields", id));
             reqs[id].comp_seen = 1'b1;
@@ -1854,8 +1878,19 @@ module tb_tracker;
       live_entries++;
       allocs_by_class[alloc.qos_class]++;
     end
-    if (dat_evt_valid && dat_evt.owner < owner_t'(N) && dat_evt.last) begin
+    // Count the write beats of the error flow, which ends on its number of beats
+    // whatever the last flag says
+    wd_hit = 1'b0;
+    if (dat_evt_valid && dat_evt.owner < owner_t'(N)) begin
       id = trk_owner[dat_evt.owner];
+      if (id >= 0 && dat_evt.opcode != DAT_COMP_DATA && reqs[id].err_flow) begin
+        reqs[id].wd_beats++;
+        wd_hit = (reqs[id].wd_beats == (reqs[id].single_beat ? 1 : 2));
+      end else begin
+        wd_hit = dat_evt.last;
+      end
+    end
+    if (wd_hit) begin
       if (dat_evt.opcode == DAT_COMP_DATA) begin
         reqs[id].mem_got = 1'b1;
         memrd_free_due   = cyc + 1;
@@ -2546,6 +2581,27 @@ module tb_tracker;
       id = add_random(k % LINES, cyc + 2);
     end
     drain("error flow mixed with ordinary requests");
+  endtask
+
+  // Illegal DVMOps, each ending on its one data beat, mixed with error-flow writes
+  // that reuse their entries
+  task automatic test_dvm_error();
+    int id;
+    phase_name = "illegal DVMOp";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 80);
+    for (int round = 0; round < 6; round++) begin
+      for (int k = 0; k < 8; k++) begin
+        id = queue_req(make_req(k % LINES, REQ_DVM_OP, req_err_e'(1 + k % 3)), cyc + k);
+        reqs[id].plan = PLAN_ERROR;
+        n_error++;
+        id = queue_req(make_req(k % LINES, random_op(KIND_WRITE), req_err_e'(1 + (k + 1) % 3)),
+                       cyc + k + 1);
+        reqs[id].plan = PLAN_ERROR;
+        n_error++;
+      end
+      drain($sformatf("illegal DVMOps, round %0d", round));
+    end
   endtask
 
   // Outbound RSP shared with ingress
@@ -3734,6 +3790,7 @@ module tb_tracker;
     test_merged_free();
     test_lost_free();
     test_error();
+    test_dvm_error();
     test_rsp_merge();
     test_watchdog();
     test_absorb_release();
