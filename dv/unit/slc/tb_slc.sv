@@ -396,6 +396,13 @@ module tb_slc;
   logic [1:0] dbwr_grant_r;
 
   always @(posedge clk) begin
+    dbwr_grant_r <= rst_n ? dbwr_ready : '0;
+  end
+
+  // Take the write at the falling edge ahead of the rising edge that performs it.
+  // The valid comes from SLC registers that change on that rising edge, so a
+  // monitor sampling there races them.
+  always @(negedge clk) begin
     if (rst_n) begin
       for (int b = 0; b < 2; b++) begin
         if (dbwr_valid[b] && dbwr_grant_r[b]) begin
@@ -413,7 +420,6 @@ module tb_slc;
         end
       end
     end
-    dbwr_grant_r <= rst_n ? dbwr_ready : '0;
   end
 
   // Done and maintenance monitor
