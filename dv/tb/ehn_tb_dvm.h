@@ -1,6 +1,8 @@
 // DVM models and checks
 #pragma once
 
+#include <functional>
+
 #include "ehn_tb.h"
 
 namespace ehn {
@@ -67,6 +69,8 @@ struct DvmTxn {
   uint64_t part1 = 0, part2 = 0;
   uint32_t qos = 0;
   uint8_t poison = 0;  // poison bits of the beat, granule 0 in bit 0
+  bool exp_comp_ack = false;  // sent with exp_comp_ack = 1, which makes it illegal
+  uint64_t addr = 0;          // address field of the last REQ flit sent
   uint32_t home = 0;
   bool with_credit = false;
   int pcrd_type = 0;
@@ -114,6 +118,11 @@ class DvmRef {
   // Operations whose watchdog may expire are let off the order and answer checks, and a test that sends
   // stray answers or beats on purpose sets expect_strays
   bool expect_strays = false;
+  // Test hooks: every SnpDVMOp flit in the cycle it leaves, and every answer and beat in the DVM range in the cycle
+  // link RX samples it
+  std::function<void(const SnpFlit&)> on_snoop;
+  std::function<void(const RspFlit&, uint64_t at)> on_answer;
+  std::function<void(const DatFlit&, uint64_t at)> on_beat;
   uint64_t sampled = 0, accepted = 0, completed = 0, broadcasts = 0, snoop_flits = 0, answers = 0, bad_answers = 0;
   uint64_t syncs = 0, retries = 0, grants = 0, strays = 0, illegal = 0, not_broadcast = 0, comp_errors = 0;
   uint64_t ids_checked = 0, max_live = 0;
@@ -165,6 +174,8 @@ class DvmRef {
   void settle(const Op& op, int state);
   std::map<uint32_t, uint64_t> last_seq_;  // per target, the last operation it received
   std::map<uint32_t, std::set<uint32_t>> no_dbid_;  // per requester, DVMOps sent and not yet given DBIDResp
+  // Per ID, the nodes whose answer or beat is still owed to a use of the slot that expired
+  std::map<uint32_t, std::set<uint32_t>> owed_answers_, owed_beats_;
   uint64_t seq_ = 0;
   uint64_t max_broadcast_seq_ = 0;
   int last_id_ = -1;

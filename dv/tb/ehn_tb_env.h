@@ -356,7 +356,8 @@ class Requester {
   std::function<void(const DvmRx&)> on_dvm_op;
   std::function<void(const DvmTxn&)> on_dvm_done;
   // Issue a DVMOp; part1 bits 2:0 are replaced by the type. Returns the TxnID or -1.
-  int issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison = 0, bool hold_data = false);
+  int issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison = 0, bool hold_data = false,
+                bool exp_comp_ack = false);
   void send_dvm_data(int txn_id);
   const DvmTxn* dvm_txn(int txn_id) const;
   int dvm_outstanding() const { return (int)dvm_txns_.size(); }

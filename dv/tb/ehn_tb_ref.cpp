@@ -777,6 +777,8 @@ void DvmRef::reset() {
   order_.clear();
   last_seq_.clear();
   no_dbid_.clear();
+  owed_answers_.clear();
+  owed_beats_.clear();
   max_broadcast_seq_ = 0;
   last_id_ = -1;
 }
@@ -862,7 +864,7 @@ void DvmRef::req_sampled(const ReqFlit& f, uint64_t at, uint32_t par_xor) {
   op.qos = f.qos;
   op.part1 = f.addr >> 4 & DVM_PART_MASK;
   op.type = dvm_type_of(op.part1);
-  op.legal = legal(f.src_id);
+  op.legal = legal(f.src_id) && !f.exp_comp_ack;
   op.state = 0;
   if (op.legal) {
     order_.push_back({k, op.seq, 0, -1});
@@ -957,6 +959,14 @@ void DvmRef::resolve_order() {
 
 void DvmRef::dat_sampled(const DatFlit& f, uint64_t at, uint32_t par_xor) {
   if (par_xor & ~0xfu) return;
+  if (on_beat) on_beat(f, at);
+
+  // The first beat from a node that owes one to an expired use of the slot is that late beat
+  auto owed = owed_beats_.find(f.txn_id);
+  if (owed != owed_beats_.end() && owed->second.erase(f.src_id)) {
+    stray("late data beat", f.src_id, f.txn_id);
+    return;
+  }
   auto b = by_id_.find(f.txn_id);
   if (b == by_id_.end()) {
     stray("data beat", f.src_id, f.txn_id);
@@ -978,7 +988,15 @@ void DvmRef::dat_sampled(const DatFlit& f, uint64_t at, uint32_t par_xor) {
 
 void DvmRef::rsp_sampled(const RspFlit& f, uint64_t at, uint32_t par_xor) {
   if (par_xor) return;
+  if (on_answer) on_answer(f, at);
   answers++;
+
+  // Likewise the first answer from a target that owes one to an expired use of the slot
+  auto owed = owed_answers_.find(f.txn_id);
+  if (owed != owed_answers_.end() && owed->second.erase(f.src_id)) {
+    stray("late answer", f.src_id, f.txn_id);
+    return;
+  }
   auto b = by_id_.find(f.txn_id);
   if (b == by_id_.end()) {
     stray("answer", f.src_id, f.txn_id);
@@ -999,6 +1017,7 @@ void DvmRef::rsp_sampled(const RspFlit& f, uint64_t at, uint32_t par_xor) {
 }
 
 void DvmRef::snoop(const SnpFlit& f) {
+  if (on_snoop) on_snoop(f);
   snoop_flits++;
   if (f.src_id != env_.cfg.slice_nid) fail("SnpDVMOp txn %02x from node %u, not the slice", f.txn_id, f.src_id);
   auto b = by_id_.find(f.txn_id);
@@ -1116,6 +1135,13 @@ void DvmRef::comp(uint32_t src, const DvmTxn& t, const RspFlit& f) {
   if ((int)f.resp_err != want && !(either && f.resp_err == ERR_NDERR))
     fail("Comp of %s has RespErr %u, expected %d", what.c_str(), f.resp_err, want);
   if (f.resp_err != ERR_OK) comp_errors++;
+
+  // Note what an expired use still owes, so that a late answer or beat is not counted for a later use of the ID
+  if (op.legal && f.resp_err == ERR_NDERR && may_expire(op)) {
+    if (!op.beat) owed_beats_[(uint32_t)op.dbid].insert(src);
+    for (auto& kv : op.targets)
+      if ((kv.second.parts & 1) && !kv.second.answered) owed_answers_[(uint32_t)op.dbid].insert(kv.first);
+  }
   completed++;
   if (op.type == DVM_SYNC && op.legal) syncs++;
   auto held = by_id_.find((uint32_t)op.dbid);

@@ -1676,7 +1676,8 @@ const DvmTxn* Requester::dvm_txn(int txn_id) const {
   return it == dvm_txns_.end() ? nullptr : &it->second;
 }
 
-int Requester::issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison, bool hold_data) {
+int Requester::issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poison, bool hold_data,
+                         bool exp_comp_ack) {
   int id = alloc_txn_id();
   if (id < 0) return -1;
   DvmTxn& t = dvm_txns_[id];
@@ -1687,6 +1688,7 @@ int Requester::issue_dvm(int type, uint64_t part1, uint64_t part2, uint8_t poiso
   t.qos = (uint32_t)((qos_class & 3) << 2 | (int)rng_.below(4));
   t.poison = poison;
   t.hold_data = hold_data;
+  t.exp_comp_ack = exp_comp_ack;
   t.first_issue = env_.now;
   dvm_issued++;
   op_count[REQ_DVM_OP]++;
@@ -1709,7 +1711,8 @@ void Requester::send_dvm_req(DvmTxn& t) {
   f.lpid = rng_.below(32);
   f.allow_retry = t.with_credit ? 0 : 1;
   f.pcrd_type = t.with_credit ? (uint32_t)t.pcrd_type : 0;
-  f.exp_comp_ack = 0;
+  f.exp_comp_ack = t.exp_comp_ack ? 1 : 0;
+  t.addr = f.addr;
   t.issue = env_.now;
   env_.dvm->sent(node_id, t);
   env_.send(CH_REQ, f.pack());
