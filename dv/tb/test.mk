@@ -247,6 +247,27 @@ TOP_SEED_dvm-random := 221
 TOP_SEED_dvm-sync-storm := 222
 TOP_SEED_dvm-rnd := 223
 
+# DVM broadcast: directed cases, the design review's findings, the model's counterexample and the figures
+TOP_TESTS += dvm-types dvm-illegal dvm-sync-behind dvm-slots-full dvm-out-of-order dvm-retried-before-sync \
+  dvm-silent-target dvm-late-answer dvm-alias-beat dvm-alias-answer dvm-errors dvm-mode-change dvm-reset \
+  dvm-latency dvm-broadcast-47 dvm-dct-latency
+TOP_SEED_dvm-types := 231
+TOP_SEED_dvm-illegal := 232
+TOP_SEED_dvm-sync-behind := 233
+TOP_SEED_dvm-slots-full := 234
+TOP_SEED_dvm-out-of-order := 235
+TOP_SEED_dvm-retried-before-sync := 236
+TOP_SEED_dvm-silent-target := 237
+TOP_SEED_dvm-late-answer := 238
+TOP_SEED_dvm-alias-beat := 239
+TOP_SEED_dvm-alias-answer := 240
+TOP_SEED_dvm-errors := 241
+TOP_SEED_dvm-mode-change := 242
+TOP_SEED_dvm-reset := 243
+TOP_SEED_dvm-latency := 244
+TOP_SEED_dvm-broadcast-47 := 245
+TOP_SEED_dvm-dct-latency := 246
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
