@@ -559,6 +559,78 @@ dvm-sync-storm). A
 design in which a DVMOp takes a tracker entry fails dvm-sync-storm, because the storm then fills the tracker and
 the write that the held Sync waits for is never given an entry. The three tests take ``--cycles``.
 
+Directed DVM tests
+~~~~~~~~~~~~~~~~~~
+
+The directed tests run one or a few DVMOps at a time under the same reference model, with every participant
+answering after 1 to 6 cycles unless the test holds it. A held target still receives and checks every
+operation, and the test sends its answers itself, one at a time, late, twice or never. Each test also checks
+at its targets that every operation reached exactly its requester's targets with the payload sent, reads back
+the DVM record (cause, requester, slot ID, node, opcode and response) after each error it provokes, and clears
+it. It ends with the DVM slots idle, no error record left and the usual flush.
+
+The reference model keeps, for each slot ID, the nodes that still owe an answer or a beat to a use of the slot
+that expired, and takes the first such message from that node as a stray, as the specification's Slots and IDs
+require. An illegal DVMOp is one from an I/O requester without its RN-D bit, any DVMOp while DVM is disabled,
+and one with ``exp_comp_ack = 1``.
+
+======================== ========================================================================================
+Test                     What it covers
+======================== ========================================================================================
+dvm-types                each of TLBI, BPI, PICI, VICI and Sync from RN-F 1 and from the RN-D, one at a time,
+                         then four types in flight from one RN-F and its Sync
+dvm-illegal              the three kinds of illegal DVMOp, each with DBIDResp from the tracker range, Comp with
+                         NDERR, its one beat sent, no broadcast, the request record with cause 3, and the tracker
+                         idle again within 500 cycles of the beat
+dvm-sync-behind          a Sync whose two older operations are held: no broadcast until their last answer, and a
+                         younger TLBI not broadcast before the Sync
+dvm-slots-full           four slots held, five DVMOps from four requesters retried with ``pcrd_type = 4``, no
+                         grant while the slots are held, and one grant per freed slot in the order of the
+                         RetryAcks, each followed by the DBIDResp of that requester's DVMOp
+dvm-out-of-order         the review case of slot order: TLBI P, Sync Q, TLBI R and TLBI S live, P and R answered
+                         first, then Sync T from S's requester takes slot 0 again and must wait for S and Q,
+                         answered in that order
+dvm-retried-before-sync  the review case of a retried TLBI: the TLBI is retried behind four held slots, its
+                         requester sends a Sync once the TLBI has DBIDResp, and the Sync is broadcast only after
+                         the TLBI's last answer
+dvm-silent-target        ``WDOG_LIMIT`` 2 and an RN-D that never answers: four operations, one retried operation
+                         and a Sync expire with NDERR, the DVM record holds the first expiry (cause 1, the silent
+                         target, the slot ID and requester) with 5 more counted, the interrupt rises and falls
+                         with the record, and after a drain that clears the RN-D bit five operations complete with
+                         OK within 200 cycles
+dvm-late-answer          the review case of a reused ID: a TLBI expires waiting for one answer, three operations
+                         take the other slots, a Sync takes the TLBI's slot with the other generation, and the late
+                         answer is logged as a stray (cause 2) and does not complete the Sync
+dvm-alias-beat           the model's counterexample for beats: a beat held past its slot's expiry arrives just
+                         before the beat of its requester's next DVMOp, which has the same slot and generation
+                         after seven other operations. The old beat must be a stray (cause 3), and the new
+                         operation is broadcast with its own payload
+dvm-alias-answer         the model's counterexample for answers, in slot 0 and then slot 1: the late answer of an
+                         expired use arrives after the target has received both parts of the use with the same
+                         ID. The operation completes only after the second of the two answers
+dvm-errors               a poisoned granule 0 (DERR, cause 5) and poison in the other granules only (OK), the
+                         three reserved types (NDERR, cause 6, also with poison), answers SnpResp SC, SnpResp I
+                         with NDERR and with DERR, and SnpRespFwded I (NDERR, cause 4), an answer from the
+                         requester itself, an answer and a beat to a free slot, and a second beat (cause 2 or 3)
+dvm-mode-change          mode writes refused with PSLVERR outside the drain and while the drain waits for a live
+                         slot, DRAINED and the DVM idle flag low until its answer, then new masks under which a
+                         non-participant RN-F, a new participant and a new RN-D are served and the former RN-D's
+                         DVMOp is illegal
+dvm-reset                reset during the second of three broadcasts to 34 targets, with the models reset too.
+                         The DVMOp issued at once after reset is sampled in the cycle after the first REQ credit,
+                         waits in the link during the register drain, and is served with ID 0x50
+dvm-latency              the idle latency from the beat sampled by link RX (cycle 0) to the first SnpDVMOp flit,
+                         over every type from two RN-F and the RN-D, against the target of 6 cycles
+dvm-broadcast-47         a broadcast to 47 targets from an RN-F and from an RN-D on an idle link: 94 flits in at
+                         most 94 cycles, and the last flit within 94 cycles plus the latency target of the beat
+dvm-dct-latency          the DCT snoop latency of four reads issued 20 flits into a broadcast to 47 targets,
+                         against the target of 10 cycles, with the snoop checked to leave during the broadcast.
+                         Then a ReadUnique of a line that other caches share, whose snoops may each wait for at
+                         most one DVM flit
+======================== ========================================================================================
+
+Each figure test prints its figure and fails when the target is missed.
+
 
 Further seeds
 -------------
@@ -670,4 +742,16 @@ c_scrub_corrected               a scrub access of the SLC data that corrected a 
 c_mode_change_drained           a configuration change while the drain request has been held for a cycle
 c_udp_write_back                CopyBackWrData with resp UD_PD and a partial byte enable from an RN-F
 c_snp_resp_data_ptl             a snoop gather result with partial data (SnpRespDataPtl)
+c_dvm_TYPE                      part 1 of a SnpDVMOp of each type (TYPE ``tlbi``, ``bpi``, ``pici``, ``vici``,
+                                ``sync``)
+c_dvm_CAUSE                     a DVM record report of each cause (CAUSE ``expired``, ``stray_answer``,
+                                ``stray_beat``, ``bad_answer``, ``poisoned``, ``reserved_type``)
+c_dvm_illegal                   a request record of an illegal DVMOp (cause 3)
+c_dvm_retry, c_dvm_grant        RetryAck and PCrdGrant with ``pcrd_type = 4``
+c_dvm_sync_held                 an older slot sends its Comp while a Sync has its beat and has not been broadcast.
+                                The checker follows each slot from its DBIDResp to its Comp at the DVM unit's RSP
+                                output and takes its type from the allocation
+c_dvm_slots_live                all 4 slots have sent DBIDResp and not yet Comp
+c_dvm_flit_over_snoop           the DVM unit sends a SnpDVMOp flit to link TX while a coherent snoop from the
+                                snoop engine waits at its input
 =============================== ===============================================================================

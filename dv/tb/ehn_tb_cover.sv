@@ -41,7 +41,21 @@ module ehn_tb_cover
     input logic [ERR_SOURCES-1:0] i_err_valid,
     input err_rpt_t [ERR_SOURCES-1:0] i_err,
     input logic i_slc_ddone_valid,
-    input slc_ddone_t i_slc_ddone
+    input slc_ddone_t i_slc_ddone,
+
+    // DVM unit boundary in ehn_top
+    input logic i_dvm_alloc_valid,
+    input dvm_alloc_t i_dvm_alloc,
+    input logic i_dvm_rsp_valid,
+    input ingress_rsp_t i_dvm_rsp,
+    input logic i_dvm_rsp_ready,
+    input logic i_dvm_dat_valid,
+    input dat_flit_t i_dvm_dat,
+    input logic i_coh_snp_valid,
+    input logic i_coh_snp_ready,
+    input logic i_dvm_txsnp_valid,
+    input snp_flit_t i_dvm_txsnp,
+    input logic i_dvm_txsnp_ready
 );
 
   localparam int CYCLE_W = 32;
@@ -485,6 +499,136 @@ module ehn_tb_cover
   c_snp_resp_data_ptl :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_snp_done_valid && i_snp_done.result.data_ptl);
 
+  // DVM operations broadcast, by type
+  logic dvm_part1_out;
+
+  assign dvm_part1_out = i_txsnp_valid && i_txsnp.opcode == SNP_DVM_OP && !i_txsnp.addr[0];
+
+  c_dvm_tlbi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_part1_out && i_txsnp.addr[3:1] == DVM_TLBI);
+  c_dvm_bpi :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_part1_out && i_txsnp.addr[3:1] == DVM_BPI);
+  c_dvm_pici :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_part1_out && i_txsnp.addr[3:1] == DVM_PICI);
+  c_dvm_vici :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_part1_out && i_txsnp.addr[3:1] == DVM_VICI);
+  c_dvm_sync :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_part1_out && i_txsnp.addr[3:1] == DVM_SYNC);
+
+  // DVM errors by cause, and an illegal DVMOp in the request record
+  logic dvm_err;
+  logic [3:0] dvm_cause;
+
+  assign dvm_err   = i_err_valid[ERR_SRC_DVM];
+  assign dvm_cause = i_err[ERR_SRC_DVM].info[31:28];
+
+  c_dvm_expired :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd1);
+  c_dvm_stray_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd2);
+  c_dvm_stray_beat :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd3);
+  c_dvm_bad_answer :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd4);
+  c_dvm_poisoned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd5);
+  c_dvm_reserved_type :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_err && dvm_cause == 4'd6);
+  c_dvm_illegal :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  i_err_valid[ERR_SRC_REQ] && i_err[ERR_SRC_REQ].info[21:16] == REQ_DVM_OP &&
+                  i_err[ERR_SRC_REQ].info[25:24] == 2'd3);
+
+  // DVM credits
+  c_dvm_retry :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == PCRD_DVM);
+  c_dvm_grant :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == PCRD_DVM);
+
+  // Follow each DVM slot from its DBIDResp to its Comp. Slots take their DBIDResp in allocation order, so the
+  // types of allocated slots wait in a queue until then.
+  localparam int DVM_SEQ_W = 4;
+
+  logic [DVM_SLOTS-1:0][2:0] dvm_type_q_r;
+  logic [DVM_SLOT_W-1:0] dvm_type_wr_r;
+  logic [DVM_SLOT_W-1:0] dvm_type_rd_r;
+  logic [DVM_SLOTS-1:0] dvm_live_r;
+  logic [DVM_SLOTS-1:0] dvm_is_sync_r;
+  logic [DVM_SLOTS-1:0] dvm_beat_r;
+  logic [DVM_SLOTS-1:0] dvm_cast_r;
+  logic [DVM_SLOTS-1:0][DVM_ID_W-1:0] dvm_id_r;
+  logic [DVM_SLOTS-1:0][DVM_SEQ_W-1:0] dvm_seq_r;
+  logic [DVM_SEQ_W-1:0] dvm_seq_next_r;
+  logic dvm_dbid_out;
+  logic dvm_comp_out;
+  logic [DVM_SLOT_W-1:0] dvm_rsp_slot;
+  logic [DVM_SLOT_W-1:0] dvm_dat_slot;
+  logic [DVM_SLOT_W-1:0] dvm_snp_slot;
+  logic dvm_snp_out;
+
+  assign dvm_dbid_out = i_dvm_rsp_valid && i_dvm_rsp_ready && i_dvm_rsp.opcode == RSP_DBID_RESP;
+  assign dvm_comp_out = i_dvm_rsp_valid && i_dvm_rsp_ready && i_dvm_rsp.opcode == RSP_COMP;
+  assign dvm_rsp_slot = i_dvm_rsp.dbid[DVM_SLOT_W-1:0];
+  assign dvm_dat_slot = i_dvm_dat.txn_id[DVM_SLOT_W-1:0];
+  assign dvm_snp_slot = i_dvm_txsnp.txn_id[DVM_SLOT_W-1:0];
+  assign dvm_snp_out  = i_dvm_txsnp_valid && i_dvm_txsnp_ready && i_dvm_txsnp.opcode == SNP_DVM_OP;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dvm_type_wr_r  <= '0;
+      dvm_type_rd_r  <= '0;
+      dvm_live_r     <= '0;
+      dvm_seq_next_r <= '0;
+    end else begin
+      if (i_dvm_alloc_valid) begin
+        dvm_type_q_r[dvm_type_wr_r] <= i_dvm_alloc.part1[2:0];
+        dvm_type_wr_r <= dvm_type_wr_r + 1'b1;
+      end
+      if (dvm_dbid_out) begin
+        dvm_type_rd_r <= dvm_type_rd_r + 1'b1;
+        dvm_live_r[dvm_rsp_slot] <= 1'b1;
+        dvm_is_sync_r[dvm_rsp_slot] <= dvm_type_q_r[dvm_type_rd_r] == DVM_SYNC;
+        dvm_beat_r[dvm_rsp_slot] <= 1'b0;
+        dvm_cast_r[dvm_rsp_slot] <= 1'b0;
+        dvm_id_r[dvm_rsp_slot] <= i_dvm_rsp.dbid[DVM_ID_W-1:0];
+        dvm_seq_r[dvm_rsp_slot] <= dvm_seq_next_r;
+        dvm_seq_next_r <= dvm_seq_next_r + 1'b1;
+      end
+      if (dvm_comp_out) dvm_live_r[dvm_rsp_slot] <= 1'b0;
+      if (i_dvm_dat_valid && i_dvm_dat.txn_id[DVM_ID_W-1:0] == dvm_id_r[dvm_dat_slot]) begin
+        dvm_beat_r[dvm_dat_slot] <= 1'b1;
+      end
+      if (dvm_snp_out) dvm_cast_r[dvm_snp_slot] <= 1'b1;
+    end
+  end
+
+  // A Sync with its beat in and not yet broadcast while an older slot sends its Comp
+  logic dvm_sync_held;
+  logic [DVM_SEQ_W-1:0] dvm_age;
+
+  always_comb begin
+    dvm_sync_held = 1'b0;
+    dvm_age = '0;
+    for (int s = 0; s < DVM_SLOTS; s++) begin
+      dvm_age = dvm_seq_r[s] - dvm_seq_r[dvm_rsp_slot];
+      if (dvm_comp_out && dvm_live_r[s] && dvm_is_sync_r[s] && dvm_beat_r[s] && !dvm_cast_r[s] &&
+          dvm_age != '0 && dvm_age < DVM_SEQ_W'(DVM_SLOTS)) begin
+        dvm_sync_held = 1'b1;
+      end
+    end
+  end
+
+  c_dvm_sync_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_sync_held);
+  c_dvm_slots_live :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) &dvm_live_r);
+
+  // A DVM flit takes SNP TX while a coherent snoop waits
+  c_dvm_flit_over_snoop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) dvm_snp_out && i_coh_snp_valid && !i_coh_snp_ready);
+
 endmodule
 
 bind ehn_top ehn_tb_cover u_tb_cover (
@@ -519,5 +663,17 @@ bind ehn_top ehn_tb_cover u_tb_cover (
     .i_err_valid        (err_valid),
     .i_err              (err),
     .i_slc_ddone_valid  (slc_ddone_valid),
-    .i_slc_ddone        (slc_ddone)
+    .i_slc_ddone        (slc_ddone),
+    .i_dvm_alloc_valid  (dvm_alloc_valid),
+    .i_dvm_alloc        (dvm_alloc),
+    .i_dvm_rsp_valid    (dvm_rsp_valid),
+    .i_dvm_rsp          (dvm_rsp),
+    .i_dvm_rsp_ready    (dvm_rsp_ready),
+    .i_dvm_dat_valid    (rx_dvm_dat_valid),
+    .i_dvm_dat          (rx_dat),
+    .i_coh_snp_valid    (snoop_tx_valid),
+    .i_coh_snp_ready    (snoop_tx_ready),
+    .i_dvm_txsnp_valid  (tx_snp_valid),
+    .i_dvm_txsnp        (tx_snp),
+    .i_dvm_txsnp_ready  (tx_snp_ready)
 );

@@ -1399,6 +1399,40 @@ struct DvmDctLatencyTest : DirectTest {
     flush_line(line);
   }
 
+  // A ReadUnique of a line that three caches share sends three snoops during the broadcast. The DVM flits take
+  // turns with them, so each waits at most one flit.
+  void multicast(Env& env, uint64_t line) {
+    for (int k = 2; k < 5; k++) request(k, REQ_READ_SHARED, line);
+    auto txn = std::make_shared<int>(-1);
+    auto from = std::make_shared<size_t>(0);
+    act("", [this, &env, from](Env&) {
+      snoops.clear();
+      *from = dvm_flits.size();
+      env.rni[7]->issue_dvm(DVM_BPI, env.rng.next(), env.rng.next());
+    });
+    wait_for("the broadcast under way", [this, from](Env&) { return dvm_flits.size() >= *from + 20; });
+    act("", [txn, line](Env& e) { *txn = e.rnf[1]->issue(REQ_READ_UNIQUE, line, true, 0); });
+    wait_quiet();
+    act("", [this, line, txn](Env& e) {
+      uint64_t sampled = e.req_sample_cycle(e.rnf[1]->node_id, (uint32_t)*txn);
+      std::vector<uint64_t> at;
+      for (auto& s : snoops)
+        if (s.line == line && s.cycle >= sampled) at.push_back(s.cycle);
+      std::sort(at.begin(), at.end());
+      std::string seen;
+      for (uint64_t c : at) seen += " " + std::to_string(c - sampled);
+      note("ReadUnique of a line in three caches: snoops in cycles%s after the REQ flit was sampled", seen.c_str());
+      if (at.size() < 2) {
+        fail("the ReadUnique sent %zu snoops, so none waited behind a DVM flit", at.size());
+        return;
+      }
+      if (at[0] - sampled > TARGET) fail("the first snoop left %llu cycles after the request", (unsigned long long)(at[0] - sampled));
+      for (size_t k = 1; k < at.size(); k++)
+        if (at[k] - at[k - 1] > 2) fail("a snoop waited %llu cycles behind the DVM broadcast", (unsigned long long)(at[k] - at[k - 1] - 1));
+    });
+    flush_line(line);
+  }
+
   void build(Env& env) override {
     watch(env);
     env.dvm->on_snoop = [this, &env](const SnpFlit&) { dvm_flits.push_back(env.now); };
@@ -1408,6 +1442,7 @@ struct DvmDctLatencyTest : DirectTest {
     measure(env, REQ_READ_CLEAN, y);
     measure(env, REQ_READ_UNIQUE, spare_line(env.cfg, 3));
     measure(env, REQ_READ_NOT_SHARED_DIRTY, spare_line(env.cfg, 4));
+    multicast(env, spare_line(env.cfg, 5));
     act("", [this](Env&) {
       note("figure: DCT snoop latency during a DVM broadcast: up to %llu cycles (target at most %llu)",
            (unsigned long long)worst, (unsigned long long)TARGET);
