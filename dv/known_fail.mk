@@ -15,15 +15,5 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
-# The tracker entry of an illegal DVMOp stays live after its single NonCopyBackWrData beat and both responses,
-# and a second beat with data_id 1 frees it. Each illegal DVMOp then holds an entry for good, and the next
-# drain never completes. The error flow of the specification frees the entry once the one beat has arrived.
-KNOWN_FAIL += test-top-dvm-illegal
-
-# The DVM slots keep no note of the messages owed to an expired use, so a beat or an answer held past the
-# expiry is taken for the use of the same slot and generation two allocations later. The rule is in the
-# specification's Slots and IDs.
-KNOWN_FAIL += test-top-dvm-alias-beat test-top-dvm-alias-answer
-
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
