@@ -243,6 +243,68 @@ rules and by reading the tracker and the error merge.
      - The merge serves waiting sources in turn, and both outputs are gated by the reset.
      - ``test-common`` and ``test-ingress``.
 
+DVM broadcast
+-------------
+
+The plan for DVM broadcast was reviewed in the same way before its RTL was written. Its first version gave
+each DVMOp a tracker entry that waited for one of 4 DVM slots, absorbed an expired operation like a line
+entry, and used a slot's ID again unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 35 35
+
+   * - Case
+     - Severity
+     - Fix
+     - Covered by
+   * - D1. A Sync has been broadcast, and an RN-D holds its answer until its own write to the slice
+       completes. A storm of DVMOps from the other requesters takes tracker entries that wait for slots and
+       never retire, the tracker fills, the write is retried with no grant to come, and the Sync never
+       completes.
+     - high
+     - A DVMOp never takes a tracker entry. It takes a free DVM slot, or gets RetryAck with a credit type of
+       its own (4), granted when a slot frees.
+     - ``test-top-dvm-sync-storm``, and the DVM run of the protocol model.
+   * - D2. A TLBI is retried, and its requester's Sync, accepted at once, is broadcast and completes before
+       the TLBI is broadcast, so the barrier completes while other cores hold the old translation.
+     - high
+     - A requester sends a Sync only after every earlier DVMOp of its own has received DBIDResp. The
+       specification states the rule, the requester models keep it and the scoreboard checks it.
+     - ``test-top-dvm-retried-before-sync``, and the DVM run of the protocol model.
+   * - D3. Slots that free out of order leave the age of the operations undefined, so a new Sync in slot 0
+       is broadcast and completes before an older TLBI in slot 3 has been answered. Waiting for every other
+       live slot instead deadlocks.
+     - high
+     - Slots are allocated and freed in ring order, and a live slot holds the allocation pointer. The ring
+       distance from the oldest live slot is the order.
+     - ``test-top-dvm-out-of-order``, ``test-dvm`` and the DVM proof.
+   * - D4. A participant that never answers holds four operations for good, and later ones absorb tracker
+       entries until only absorbing entries remain.
+     - high
+     - Each slot has its own watchdog. On expiry it logs, raises the interrupt, sends Comp with NDERR and is
+       freed in its turn. Its late answers are strays.
+     - ``test-top-dvm-silent-target``.
+   * - D5. A slow participant answers an expired operation after its slot has been used again under the
+       same ID, and the answer is counted for the new operation, which completes before that participant
+       has received it.
+     - medium
+     - A slot's ID carries a generation bit that flips at every reuse, so the slots own 8 IDs and an answer
+       of an earlier use is a stray. The specification states that a reset of the slice is part of a reset
+       of the whole coherent system.
+     - ``test-top-dvm-late-answer``.
+   * - D6. Found by the DVM model after D5's fix. A requester's data beat, or a target's answer, held past
+       the expiry of its use and past the next use of the slot, arrives when the slot is used a third time
+       with the same generation bit, and is taken as that use's beat or answer.
+     - medium
+     - Each slot keeps, for each generation, a note of the nodes that still owe an expired use a message. The
+       first such message from a noted node is a stray and clears the note.
+     - ``test-top-dvm-alias-beat``, ``test-top-dvm-alias-answer`` and ``test-dvm``.
+
+The reviewer found these sound: 94 cycles for a broadcast to 47 targets, the 6-cycle idle latency to the first
+SnpDVMOp flit, the DCT latency under DVM traffic (one flit of delay at most), the room for the new IDs in the
+8-bit TxnID space, and that inbound RSP and DAT flits in the DVM range are always consumed.
+
 Checked and found sound
 -----------------------
 
