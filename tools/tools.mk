@@ -8,6 +8,9 @@ SIM_VERILATE := poppy verilate
 SIM_GATE_FLAGS := -nospecify
 SIM_GATE_VFLAGS := -Wno-lint -Wno-style --no-timing
 
+# Options of a simulator run whose named modules start from a random state, given the seed and the modules
+SIM_RANDOM_START = --two-state=random:$(1) $(addprefix --two-state-module ,$(2))
+
 # Synthesis, and its lint for latches, loops and bad drivers
 SYNTH := gatesyn
 SYNTH_LINT := gatesyn lint --rules chip --no-latches
