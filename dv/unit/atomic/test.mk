@@ -3,10 +3,11 @@
 ATOMIC_FILES := dv/unit/atomic/files.f
 ATOMIC_RTL := rtl/ehn_atomic.f
 ATOMIC_SEED := 1
+ATOMIC_MODULES := ehn_atomic ehn_atomic_mon ehn_atomic_alu
 
-TESTS += test-atomic test-atomic-verilator test-atomic-mon test-atomic-mon-verilator
+TESTS += test-atomic test-atomic-random-start test-atomic-mon test-atomic-mon-random-start
 
-.PHONY: test-atomic test-atomic-verilator test-atomic-mon test-atomic-mon-verilator
+.PHONY: test-atomic test-atomic-random-start test-atomic-mon test-atomic-mon-random-start
 .PHONY: lint-atomic elab-atomic formal-atomic
 
 test-atomic:
@@ -19,12 +20,18 @@ test-atomic-mon:
 	@echo "$@: simulator, seed $(ATOMIC_SEED)"
 	$(SIM_RUN) -f $(ATOMIC_FILES) --top tb_atomic_mon --seed $(ATOMIC_SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
-# Start every register from a random value in the Verilator runs
-test-atomic-verilator test-atomic-mon-verilator: test-%-verilator:
+# Start the unit, and the proof's copy of the monitor, from random register values
+test-atomic-random-start:
 	@mkdir -p $(BUILD)/$@
-	@echo "$@: Verilator build, seed $(ATOMIC_SEED), random start state"
-	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(ATOMIC_FILES) --top-module tb_$(subst -,_,$*) > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
-	$(BUILD)/$@/tb +verilator+seed+$(ATOMIC_SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
+	@echo "$@: simulator, seed $(ATOMIC_SEED), random start state"
+	$(SIM_RUN) -f $(ATOMIC_FILES) --top tb_atomic --seed $(ATOMIC_SEED) \
+	  $(call SIM_RANDOM_START,$(ATOMIC_SEED),$(ATOMIC_MODULES)) 2>&1 | tee $(BUILD)/$@/sim.log
+
+test-atomic-mon-random-start:
+	@mkdir -p $(BUILD)/$@
+	@echo "$@: simulator, seed $(ATOMIC_SEED), random start state"
+	$(SIM_RUN) -f $(ATOMIC_FILES) --top tb_atomic_mon --seed $(ATOMIC_SEED) \
+	  $(call SIM_RANDOM_START,$(ATOMIC_SEED),$(ATOMIC_MODULES) ehn_atomic_mon_fv) 2>&1 | tee $(BUILD)/$@/sim.log
 
 # Lint and synthesis lint of the unit alone, as it is not yet in the top level
 lint: lint-atomic

@@ -2,21 +2,23 @@
 
 COMMON_FILES := dv/unit/common/files.f
 
-TESTS += test-common test-common-verilator
+TESTS += test-common test-common-random-start
 
-.PHONY: test-common test-common-verilator
+.PHONY: test-common test-common-random-start
 
 test-common:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: simulator, seed $(SEED)"
 	$(SIM_RUN) -f $(COMMON_FILES) --top tb --seed $(SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
-# Start every register from a random value in the Verilator run
-test-common-verilator:
+# Start every shared module from random register values
+COMMON_MODULES := ehn_fifo ehn_rr_arb ehn_err_merge ehn_secded_enc ehn_secded_dec
+
+test-common-random-start:
 	@mkdir -p $(BUILD)/$@
-	@echo "$@: Verilator build, seed $(SEED), random start state"
-	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(COMMON_FILES) --top-module tb > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
-	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
+	@echo "$@: simulator, seed $(SEED), random start state"
+	$(SIM_RUN) -f $(COMMON_FILES) --top tb --seed $(SEED) $(call SIM_RANDOM_START,$(SEED),$(COMMON_MODULES)) 2>&1 | \
+	  tee $(BUILD)/$@/sim.log
 
 # Register block: refused mode writes, clear commands and bounded reads
 CSR_FILES := dv/unit/common/files_csr.f
