@@ -21,8 +21,10 @@ export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 endif
 
-# Unit testbenches run for seconds, so their Verilator builds leave the C++ unoptimized
-UNIT_VFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0
+# Unit testbenches run for seconds, so their Verilator builds leave the C++ unoptimized. OPT_SLOW is given
+# the same -O0 that the compiler applies by default, so that the fast and slow precompiled headers are built by
+# one command line and the compiler cache builds only the first.
+UNIT_VFLAGS := -MAKEFLAGS OPT_FAST=-O0 -MAKEFLAGS OPT_GLOBAL=-O0 -MAKEFLAGS OPT_SLOW=-O0
 
 # Design under lint and elab, with the parameters of each shipped build
 TOP ?= ehn_top
