@@ -19,6 +19,9 @@ CCACHE ?= $(shell command -v ccache)
 ifneq ($(CCACHE),)
 export OBJCACHE := ccache
 export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+# Hash paths relative to each build folder, as the mutant copies do, so that the layout-size harness takes the
+# C++ objects that the unchanged copy's harness left in the cache, or leaves its own for it
+export CCACHE_BASEDIR ?= $(abspath .)
 endif
 
 # Unit testbenches run for seconds, so their Verilator builds leave the C++ unoptimized. OPT_SLOW is given
