@@ -79,10 +79,12 @@ module tb_csr;
   int absorb_pulses;
   int vb_absorb_pulses;
 
+  // Count pulses out of reset only, since a random start state can leave a pulse
+  // register high while reset is asserted
   always @(posedge clk) begin
-    if (fence_clear) fence_pulses++;
-    if (absorb_clear) absorb_pulses++;
-    if (vb_absorb_clear) vb_absorb_pulses++;
+    if (rst_n && fence_clear) fence_pulses++;
+    if (rst_n && absorb_clear) absorb_pulses++;
+    if (rst_n && vb_absorb_clear) vb_absorb_pulses++;
   end
 
   task automatic check(input bit ok, input string what);

@@ -23,17 +23,17 @@ test-common-random-start:
 # Register block: refused mode writes, clear commands and bounded reads
 CSR_FILES := dv/unit/common/files_csr.f
 
-TESTS += test-csr test-csr-verilator
+TESTS += test-csr test-csr-random-start
 
-.PHONY: test-csr test-csr-verilator
+.PHONY: test-csr test-csr-random-start
 
 test-csr:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: simulator, seed $(SEED)"
 	$(SIM_RUN) -f $(CSR_FILES) --top tb_csr --seed $(SEED) 2>&1 | tee $(BUILD)/$@/sim.log
 
-test-csr-verilator:
+test-csr-random-start:
 	@mkdir -p $(BUILD)/$@
-	@echo "$@: Verilator build, seed $(SEED), random start state"
-	$(VERILATOR) --binary --timing --assert $(UNIT_VFLAGS) -Mdir $(BUILD)/$@ -o tb -f $(CSR_FILES) --top-module tb_csr > $(BUILD)/$@/build.log 2>&1 || { tail -n 40 $(BUILD)/$@/build.log; exit 1; }
-	$(BUILD)/$@/tb +verilator+seed+$(SEED) +verilator+rand+reset+2 2>&1 | tee $(BUILD)/$@/sim.log
+	@echo "$@: simulator, seed $(SEED), random start state"
+	$(SIM_RUN) -f $(CSR_FILES) --top tb_csr --seed $(SEED) \
+	  $(call SIM_RANDOM_START,$(SEED),ehn_ras_csr) 2>&1 | tee $(BUILD)/$@/sim.log
