@@ -6,7 +6,7 @@ import os
 import re
 import sys
 
-UNITS = ["link", "ingress", "tracker", "tagpipe", "sf", "snoop", "slc", "databuf", "memif", "atomic", "stash", "ras_csr",
+UNITS = ["link", "ingress", "tracker", "tagpipe", "sf", "snoop", "slc", "databuf", "memif", "atomic", "stash", "ras_csr", "dvm",
          "top"]
 TARGET = 90.0
 POINT = re.compile(r"^C '(.*)' (\d+)\s*$")
