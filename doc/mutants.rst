@@ -5,8 +5,8 @@ A mutant is a deliberate one-line fault in the unit RTL. It is applied to a copy
 to ``rtl/``, and the product has no switch that turns it on. The test named for the mutant must fail on that
 copy. Each mutant that passes shows a gap in the tests, or a change that does not alter the design.
 
-The slice carries 43 mutants, drawn as 30, then 4 more, then 3 each for the atomic unit, the SLC and the stash
-unit. They are kept in one table, ``dv/mutants/table.tsv``, which is committed before any run. The table is
+The slice carries 47 mutants, drawn as 30, then 4 more, then 3 each for the atomic unit, the SLC and the stash
+unit, and then 4 for the DVM slots (``--units dvm``). They are kept in one table, ``dv/mutants/table.tsv``, which is committed before any run. The table is
 the only list of mutants. This page does not repeat it.
 
 Drawing the lines
@@ -163,7 +163,8 @@ run mutant is not killed.
 
 The status column holds the verdicts of the last full run, in which every one of the 32 runnable rows was
 killed. That run was made with ``--no-baseline --jobs 1``, in two parts, and every test that the rows name
-passes in the same tree. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
+passes in the same tree. The three runnable DVM rows (M44, M46 and M47) were run by ``make test-mutants
+MUTANT_UNITS=dvm`` and killed by ``test-dvm``, and M45 was first a survivor. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
 equivalent rows are not run.
 
 In CI
@@ -285,3 +286,13 @@ the set high. Run with the layout build's sizes, the same miter fails at step 1.
 ``ehn_top`` connects ``o_slc_rd`` only to ``ehn_slc``, which passes it only to ``ehn_slc_tag``, and that
 module reads only ``i_rd.set[SLC_SET_W-1:0]``. This was checked by reading the RTL, not by a proof, because
 the proof flow cannot elaborate ``ehn_slc_tag``, which uses ``$onehot`` in its logic.
+
+M45, DVM broadcast
+~~~~~~~~~~~~~~~~~~
+
+The row changes the index that the broadcast's first-set search in ``ehn_dvm_cast`` returns for an empty mask
+from 0 to all ones. The search reads only the broadcast's remaining targets, and its result is used only while
+one remains, and a new operation brings its first target from its slot. ``mutant_m45.sby`` proves by
+k-induction at depth 1, from reset, that every register and output of the unchanged copy and the mutant copy
+stays equal. Its cover task is reached, and a copy with a planted change of an output was not proved equal.
+
