@@ -4,8 +4,8 @@ Formal proofs
 SymbiYosys proves a small set of properties on the units where simulation is weakest: order through the
 shared FIFO, progress through the round-robin arbiter, lines handed out once by the data-buffer pool, one
 memory operation per line in the memory interface, protocol credits in ingress, the pass or fail of
-exclusive stores in the exclusive monitor, the order of requests to one line in the tracker, and one entry per
-line in the victim buffer. The same properties
+exclusive stores in the exclusive monitor, the order of requests to one line in the tracker, one entry per
+line in the victim buffer, and the ring order and Sync rule of the DVM slots. The same properties
 run as concurrent assertions in the simulator, under random traffic, so that a property that holds only
 because of a proof assumption shows up there.
 
@@ -128,6 +128,13 @@ Unit                    Size                      Property                      
                         of 2 address bits,        started, a chained entry leaves the chain no later
                         events tied off, watchdog than 3 cycles after the entry ahead of it retires
                         off
+``ehn_dvm``             4 slots, 3 participants,  slots are allocated and freed in ring order, a slot bounded, depth 12   48 s
+                        watchdog off, inputs      frees only after its Comp, no Sync is broadcast
+                        held to legal traffic     while an older operation is unfinished, and no Comp
+                                                  leaves before every answer is in
+``ehn_dvm_cast``        full, two copies          mutant M45 matches the RTL in every register and    unbounded           \-
+                                                  output                                              (k-induction,
+                                                                                                      depth 1)
 ======================  ========================  ==================================================  ==================  =====
 
 The mutant proofs are described with their rows in the mutant documentation. Their times are processor
@@ -192,5 +199,8 @@ What is not proved
   or a request that never issues is found only by the tests.
 * The exclusive monitor is proved only to depth 10 with 4 slots and depth 8 with 64. An unbounded run (PDR)
   did not finish within 10 minutes.
+* The DVM proof is bounded at depth 12 with the watchdog off, so expiry and the notes of expired uses, which
+  need a slot's third use, are checked only by the DVM unit testbench and the top-level tests. Depth 14 did
+  not finish within the 15-minute limit. Its checker does not model the notes.
 * ``ehn_snoop_gather`` has no wrapper. Its merge of up to 32 snoop responses per owner is checked by the
   snoop unit testbench against its model.

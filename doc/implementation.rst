@@ -103,25 +103,26 @@ Results
 
 These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
 are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
-The cells and area per unit are those of the first run on commit 4e7d23e.
+The cells and area per unit are those of the runs on commit 784e562, the RTL of release 1.1 with the DVM slots.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,448     1,442.5
-ehn_ingress   32,411    4,455.6
-ehn_tracker   143,047   18,778.5
-ehn_tagpipe   41,326    5,895.9
-ehn_sf        42,642    5,885.8
-ehn_slc       43,208    6,397.9
-ehn_snoop     51,683    7,142.6
-ehn_databuf   84,834    11,931.7
-ehn_atomic    25,863    3,593.9
-ehn_memif     32,888    4,562.2
-ehn_ras_csr   9,414     1,261.4
-ehn_err_merge 4,182     616.6
-top level     8,259     622.9
-**Total**     530,099   72,716.2
+ehn_link      9,573     1,462.0
+ehn_ingress   40,889    5,333.6
+ehn_dvm       11,004    1,529.3
+ehn_tracker   146,276   19,188.5
+ehn_tagpipe   44,006    6,155.7
+ehn_sf        42,447    5,867.3
+ehn_slc       42,740    6,393.1
+ehn_snoop     51,091    7,101.3
+ehn_databuf   83,940    11,901.0
+ehn_atomic    25,888    3,597.7
+ehn_memif     33,012    4,569.7
+ehn_ras_csr   10,228    1,365.8
+ehn_err_merge 4,587     682.6
+top level     8,330     633.0
+**Total**     556,392   76,136.0
 ============= ========= ===========
 
 The first row below is the RTL of release 1.0 (commit db51d27), which this RTL replaces. The slack from
@@ -134,7 +135,21 @@ Commit      Registers  Worst setup  Total neg.   Failing    Cells      Worst fro
 db51d27     97,676     −344.8       −48,236.1    475        527,246    +138.1 ps    +0 ps
 4e7d23e     99,412     −28.4        −1,025.1     50         530,099    +132.8 ps    +25 ps
 4e7d23e     99,412     −28.4        −1,025.1     50         530,099    +132.8 ps    +25 ps
+784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
+784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
 =========== ========== ============ ============ ========== ========== ============ ==========
+
+Commit 784e562 is the RTL of release 1.1, which adds the DVM slots to commit 4e7d23e and changes the tracker's
+error flow, and its two runs give the same netlist. It misses the clock by 149.4 ps on 123 endpoints, and
+every failing path stays within one unit. In the tag pipe, 35 start at the S4 register ``s4_stash_once_r``
+and end in the dispatch stage's ``s5_act_r`` and ``s5_upd_r`` (worst −149.4 ps), and 33 start at ``s3_r``
+and end in ``s4_look_r`` (−61.7 ps). In the data buffer, 38 start at the re-read stage of the write-back
+engine (``u_fix``, −46.6 ps at worst) and 3 at ``u_wr.a_look_line_r``. Seven start in tracker entries and
+end in the issue stage's ``preq_off_r`` (−44.8 ps), and single paths start in the snoop engine, the snoop
+filter and the link. None starts or ends in the DVM slots or in ingress. The layout estimate meets the clock
+by 7 ps. The best figure of this work, −28.4 ps on 50 endpoints, was reached on commit 4e7d23e, before the
+DVM slots and the error flow's beat count. The misses on commit 784e562 are listed among the README's
+known issues.
 
 Both runs on commit 4e7d23e give the same netlist and miss the clock by 28.4 ps on 50 endpoints. Forty-two
 of them lie in the exclusive monitor, from ``update_same_r`` into ``slot_addr_r`` (worst −21.0 ps). Seven run

@@ -5,24 +5,26 @@ the point of coherence and serialization for the addresses that hash to it. It t
 caching requesters may hold in an exact snoop filter, serves 64 transactions at a time over a 256-bit data
 path, and protects every array with SECDED.
 
-This is release 1.0 of the slice: the RTL of every unit below, its top-level and unit testbenches with the
-reference model, the proofs, the Murphi models of the protocol and the tag pipe, the synthesis and layout
-scripts, the register header and the documents. The known issues at the end of this page are what the
-release does not meet.
+This is release 1.1 of the slice. It adds DVM broadcast to release 1.0. The repository holds the RTL of every
+unit below, its top-level and unit testbenches with the reference model, the proofs, the Murphi models of the
+protocol, the tag pipe and the DVM flows, the synthesis and layout scripts, the register header and the
+documents. The known issues at the end of this page are what the release does not meet.
 
 ```
  mesh in                                                          mesh out
  REQ --> link RX --> ingress --> tracker <------> tag pipe <--> snoop filter (victim buffer)
+                        +--> DVM slots <-- RSP and DAT in the DVM ID range
  RSP --> link RX --> tracker, snoop engine, memif    |  ^    <--> SLC (tags, 4 data banks, scrubber)
                                  exclusive monitor <-+  |
  DAT --> link RX --> data buffer <-------------------+  |         |
                         |   ^                           |         v
-                        |   +---- SLC data banks     snoop engine -----------> link TX --> SNP
+                        |   +---- SLC data banks     snoop engine --> DVM slots --> link TX --> SNP
                         |                            memif ------------------> link TX --> REQ
                         |                            tracker (RetryAck, Comp) > link TX --> RSP
                         +-------------------------------------------------> link TX --> DAT
  APB --> registers --> configuration of every unit; error records --> o_err_irq
  The data buffer runs the atomic ALU on its lines; memif and the snoop engine carry DMT, DWT and DCT.
+ Inbound RSP and DAT flits with a DVM slot's TxnID go to the DVM slots, which share SNP TX with the snoop engine.
  The tag pipe's stash unit decides the stash flows; the snoop engine sends the stash snoops.
 ```
 
@@ -39,7 +41,9 @@ release does not meet.
   complete through the error flow. An entry that expires with a snoop unanswered, holding dirty data that it has not
   yet written, as a copy-back, or as a write already sent CompDBIDResp, first sends a containment pass, which
   degrades the line's snoop-filter set, fences its SLC set and drops its SLC copy, so no later read is served
-  stale data as good. A copy-back to an absorbed line sends the same pass.
+  stale data as good. A copy-back to an absorbed line sends the same pass. An entry whose flow has completed
+  but that cannot retire (a stalled chain release or operand free) expires on a second watchdog count and is
+  logged.
 - Six-stage tag pipe that looks up the snoop filter and the system-level cache in one pass, with the
   same-set hold, the bank-port stall (rows written only when they change), way locks, the victim-buffer
   compare, replay, maintenance passes and pseudo-LRU victim choice under way masks.
@@ -60,7 +64,8 @@ release does not meet.
   the data to the requester and ReadReceipt to the slice) and DWT (the requester writes memory directly). None
   is used in a fenced SLC set, a degraded set or under whole-filter broadcast.
 - 64-line data buffer with byte-enable merge, poison per 64-bit granule, SECDED storage with every corrected
-  row counted once and written back, a line port for the SLC, both beats checked before the first is sent,
+  row counted and written back (a second single-bit error that only the re-read before the write-back finds
+  is counted too), a line port for the SLC, both beats checked before the first is sent,
   and inbound data written only into a line that its transaction still holds.
 - Memory interface with 32 reads and 16 writes in flight, ordered per line, DMT reads and DWT writes under the
   tracker entry's ID, and memory errors and poison passed through.
@@ -71,6 +76,12 @@ release does not meet.
 - Exclusive monitor at the point of coherence for 64 logical processors, and atomics (AtomicStore, AtomicLoad,
   AtomicSwap, AtomicCompare) computed by a pipelined near-data ALU on a data-buffer line once the slice holds
   the line uniquely.
+- DVM broadcast: DVMOp from caching requesters and from I/O requesters with the RN-D role (TLB,
+  branch-predictor and instruction-cache invalidations and DVM Sync), held in 4 DVM slots of their own that
+  never take a tracker entry, with RetryAck and grants of a DVM credit type, DBIDResp and the 8-byte payload,
+  SnpDVMOp in two parts to every other participant, answer gather, a Sync broadcast only after every older
+  operation has finished, a watchdog and an error record for the slots, and participant masks as mode
+  registers.
 - Stash requests (WriteUniqueFullStash, WriteUniquePtlStash, StashOnceShared, StashOnceUnique) from caching
   and I/O requesters: a target check against the stash-acceptance enables, the stash snoop, the data pull with
   the target's CompAck, and the SLC fallback under the requester's partition group on a refusal or an invalid
@@ -79,7 +90,7 @@ release does not meet.
 The flows served are ReadNoSnp, ReadOnce, ReadClean, ReadShared, ReadNotSharedDirty, ReadUnique,
 CleanUnique, MakeUnique, Evict, WriteBackFull, WriteBackPtl, WriteCleanFull, WriteEvictFull,
 WriteUniqueFull, WriteUniquePtl, WriteNoSnpFull, WriteNoSnpPtl, CleanShared, CleanInvalid, MakeInvalid, the
-exclusive loads and stores, the four atomics and the four stash requests.
+exclusive loads and stores, the four atomics, the four stash requests and DVMOp.
 
 ## Documents
 
@@ -103,12 +114,12 @@ make lint test elab formal coverage
 
 | Target | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` and `ehn_slice`, and on `ehn_atomic` |
+| `make lint` | Verilator `-Wall` and slang on the full and layout builds of `ehn_top` and `ehn_slice`, and on `ehn_atomic` and `ehn_dvm` alone |
 | `make test` | unit testbenches, the top-level tests and the mutant runs |
 | `make elab` | synthesis lint of both builds of `ehn_top` and `ehn_slice` and of `ehn_atomic`: no latch, loop, undriven or multiply driven net, and no array read that can pass the end of its array |
-| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits, the exclusive monitor, the tracker's same-line order and the victim buffer's one entry per line, and the equivalence proofs of mutants M15, M29 and M33 |
+| `make formal` | proofs of the FIFO, arbiter, data-buffer pool, memif order, ingress credits, the exclusive monitor, the tracker's same-line order, the victim buffer's one entry per line and the DVM slots' ring order and Sync rule, and the equivalence proofs of mutants M15, M29, M33 and M45 |
 | `make coverage` | line, branch and cover-point coverage of the top-level tests. It fails when a unit has less than 90 % of its lines or branches, or a cover point of the test plan was never hit |
-| `make model` | the Murphi models of the protocol and the tag pipe (outside CI, needs rumur) |
+| `make model` | the Murphi models of the protocol, the tag pipe and the DVM flows (outside CI, needs rumur) |
 | `make synth` | full-size synthesis of `ehn_top` at the ASAP7 slow corner (outside CI) |
 | `make synth-slice` | synthesis of `ehn_slice` in the layout build, with the RAM macros (outside CI) |
 | `make pnr` | synthesis of `ehn_slice` in the layout build, place and route on ASAP7 at both corners, the check of the layout's reports and the equivalence proof of the routed netlist (outside CI) |
