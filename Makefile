@@ -67,7 +67,7 @@ help:
 	@echo "make test   every test: $(TESTS)"
 	@echo "make elab   synthesis lint of both builds of $(TOP) and $(SLICE): no latch, loop, undriven or"
 	@echo "            multiply driven net, and no array index that can pass the end of its array"
-	@echo "make model  protocol and tag-pipe models (outside CI)"
+	@echo "make model  protocol, tag-pipe and DVM models (outside CI)"
 	@echo "make synth  full-size synthesis at the slow corner, reports in build/synth"
 	@echo "make synth-slice  synthesis of $(SLICE) in the layout build, reports in build/synth-slice"
 	@echo "make pnr    layout of $(SLICE) at both corners, its report check and the equivalence proof (outside CI)"
