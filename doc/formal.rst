@@ -126,12 +126,13 @@ Unit                    Size                      Property                      
 ``ehn_tracker``         full, allocations held    at most one active entry per line, an entry starts  bounded, depth 12   345 s
                         to entries 0 to 3, lines  only after every older live entry to its line has
                         of 2 address bits,        started, a chained entry leaves the chain no later
-                        events tied off, watchdog than 3 cycles after the entry ahead of it retires
-                        off
-``ehn_dvm``             4 slots, 3 participants,  slots are allocated and freed in ring order, a slot bounded, depth 12   48 s
-                        watchdog off, inputs      frees only after its Comp, no Sync is broadcast
-                        held to legal traffic     while an older operation is unfinished, and no Comp
-                                                  leaves before every answer is in
+                        events tied off,          than 3 cycles after the entry ahead of it retires
+                        watchdog off
+``ehn_dvm``             4 slots, 3 participants,  slots are allocated and freed in ring order, a      bounded, depth 12   48 s
+                        watchdog off, inputs      slot frees only after its Comp, no Sync is
+                        held to legal traffic     broadcast while an older operation is
+                                                  unfinished, and no Comp leaves before every
+                                                  answer is in
 ``ehn_dvm_cast``        full, two copies          mutant M45 matches the RTL in every register and    unbounded           \-
                                                   output                                              (k-induction,
                                                                                                       depth 1)

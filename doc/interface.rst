@@ -388,12 +388,12 @@ have none), in place of SnpRespData:
 Snoop             Legal response of an owner in UDP
 ================= ============================================================================================
 SnpOnce           SnpRespDataPtl UC. The owner keeps the line in UDP.
-SnpClean,         SnpRespDataPtl I_PD. The owner passes its dirty bytes and invalidates.
-SnpShared,
-SnpNotSharedDirty,
-SnpUnique,
-SnpCleanInvalid,
-SnpCleanShared
+SnpClean          SnpRespDataPtl I_PD. The owner passes its dirty bytes and invalidates.
+SnpShared         as SnpClean
+SnpNotSharedDirty as SnpClean
+SnpUnique         as SnpClean
+SnpCleanInvalid   as SnpClean
+SnpCleanShared    as SnpClean
 SnpMakeInvalid    SnpResp I. The owner discards its bytes.
 ================= ============================================================================================
 
@@ -887,7 +887,7 @@ two DVMOps at one free slot                     ingress takes one request per cy
                                                 gets RetryAck
 a DVMOp without a credit while a freed slot     RetryAck. The slot is kept for the granted requester
 is reserved for a queued requester
-SnpDVMOp and a coherent snoop at SNP TX          a coherent snoop that finds a DVM flit on offer waits for
+SnpDVMOp and a coherent snoop at SNP TX         a coherent snoop that finds a DVM flit on offer waits for
                                                 that flit and is sent before the next one. A coherent
                                                 snoop is never held while no DVM flit is on offer. Their
                                                 order is otherwise free
