@@ -158,6 +158,25 @@ in the tag pipe from S3 (``s3_r``, the requester index) through the lookup into 
 register ``a_r`` (−28.2 ps). Each of these stays within a unit or crosses one boundary. The layout estimate
 meets the clock by 25 ps.
 
+Other runs of ``make synth`` during this work, each on the RTL of the commit it names (commits on side
+branches are named with the branch's merge into the main line):
+
+=========== ============ ========== ========== ============================================================
+Commit      Worst setup  Failing    Cells      RTL
+            slack (ps)   endpoints
+=========== ============ ========== ========== ============================================================
+838ce68     −89.7        70         527,523    way-lock sets from copies of the S2 set
+a669129     −64.8        53         526,343    SLC write grant a cycle ahead, split high-fanout registers
+e772de1     −70.2        6          530,745    the re-read count, before it was registered
+8c95926     −297.6       82         543,342    DVM slots added, before the timing changes above; the worst
+                                               paths ran from the snoop engine through the SNP share into
+                                               the DVM flit register
+85f797c     −69.1        28         550,146    SNP share decided from registers, before the timing changes
+92b6993     −36.9        9          549,728    DVM notes and the ingress split, before the timing changes
+d0cc388     −170.1       142        556,480    the timing changes and the DVM slots together, before the
+                                               error flow's beat count
+=========== ============ ========== ========== ============================================================
+
 The figures move by tens to hundreds of picoseconds whenever the RTL changes, also where the change does not
 touch the failing paths, because synthesis then shapes the whole block anew. On the RTL of release 1.0 and
 the RTL before it, other runs gave −18.1 ps on 5 endpoints, −20.3 ps on 4 and −101.5 ps on 20.
@@ -198,11 +217,7 @@ These changes took the failing paths of release 1.0 off the clock:
   registers that they read on such paths (the caching requesters' base and the poison policy).
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. It has not been run on the present RTL. On the RTL of release 1.0 (commit db51d27) it gave
-488,852 cells and 94,335 registers, and a worst setup slack of −510.9 ps on 874 endpoints, the worst from the
-victim buffer's ``valid_r`` into a snoop-filter macro's address pins through unbuffered fan-out, and its
-layout estimate met the clock by 80 ps. The figures of the run that the second layout used are given with the
-layout's, below.
+libraries. Its figures on commit 784e562 are given with the layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
@@ -334,142 +349,42 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The slice has been laid out four times. The fourth ``make pnr`` ran on the RTL and constraints of the tag-pipe
-and link changes for timing (before the data buffer's new write-back engine and the containment pass), with four
-threads, and was stopped at global routing, so routing, its checks and the equivalence proof did not run.
-Before it, ``make synth-slice`` gave −678.8 ps on 847 endpoints (macro address and enable paths) with a layout
-estimate of +67 ps. After the clock tree (latency 608.5 to 646.0 ps at WC), with wires estimated from the
-placement, the worst setup slack was +45.9 ps with no failing endpoint, and hold met at both corners with 709
-hold buffers and a worst slack of +20.1 ps at BC. The link's inbound DAT register no longer had the worst path,
-and the hold misses at the outputs were gone.
+The figures below come from one ``make pnr`` run on commit 784e562, the RTL of release 1.1, with four threads
+(``PNR_THREADS``), on a machine that other builds were also using. It replaces the four layouts of older RTL,
+whose figures are no longer given. The flow ran to the end, GDS merge included, and ``pnr-check`` passed.
 
-The third ``make pnr`` ran on the RTL before the timing changes above, with ``align_macros.tcl`` and the
-port clock latency of 485 ps, on four threads, in 36 minutes. Its detailed routing converged with no
-violation and no unrouted net, but ``pnr-check`` failed on timing, so the equivalence proof did not run:
-
-=================================================== ======================================= ====================
+=================================================== ======================================= ======================
 Figure                                              Value                                   Measured by
-=================================================== ======================================= ====================
-die                                                 811.6 × 811.6 um (0.659 mm²)            ``make pnr-check``
-core area                                           651,951 um²                             ``make pnr-check``
-utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
-standard cells and macros                           564,928 and 162                         ``make pnr-check``
-router DRC violations and unrouted nets             0 and 0                                 ``make pnr-check``
-worst setup and hold slack at WC, extracted         −36.3 ps and +49.5 ps                   ``make pnr-check``
-worst setup and hold slack at BC, extracted         +342.5 ps and −55.5 ps                  ``make pnr-check``
-flow run time                                       31.1 min on four threads                ``make pnr``
-=================================================== ======================================= ====================
-
-The worst setup path at WC ends in the link's inbound DAT register (``u_link.rxdat_r``), whose enable comes
-from ``i_rxdat_flitv`` through a buffer tree of about 20 stages. The worst hold paths at BC end at outputs
-(``o_txrsp_flitv``, ``o_txsnp_flit``, ``o_txreq_flitv``), whose clock tree at the fast corner is shorter than
-the port clock latency. One latency cannot serve both corners here, so the outputs need hold delay at BC or
-the port clock a latency per corner. Both were fixed for the fourth layout: the DAT register loads every cycle,
-qualified by its registered valid, and the ports are timed against the clock at a link register.
-
-The second layout's figures follow. They come from the second layout, of the RTL at commit
-``a4c6bd9``, on a machine shared with other jobs. ``make pnr`` ran once, with six threads and the settings of
-commit ``ab47268``, which had neither ``align_macros.tcl`` nor the port clock latency of 485 ps. Its detailed
-routing left violations at the register files. Detailed routing was then run again by hand on the same global
-routing, with ``align_macros.tcl`` run just before it, and the flow's last stages ran on that result. The
-second table gives the figures of that layout. The detailed placement figure is timed under the ideal clock.
-Extraction refused the layout of ``make pnr``, so its routed slack is timed on wires estimated from the
-placement.
-
-=================================================== ======================================= ====================
-Figure                                              Value                                   Measured by
-=================================================== ======================================= ====================
-cells after synthesis                               487,275 (94,275 registers)              ``make synth-slice``
-cell area after synthesis                           256,810 um² with the macros             ``make synth-slice``
-worst setup slack after synthesis, slow corner      −637.7 ps (772 failing endpoints)       ``make synth-slice``
-synthesis's layout estimate, slow corner            +2 ps                                   ``make synth-slice``
-die                                                 811.5 × 811.5 um (0.659 mm²)            ``make pnr-check``
-core area                                           651,822 um²                             ``make pnr-check``
-utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
-standard cells in the routed layout                 558,430                                 ``make pnr-check``
-macros                                              162                                     ``make pnr-check``
-worst setup slack at WC after detailed placement    −108.0 ps, total −1,827 ps              ``make pnr``
-clock tree, as the tree step estimates it           94,349 sinks, latency 656 to 684 ps,    ``make pnr``
-                                                    skew 27.7 ps
-worst setup slack at WC after the clock tree        +67.8 ps                                ``make pnr``
-hold buffers                                        2,251 after the clock tree, 3,134 more  ``make pnr``
+=================================================== ======================================= ======================
+cells after synthesis                               526,970 (101,268 registers)             ``make synth-slice``
+worst setup slack after synthesis, slow corner      −735.8 ps (1,448 failing endpoints)     ``make synth-slice``
+synthesis's layout estimate, slow corner            +25 ps                                  ``make synth-slice``
+die                                                 819.2 × 819.2 um (0.671 mm²)            ``make pnr-check``
+core area                                           664,217 um²                             ``make pnr-check``
+utilization of the core by cells and macros         41.1 %                                  ``make pnr-check``
+standard cells and macros                           609,543 and 162                         ``make pnr-check``
+routed nets and unrouted nets                       630,715 and 0                           ``make pnr-check``
+router DRC violations                               0                                       ``make pnr-check``
+worst setup and hold slack at WC, extracted         +11.3 ps and +39.2 ps                   ``make pnr-check``
+worst setup and hold slack at BC, extracted         +369.2 ps and +9.2 ps                   ``make pnr-check``
+worst setup slack at WC after the clock tree        −157.9 ps (119 endpoints), from         ``make pnr``
+                                                    ``i_rst_n`` into a data-buffer macro
+hold buffers                                        328 after the clock tree, 1,022 more    ``make pnr``
                                                     after global routing
-worst setup slack at WC after global routing        +121.0 ps                               ``make pnr``
-global routing overflow                             600 tracks on 590 gcell edges           ``make pnr``
-router DRC violations after detailed routing        773, at five register files             ``make pnr``
-unrouted nets after detailed routing                0                                       ``make pnr-check``
-extraction of the routed layout                     refused on 174 shorts                   ``make pnr``
-worst setup and hold slack at WC, estimated wires   −2.8 ps and +50.9 ps                    ``make pnr-check``
-worst setup and hold slack at BC, estimated wires   +220.3 ps and +10.5 ps                  ``make pnr-check``
-synthesis run time                                  4.1 min on six threads                  ``make pnr``
-flow run time to the end of the final report        20.9 min on six threads                 ``make pnr``
-=================================================== ======================================= ====================
+worst setup slack at WC after global routing        +37.6 ps, no failing endpoint           ``make pnr``
+flow run time                                       20.6 min on four threads                ``make pnr``
+routed netlist equal to the RTL                     yes (exit 0), in about 8 minutes on     ``make pnr-equiv``
+                                                    four threads
+=================================================== ======================================= ======================
 
-The second table gives the layout that was routed again, with the register files moved by 1 to 22 nm. Its
-timing comes from the extracted parasitics, first with the constraints that the layout was made with (a port
-clock latency of 600 ps) and then with those of ``syn/ehn_top.sdc`` (485 ps).
+After synthesis, the paths from ``i_rst_n`` are timed on one unbuffered net, and the macro address paths
+through unbuffered fan-out, so synthesis's own slack of this build is far below the layout's. After the clock
+tree the worst setup path ran from ``i_rst_n`` into a data-buffer macro's read address, before the reset tree
+was buffered. Global routing's repair closed it.
 
-=================================================== ======================================= ====================
-Figure                                              Value                                   Measured by
-=================================================== ======================================= ====================
-router DRC violations after detailed routing        0                                       detailed routing by hand
-unrouted nets                                       0                                       ``make pnr-check``
-clock tree latency at WC and at BC                  537 to 632 ps and 322 to 388 ps         timing by hand
-worst setup and hold slack at WC, port clock 600 ps +106.5 ps and +43.6 ps                  ``make pnr-check``
-worst setup and hold slack at BC, port clock 600 ps +330.7 ps and −105.8 ps                 ``make pnr-check``
-worst setup and hold slack at WC, port clock 485 ps +144.2 ps and +12.2 ps                  ``make pnr-check``
-worst setup and hold slack at BC, port clock 485 ps +445.7 ps and +9.2 ps                   ``make pnr-check``
-``pnr-check`` with the present constraints          pass                                    ``make pnr-check``
-detailed routing and the last stages                5.9 min on six threads                  by hand
-routed netlist equal to the RTL                     yes (exit 0), in 20.5 min on five       ``make pnr-equiv``
-                                                    threads
-=================================================== ======================================= ====================
+``make gate-level`` ran on the netlist of the same ``make synth-slice`` run. ``gate-reset`` found every
+control output known in the 612 cycles after reset, with 16 credits returned on each inbound channel, and
+``gate-test`` passed the test ``random`` (seed 11) after 41,864 cycles.
 
-After detailed placement, under the ideal clock, the worst setup path runs from a tracker entry's
-``u_event.ev_alu_r`` (entry 18) to the port ``o_pslverr``. It passes about 30 cells of the register block's
-drain term (``write && mode_addr && !drained``), which drives the port from logic rather than from a
-register. It meets the clock once the tree is built and the port clock's latency counts. In the layout that
-was routed again, with the port clock at 485 ps, the worst path into ``o_pslverr`` runs from entry 48's
-``slc_pend_r`` and meets ``WC`` with 193.2 ps to spare.
-
-On the placement estimate, the worst setup path of the routed layout of ``make pnr`` ends at the RX DAT link
-register (``u_link.rxdat_r[341]``). It starts at ``i_rxdat_flitv``, whose 696 ps input delay is followed by a
-chain of about 20 inverters that carries the valid to the enables of the whole register, and by the hold
-buffers that the register's data inputs need at ``WC``. With the extracted parasitics it meets. With the port
-clock at 600 ps, the outputs miss hold at ``BC`` by up to 105.8 ps (``o_txdat_flit[335]`` from
-``u_link.txdat_r[335]``), because the tree reaches the link registers about 335 ps after the clock port there.
-At 485 ps both the inputs at ``WC`` and the outputs at ``BC`` meet hold on this layout, but the inputs at
-``WC`` only by 12.2 ps, because the layout's hold repair worked to the latency of 600 ps.
-
-The first layout, of an earlier RTL, timed the ports against the clock at the clock port and placed the
-macros with a halo of 2 um. Its detailed routing left 444 violations, 439 of them at two register files, and
-nets unrouted. Its worst setup slack at ``WC`` after global routing was −357.0 ps, into ``o_pslverr``, and the
-flow took about 81 minutes to the end of detailed routing on four threads. The equivalence script proved the
-synthesized netlist of that RTL equal to it in 58 minutes on two threads.
-
-What was run and what was not:
-
-- ``make pnr`` ran once on this RTL, with six threads. Detailed routing ended after four rounds with 773
-  violations, because their count no longer fell. The flow went on to the final report, where extraction
-  refused the layout on its shorts, and ``make pnr`` stopped there.
-- ``make pnr-check`` ran on that layout and failed on the 773 violations and on the setup slack of −2.8 ps at
-  ``WC``. The failed flow step had not copied ``6_final.sdc`` or written ``build/pnr/runtime_s``, so the first
-  was made by the flow's own copy target and the second was written from the times of the flow's files.
-- Detailed routing ran again by hand on the global routing of that run, in a folder of its own, with
-  ``align_macros.tcl`` as the hook before detailed routing, and then the fill and final report stages. The
-  run time of this layout in ``pnr-check`` is that of the first run up to global routing plus these stages.
-- ``make pnr-check`` ran on that layout twice, once with the constraints that the flow had written and once
-  with ``syn/ehn_top.sdc`` at 485 ps in place of them. The first failed on hold at ``BC``, and the second
-  passed.
-- ``make pnr-equiv`` ran on the routed netlist of that layout, with five threads (``EQUIV_THREADS``), and the
-  checker proved it equal to the RTL (exit 0).
-- Macro placement alone ran again on the floorplan of that run with the present ``config.mk``, to try
-  ``align_macros.tcl`` in its place after macro placement. It moved the 17 register files there too.
-- A complete ``make pnr`` with the present settings (``align_macros.tcl`` after macro placement and the port
-  clock at 485 ps) has not been run. Its placement and repairs will differ from the layout above.
-- The final GDS merge was not reached in either layout.
-- ``make gate-level`` has not been run on this netlist. On the netlist of the earlier RTL, ``gate-test``
-  passed the test ``random`` (seed 11) after 41,879 cycles, and ``gate-reset`` found every control output
-  known within 612 cycles, with 16 credits returned on each inbound channel.
-- The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 21
-  minutes on six threads, so it is not needed.
+The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 21 minutes
+on four threads, so it is not needed.

@@ -304,28 +304,28 @@ module ehn_tb_cover
   // Retries and grants in each QoS class
   c_retry_class0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 2'd0);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 3'd0);
   c_retry_class1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 2'd1);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 3'd1);
   c_retry_class2 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 2'd2);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 3'd2);
   c_retry_class3 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 2'd3);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_RETRY_ACK && i_txrsp.pcrd_type == 3'd3);
   c_grant_class0 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 2'd0);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 3'd0);
   c_grant_class1 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 2'd1);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 3'd1);
   c_grant_class2 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 2'd2);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 3'd2);
   c_grant_class3 :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 2'd3);
+                  i_txrsp_valid && i_txrsp.opcode == RSP_PCRD_GRANT && i_txrsp.pcrd_type == 3'd3);
 
   // Full queues
   c_tracker_full :
