@@ -164,7 +164,8 @@ run mutant is not killed.
 The status column holds the verdicts of the last full run, in which every one of the 32 runnable rows was
 killed. That run was made with ``--no-baseline --jobs 1``, in two parts, and every test that the rows name
 passes in the same tree. The three runnable DVM rows (M44, M46 and M47) were run by ``make test-mutants
-MUTANT_UNITS=dvm`` and killed by ``test-dvm``, and M45 was first a survivor. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
+MUTANT_UNITS=dvm`` and killed by ``test-dvm``, and M45 was first a survivor. Row M34 is gone, because the
+tracker's error flow for an illegal DVMOp split its line in ``ehn_tracker_event.sv`` in two. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
 equivalent rows are not run.
 
 In CI
