@@ -135,15 +135,24 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of this release's RTL
-and tests with an empty `HOME` and `make -j2`, took 33 min 32 s of wall-clock time on a machine of 8 cores
-with no other build running. `.ci/run` names the coverage harness and the
-two longest proofs first, so that make starts them at once, and the tasks of a proof file take free job slots
-from make. The unit testbenches' Verilator builds compile without optimization, and every simulator build goes
-through a compiler cache in `build/ccache`. The mutant copies build the top-level harness once, from an
-unchanged copy, before the top-level rows. The coverage harness keeps `-O1` for the model, which takes 78 % of
-a test's run time. The longest top-level tests are `recovery`, `sram-flips` and the two retry tests. Their
-lengths were left as they are, because `recovery` and the retry tests measure the stated targets, and no run
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit a0bff1a with an
+empty `HOME` and `make -j2`, took 23 min 48 s of wall-clock time on a machine of 8 cores that other builds
+were also using. It ran 197 test targets, among them 168 top-level runs, 34 mutant rows, 12 proof files and
+8 proof simulations. The commits after a0bff1a change only the documents. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
+by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
+The largest shares of its work were the 145 top-level tests (1,403 s of one slot), the proofs (about 800 s),
+the coverage harness build (482 s), the unit testbenches' Verilator builds (about 420 s) and the mutant runs
+(351 s).
+
+`.ci/run` names the coverage harness and the two longest proofs first, so that make starts them at once, and
+the tasks of a proof file take free job slots from make. The unit testbenches that start from a random state
+run in the simulator with its random start option, which takes about a second, where a Verilator build took 25
+to 70 s. The other unit testbenches' Verilator builds compile without optimization, with one precompiled
+header for both halves of the code. Every simulator build goes through a compiler cache in `build/ccache`
+whose paths are relative to the build folder, so the harness of `ehn_slice` reuses the objects of the mutant
+copies' unchanged harness. The coverage harness keeps `-O1` for the model, because with `-O2` the tests ran no
+faster and the build took longer. The longest top-level tests are `recovery` and `sram-flips`, at about two
+minutes each. Their lengths were left as they are, because `recovery` measures the stated target, and no run
 has shown that the checks and the coverage of `sram-flips` still hold with fewer cycles.
 
 The tools are reached through `tools/tools.mk`, and `tools/README.rst` names them. The full build has 2,048 SLC
@@ -154,26 +163,36 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 
 ## Measured results
 
+Every figure below was measured on commit 784e562, the RTL of this release, except where the row says
+otherwise. The tests ran in the simulator's harness (`make TOP_HARNESS=sim test-top-NAME`).
+
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | SLC read hit, REQ accepted to first DAT flit, idle | 16 cycles | ≤ 18 | `make test-top-latency-slc-hit` |
 | outbound DAT beats per cycle, 32 RN-F, 70/30, SLC-resident (seed 82) | 0.942 | ≥ 0.85 | `make test-top-throughput` |
 | read with one DCT snoop, REQ accepted to SNP flit, idle | 9 cycles | ≤ 10 | `make test-top-latency-dct` |
+| read with one DCT snoop during a 47-target DVM broadcast | 10 cycles | ≤ 10 | `make test-top-dvm-dct-latency` |
+| DVMOp data beat accepted to first SnpDVMOp flit, idle | 4 cycles | ≤ 6 | `make test-top-dvm-latency` |
+| DVM broadcast to 47 targets on an idle channel | 94 flits in 94 cycles, the last 98 cycles after the data beat | 94 cycles plus the latency | `make test-top-dvm-broadcast-47` |
 | grant bound with the tracker full, one class | 48 | ≤ 48 | `make test-top-retry-one-class` |
 | grant bound with the tracker full, four classes | 48 | ≤ 48 | `make test-top-retry-classes` |
 | recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 617 flips injected, 591 corrections counted, 26 double-bit errors logged; 96 corrected data-buffer rows rewritten or freed before their write-back, none left waiting | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
-| line and branch coverage of the top-level tests, lowest unit | lines 91.0 % (snoop), branches 94.0 % (registers); 98.8 % and 98.1 % over all units | ≥ 90 % | `make coverage` |
-| cover points of the test plan hit by the top-level tests | 74 of 74 | every point | `make coverage` |
-| planted faults (mutants) killed | 32 of 32 runnable rows; M15, M29 and M33 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
-| cells, full build | 527,246 | | `make synth` |
-| worst setup slack at 1,739 ps, slow corner | −344.8 ps (475 endpoints); best run on earlier RTL −18.1 ps | ≥ 0 | `make synth` |
-| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 in the third layout; the fourth was stopped at global routing | 0 | `make pnr` |
-| worst setup and hold slack of the routed slice, extracted | third layout: WC −36.3 / +49.5 ps, BC +342.5 / −55.5 ps; fourth, after the clock tree on estimated wires: setup +45.9 ps at WC, hold +20.1 ps at BC | ≥ 0 | `make pnr-check`, `make pnr` |
-| routed netlist equal to the RTL | yes, for the second layout (rerouted by hand); not run on the third or fourth | yes | `make pnr-equiv` |
-| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,879 cycles, on the RTL before this release's last changes | pass | `make gate-level` |
+| line and branch coverage of the top-level tests, lowest unit | lines 91.2 % (snoop), branches 93.0 % (registers); DVM slots 98.4 % and 97.5 %; 98.8 % and 98.2 % over all units | ≥ 90 % | `make coverage` |
+| cover points of the test plan hit by the top-level tests | 91 of 91 | every point | `make coverage` |
+| planted faults (mutants) killed | 34 of 34 runnable rows; M15, M29, M33 and M45 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
+| cells, full build | 556,392 | | `make synth` (two runs, same netlist) |
+| worst setup slack at 1,739 ps, slow corner, full build | −149.4 ps (123 endpoints); best run −28.4 ps on commit 4e7d23e, before the DVM slots | ≥ 0 | `make synth` |
+| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr-check` |
+| worst setup and hold slack of the routed slice, extracted | WC +11.3 / +39.2 ps, BC +369.2 / +9.2 ps | ≥ 0 | `make pnr-check` |
+| layout flow run time | 20.6 min on four threads | | `make pnr` |
+| routed netlist equal to the RTL | yes (exit 0) | yes | `make pnr-equiv` |
+| gate-level reset of the synthesized `ehn_slice` from unknown values | every control output known, 16 credits on each inbound channel | pass | `make gate-level` |
+| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,864 cycles | pass | `make gate-level` |
 
-The coverage figures come from the 145 top-level test runs of the CI run named under CI time. The throughput test also prints the pipe's stall counters. In the run above the bank-port stall held a pass in
-0.3 % of cycles.
+The coverage and mutant figures come from the 168 top-level test runs and the mutant runs of the CI run
+named under CI time. The throughput test also prints the pipe's stall counters. The layout is the whole `ehn_slice` in the layout
+build, 609,543 cells and 162 macros on a die of 819.2 × 819.2 um, and `doc/implementation.rst` gives its
+figures.
 
 ## Known issues
 
@@ -186,22 +205,22 @@ Each line gives the issue and its reason.
   lines that are sent and kept, of atomic operands and of reads whose CompAck is held to be written back, but
   the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
   specification says. The ports do not show which lines stay allocated.
-- Setup timing misses 1,739 ps at the slow corner by 344.8 ps on 475 endpoints (`make synth`). 445 of them
-  start at one bit of the tag pipe's S2 register, whose net drives 141 gates unbuffered in synthesis. The
-  layout estimate, which buffers it, meets the clock with no margin. The best figure of `make synth` was
-  −18.1 ps on 5 endpoints, on the RTL of the tag pipe's timing changes before the last error-handling changes. The figures move by hundreds of
-  picoseconds from one run to the next, and `doc/implementation.rst` gives them.
-- `make pnr` has not passed on this release. It lays out the whole `ehn_slice` (162 macros), because `ehn_top`
-  holds 97 % of its cells. Its fourth run, on the RTL of the tag-pipe and link timing changes, was stopped at
-  global routing: after the clock tree it met setup (+45.9 ps at WC) and hold (+20.1 ps at BC) on wires
-  estimated from the placement. The third run routed with no DRC violation and no unrouted net but missed setup
-  at WC by 36.3 ps and hold at BC by 55.5 ps, both fixed since. The second layout passed the layout check at
-  both corners and was proved equal to its RTL. `doc/implementation.rst` gives the figures.
-- `.ci/run` took 33 min 32 s on two jobs in its last run, against the aim of half an hour. The suite now runs
-  145 top-level tests in the coverage harness, among them the seven containment sweeps of about 25 s each.
-- A single-bit flip that only the data buffer's own re-read finds, in a row whose first error was already
-  counted, is corrected and written back but not counted again.
-- A tracker entry whose flow has completed no longer expires. If its chain release or the free of an atomic's
-  operand line ever stalled, the entry would hold its line without a watchdog record.
-- The containment tests expire one entry at a time with one holder of the line. No test expires an entry
-  while its snoop is decided but not yet sent, or two containing entries in one tick.
+- Setup timing of the full build misses 1,739 ps at the slow corner by 149.4 ps on 123 endpoints in both runs
+  of `make synth` on commit 784e562. Every failing path stays within one unit: 68 in the tag pipe (S4's stash
+  flag into the dispatch stage, and S3 into the S4 lookup), 41 in the data buffer's write-back engine, 7 in the
+  tracker's issue stage. The best figure of this work was −28.4 ps on 50 endpoints (commit 4e7d23e, before the
+  DVM slots). Synthesis times unbuffered nets under an ideal clock, so its figures move by tens to hundreds of
+  picoseconds whenever the RTL changes, and its layout estimate meets the clock by 7 ps. The routed layout
+  build meets setup and hold at both corners. `doc/implementation.rst` gives every run.
+- An atomic request that takes the error flow (an unmapped, misrouted or illegal AtomicStore or AtomicLoad)
+  waits for a second write beat that never comes, because the error flow counts two beats for every write but
+  a DVMOp, and an atomic sends one. Its requester then gets no completion until the entry's watchdog expires,
+  which completes it with an error and leaves an absorbing entry. A probe run of `test-top-errors` with two
+  unmapped atomics added showed it (no progress for 20,000 cycles). The probe is not part of the suite.
+- The DVM slots keep one note per node, generation and slot of a message owed to an expired use. A node that
+  owes two late messages to the same slot and generation has only the first taken as a stray, and the second
+  is counted for a later use of that slot and generation.
+- The DVM proof is bounded at depth 12 with the watchdog off. Expiry and the notes are checked by the DVM
+  unit testbench and the top-level tests only.
+- The fault of finding D1 (DVMOps that hold tracker entries) was shown only in the DVM model, not on a copy of
+  the RTL run against `test-top-dvm-sync-storm`, because it needs more than a one-line change of ingress.
