@@ -212,11 +212,12 @@ Each line gives the issue and its reason.
   DVM slots). Synthesis times unbuffered nets under an ideal clock, so its figures move by tens to hundreds of
   picoseconds whenever the RTL changes, and its layout estimate meets the clock by 7 ps. The routed layout
   build meets setup and hold at both corners. `doc/implementation.rst` gives every run.
-- An atomic request that takes the error flow (an unmapped, misrouted or illegal AtomicStore or AtomicLoad)
-  waits for a second write beat that never comes, because the error flow counts two beats for every write but
-  a DVMOp, and an atomic sends one. Its requester then gets no completion until the entry's watchdog expires,
-  which completes it with an error and leaves an absorbing entry. A probe run of `test-top-errors` with two
-  unmapped atomics added showed it (no progress for 20,000 cycles). The probe is not part of the suite.
+- An atomic request that takes the error flow (unmapped, misrouted or illegal) waits for a second write beat
+  that never comes, because the error flow counts two beats for every write but a DVMOp, and an atomic sends
+  one. An AtomicStore has its CompDBIDResp at once, but its entry stays allocated, and an AtomicLoad,
+  AtomicSwap or AtomicCompare gets no CompData, until the entry's watchdog expires and the entry absorbs. A
+  probe run of `test-top-errors` with an unmapped AtomicStore and AtomicLoad added showed it (one request
+  without progress for 20,000 cycles). The probe is not part of the suite.
 - The DVM slots keep one note per node, generation and slot of a message owed to an expired use. A node that
   owes two late messages to the same slot and generation has only the first taken as a stray, and the second
   is counted for a later use of that slot and generation.
