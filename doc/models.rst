@@ -548,7 +548,10 @@ Decisions
 #. A requester sends its data beat after DBIDResp even when Comp (after an expiry) arrived first,
    and its DVMOp ends when it has both. Comp may overtake DBIDResp.
 #. An operation that expired before its broadcast is never broadcast. One that expired after its
-   broadcast still reaches every target, and the late answers are strays.
+   broadcast still reaches every target, and the late answers are strays. The design differs here:
+   a slot that expires during its broadcast sends no flit to a further target (see the
+   specification). The model's expiry happens only while a slot waits for a late message, so it does
+   not reach this case.
 #. An expired operation does not hold back a Sync, which completes with OK although one of its
    older operations completed with NDERR.
 #. A DVM credit may be used by any retried DVMOp of the requester that holds it. A credit that
@@ -570,7 +573,10 @@ Counterexample
        beat leaves late. Requester 1's TLBI takes the slot (generation 0) and expires. Requester 0's
        next DVMOp takes the slot with generation 1 again, and the late beat of the first use is
        taken as its beat. A late SnpResp aliases the same way.
-     - Decision 6
+     - Decision 6 in the model. The design was then changed: each slot keeps a note of the messages
+       owed to an expired use, and the first such message from a noted node is a stray (the
+       specification's Slots and IDs). ``test-top-dvm-alias-beat`` and ``test-top-dvm-alias-answer``
+       run the trace. The model itself still holds back the DVMOp, so it does not check the notes.
 
 Planted faults
 ~~~~~~~~~~~~~~
