@@ -276,7 +276,8 @@ one line are decided one after the other.
   No other slot and no cache is changed.
 - Every other store that reaches the slice (WriteUnique, WriteNoSnp, the stash writes and the atomics) and every
   grant of unique ownership (ReadUnique, a non-exclusive CleanUnique, MakeUnique, the slice's own ownership for
-  an atomic, StashOnceUnique whether or not its target pulls) empties every slot holding the line. Copy-backs and evictions change no slot.
+  an atomic, StashOnceUnique with a valid target, whether or not it pulls) empties every slot holding the
+  line. Copy-backs and evictions change no slot.
 - A read that grants UC or UD (from memory or the SLC with no other holder, an owner's dirty data passed
   with UD_PD, or a forwarded UC or UD_PD) is a grant of unique ownership too, because its requester may then
   write the line without a further request. It empties every other slot holding the line. The protocol
@@ -292,8 +293,8 @@ CleanUnique, passed       the CleanUnique flow, Comp UC with EXOK
 CleanUnique, failed       no snoop and no change to the snoop filter. Comp SC with OK, and the
                           requester keeps the state it holds
 WriteNoSnp, passed        the WriteNoSnp flow, with EXOK on CompDBIDResp
-WriteNoSnp, failed        no snoop. CompDBIDResp with OK, the data is accepted and dropped, and memory
-                          and the SLC are not written
+WriteNoSnp, failed        no snoop and no change to the snoop filter. CompDBIDResp with OK, the data
+                          is accepted and dropped, and memory and the SLC are not written
 ========================= ===========================================================================
 
 The slice decides an exclusive store when the request is at the head of its line's chain, so the outcome
@@ -433,14 +434,18 @@ logged and dropped, and the gather goes on waiting for a legal answer from that 
 Flows
 ~~~~~
 
-Each flow below lists the messages in order. *Snoop* means one SNP flit to each target, in increasing RN-F
-index. The granted state is the resp field of CompData or Comp. Where a flow reads memory, an SLC hit serves
-the data instead (see `System-level cache`_), and where a flow writes memory, an SLC hit is updated instead.
+Each flow below lists the messages in order, except that the CompDBIDResp of a WriteUnique or WriteNoSnp
+(full or partial) may leave before its snoops are sent or answered. That response orders the write against
+later requests to the line, not against copies that other caches hold until they answer. *Snoop* means one
+SNP flit to each target, in increasing RN-F index. The granted state is the resp field of CompData or Comp.
+Where a flow reads memory, an SLC hit serves the data instead (see `System-level cache`_), and where a flow
+writes memory, an SLC hit is updated instead.
 
 ``ReadNoSnp``, ``ReadOnce``
   With an owner listed, SnpOnce to the owner. If it returns data, CompData I from that data. Otherwise, or
   with no owner listed, a memory read and CompData I from memory. CompAck if requested. An owner that answered
-  I is removed from the presence vector.
+  I is removed from the presence vector. An owner that answers SnpOnce or SnpOnceFwd with a valid state keeps
+  its listing and its owner mark.
 
 ``ReadClean``, ``ReadShared``, ``ReadNotSharedDirty``
   Snoop-filter miss: a snoop-filter entry is allocated (see `Snoop-filter evictions`_), memory read,
@@ -503,7 +508,8 @@ the data instead (see `System-level cache`_), and where a flow writes memory, an
 
 ``CleanShared``
   With an owner listed, SnpCleanShared to the owner. Dirty data returned is written to memory, and the
-  owner stays listed as a clean holder. Comp I. The requester's own state is unchanged.
+  owner stays listed as a clean holder and keeps the owner mark unless other caches are listed. Comp I. The
+  requester's own state is unchanged.
 
 ``CleanInvalid``
   SnpCleanInvalid to every other listed cache. Dirty data is written to memory. The entry becomes invalid.
@@ -547,7 +553,8 @@ The Murphi model of the protocol (``doc/models.rst``) needed the rules below. Th
 - WriteCleanFull data is a snapshot. The requester may write the line again before memory is written, so
   memory can be older than a dirty owner's copy.
 - A read from a cache that the snoop filter lists as a holder drops that listing first, because the
-  requester reads from I and the listing is stale.
+  requester reads from I and the listing is stale. An owned-shared entry stays owned-shared when the listing
+  is dropped, so an SD owner left alone gets SnpClean or SnpCleanFwd.
 - The owner mark means that the owner may hold the line dirty. An SD owner whose sharers have all gone keeps
   the mark, because the snoop filter cannot tell SD from UD.
 
@@ -562,7 +569,8 @@ With a valid target the slice offers the line to the target with a stash snoop a
 request asks of every other cache. The snoop's TxnID is the tracker entry, its ``ret_to_src`` is 0, and no
 data is sent with it. The target answers SnpResp with its own state, unchanged, and sets ``data_pull`` to
 ask for the line. A target that holds the line, or has a request of its own to the line outstanding, must
-answer with ``data_pull = 0``. Any other target may choose.
+answer with ``data_pull = 0``. Any other target may choose. A target that answered ``data_pull = 1`` sends no
+request to the line until the pull's CompData has arrived.
 
 On a data pull the slice sends two CompData beats to the target with TxnID and DBID = the tracker entry,
 ``home_nid`` = the slice and the state below, and the target answers with CompAck (TxnID = the tracker entry).
@@ -577,8 +585,9 @@ dropped.
 
 The snoop filter lists the target from the request pass, so a data pull never leaves the target unlisted.
 Until the stash snoop has been answered, the entry can therefore list the target beside a unique owner. A
-refusal then lists the target by the state of its answer (removed when it answered I). A target granted UC or
-UD_PD is listed as the only holder and the owner. No request uses DCT, DMT or DWT.
+refusal then lists the target by the state of its answer (removed when it answered I). A refusing target that
+keeps SC is named owner when the request has invalidated every other holder, and stays a sharer otherwise.
+A target granted UC or UD_PD is listed as the only holder and the owner. No request uses DCT, DMT or DWT.
 
 ============================ ======================================================================
 Request                      Flow with a valid target
@@ -588,17 +597,22 @@ WriteUniqueFullStash         As WriteUniqueFull: SnpMakeInvalid to every listed 
                              CompData UD_PD, the target becomes the only holder and owner, memory is
                              not written and the SLC keeps no older copy.
 WriteUniquePtlStash          As WriteUniquePtl: SnpCleanInvalid to every listed cache, the owner with
-                             ``ret_to_src = 1``, CompDBIDResp, NonCopyBackWrData. When the owner returns
-                             no dirty data, the rest of the line is read from the SLC or memory and
-                             merged under the requester's bytes. Then as WriteUniqueFullStash.
+                             ``ret_to_src = 1``, CompDBIDResp, NonCopyBackWrData. Then SnpUniqueStash
+                             to the target. When the owner returns no dirty data, the rest of the line
+                             is read from the SLC or memory and merged under the requester's bytes.
+                             The order of the read and the stash snoop is free. A data pull is served
+                             as for WriteUniqueFullStash. After a refusal, the requester's bytes may
+                             be written to memory as a partial write without the read. With partial
+                             dirty snoop data (SnpRespDataPtl) the stash part is dropped, and the
+                             bytes held are written to memory as a partial write.
 StashOnceShared              Comp I to the requester at once. An owner other than the target gets the
                              snoop that ReadShared would send it (SnpShared, or SnpClean when other
                              caches are listed) with ``ret_to_src = 1``. Dirty data that it passes is
-                             written to memory (or the SLC) before the offer. Without snoop data the
-                             line is read from the SLC or memory, before or while SnpStashShared goes to
-                             the target (the order of the read and the stash snoop is free).
-                             A data pull gets CompData SC, or UC when no other cache is listed, and
-                             the target is added.
+                             written to memory (or the SLC) before the offer, and the line may then be
+                             read back from there for the offer. Without snoop data the line is read
+                             from the SLC or memory, before or while SnpStashShared goes to the target
+                             (the order of the read and the stash snoop is free). A data pull gets
+                             CompData SC, or UC when no other cache is listed, and the target is added.
 StashOnceUnique              Comp I to the requester at once. Every listed cache but the target gets
                              SnpUnique, the owner with ``ret_to_src = 1``. Dirty data is written to
                              memory (or the SLC). After every answer, SnpStashUnique to the target.
@@ -729,8 +743,8 @@ pairs queued ahead of it. When each of 48 requesters is owed credits in one clas
 its credit within 48 grants.
 
 While ``DRAIN_REQ`` is set no PCrdGrant is sent. The slice recounts ``need`` in the cycle after the drain request
-clears, so the first PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB access
-phase of the write that clears ``DRAIN_REQ``.
+clears, so the first class PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB
+access phase of the write that clears ``DRAIN_REQ``, and the first DVM PCrdGrant no earlier than the fourth.
 
 Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
 before any PCrdGrant that answers it.
@@ -911,9 +925,9 @@ request without a credit.
 
 A DVMOp sent with ``allow_retry = 0`` without a DVM credit is never retried. It takes the next slot that is free
 and not reserved, ahead of DVM grants, and a class credit that it carries is not used. A DVM credit granted
-before ``DVM_CTRL.EN`` or the requester's ``DVM_RND_MASK`` bit is cleared stays with its requester. The DVMOp
-that uses it is illegal, completes through the error flow as a request that cannot be retried, and frees the
-slot reserved for it.
+before ``DVM_CTRL.EN`` or the requester's ``DVM_RND_MASK`` bit is cleared stays with its requester, and one
+still owed when ``DVM_CTRL.EN`` is cleared is still granted. The DVMOp that uses such a credit is illegal,
+completes through the error flow as a request that cannot be retried, and frees the slot reserved for it.
 
 While ``DRAIN_REQ`` is set no DVM credit is granted, as for the tracker. When both have a RetryAck or PCrdGrant
 to send, the class credits and the DVM credits take turns.
@@ -1023,9 +1037,10 @@ Data that the slice takes in updates the SLC copy whenever the line hits:
 - clean copy-back data (WriteEvictFull, or a copy-back whose data is clean) is dropped on a hit, because the
   SLC copy is already current.
 
-Dirty data that leaves the slice to a requester with PassDirty (UD_PD or SD_PD), and dirty snoop data taken by
-CleanShared or CleanInvalid, invalidates the SLC copy instead, because the SLC copy is then older than the
-line's dirty copy.
+Dirty data that leaves the slice to a requester with PassDirty (UD_PD or SD_PD), and dirty SnpRespData taken
+by CleanShared or CleanInvalid, invalidates the SLC copy instead, because the SLC copy is then older than the
+line's dirty copy. Partial snoop data (SnpRespDataPtl) is merged into the SLC hit, which CleanShared then
+writes to memory and keeps clean.
 
 Allocation
 ~~~~~~~~~~
@@ -1046,7 +1061,8 @@ The group is that of the transaction's requester, and for the data of a back-inv
 that returned it. Partial write data that misses is never allocated and goes to memory as a partial write.
 
 The way allocated is the lowest invalid way that the group's mask allows, else the pseudo-LRU choice among the
-allowed ways whose line has no live transaction. A dirty victim is written to memory as a posted full-line
+allowed ways whose line has no live transaction. A line is live only while a tracker entry serves it, and
+requests that wait behind that entry do not count. A dirty victim is written to memory as a posted full-line
 write and takes its place in the per-line memory order at once, so a later read of the victim's line reads
 the written data. A clean victim is dropped. When no allowed way is free of a live transaction, or the victim
 write-back cannot get a data-buffer line or a memory write slot, the line is not allocated. Dirty data that is
@@ -1086,11 +1102,12 @@ SLC errors
 Scrubber
 ~~~~~~~~
 
-With ``SCRUB_EN`` set, the scrubber takes one step every ``SCRUB_INTERVAL`` cycles. A step reads one data line
-(set by set, way by way, over every valid way) and, at way 0 of each set, the tag row. It corrects single-bit
-errors and writes the line or row back, and handles double-bit errors as above. A step is a maintenance pass
-of the tag pipe, so it never runs on a line that a transaction holds. A demand write to the line between the
-scrub read and its write-back cancels the write-back. A line with a double-bit error is never written back. It
+With ``SCRUB_EN`` set, the scrubber takes one step every ``SCRUB_INTERVAL`` cycles. A step covers one way
+position, set by set and way by way. It reads the data line of that way and, at way 0 of each set, the tag
+row. A position whose way is invalid reads no data. It corrects single-bit errors and writes the line or row
+back, and handles double-bit errors as above. A step is a maintenance pass of the tag pipe, so it never runs
+on a line that a transaction holds. A demand write to the line between the scrub read and its write-back
+cancels the write-back. A line with a double-bit error is never written back. It
 stays uncorrectable in the array and is delivered poisoned through its tag. A step whose data command finds the
 SLC's command queue full is skipped. The scrubber finishes its step and pauses while a drain is requested.
 
@@ -1145,7 +1162,8 @@ double-bit error in pLRU             the entry is reset and the error is logged
 link parity error                    see `Link layer`_
 unmapped, misrouted or illegal       error flow
 request
-memory error response or poison      passed through to the requester unchanged, and logged
+memory error response                passed through to the requester unchanged, and logged
+poisoned memory data with RespErr OK passed through to the requester, and not logged
 watchdog expiry                      logged with the entry's address and state, the interrupt is raised, and the
                                      entry becomes absorbing. See `Watchdog expiry`_
 victim-buffer watchdog expiry        see `Victim-buffer watchdog`_
@@ -1304,10 +1322,11 @@ and pLRU entry (the 4 banks of each tag array in parallel) and writes each as in
   no flit or credit from before the reset is valid afterwards. The flit-valid and credit outputs are
   registered, so one that was set in the cycle before reset is still high in the first reset cycle, and the
   partner must ignore it.
-- No port accepts a transfer while the slice is in reset. PREADY is low during reset and in the first cycle
-  after it, so an APB access may start (its setup phase) in that first cycle. It then completes with the
-  timing given under Access in the Registers section (a write in its first access cycle, a read after one
-  wait state).
+- No port accepts a transfer while the slice is in reset. The APB requester is reset with the slice
+  (``i_rst_n`` is its PRESETn), so no transfer is in progress when reset is asserted. PREADY is low during
+  reset and in the first cycle after it, so an APB access may start (its setup phase) in that first cycle. It
+  then completes with the timing given under Access in the Registers section (a write in its first access
+  cycle, a read after one wait state).
 
 Registers
 ---------
