@@ -20,10 +20,11 @@ that no register uses reads as zero and ignores writes without an error.
 The registers that set the slice's behaviour are mode registers. You can
 write them only in the drained state. A mode write outside that state
 completes with PSLVERR and changes nothing. A write to CTRL is refused the
-same way when it would change BCAST_ALL, POISON_MODE or SCRUB_EN, but it can
-always change DRAIN_REQ. The error, counter and interrupt registers and the
-clear commands (DEGRADE_CLEAR, FENCE_CLEAR and ABSORB_CLEAR) can be written at
-any time.
+same way when it would change BCAST_ALL, POISON_MODE or SCRUB_EN, and a
+refused CTRL write leaves DRAIN_REQ unchanged too. A CTRL write that changes
+none of those three bits can change DRAIN_REQ in any state. The error,
+counter and interrupt registers and the clear commands (DEGRADE_CLEAR,
+FENCE_CLEAR and ABSORB_CLEAR) can be written at any time.
 
 Drain handshake
 ---------------
@@ -231,8 +232,9 @@ zero.
      - BCAST_ALL
      - RW
      - 0
-     - On an uncorrectable snoop-filter error, 1 degrades the whole filter
-       and 0 only the failing set
+     - 1: every request snoops all caching requesters as in a degraded set,
+       and entries are rebuilt from the answers. 0: only degraded sets
+       broadcast
    * - CTRL
      - 2
      - POISON_MODE

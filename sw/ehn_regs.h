@@ -11,6 +11,8 @@
 
 #define EHN_CTRL                    0x004u
 #define EHN_CTRL_DRAIN_REQ          (1u << 0)
+/* BCAST_ALL 1: every request snoops all caching requesters as in a degraded set, and entries are rebuilt
+   from the answers. 0: only degraded sets broadcast. */
 #define EHN_CTRL_BCAST_ALL          (1u << 1)
 #define EHN_CTRL_POISON_MODE_ERR    (1u << 2)
 #define EHN_CTRL_SCRUB_EN           (1u << 3)
