@@ -326,7 +326,7 @@ State           Meaning
 =============== ====================================================================================
 invalid         no cache holds the line
 shared          the listed caches hold the line in SC, and memory is up to date
-unique          one listed cache (the owner) holds the line in UC, UCE, UD or UDP and may hold it dirty
+unique          one listed cache (the owner) may hold the line in any state, dirty or partly dirty included
 owned-shared    the owner holds the line in SD, the other listed caches hold it in SC
 =============== ====================================================================================
 
