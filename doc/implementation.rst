@@ -313,10 +313,11 @@ Checks
 ``make pnr`` runs three checks after the flow, and fails at the first that fails:
 
 - ``pnr-check`` runs ``figures.tcl`` in the flow on ``6_final.odb`` with the extracted parasitics of
-  ``6_final.spef``, then ``check_layout.py``. The script fails when the figures' log or the router's DRC
-  report ``5_route_drc.rpt`` is missing, when a ``figure`` line or a line of the DRC report cannot be read,
-  when a figure is missing, and on any unrouted signal net, DRC violation, negative setup or hold slack at
-  either corner, or a layout with no macro. It writes the figures to ``build/pnr/figures.txt``.
+  ``6_final.spef``, then ``check_layout.py``. Without that file the figures are timed on parasitics estimated
+  from the placement, which are printed so that a broken run can still be read, but the check fails. The
+  script also fails when the figures' log or the router's DRC report ``5_route_drc.rpt`` is missing, when a
+  ``figure`` line or a line of the DRC report cannot be read, when a figure is missing, and on any unrouted
+  signal net, DRC violation, negative setup or hold slack at either corner, or a layout with no macro. It writes the figures to ``build/pnr/figures.txt``.
 - ``pnr-equiv`` proves the routed netlist ``6_final.v`` equal to the RTL of ``ehn_slice`` at the layout
   parameters, with the macros compared at their pins. Only the checker's exit 0 passes, and a result of no
   answer fails like a difference. The synthesis run's inner stages guide the proof. The RTL holds an x from an

@@ -113,6 +113,8 @@ def main():
 
     # Fail on any violation
     errors = []
+    if figures["parasitics"] != "extracted":
+        errors.append(f"parasitics {figures['parasitics']}, not extracted from the routed layout")
     if figures["unrouted_nets"][0] > 0:
         errors.append(f"{figures['unrouted_nets'][0]:.0f} unrouted nets")
     if drc > 0:
