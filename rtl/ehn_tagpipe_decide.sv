@@ -241,6 +241,10 @@ module ehn_tagpipe_decide
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_then_compdata = 1'b1;
+              if (fact.listed) begin
+                next_entry = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
+                next_valid = (fact.others != '0);
+              end
             end
           end else begin
             next_entry = fact.blind ? fact.rebuilt :

@@ -47,6 +47,8 @@ module ehn_tagpipe_decide_line
   rnf_vec_t req_fwd;
   logic excl_store;
   logic snp_data;
+  logic drop_req;
+  rnf_vec_t keep_mask;
 
   // Fields of the pass and the entry that the facts do not read
   logic unused_fields;
@@ -88,11 +90,16 @@ module ehn_tagpipe_decide_line
     f.owner_targets = f.blind ? all_others : owner_bit;
     f.holder_targets = f.blind ? all_others : f.others;
 
+    // Drop the requester's listing for a read that leaves no copy. The requester reads
+    // from I, so the listing is stale.
+    drop_req = i_op[REQ_READ_NO_SNP] || i_op[REQ_READ_ONCE];
+    keep_mask = drop_req ? ~req_bit : '1;
+
     // Holders left after the snoop of the previous pass
     if (ctx.snp_all) begin
-      f.after = (presence & req_bit) | i_pass.snp.kept;
+      f.after = (presence & req_bit & keep_mask) | i_pass.snp.kept;
     end else begin
-      f.after = (presence & ~owner_bit) | (i_pass.snp.kept & owner_bit);
+      f.after = ((presence & ~owner_bit) | (i_pass.snp.kept & owner_bit)) & keep_mask;
     end
     after_others = f.after & ~req_bit;
 
@@ -113,7 +120,7 @@ module ehn_tagpipe_decide_line
     // lone holder may hold it unique, so it becomes the owner.
     first_holder = first_rnf(f.after);
     several = more_than_one(f.after);
-    if (f.has_owner && !i_owner_other) begin
+    if (f.has_owner && !i_owner_other && !drop_req) begin
       f.rebuilt = shape(f.after, 1'b1, current.owner, i_owner_vec, i_tag);
     end else if (i_pass.snp.sd_kept) begin
       f.rebuilt = shape(f.after, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);

@@ -724,6 +724,7 @@ module tb_tagpipe;
     bit x_exp_wdata;
     bit x_line;
     bit x_sf_write;
+    bit x_sf_kept;  // no SF row write, also on a result pass
     sf_state_e x_state;
     rnf_vec_t x_presence;
     int x_owner;
@@ -765,6 +766,7 @@ module tb_tagpipe;
     c.x_exp_wdata = 1'b0;
     c.x_line = 1'b0;
     c.x_sf_write = 1'b0;
+    c.x_sf_kept = 1'b0;
     c.x_state = SF_INVALID;
     c.x_presence = '0;
     c.x_owner = 0;
@@ -867,6 +869,93 @@ module tb_tagpipe;
     c.x_then = THEN_COMPDATA;
     c.x_line = 1;
     sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce owned, data kept, row unchanged", REQ_READ_ONCE, SF_OWNED, o | s1, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    c.x_sf_kept = 1;
+    cases.push_back(c);
+
+    // A read from a listed RN-F drops its stale listing first
+    c = new_case("ReadOnce from a listed sharer", REQ_READ_ONCE, SF_SHARED, r | s1, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadNoSnp from the listed owner", REQ_READ_NO_SNP, SF_UNIQUE, r, REQ);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce from the owner of an owned line", REQ_READ_ONCE, SF_OWNED, r | s1, REQ);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce from an unlisted RN-F", REQ_READ_ONCE, SF_SHARED, s1 | s2, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owned", REQ_READ_ONCE, SF_OWNED, o | r | s1, OWN);
+    snoop(c, SNP_ONCE, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owner keeps SD", REQ_READ_ONCE, SF_OWNED, o | r | s1,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_OWNED, o | s1, OWN);
+    cases.push_back(c);
+    c = new_case("ReadNoSnp from the one sharer, owner keeps SD", REQ_READ_NO_SNP, SF_OWNED, o | r,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, o, OWN);
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owner gone", REQ_READ_ONCE, SF_OWNED, o | r | s1,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, OWN);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadShared from the one sharer, owned", REQ_READ_SHARED, SF_OWNED, o | r, OWN);
+    snoop(c, SNP_CLEAN, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadShared from the one sharer, owner keeps SD", REQ_READ_SHARED, SF_OWNED, o | r,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    c.x_sf_kept = 1;
     cases.push_back(c);
 
     // ReadClean, ReadShared, ReadNotSharedDirty
@@ -1223,6 +1312,26 @@ module tb_tagpipe;
     c.x_line = 1;
     sf_after(c, SF_INVALID, '0, 0);
     blind.push_back(c);
+    c = new_case("ReadOnce result, requester listed as owner", REQ_READ_ONCE, SF_UNIQUE, r, REQ);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, requester listed, sharers keep SC", REQ_READ_ONCE, SF_SHARED,
+                 r | s1 | s2, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(s1 | s2, 1, 0, RESP_SC, SH1);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1 | s2, 0);
+    blind.push_back(c);
 
     // ReadClean, ReadShared, ReadNotSharedDirty
     c = new_case("ReadShared miss", REQ_READ_SHARED, SF_INVALID, '0, 0);
@@ -1509,7 +1618,7 @@ module tb_tagpipe;
             c.x_owner
             ));
       end
-    end else if (!c.result) begin
+    end else if (!c.result || c.x_sf_kept) begin
       expect_true(write_idx < 0, {c.name, ": SF row unchanged"});
     end
     if (result.sf_lock) begin
