@@ -314,6 +314,7 @@ module ehn_tagpipe_check
     o_look.owner_other = (s3_sf_hit & s3_sf_owner_other) != '0;
     o_look.owner_vec = s3_owner_vec;
     o_look.sd_vec = rnf_vec_t'(1) << i_s3.pass.snp.sd_owner;
+    o_look.data_vec = rnf_vec_t'(1) << i_s3.pass.snp.data_src;
     o_look.view_held = (s3_sf_hit & s3_view_held) != '0;
     o_look.view_owner = (s3_sf_hit & s3_view_owner) != '0;
     o_look.view_sole = (s3_sf_hit & s3_view_sole) != '0;

@@ -20,6 +20,7 @@ module ehn_tagpipe_decide_line
     input logic i_owner_other,
     input rnf_vec_t i_owner_vec,
     input rnf_vec_t i_sd_vec,
+    input rnf_vec_t i_data_vec,
     input logic i_dct_ok,
     input logic i_snoop_owner,
     input logic i_snoop_holders,
@@ -49,6 +50,8 @@ module ehn_tagpipe_decide_line
   logic snp_data;
   logic drop_req;
   rnf_vec_t keep_mask;
+  logic data_kept;
+  logic unique_kept;
 
   // Fields of the pass and the entry that the facts do not read
   logic unused_fields;
@@ -116,19 +119,25 @@ module ehn_tagpipe_decide_line
     f.upgrade = i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_MAKE_UNIQUE];
     f.cleaning = i_op[REQ_CLEAN_UNIQUE] || i_op[REQ_CLEAN_INVALID];
 
-    // Rebuild an entry from the responses. A requester that owns the line keeps it, and a
-    // lone holder may hold it unique, so it becomes the owner.
+    // Rebuild an entry from the responses. The owner is a requester that owns the line and
+    // keeps it, the holder that kept SD, or the holder whose data came back UC. A holder
+    // whose data came back SC is a sharer.
+    data_kept = i_pass.snp.got_data && ((f.after & i_data_vec) != '0);
+    unique_kept = data_kept && (i_pass.snp.data_resp[1:0] == RESP_UC[1:0]);
     first_holder = first_rnf(f.after);
     several = more_than_one(f.after);
     if (f.has_owner && !i_owner_other && !drop_req) begin
       f.rebuilt = shape(f.after, 1'b1, current.owner, i_owner_vec, i_tag);
     end else if (i_pass.snp.sd_kept) begin
       f.rebuilt = shape(f.after, 1'b1, i_pass.snp.sd_owner, i_sd_vec, i_tag);
-    end else if (f.after != '0) begin
-      f.rebuilt.tag = i_tag;
-      f.rebuilt.presence = f.after;
-      f.rebuilt.state = several ? SF_SHARED : SF_UNIQUE;
-      f.rebuilt.owner = several ? '0 : first_holder;
+    end else if (unique_kept) begin
+      f.rebuilt = shape(f.after, 1'b1, i_pass.snp.data_src, i_data_vec, i_tag);
+    end else if (!several && !data_kept) begin
+      // A lone holder that kept the line without data (SnpCleanShared) may hold it UC,
+      // which the result does not tell from SC, so it is taken as the owner
+      f.rebuilt = shape(f.after, 1'b1, first_holder, f.after, i_tag);
+    end else begin
+      f.rebuilt = shape(f.after, 1'b0, '0, '0, i_tag);
     end
 
     // Forward only from a trusted owner, and never for an exclusive
@@ -215,7 +224,8 @@ module ehn_tagpipe_decide_line
   a_owner_vec :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_valid |-> i_owner_vec == (f.has_owner ? (rnf_vec_t'(1) << current.owner) : '0) &&
-                   i_sd_vec == (rnf_vec_t'(1) << i_pass.snp.sd_owner))
+                   i_sd_vec == (rnf_vec_t'(1) << i_pass.snp.sd_owner) &&
+                   i_data_vec == (rnf_vec_t'(1) << i_pass.snp.data_src))
   else $error("owner vectors from S3 differ from the entry");
 
   a_miss_no_entry :

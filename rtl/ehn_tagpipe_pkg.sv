@@ -47,6 +47,7 @@ package ehn_tagpipe_pkg;
     logic owner_other;  // the entry has an owner other than the requester
     rnf_vec_t owner_vec;  // the hit entry's owner as a bit, zero without an owner
     rnf_vec_t sd_vec;  // the owner that kept SD after the snoop, as a bit
+    rnf_vec_t data_vec;  // the holder whose snoop data the result reports, as a bit
     logic view_held;  // the hit entry lists a holder other than the requester
     logic view_owner;  // the hit entry's owner is listed and is not the requester
     logic view_sole;  // the hit entry's owner is the only holder other than the requester

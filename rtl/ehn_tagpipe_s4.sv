@@ -177,6 +177,7 @@ module ehn_tagpipe_s4
       .i_owner_other  (table_owner_other),
       .i_owner_vec    (table_owner_vec),
       .i_sd_vec       (i_look.sd_vec),
+      .i_data_vec     (i_look.data_vec),
       .i_dct_ok       (i_prep.dct_ok),
       .i_snoop_owner  (i_snoop.snoop_owner),
       .i_snoop_holders(i_snoop.snoop_holders),
