@@ -37,6 +37,7 @@ module ehn_tagpipe
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input line_addr_t [VB_ENTRIES-1:0] i_vb_addr,
     input logic i_vb_avail,
+    input logic [VB_TXN_IDS-1:0] i_vb_absorbed,
     input vb_id_t i_vb_alloc_idx,
     input owner_t i_vb_alloc_owner,
     output logic o_vb_alloc_valid,
@@ -188,6 +189,8 @@ module ehn_tagpipe
   upd_t s4_upd;
   logic [1:0] s5_take_count;
   logic s5_vb_alloc;
+  logic [VB_ENTRIES-1:0] vb_open;
+  logic vb_open_two;
   logic s5_mem_rd;
   logic s5_mem_wr;
   logic [1:0] s5_cmd_count;
@@ -392,6 +395,12 @@ module ehn_tagpipe
       (DQ_COUNT_W + 1)'(s5_cmd_count);
   assign cmd_room = (dq_left >= 2) ? 2'd2 : 2'(dq_left);
 
+  // Find the victim entries that can be taken: free, with a TxnID that no record holds.
+  // An entry whose two TxnIDs are both held stays closed until the records are cleared.
+  assign vb_open = ~i_vb_valid &
+      ~(i_vb_absorbed[VB_ENTRIES-1:0] & i_vb_absorbed[VB_TXN_IDS-1:VB_ENTRIES]);
+  assign vb_open_two = (vb_open & (vb_open - 1'b1)) != '0;
+
   ehn_tagpipe_s4 #(
       .SLC_SETS(SLC_SETS),
       .SF_SETS (SF_SETS)
@@ -413,7 +422,8 @@ module ehn_tagpipe
       .i_memrd_free     (i_memrd_free),
       .i_memwr_free     (i_memwr_free),
       .i_db_free_count  (i_db_free_count),
-      .i_vb_valid       (i_vb_valid),
+      .i_vb_avail       (i_vb_avail),
+      .i_vb_open_two    (vb_open_two),
       .i_s5_take_count  (s5_take_count),
       .i_s5_vb_alloc    (s5_vb_alloc),
       .i_s5_mem_rd      (s5_mem_rd),
@@ -550,7 +560,7 @@ module ehn_tagpipe
   );
 
   logic unused_inputs;
-  assign unused_inputs = ^{i_slc_ddone_valid, i_slc_ddone, i_vb_avail, i_vb_alloc_idx, i_cfg};
+  assign unused_inputs = ^{i_slc_ddone_valid, i_slc_ddone, i_vb_alloc_idx, i_cfg};
 
   // Assertions
 
@@ -572,6 +582,10 @@ module ehn_tagpipe
   a_vb_alloc :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_vb_alloc_valid |-> i_vb_avail)
   else $error("victim moved into a full victim buffer");
+
+  a_vb_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (vb_open != '0) == i_vb_avail)
+  else $error("open victim entries differ from the victim buffer's own");
 
   a_mem_rd_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

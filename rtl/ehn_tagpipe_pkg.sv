@@ -296,16 +296,6 @@ package ehn_tagpipe_pkg;
     return idx;
   endfunction
 
-  // Ones in the victim-buffer free mask
-  function automatic logic [VB_ID_W:0] count_free(input logic [VB_ENTRIES-1:0] live);
-    logic [VB_ID_W:0] count;
-    count = '0;
-    for (int v = 0; v < VB_ENTRIES; v++) begin
-      count = count + (VB_ID_W + 1)'(!live[v]);
-    end
-    return count;
-  endfunction
-
   // Build an entry from a presence vector and an optional owner
   function automatic sf_entry_t shape(input rnf_vec_t holders, input logic owned,
                                       input rnf_idx_t owner, input rnf_vec_t owner_vec,

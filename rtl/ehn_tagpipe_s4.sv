@@ -27,7 +27,8 @@ module ehn_tagpipe_s4
     input logic [5:0] i_memrd_free,
     input logic [4:0] i_memwr_free,
     input logic [DB_LINE_W:0] i_db_free_count,
-    input logic [VB_ENTRIES-1:0] i_vb_valid,
+    input logic i_vb_avail,
+    input logic i_vb_open_two,
     input logic [1:0] i_s5_take_count,
     input logic i_s5_vb_alloc,
     input logic i_s5_mem_rd,
@@ -324,7 +325,7 @@ module ehn_tagpipe_s4
     end
     memrd_short = (i_memrd_free <= 6'(i_s5_mem_rd));
     memwr_short = (i_memwr_free <= 5'(i_s5_mem_wr));
-    vb_short = (count_free(i_vb_valid) <= (VB_ID_W + 1)'(i_s5_vb_alloc));
+    vb_short = i_s5_vb_alloc ? !i_vb_open_two : !i_vb_avail;
   end
 
   // Check resources and way locks. The lack is worked out both with and without a

@@ -545,6 +545,7 @@ module ehn_top
       .i_vb_valid        (vb_valid),
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
+      .i_vb_absorbed     (vb_absorbed),
       .i_vb_alloc_idx    (vb_alloc_idx),
       .i_vb_alloc_owner  (vb_alloc_owner),
       .o_vb_alloc_valid  (vb_alloc_valid),

@@ -54,6 +54,7 @@ module tb_tagpipe;
   logic [VB_ENTRIES-1:0] vb_valid;
   line_addr_t [VB_ENTRIES-1:0] vb_addr;
   logic vb_avail;
+  logic [VB_TXN_IDS-1:0] vb_absorbed;
   vb_id_t vb_alloc_idx;
   logic vb_alloc_valid;
   vb_alloc_t vb_alloc;
@@ -155,6 +156,7 @@ module tb_tagpipe;
       .i_vb_valid        (vb_valid),
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
+      .i_vb_absorbed     (vb_absorbed),
       .i_vb_alloc_idx    (vb_alloc_idx),
       .i_vb_alloc_owner  (owner_t'(TRK_ENTRIES) + owner_t'(vb_alloc_idx)),
       .o_vb_alloc_valid  (vb_alloc_valid),
@@ -374,13 +376,14 @@ module tb_tagpipe;
   vb_id_t vb_alloc_idx_seen;
   line_addr_t vb_line_addr[VB_ENTRIES];
 
+  // An entry is open when it is free and not both of its TxnIDs are held by records
   always_comb begin
     vb_avail = 1'b0;
     vb_alloc_idx = '0;
     for (int v = VB_ENTRIES - 1; v >= 0; v--) begin
       vb_valid[v] = vb_live[v];
       vb_addr[v]  = vb_line_addr[v];
-      if (!vb_live[v]) begin
+      if (!vb_live[v] && !(vb_absorbed[v] && vb_absorbed[VB_ENTRIES+v])) begin
         vb_avail = 1'b1;
         vb_alloc_idx = vb_id_t'(v);
       end
@@ -3076,6 +3079,85 @@ module tb_tagpipe;
     end
   endtask
 
+  // Victim entries whose two TxnIDs are both held by records are not used, also by a pass
+  // that reaches S4 while the pass ahead of it takes the one open entry
+  task automatic fill_set(input int set, input int tag_base);
+    for (int w = 0; w < WAYS; w++) begin
+      sf_mem[set][w] = entry_of(SF_SHARED, bit_of(w), 0, line_at(set, tag_base + w));
+    end
+  endtask
+
+  task automatic test_vb_held();
+    pass_out_t result;
+    line_addr_t a;
+    line_addr_t b;
+    pass_req_t pa;
+    pass_req_t pb;
+    int waited;
+    $display("tb_tagpipe: victim entries with held TxnIDs");
+    a = line_at(430, 3);
+    b = line_at(431, 3);
+
+    // Every entry free, every TxnID held
+    refill_resources();
+    fill_set(430, 700);
+    vb_absorbed = '1;
+    run(2, mk_pass(PASS_REQUEST, 14, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(result.replay && result.lack == 4'b0001, $sformatf(
+                "held victim entries: lack %b, expected 0001", result.lack));
+    expect_true(vba_q.size() == 0 && take_q.size() == 0 && mem_q.size() == 0,
+                "held victim entries: nothing taken");
+
+    // One TxnID of each entry held: the entries stay usable
+    vb_absorbed = {VB_ENTRIES'(0), {VB_ENTRIES{1'b1}}};
+    run(2, mk_pass(PASS_REPLAY, 14, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(!result.replay && vba_q.size() == 1, "one TxnID held: victim taken");
+    repeat (5) @(negedge clk);
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+
+    // One open entry and two passes in a row that need it
+    refill_resources();
+    fill_set(430, 800);
+    fill_set(431, 800);
+    vb_absorbed = '1;
+    vb_absorbed[5] = 1'b0;
+    clear_logs();
+    pa = mk_pass(PASS_REPLAY, 15, REQ_READ_SHARED, a, REQ, 1);
+    pb = mk_pass(PASS_REQUEST, 16, REQ_READ_SHARED, b, SH1, 1);
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = pa;
+    preq_valid = 1'b1;
+    preq = pb;
+    @(negedge clk);
+    pres_valid = 1'b0;
+    waited = 0;
+    while (accept_q.size() < 2 && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    preq_valid = 1'b0;
+    expect_true(accept_q.size() == 2 && accept_q[1].cycle - accept_q[0].cycle == 1,
+                "two victim passes a cycle apart");
+    waited = 0;
+    while (out_q.size() < 2 && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(out_q.size() == 2, "two outcomes");
+    expect_true(vba_q.size() == 1, $sformatf("one open entry: %0d victims taken", vba_q.size()));
+    if (out_q.size() == 2) begin
+      expect_true(!out_q[0].replay && out_q[1].replay && out_q[1].lack == 4'b0001, $sformatf(
+                  "second pass lacks the victim buffer: replay %b lack %b", out_q[1].replay,
+                  out_q[1].lack));
+    end
+    repeat (5) @(negedge clk);
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    vb_absorbed = '0;
+    place(430, 0, '0);
+    place(431, 0, '0);
+  endtask
+
   // Saturated write slots: the first freed slot goes to a waiting victim pass, not to a
   // replay that reaches S4 while the victim pass waits or is on its way
   task automatic test_victim_write_slot();
@@ -5024,6 +5106,7 @@ module tb_tagpipe;
       lock_tab[s] = '0;
     end
     for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    vb_absorbed = '0;
     refill_resources();
 
     // Initialization walk
@@ -5069,6 +5152,7 @@ module tb_tagpipe;
     test_way_locks();
     test_vb_compare();
     test_replay();
+    test_vb_held();
     test_victim_write_slot();
     test_maint_no_claim();
     test_arbitration();
