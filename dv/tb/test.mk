@@ -278,6 +278,13 @@ TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
 
+# Snoop data gather, stale listings of readers and held victim TxnIDs
+TOP_TESTS += snoop-data-interleave snoop-data-refused-beat read-drops-listing vb-ids-held
+TOP_SEED_snoop-data-interleave := 251
+TOP_SEED_snoop-data-refused-beat := 252
+TOP_SEED_read-drops-listing := 253
+TOP_SEED_vb-ids-held := 254
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
