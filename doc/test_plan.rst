@@ -672,7 +672,9 @@ Test                     What it covers
 ======================== ========================================================================================
 snoop-data-interleave    two SnpRespData answers whose beats arrive interleaved, one a cycle (A0, B0, A1, B1).
                          In a degraded set, an SD owner and a sharer that drops (CompData SC, the owner keeps SD)
-                         and two clean sharers of which the second drops (CompData SC). Under ``CTRL.BCAST_ALL``,
+                         and two clean sharers of which the second drops (CompData SC), then 32 rounds of the
+                         latter over every order of the four beats in which the answers interleave, with the beats
+                         one or two cycles apart. Under ``CTRL.BCAST_ALL``,
                          two sharers answer SnpOnce and then SnpClean with SC data, and one sharer is left alone
                          by a ReadOnce. Once broadcast is off, a ReadUnique must send SnpUnique with
                          ``ret_to_src = 0`` to each of the three sharers, and a ReadNotSharedDirty of the line

@@ -54,16 +54,30 @@ struct ScriptedSnoopTest : DirectTest {
     Chan ch;
     Bits flit;
   };
+  struct Beat {
+    int answer;  // index among the data answers of the script
+    int beat;
+  };
   uint64_t armed_line = ~0ull;
   std::vector<Scripted> script;
+  std::vector<Beat> plan;
+  int spacing = 1;
   std::vector<Timed> timed;
 
-  // Answer the next snoops of the line as listed. Data beats leave in turns: beat 0 of every data answer in
-  // list order, then beat 1, one flit a cycle, once every data answer has been decided.
-  void arm(uint64_t line, std::vector<Scripted> answers) {
-    act("", [this, line, answers](Env&) {
+  // Answer the next snoops of the line as listed. Once every data answer has been decided, its beats leave in
+  // the order of the plan, one every spacing cycles. The default plan takes turns: beat 0 of every data answer
+  // in list order, then beat 1.
+  void arm(uint64_t line, std::vector<Scripted> answers, std::vector<Beat> order = {}, int gap = 1) {
+    act("", [this, line, answers, order, gap](Env&) {
       armed_line = line;
       script = answers;
+      plan = order;
+      spacing = gap;
+      int n = 0;
+      for (auto& a : answers) n += a.data;
+      if (plan.empty())
+        for (int b = 0; b < 2; b++)
+          for (int k = 0; k < n; k++) plan.push_back({k, b});
     });
   }
 
@@ -123,12 +137,14 @@ struct ScriptedSnoopTest : DirectTest {
     }
     for (int b = 0; b < 2; b++) it->beats[b] = snoop_beat(rn.node_id, f, DAT_SNP_RESP_DATA, it->resp, b, data).pack();
 
-    // Send the interleaved beats once every data answer is decided
-    for (auto& s : script)
+    // Send the beats once every data answer is decided
+    std::vector<Scripted*> data_answers;
+    for (auto& s : script) {
       if (s.data && !s.seen) return true;
-    for (int b = 0; b < 2; b++)
-      for (auto& s : script)
-        if (s.data) env.send(CH_DAT, s.beats[b]);
+      if (s.data) data_answers.push_back(&s);
+    }
+    for (size_t i = 0; i < plan.size(); i++)
+      send_at(env.now + i * spacing, CH_DAT, data_answers[plan[i].answer]->beats[plan[i].beat]);
     return true;
   }
 
@@ -241,6 +257,40 @@ struct SnoopDataInterleaveTest : ScriptedSnoopTest {
     expect_states(x, {{3, LS_SC}, {2, LS_I}, {9, LS_SC}});
   }
 
+  // Sweep the order and spacing of the four beats: a sharer that keeps SC (answer 0) and one that drops (answer 1)
+  void degraded_sweep() {
+    uint64_t x = line_clean;
+    const std::vector<std::vector<int>> senders = {{0, 1, 0, 1}, {0, 1, 1, 0}, {1, 0, 0, 1}, {1, 0, 1, 0}};
+    int round = 0;
+    for (int gap = 1; gap <= 2; gap++)
+      for (auto& order : senders)
+        for (int first = 0; first < 4; first++) {
+          int keeper = 12 + round % 3, dropper = 16 + round % 5, reader = 22 + round % 7;
+          std::vector<Beat> plan;
+          int next[2] = {first & 1, first >> 1};
+          for (int who : order) {
+            plan.push_back({who, next[who]});
+            next[who] ^= 1;
+          }
+          char label[160];
+          std::snprintf(label, sizeof label, "sweep %d: RN-F %d keeps SC, RN-F %d drops, beats %d.%d %d.%d %d.%d %d.%d "
+                        "every %d cycles", round, keeper, dropper, plan[0].answer, plan[0].beat, plan[1].answer,
+                        plan[1].beat, plan[2].answer, plan[2].beat, plan[3].answer, plan[3].beat, gap);
+          act(label, [](Env&) {});
+          read(keeper, REQ_READ_SHARED, x);
+          arm(x, {{keeper, true, RESP_SC}});
+          read(dropper, REQ_READ_SHARED, x);
+          check_script_done();
+          arm(x, {{keeper, true, RESP_SC}, {dropper, true, RESP_I}}, plan, gap);
+          read(reader, REQ_READ_SHARED, x);
+          check_script_done();
+          expect_grant(reader, x, RESP_SC, "degraded set, sweep of the beat order");
+          expect_states(x, {{keeper, LS_SC}, {dropper, LS_I}, {reader, LS_SC}});
+          flush_line(x);
+          round++;
+        }
+  }
+
   void broadcast_sharers() {
     uint64_t x = line_shared, s = line_single;
     act("whole-filter broadcast on", [](Env&) {});
@@ -319,6 +369,8 @@ struct SnoopDataInterleaveTest : ScriptedSnoopTest {
     degraded_owner_sd();
     act("degraded set: two clean sharers", [](Env&) {});
     degraded_two_sharers();
+    flush_line(line_clean);
+    degraded_sweep();
     act("whole-filter broadcast: two sharers", [](Env&) {});
     broadcast_sharers();
     finish();
