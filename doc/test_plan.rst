@@ -505,6 +505,42 @@ contain-dirty-writeback-ptl     WriteBackPtl of a UDP line
 contain-dirty-writeclean        WriteCleanFull of a UD line, after which B keeps the line in UC
 =============================== ==============================================================================
 
+Snoop data answers, reader listings and victim TxnIDs
+-----------------------------------------------------
+
+These directed tests script the snoop answers and their beat timing. The grant, the caches' states, the
+snoops that follow and the data read back are checked against the reference model and the flows of the
+specification.
+
+======================== ========================================================================================
+Test                     What it covers
+======================== ========================================================================================
+snoop-data-interleave    two SnpRespData answers whose beats arrive interleaved, one a cycle (A0, B0, A1, B1).
+                         In a degraded set, an SD owner and a sharer that drops (CompData SC, the owner keeps SD)
+                         and two clean sharers of which the second drops (CompData SC), then 32 rounds of the
+                         latter over every order of the four beats in which the answers interleave, with the beats
+                         one or two cycles apart. Under ``CTRL.BCAST_ALL``, two sharers answer SnpOnce and then
+                         SnpClean with SC data, and one sharer is left alone by a ReadOnce. Once broadcast is off,
+                         a ReadUnique must send SnpUnique with ``ret_to_src = 0`` to each of the three sharers,
+                         and a ReadNotSharedDirty of the line with one sharer must send no snoop and be granted SC
+snoop-data-refused-beat  WriteUniquePtl over a UD owner whose SnpCleanInvalid is first answered by a beat that
+                         the slice refuses, then by the owner's SnpRespData I_PD. 96 timings: the refused beat is
+                         an illegal one-beat SnpRespDataPtl SC from the owner or a SnpRespData beat from an I/O
+                         node that was not snooped, with ``data_id`` 0 or 1, the legal beats follow 2 to 7
+                         cycles later in either order, and the write data 2 or 4 cycles after CompDBIDResp. Each
+                         timing checks the protocol record of the refused beat and reads the line back with
+                         ReadOnce (RespErr OK, no poison, the owner's bytes under the writer's)
+read-drops-listing       an RN-F listed as owner or as sharer drops the line silently and sends ReadOnce or
+                         ReadNoSnp. Neither that read nor a later ReadUnique from another RN-F may snoop it, and
+                         the ReadUnique must still snoop the other sharer
+vb-ids-held              ``WDOG_LIMIT`` 2 and caches that never answer a back-invalidation: 16 evictions from one
+                         SF set expire and are absorbed until ``VB_ABSORBED`` reads 0xFFFF, with each record's
+                         address checked. With the limit raised through a drain, a 17th read of the set must send
+                         no back-invalidation and stay uncompleted for 3,000 cycles, a late SnpResp to the held
+                         TxnID 0x40 must give a protocol record and leave ``VB_ABSORBED`` at 0xFFFF, and after
+                         ``ABSORB_CLEAR.VICTIM`` the read completes
+======================== ========================================================================================
+
 Recovery test
 -------------
 
@@ -659,44 +695,6 @@ dvm-dct-latency          the DCT snoop latency of four reads issued 20 flits int
 ======================== ========================================================================================
 
 Each figure test prints its figure and fails when the target is missed.
-
-Snoop data answers, reader listings and victim TxnIDs
------------------------------------------------------
-
-These directed tests script the snoop answers and their beat timing. The grant, the caches' states, the
-snoops that follow and the data read back are checked against the reference model and the flows of the
-specification.
-
-======================== ========================================================================================
-Test                     What it covers
-======================== ========================================================================================
-snoop-data-interleave    two SnpRespData answers whose beats arrive interleaved, one a cycle (A0, B0, A1, B1).
-                         In a degraded set, an SD owner and a sharer that drops (CompData SC, the owner keeps SD)
-                         and two clean sharers of which the second drops (CompData SC), then 32 rounds of the
-                         latter over every order of the four beats in which the answers interleave, with the beats
-                         one or two cycles apart. Under ``CTRL.BCAST_ALL``,
-                         two sharers answer SnpOnce and then SnpClean with SC data, and one sharer is left alone
-                         by a ReadOnce. Once broadcast is off, a ReadUnique must send SnpUnique with
-                         ``ret_to_src = 0`` to each of the three sharers, and a ReadNotSharedDirty of the line
-                         with one sharer must send no snoop and be granted SC
-snoop-data-refused-beat  WriteUniquePtl over a UD owner whose SnpCleanInvalid is first answered by a beat that
-                         the slice refuses, then by the owner's SnpRespData I_PD. 96 timings: the refused beat is
-                         an illegal one-beat SnpRespDataPtl SC from the owner or a SnpRespData beat from an I/O
-                         node that was not snooped, with ``data_id`` 0 or 1, the legal beats follow 2 to 7
-                         cycles later in either order, and the write data 2 or 4 cycles after CompDBIDResp. Each
-                         timing checks the protocol record of the refused beat and reads the line back with
-                         ReadOnce (RespErr OK, no poison, the owner's bytes under the writer's)
-read-drops-listing       an RN-F listed as owner or as sharer drops the line silently and sends ReadOnce or
-                         ReadNoSnp. Neither that read nor a later ReadUnique from another RN-F may snoop it, and
-                         the ReadUnique must still snoop the other sharer
-vb-ids-held              ``WDOG_LIMIT`` 2 and caches that never answer a back-invalidation: 16 evictions from one
-                         SF set expire and are absorbed until ``VB_ABSORBED`` reads 0xFFFF, with each record's
-                         address checked. With the limit raised through a drain, a 17th read of the set must send
-                         no back-invalidation and stay uncompleted for 3,000 cycles, a late SnpResp to the held
-                         TxnID 0x40 must give a protocol record and leave ``VB_ABSORBED`` at 0xFFFF, and after
-                         ``ABSORB_CLEAR.VICTIM`` the read completes
-======================== ========================================================================================
-
 
 Further seeds
 -------------

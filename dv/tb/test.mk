@@ -251,6 +251,13 @@ TOP_SEED_dvm-random := 221
 TOP_SEED_dvm-sync-storm := 222
 TOP_SEED_dvm-rnd := 223
 
+# Snoop data gather, stale listings of readers and held victim TxnIDs
+TOP_TESTS += snoop-data-interleave snoop-data-refused-beat read-drops-listing vb-ids-held
+TOP_SEED_snoop-data-interleave := 261
+TOP_SEED_snoop-data-refused-beat := 262
+TOP_SEED_read-drops-listing := 263
+TOP_SEED_vb-ids-held := 264
+
 # Containment of a snoop decided and not sent, and of two expiries in one tick
 TOP_TESTS += contain-snoop-unsent contain-same-tick contain-snoop-queued
 TOP_SEED_contain-snoop-unsent := 212
@@ -277,13 +284,6 @@ TOP_SEED_dvm-reset := 243
 TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
-
-# Snoop data gather, stale listings of readers and held victim TxnIDs
-TOP_TESTS += snoop-data-interleave snoop-data-refused-beat read-drops-listing vb-ids-held
-TOP_SEED_snoop-data-interleave := 251
-TOP_SEED_snoop-data-refused-beat := 252
-TOP_SEED_read-drops-listing := 253
-TOP_SEED_vb-ids-held := 254
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
