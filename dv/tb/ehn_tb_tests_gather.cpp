@@ -293,7 +293,7 @@ struct SnoopDataInterleaveTest : ScriptedSnoopTest {
 
   void broadcast_sharers() {
     uint64_t x = line_shared, s = line_single;
-    act("whole-filter broadcast on", [](Env&) {});
+    act("whole-filter broadcast on through the drain handshake", [](Env&) {});
     set_ctrl(EHN_CTRL_BCAST_ALL);
 
     // Make RN-F 2 and RN-F 3 sharers of both lines
@@ -323,8 +323,14 @@ struct SnoopDataInterleaveTest : ScriptedSnoopTest {
     check_script_done();
     expect_states(s, {{2, LS_SC}, {3, LS_I}});
 
-    act("whole-filter broadcast off", [](Env&) {});
-    set_ctrl(0);
+    act("whole-filter broadcast off through the drain handshake", [](Env& e) {
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ | EHN_CTRL_BCAST_ALL);
+      e.apb.push_poll(EHN_STATUS, EHN_STATUS_DRAINED, EHN_STATUS_DRAINED);
+      e.apb.push_write(EHN_CTRL, EHN_CTRL_DRAIN_REQ);
+      e.apb.push_check(EHN_CTRL, ~0u, EHN_CTRL_DRAIN_REQ);
+      e.apb.push_write(EHN_CTRL, 0);
+    });
+    wait_apb();
 
     // Check that the ReadUnique invalidates all three sharers, none of them as owner
     act("", [this](Env&) { mark = snoops.size(); });
