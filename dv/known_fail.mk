@@ -15,5 +15,17 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
 
+# A read that waits for a victim-buffer entry because every free entry has both TxnIDs held is woken only when
+# an entry frees, and ABSORB_CLEAR.VICTIM frees none, so the read still waits after the clear.
+KNOWN_FAIL += test-top-vb-ids-held
+
+# Snoop data beats of two senders that interleave are paired in order of arrival, so both messages are credited
+# to one sender and the other's final state is lost (CompData UC to a reader while an SD owner keeps the line).
+KNOWN_FAIL += test-top-snoop-data-interleave
+
+# A snoop data beat that the gather refuses still toggles the beat pairing, so the first beat of the legal answer
+# that follows is taken as its last and the line is read before the second beat is merged.
+KNOWN_FAIL += test-top-snoop-data-refused-beat
+
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
