@@ -532,7 +532,8 @@ snoop-data-refused-beat  WriteUniquePtl over a UD owner whose SnpCleanInvalid is
                          ReadOnce (RespErr OK, no poison, the owner's bytes under the writer's)
 read-drops-listing       an RN-F listed as owner or as sharer drops the line silently and sends ReadOnce or
                          ReadNoSnp. Neither that read nor a later ReadUnique from another RN-F may snoop it, and
-                         the ReadUnique must still snoop the other sharer
+                         the ReadUnique must still snoop the other sharer. With DCT on, a later ReadShared after
+                         the owner's read must send no forwarding snoop and be granted UC
 vb-ids-held              ``WDOG_LIMIT`` 2 and caches that never answer a back-invalidation: 16 evictions from one
                          SF set expire and are absorbed until ``VB_ABSORBED`` reads 0xFFFF, with each record's
                          address checked. With the limit raised through a drain, a 17th read of the set must send

@@ -13,7 +13,7 @@ struct ReadDropsListingTest : DirectTest {
     DirectTest::configure(cfg);
     cfg.snoop_keep = true;
     cfg.footprint.clear();
-    for (int k = 0; k < 4; k++) cfg.footprint.push_back(spare_line(cfg, 10 + k));
+    for (int k = 0; k < 6; k++) cfg.footprint.push_back(spare_line(cfg, 10 + k));
   }
 
   void no_snoop_to(int rn, uint64_t line, const std::string& what) {
@@ -25,10 +25,12 @@ struct ReadDropsListingTest : DirectTest {
     });
   }
 
-  void run_case(const Config& cfg, int k, bool sharer, int op) {
+  // RN-F 1 is listed for the line as owner (UC) or as a sharer beside RN-F 0, drops its copy silently and reads
+  // the line with op. A later read by RN-F 2 must not snoop it.
+  void run_case(const Config& cfg, int k, bool sharer, int op, int later) {
     uint64_t x = spare_line(cfg, 10 + k);
     std::string name = std::string(sharer ? "sharer" : "owner") + " then " + req_op_name(op);
-    act("RN-F 1 listed as " + name, [](Env&) {});
+    act("RN-F 1 listed as " + name + ", then " + req_op_name(later) + " from RN-F 2", [](Env&) {});
     if (sharer) {
       request(0, REQ_READ_SHARED, x);
       expect_state(0, x, LS_UC);
@@ -41,15 +43,19 @@ struct ReadDropsListingTest : DirectTest {
     });
     request(1, op, x);
     no_snoop_to(1, x, name + ", the read of RN-F 1");
-    request(2, REQ_READ_UNIQUE, x);
-    no_snoop_to(1, x, name + ", a later ReadUnique of RN-F 2");
-    act("", [this, x, sharer, name](Env& e) {
+    request(2, later, x);
+    no_snoop_to(1, x, name + ", a later " + req_op_name(later) + " of RN-F 2");
+    act("", [this, x, sharer, name, later](Env& e) {
       bool snooped0 = false;
       for (size_t i = mark; i < snoops.size(); i++)
         if (snoops[i].rn == 0 && snoops[i].line == x) snooped0 = true;
-      if (sharer && !snooped0) fail("%s: the ReadUnique did not snoop the other sharer, RN-F 0", name.c_str());
+      if (sharer && later == REQ_READ_UNIQUE && !snooped0)
+        fail("%s: the ReadUnique did not snoop the other sharer, RN-F 0", name.c_str());
+      uint8_t want = sharer && later != REQ_READ_UNIQUE ? RESP_SC : RESP_UC;
       const Txn* t = last(*e.rnf[2], x);
-      if (!t || t->rresp != RESP_UC) fail("%s: the ReadUnique was not granted UC", name.c_str());
+      if (!t || t->rresp != want)
+        fail("%s: the %s of RN-F 2 was granted %s, expected %s", name.c_str(), req_op_name(later),
+             t ? resp_name(t->rresp) : "nothing", resp_name(want));
     });
     flush_line(x);
   }
@@ -59,7 +65,13 @@ struct ReadDropsListingTest : DirectTest {
     prologue(0);
     int k = 0;
     for (bool sharer : {false, true})
-      for (int op : {REQ_READ_ONCE, REQ_READ_NO_SNP}) run_case(env.cfg, k++, sharer, op);
+      for (int op : {REQ_READ_ONCE, REQ_READ_NO_SNP}) run_case(env.cfg, k++, sharer, op, REQ_READ_UNIQUE);
+
+    // With DCT on, a stale owner listing would also draw a forwarding snoop
+    act("DCT on", [](Env&) {});
+    set_modes(EHN_DIRECT_CTRL_DCT_EN, 0);
+    for (int op : {REQ_READ_ONCE, REQ_READ_NO_SNP}) run_case(env.cfg, k++, false, op, REQ_READ_SHARED);
+    set_modes(0, 0);
     finish();
   }
 };
