@@ -537,9 +537,10 @@ read-drops-listing       an RN-F listed as owner or as sharer drops the line sil
 vb-ids-held              ``WDOG_LIMIT`` 2 and caches that never answer a back-invalidation: 16 evictions from one
                          SF set expire and are absorbed until ``VB_ABSORBED`` reads 0xFFFF, with each record's
                          address checked. With the limit raised through a drain, a 17th read of the set must send
-                         no back-invalidation and stay uncompleted for 3,000 cycles, a late SnpResp to the held
-                         TxnID 0x40 must give a protocol record and leave ``VB_ABSORBED`` at 0xFFFF, and after
-                         ``ABSORB_CLEAR.VICTIM`` the read completes
+                         no back-invalidation and stay uncompleted for 3,000 cycles. A late SnpResp to the held
+                         TxnID 0x40 and late SnpRespData I_PD to 0x49 must each give a protocol record and leave
+                         ``VB_ABSORBED`` at 0xFFFF, and the dirty data must not reach memory. After
+                         ``ABSORB_CLEAR.VICTIM`` the waiting read must complete within 4,000 cycles
 ======================== ========================================================================================
 
 Recovery test

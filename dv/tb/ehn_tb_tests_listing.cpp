@@ -215,6 +215,34 @@ struct VbIdsHeldTest : StepTest {
       e.apb.push_check(EHN_VB_ABSORBED, EHN_VB_ABSORBED_MASK, 0xffff);
     });
     wait_apb();
+
+    // Late dirty data under another held TxnID must be dropped, so memory keeps the reference value
+    act("late SnpRespData I_PD from RN-F 1 under the held TxnID 49", [](Env& e) {
+      for (int beat = 0; beat < 2; beat++) {
+        DatFlit d;
+        d.tgt_id = e.cfg.slice_nid;
+        d.src_id = e.rnf[SILENT]->node_id;
+        d.txn_id = 0x49;
+        d.opcode = DAT_SNP_RESP_DATA;
+        d.resp = RESP_I_PD;
+        d.data_id = beat;
+        d.be = 0xffffffffu;
+        for (int i = 0; i < BEAT_BYTES; i++) d.data[i] = (uint8_t)(0x5a ^ i);
+        e.send(CH_DAT, d.pack());
+      }
+    });
+    wait_cycles(100);
+    act("", [](Env& e) {
+      uint32_t s = EHN_ERR_SRC_PROTO;
+      uint32_t info = EHN_PROTO_KIND_DAT << EHN_PROTO_INFO_KIND_SHIFT | (uint32_t)DAT_SNP_RESP_DATA << 24 |
+                      0x49u << EHN_PROTO_INFO_DAT_TXN_SHIFT | RESP_I_PD;
+      e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, EHN_ERR_STATUS_VALID);
+      e.apb.push_check(EHN_ERR_INFO(s), 0xFF7F7F3Fu, info);
+      e.apb.push_write(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID);
+      e.apb.push_check(EHN_ERR_STATUS(s), EHN_ERR_STATUS_VALID, 0);
+      e.apb.push_check(EHN_VB_ABSORBED, EHN_VB_ABSORBED_MASK, 0xffff);
+    });
+    wait_apb();
     act("", [this](Env& e) {
       if (!e.rnf[LATE_READER]->busy(set_lines[32])) fail("the 17th read completed before ABSORB_CLEAR.VICTIM");
     });
