@@ -20,6 +20,7 @@ module ehn_tagpipe_decide
     input logic i_owner_other,
     input rnf_vec_t i_owner_vec,
     input rnf_vec_t i_sd_vec,
+    input rnf_vec_t i_data_vec,
     input logic i_dct_ok,
     input logic i_snoop_owner,
     input logic i_snoop_holders,
@@ -98,6 +99,7 @@ module ehn_tagpipe_decide
       .i_owner_other(i_owner_other),
       .i_owner_vec  (i_owner_vec),
       .i_sd_vec     (i_sd_vec),
+      .i_data_vec   (i_data_vec),
       .i_dct_ok     (i_dct_ok),
       .i_snoop_owner(i_snoop_owner),
       .i_snoop_holders(i_snoop_holders),
@@ -241,6 +243,10 @@ module ehn_tagpipe_decide
               o_mem_rd = 1'b1;
               o_exp_mem = 1'b1;
               o_then_compdata = 1'b1;
+              if (fact.listed) begin
+                next_entry = shape(fact.others, i_owner_other, current.owner, i_owner_vec, i_tag);
+                next_valid = (fact.others != '0);
+              end
             end
           end else begin
             next_entry = fact.blind ? fact.rebuilt :

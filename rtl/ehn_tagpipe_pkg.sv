@@ -47,6 +47,7 @@ package ehn_tagpipe_pkg;
     logic owner_other;  // the entry has an owner other than the requester
     rnf_vec_t owner_vec;  // the hit entry's owner as a bit, zero without an owner
     rnf_vec_t sd_vec;  // the owner that kept SD after the snoop, as a bit
+    rnf_vec_t data_vec;  // the holder whose snoop data the result reports, as a bit
     logic view_held;  // the hit entry lists a holder other than the requester
     logic view_owner;  // the hit entry's owner is listed and is not the requester
     logic view_sole;  // the hit entry's owner is the only holder other than the requester
@@ -293,16 +294,6 @@ package ehn_tagpipe_pkg;
       if (mask[v]) idx = vb_id_t'(v);
     end
     return idx;
-  endfunction
-
-  // Ones in the victim-buffer free mask
-  function automatic logic [VB_ID_W:0] count_free(input logic [VB_ENTRIES-1:0] live);
-    logic [VB_ID_W:0] count;
-    count = '0;
-    for (int v = 0; v < VB_ENTRIES; v++) begin
-      count = count + (VB_ID_W + 1)'(!live[v]);
-    end
-    return count;
   endfunction
 
   // Build an entry from a presence vector and an optional owner

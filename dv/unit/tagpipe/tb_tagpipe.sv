@@ -54,6 +54,7 @@ module tb_tagpipe;
   logic [VB_ENTRIES-1:0] vb_valid;
   line_addr_t [VB_ENTRIES-1:0] vb_addr;
   logic vb_avail;
+  logic [VB_TXN_IDS-1:0] vb_absorbed;
   vb_id_t vb_alloc_idx;
   logic vb_alloc_valid;
   vb_alloc_t vb_alloc;
@@ -155,6 +156,7 @@ module tb_tagpipe;
       .i_vb_valid        (vb_valid),
       .i_vb_addr         (vb_addr),
       .i_vb_avail        (vb_avail),
+      .i_vb_absorbed     (vb_absorbed),
       .i_vb_alloc_idx    (vb_alloc_idx),
       .i_vb_alloc_owner  (owner_t'(TRK_ENTRIES) + owner_t'(vb_alloc_idx)),
       .o_vb_alloc_valid  (vb_alloc_valid),
@@ -374,13 +376,14 @@ module tb_tagpipe;
   vb_id_t vb_alloc_idx_seen;
   line_addr_t vb_line_addr[VB_ENTRIES];
 
+  // An entry is open when it is free and not both of its TxnIDs are held by records
   always_comb begin
     vb_avail = 1'b0;
     vb_alloc_idx = '0;
     for (int v = VB_ENTRIES - 1; v >= 0; v--) begin
       vb_valid[v] = vb_live[v];
       vb_addr[v]  = vb_line_addr[v];
-      if (!vb_live[v]) begin
+      if (!vb_live[v] && !(vb_absorbed[v] && vb_absorbed[VB_ENTRIES+v])) begin
         vb_avail = 1'b1;
         vb_alloc_idx = vb_id_t'(v);
       end
@@ -724,6 +727,7 @@ module tb_tagpipe;
     bit x_exp_wdata;
     bit x_line;
     bit x_sf_write;
+    bit x_sf_kept;  // no SF row write, also on a result pass
     sf_state_e x_state;
     rnf_vec_t x_presence;
     int x_owner;
@@ -765,6 +769,7 @@ module tb_tagpipe;
     c.x_exp_wdata = 1'b0;
     c.x_line = 1'b0;
     c.x_sf_write = 1'b0;
+    c.x_sf_kept = 1'b0;
     c.x_state = SF_INVALID;
     c.x_presence = '0;
     c.x_owner = 0;
@@ -867,6 +872,93 @@ module tb_tagpipe;
     c.x_then = THEN_COMPDATA;
     c.x_line = 1;
     sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce owned, data kept, row unchanged", REQ_READ_ONCE, SF_OWNED, o | s1, OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    c.x_sf_kept = 1;
+    cases.push_back(c);
+
+    // A read from a listed RN-F drops its stale listing first
+    c = new_case("ReadOnce from a listed sharer", REQ_READ_ONCE, SF_SHARED, r | s1, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadNoSnp from the listed owner", REQ_READ_NO_SNP, SF_UNIQUE, r, REQ);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce from the owner of an owned line", REQ_READ_ONCE, SF_OWNED, r | s1, REQ);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadOnce from an unlisted RN-F", REQ_READ_ONCE, SF_SHARED, s1 | s2, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owned", REQ_READ_ONCE, SF_OWNED, o | r | s1, OWN);
+    snoop(c, SNP_ONCE, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owner keeps SD", REQ_READ_ONCE, SF_OWNED, o | r | s1,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_OWNED, o | s1, OWN);
+    cases.push_back(c);
+    c = new_case("ReadNoSnp from the one sharer, owner keeps SD", REQ_READ_NO_SNP, SF_OWNED, o | r,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, o, OWN);
+    cases.push_back(c);
+    c = new_case("ReadOnce from a listed sharer, owner gone", REQ_READ_ONCE, SF_OWNED, o | r | s1,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, OWN);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    cases.push_back(c);
+    c = new_case("ReadShared from the one sharer, owned", REQ_READ_SHARED, SF_OWNED, o | r, OWN);
+    snoop(c, SNP_CLEAN, o, 1, OWN);
+    c.x_line = 1;
+    cases.push_back(c);
+    c = new_case("ReadShared from the one sharer, owner keeps SD", REQ_READ_SHARED, SF_OWNED, o | r,
+                 OWN);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_SC;
+    c.x_line = 1;
+    c.x_sf_kept = 1;
     cases.push_back(c);
 
     // ReadClean, ReadShared, ReadNotSharedDirty
@@ -1223,6 +1315,56 @@ module tb_tagpipe;
     c.x_line = 1;
     sf_after(c, SF_INVALID, '0, 0);
     blind.push_back(c);
+    c = new_case("ReadOnce result, lone sharer keeps SC", REQ_READ_ONCE, SF_UNIQUE, s2, SH2);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(s1, 1, 0, RESP_SC, SH1);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1, 0);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, two sharers keep SC", REQ_READ_ONCE, SF_SHARED, s1, 0);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(s1 | s2, 1, 0, RESP_SC, SH2);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1 | s2, 0);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, owner keeps SD beside a sharer", REQ_READ_ONCE, SF_SHARED, s2, 0);
+    c.is_rnf = 1'b0;
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o | s1, 1, 0, RESP_SD, OWN);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_OWNED, o | s1, OWN);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, requester listed as owner", REQ_READ_ONCE, SF_UNIQUE, r, REQ);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res('0, 0, 0, RESP_I, 0);
+    c.x_rd = 1;
+    c.x_exp_mem = 1;
+    c.x_then = THEN_COMPDATA;
+    c.x_line = 1;
+    sf_after(c, SF_INVALID, '0, 0);
+    blind.push_back(c);
+    c = new_case("ReadOnce result, requester listed, sharers keep SC", REQ_READ_ONCE, SF_SHARED,
+                 r | s1 | s2, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(s1 | s2, 1, 0, RESP_SC, SH1);
+    c.x_then = THEN_COMPDATA;
+    c.x_resp = RESP_I;
+    c.x_line = 1;
+    sf_after(c, SF_SHARED, s1 | s2, 0);
+    blind.push_back(c);
 
     // ReadClean, ReadShared, ReadNotSharedDirty
     c = new_case("ReadShared miss", REQ_READ_SHARED, SF_INVALID, '0, 0);
@@ -1371,6 +1513,23 @@ module tb_tagpipe;
     c.x_then = THEN_COMP;
     sf_after(c, SF_UNIQUE, o, OWN);
     blind.push_back(c);
+    c = new_case("CleanShared result, lone SD owner cleaned to SC", REQ_CLEAN_SHARED, SF_UNIQUE, s1,
+                 SH1);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 1, 1, RESP_SC_PD, OWN);
+    c.x_wr = 1;
+    c.x_then = THEN_COMP;
+    sf_after(c, SF_SHARED, o, 0);
+    blind.push_back(c);
+    c = new_case("CleanShared result, lone holder without data", REQ_CLEAN_SHARED, SF_SHARED, s1, 0);
+    c.result = 1;
+    c.snp_valid = 1;
+    c.snp = snp_res(o, 0, 0, RESP_I, 0);
+    c.x_then = THEN_COMP;
+    c.x_line = 1;
+    sf_after(c, SF_UNIQUE, o, OWN);
+    blind.push_back(c);
     c = new_case("CleanInvalid miss", REQ_CLEAN_INVALID, SF_INVALID, '0, 0);
     snoop_every(c, SNP_CLEAN_INVALID, 0);
     c.x_line = 1;
@@ -1509,7 +1668,7 @@ module tb_tagpipe;
             c.x_owner
             ));
       end
-    end else if (!c.result) begin
+    end else if (!c.result || c.x_sf_kept) begin
       expect_true(write_idx < 0, {c.name, ": SF row unchanged"});
     end
     if (result.sf_lock) begin
@@ -2918,6 +3077,85 @@ module tb_tagpipe;
       expect_true(result.replay && result.lack == 4'b1000 && result.has_line && result.line == 6'd7,
                   "result pass waits for a write slot and keeps its line");
     end
+  endtask
+
+  // Victim entries whose two TxnIDs are both held by records are not used, also by a pass
+  // that reaches S4 while the pass ahead of it takes the one open entry
+  task automatic fill_set(input int set, input int tag_base);
+    for (int w = 0; w < WAYS; w++) begin
+      sf_mem[set][w] = entry_of(SF_SHARED, bit_of(w), 0, line_at(set, tag_base + w));
+    end
+  endtask
+
+  task automatic test_vb_held();
+    pass_out_t result;
+    line_addr_t a;
+    line_addr_t b;
+    pass_req_t pa;
+    pass_req_t pb;
+    int waited;
+    $display("tb_tagpipe: victim entries with held TxnIDs");
+    a = line_at(430, 3);
+    b = line_at(431, 3);
+
+    // Every entry free, every TxnID held
+    refill_resources();
+    fill_set(430, 700);
+    vb_absorbed = '1;
+    run(2, mk_pass(PASS_REQUEST, 14, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(result.replay && result.lack == 4'b0001, $sformatf(
+                "held victim entries: lack %b, expected 0001", result.lack));
+    expect_true(vba_q.size() == 0 && take_q.size() == 0 && mem_q.size() == 0,
+                "held victim entries: nothing taken");
+
+    // One TxnID of each entry held: the entries stay usable
+    vb_absorbed = {VB_ENTRIES'(0), {VB_ENTRIES{1'b1}}};
+    run(2, mk_pass(PASS_REPLAY, 14, REQ_READ_SHARED, a, REQ, 1), result);
+    expect_true(!result.replay && vba_q.size() == 1, "one TxnID held: victim taken");
+    repeat (5) @(negedge clk);
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+
+    // One open entry and two passes in a row that need it
+    refill_resources();
+    fill_set(430, 800);
+    fill_set(431, 800);
+    vb_absorbed = '1;
+    vb_absorbed[5] = 1'b0;
+    clear_logs();
+    pa = mk_pass(PASS_REPLAY, 15, REQ_READ_SHARED, a, REQ, 1);
+    pb = mk_pass(PASS_REQUEST, 16, REQ_READ_SHARED, b, SH1, 1);
+    @(negedge clk);
+    pres_valid = 1'b1;
+    pres = pa;
+    preq_valid = 1'b1;
+    preq = pb;
+    @(negedge clk);
+    pres_valid = 1'b0;
+    waited = 0;
+    while (accept_q.size() < 2 && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    preq_valid = 1'b0;
+    expect_true(accept_q.size() == 2 && accept_q[1].cycle - accept_q[0].cycle == 1,
+                "two victim passes a cycle apart");
+    waited = 0;
+    while (out_q.size() < 2 && waited < TIMEOUT) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_true(out_q.size() == 2, "two outcomes");
+    expect_true(vba_q.size() == 1, $sformatf("one open entry: %0d victims taken", vba_q.size()));
+    if (out_q.size() == 2) begin
+      expect_true(!out_q[0].replay && out_q[1].replay && out_q[1].lack == 4'b0001, $sformatf(
+                  "second pass lacks the victim buffer: replay %b lack %b", out_q[1].replay,
+                  out_q[1].lack));
+    end
+    repeat (5) @(negedge clk);
+    for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    vb_absorbed = '0;
+    place(430, 0, '0);
+    place(431, 0, '0);
   endtask
 
   // Saturated write slots: the first freed slot goes to a waiting victim pass, not to a
@@ -4868,6 +5106,7 @@ module tb_tagpipe;
       lock_tab[s] = '0;
     end
     for (int v = 0; v < VB_ENTRIES; v++) vb_live[v] = 1'b0;
+    vb_absorbed = '0;
     refill_resources();
 
     // Initialization walk
@@ -4913,6 +5152,7 @@ module tb_tagpipe;
     test_way_locks();
     test_vb_compare();
     test_replay();
+    test_vb_held();
     test_victim_write_slot();
     test_maint_no_claim();
     test_arbitration();
