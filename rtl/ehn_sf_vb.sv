@@ -275,7 +275,10 @@ module ehn_sf_vb
     report_nxt = report_r;
     alt_nxt = alt_r;
     absorbed_nxt = i_absorb_clear ? '0 : absorbed_r;
-    freed_nxt = '0;
+
+    // Report entries that the clear opens as freed, so that a request waiting
+    // for a victim entry is woken even though no entry was released
+    freed_nxt = i_absorb_clear ? (alt_held & ~valid_r) : '0;
 
     // Count watchdog ticks and log each expired entry once. An entry that expires
     // after its victim pass was issued is kept, because the tag pipe still holds it.
