@@ -321,7 +321,7 @@ module ehn_snoop
       8'b0,
       1'b0,
       i_dat_evt.owner,
-      i_dat_evt.last,
+      1'b0,
       i_dat_evt.data_id,
       i_dat_evt.resp_err,
       1'b0,

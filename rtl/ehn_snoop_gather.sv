@@ -169,6 +169,8 @@ module ehn_snoop_gather
   owner_mask_t complete_nxt;
   rnf_vec_t [OWNERS-1:0] pending_r;
   rnf_vec_t [OWNERS-1:0] pending_nxt;
+  rnf_vec_t [OWNERS-1:0][1:0] beat_in_r;
+  rnf_vec_t [OWNERS-1:0][1:0] beat_in_nxt;
   count_t [OWNERS-1:0] count_r;
   count_t [OWNERS-1:0] count_nxt;
   rnf_vec_t [OWNERS-1:0] kept_r;
@@ -219,6 +221,7 @@ module ehn_snoop_gather
   rnf_vec_t rsp_src_bit_r;
   logic [1:0] rsp_state;
   logic dat_snoop;
+  logic dat_full;
   logic dat_ptl;
   owner_mask_t dat_asked;
   logic [1:0] dat_state;
@@ -227,12 +230,14 @@ module ehn_snoop_gather
   rnf_idx_t dat_src;
   rnf_vec_t dat_src_bit;
   rank_t dat_rank;
+  logic dat_same_rsp;
+  owner_mask_t dat_pending;
+  owner_mask_t dat_other_in;
   owner_mask_t rsp_hit;
   owner_mask_t dat_beat_hit;
   owner_mask_t dat_msg_hit;
   owner_mask_t dat_legal;
   owner_mask_t live;
-  owner_mask_t count_zero;
   owner_mask_t count_one;
   owner_mask_t count_two;
 
@@ -302,8 +307,10 @@ module ehn_snoop_gather
   end
 
   assign rsp_state = rsp_r.resp[1:0];
-  assign dat_snoop = i_dat_evt_valid &&
-                     (i_dat_evt.opcode == DAT_SNP_RESP_DATA || i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
+  // SnpRespDataFwded is in no table of legal answers, so it is only logged
+  assign dat_snoop = i_dat_evt_valid && (i_dat_evt.opcode inside {
+      DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL, DAT_SNP_RESP_DATA_FWDED});
+  assign dat_full = (i_dat_evt.opcode == DAT_SNP_RESP_DATA);
   assign dat_ptl = (i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
   assign dat_state = i_dat_evt.resp[1:0];
 
@@ -313,16 +320,17 @@ module ehn_snoop_gather
   assign dat_src = RNF_IDX_W'(dat_offset);
   assign dat_src_bit = dat_from_rnf ? (rnf_vec_t'(1) << dat_src) : '0;
   assign dat_rank = i_dat_evt.resp[2] ? RANK_DIRTY : dat_state[1] ? RANK_KEPT : RANK_CLEAN;
+  assign dat_same_rsp = rsp_snoop_r && dat_from_rnf && (rsp_src_r == dat_src);
   assign unused_fields = ^{i_rsp, i_dat_evt, i_dat_chk};
 
-  // Match responses to open gathers. Every target answers once. A SnpResp must
-  // come from a pending target. A data message is counted whatever RN-F sent
-  // it, because beats of two senders can interleave and the data buffer marks
-  // the second beat of the pair as the last. Its source only names the holder
-  // that it reports and whether that holder was asked for data.
+  // Match responses to open gathers. Every target answers once, and only a
+  // pending target may answer. Snoop data is paired per sender, whatever the
+  // order of the two beats and however the beats of several senders
+  // interleave, and the message counts on the second of its sender's beats.
+  // A beat of a sender whose SnpResp is taken in the same cycle matches
+  // nothing, so that a target is never counted twice.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
-      count_zero[o] = (count_r[o] == count_t'(0));
       count_one[o] = (count_r[o] == count_t'(1));
       count_two[o] = (count_r[o] == count_t'(2));
       live[o] = open_r[o] && !complete_r[o];
@@ -331,21 +339,27 @@ module ehn_snoop_gather
       dat_asked[o] = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src);
       dat_legal[o] = dat_from_rnf &&
           (dat_ptl ? (UDP && ptl_legal(kind_r[o], dat_asked[o], i_dat_evt.resp)) :
-           !fwd_r[o] && data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
+           dat_full && !fwd_r[o] && data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
+      dat_pending[o] = (pending_r[o] & dat_src_bit) != '0;
+      dat_other_in[o] = (beat_in_r[o][!i_dat_evt.data_id] & dat_src_bit) != '0;
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
-                        (!i_dat_evt.last || (rsp_hit[o] ? !count_one[o] : !count_zero[o]));
-      dat_msg_hit[o] = dat_beat_hit[o] && i_dat_evt.last;
+                        dat_pending[o] && !(dat_same_rsp && rsp_owner_r[o]);
+      dat_msg_hit[o] = dat_beat_hit[o] && dat_other_in[o];
     end
   end
 
   // Judge snoop data before the data buffer writes it, so that data which the
   // gather will drop never reaches the owner's line. The verdict needs the
-  // gather open when the data arrives, as the count does.
+  // gather open and the sender pending when the data arrives, as the count does.
   node_id_t chk_offset;
   rnf_idx_t chk_src;
+  rnf_vec_t chk_src_bit;
   logic chk_from_rnf;
+  logic chk_full;
   logic chk_ptl;
   logic chk_live;
+  rnf_vec_t chk_pending_vec;
+  logic chk_pending;
   logic chk_fwd;
   snp_kind_e chk_kind;
   logic chk_asked;
@@ -353,26 +367,32 @@ module ehn_snoop_gather
   assign chk_offset = i_dat_chk.src_id - i_rnf_base;
   assign chk_from_rnf = (chk_offset < NODE_ID_W'(NUM_RNF));
   assign chk_src = RNF_IDX_W'(chk_offset);
+  assign chk_src_bit = rnf_vec_t'(1) << chk_src;
+  assign chk_full = (i_dat_chk.opcode == DAT_SNP_RESP_DATA);
   assign chk_ptl = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
 
   always_comb begin
-    chk_live  = 1'b0;
-    chk_fwd   = 1'b0;
-    chk_kind  = KIND_NONE;
+    chk_live = 1'b0;
+    chk_fwd = 1'b0;
+    chk_kind = KIND_NONE;
     chk_asked = 1'b0;
+    chk_pending_vec = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (i_dat_chk.owner == OWNER_W'(o)) begin
-        chk_live  = live[o];
-        chk_fwd   = fwd_r[o];
-        chk_kind  = kind_r[o];
+        chk_live = live[o];
+        chk_fwd = fwd_r[o];
+        chk_kind = kind_r[o];
         chk_asked = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == chk_src);
+        chk_pending_vec = pending_r[o];
       end
     end
   end
 
-  assign o_dat_chk_legal = chk_from_rnf && chk_live && (chk_ptl ? (UDP && ptl_legal(
+  assign chk_pending = (chk_pending_vec & chk_src_bit) != '0;
+
+  assign o_dat_chk_legal = chk_from_rnf && chk_live && chk_pending && (chk_ptl ? (UDP && ptl_legal(
       chk_kind, chk_asked, i_dat_chk.resp
-  )) : !chk_fwd && data_legal(
+  )) : chk_full && !chk_fwd && data_legal(
       chk_kind, chk_asked, i_dat_chk.resp
   ));
 
@@ -483,6 +503,7 @@ module ehn_snoop_gather
     open_nxt = open_r;
     complete_nxt = complete_r;
     pending_nxt = pending_r;
+    beat_in_nxt = beat_in_r;
     count_nxt = count_r;
     kept_nxt = kept_r;
     sd_kept_nxt = sd_kept_r;
@@ -520,8 +541,9 @@ module ehn_snoop_gather
         resp_err_nxt[o] = worst(resp_err_nxt[o], rsp_r.resp_err);
       end
 
-      // Snoop data, counted on its second beat
+      // Snoop data, counted on the second beat of its sender
       if (dat_beat_hit[o]) begin
+        beat_in_nxt[o][i_dat_evt.data_id] = beat_in_r[o][i_dat_evt.data_id] | dat_src_bit;
         resp_err_nxt[o] = worst(resp_err_nxt[o], i_dat_evt.resp_err);
       end
       if (dat_msg_hit[o]) begin
@@ -565,6 +587,7 @@ module ehn_snoop_gather
           open_nxt[o] = 1'b1;
           complete_nxt[o] = (i_open_targets[p] == '0);
           pending_nxt[o] = i_open_targets[p];
+          beat_in_nxt[o] = '0;
           count_nxt[o] = popcount(i_open_targets[p]);
           kept_nxt[o] = '0;
           sd_kept_nxt[o] = 1'b0;
@@ -619,6 +642,7 @@ module ehn_snoop_gather
 
   always_ff @(posedge i_clk) begin
     pending_r <= pending_nxt;
+    beat_in_r <= beat_in_nxt;
     count_r <= count_nxt;
     kept_r <= kept_nxt;
     sd_kept_r <= sd_kept_nxt;
@@ -689,5 +713,14 @@ module ehn_snoop_gather
   ) && $onehot0(
       dat_beat_hit
   ));
+
+  // Each pending target is counted once
+  for (genvar o = 0; o < OWNERS; o++) begin : g_owner_checks
+    a_count_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) open_r[o] |-> count_r[o] == popcount(
+        pending_r[o]
+    ))
+    else $error("gather count differs from its pending targets");
+  end
 
 endmodule

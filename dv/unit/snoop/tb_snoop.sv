@@ -126,6 +126,7 @@ module tb_snoop #(
     int ready_at;
     int gap;
     int beats;
+    logic first;
     bit stray;
     owner_t owner;
     int src;
@@ -138,6 +139,23 @@ module tb_snoop #(
 
   rsp_item_t rsp_list[$];
   dat_item_t dat_list[$];
+
+  // Beats driven in a fixed order, ahead of the random answers
+  typedef struct {
+    int at;
+    bit stray;
+    bit answer;
+    db_evt_t evt;
+  } dat_direct_t;
+
+  dat_direct_t direct_q[$];
+
+  // Last flag of snoop data, set on every second snoop beat of an owner in
+  // order of arrival, strays included. The gather pairs beats per sender, so
+  // the flag must make no difference.
+  bit arrival_odd[OWNERS];
+  bit manual_answers;
+  int manual_errors;
 
   // Commands waiting to be offered on each port
   snp_cmd_t send_q[2][$];
@@ -569,6 +587,7 @@ module tb_snoop #(
   // Schedule the answer of one snooped node
   function automatic void schedule_answer(input owner_t owner, input int k);
     int delay;
+    if (manual_answers) return;
     delay = ($urandom_range(0, 3) == 0) ? $urandom_range(20, 60) : $urandom_range(1, 12);
     if (answer_delay > 0) delay = answer_delay;
     if (om[owner].data_of[k]) begin
@@ -576,6 +595,7 @@ module tb_snoop #(
       d.ready_at = cycle + delay;
       d.gap = $urandom_range(0, 5);
       d.beats = 0;
+      d.first = 1'($urandom());
       d.stray = 1'b0;
       d.owner = owner;
       d.src = k;
@@ -741,7 +761,20 @@ module tb_snoop #(
       rsp <= n;
     end
 
-    if (ready_dat.size() > 0 && $urandom_range(0, 99) < 80) begin
+    if (direct_q.size() > 0 && direct_q[0].at <= cycle) begin
+      db_evt_t e;
+      e = direct_q[0].evt;
+      e.last = arrival_odd[e.owner];
+      arrival_odd[e.owner] = !arrival_odd[e.owner];
+      dat_evt_valid <= 1'b1;
+      dat_evt <= e;
+      dat_evt_stray <= direct_q[0].stray;
+      if (direct_q[0].answer) begin
+        om[e.owner].left--;
+        om[e.owner].last_resp = cycle;
+      end
+      void'(direct_q.pop_front());
+    end else if (ready_dat.size() > 0 && $urandom_range(0, 99) < 80) begin
       int i;
       db_evt_t e;
       i = ready_dat[$urandom_range(0, ready_dat.size()-1)];
@@ -750,8 +783,9 @@ module tb_snoop #(
       e.opcode = dat_list[i].ptl ? DAT_SNP_RESP_DATA_PTL : DAT_SNP_RESP_DATA;
       e.resp = dat_list[i].resp;
       e.resp_err = (dat_list[i].beats == 0) ? dat_list[i].err0 : dat_list[i].err1;
-      e.data_id = 1'(dat_list[i].beats);
-      e.last = (dat_list[i].beats == 1);
+      e.data_id = (dat_list[i].beats == 0) ? dat_list[i].first : !dat_list[i].first;
+      e.last = arrival_odd[e.owner];
+      arrival_odd[e.owner] = !arrival_odd[e.owner];
       e.sunk = dat_list[i].sunk;
       e.src_id = RNF_BASE + node_id_t'(dat_list[i].src);
       dat_evt_valid <= 1'b1;
@@ -892,6 +926,8 @@ module tb_snoop #(
     end
     rsp_list.delete();
     dat_list.delete();
+    direct_q.delete();
+    foreach (arrival_odd[o]) arrival_odd[o] = 1'b0;
   endfunction
 
   function automatic int busy_owners();
@@ -938,6 +974,142 @@ module tb_snoop #(
     end else begin
       $display("tb_snoop: protocol error logged for %s", what);
     end
+  endtask
+
+
+  // Queue one snoop data beat for a fixed cycle. A node index past the RN-F
+  // range names an I/O node. The second beat of a legal message is its answer.
+  function automatic void direct_beat(input int at, input owner_t owner, input int src,
+                                      input dat_op_e opcode, input resp_t resp, input logic data_id,
+                                      input bit stray, input bit answer);
+    dat_direct_t d;
+    d.at = at;
+    d.stray = stray;
+    d.answer = answer;
+    d.evt = '0;
+    d.evt.owner = owner;
+    d.evt.opcode = opcode;
+    d.evt.resp = resp;
+    d.evt.data_id = data_id;
+    d.evt.src_id = RNF_BASE + node_id_t'(src);
+    direct_q.push_back(d);
+  endfunction
+
+  // Open a gather whose answers the case drives itself, and wait until every
+  // snoop has left. The beat parity starts even, as after a line is taken.
+  task automatic open_manual(input snp_op_e op, input rnf_vec_t targets, input bit ret_all,
+                             input int ret_rn, output int o);
+    manual_answers = 1'b1;
+    force_op = op;
+    force_ret_all = ret_all;
+    force_ret_rn = ret_rn;
+    o = new_command(PIPE, targets, 1);
+    force_op = SNP_NOP;
+    force_ret_all = 1'b0;
+    force_ret_rn = -1;
+    while (!om[o].taken || exp_q[PIPE].size() != 0) @(posedge clk);
+    repeat (2) @(posedge clk);
+    arrival_odd[o] = 1'b0;
+    om[o].exp = '0;
+    om[o].exp.resp_err = RESP_ERR_OK;
+    manual_errors = seen_errors;
+  endtask
+
+  // Wait for a manual gather's result and its expected protocol errors
+  task automatic close_manual(input int o, input int strays, input string what);
+    int start;
+    start = cycle;
+    while ((om[o].busy || direct_q.size() != 0) && cycle - start < 200) @(posedge clk);
+    repeat (4) @(posedge clk);
+    checks++;
+    if (om[o].busy) fail($sformatf("%s: no result", what));
+    checks++;
+    if (seen_errors != manual_errors + strays) begin
+      fail($sformatf("%s: %0d of %0d protocol errors", what, seen_errors - manual_errors, strays));
+    end
+    manual_answers = 1'b0;
+  endtask
+
+  // The four beats of two senders, in every interleaving and beat order
+  task automatic interleave_cases(input snp_op_e op, input int a, input resp_t a_resp, input int b,
+                                  input resp_t b_resp, input string what);
+    int orders;
+    orders = 0;
+    for (int mask = 0; mask < 16; mask++) begin
+      int count;
+      count = 0;
+      for (int i = 0; i < 4; i++) count += mask[i];
+      if (count != 2) continue;
+      for (int flip = 0; flip < 4; flip++) begin
+        int o;
+        int seen_a;
+        int seen_b;
+        int first_done;
+        open_manual(op, (rnf_vec_t'(1) << a) | (rnf_vec_t'(1) << b), 1'b1, a, o);
+        seen_a = 0;
+        seen_b = 0;
+        first_done = -1;
+        for (int i = 0; i < 4; i++) begin
+          if (mask[i]) begin
+            direct_beat(cycle + 2 + i, owner_t'(o), b, DAT_SNP_RESP_DATA, b_resp,
+                        1'(seen_b) ^ flip[1], 1'b0, seen_b == 1);
+            seen_b++;
+            if (seen_b == 2 && first_done < 0) first_done = b;
+          end else begin
+            direct_beat(cycle + 2 + i, owner_t'(o), a, DAT_SNP_RESP_DATA, a_resp,
+                        1'(seen_a) ^ flip[0], 1'b0, seen_a == 1);
+            seen_a++;
+            if (seen_a == 2 && first_done < 0) first_done = a;
+          end
+        end
+
+        // Kept and SD holders by state, and the source by rank, the first
+        // message to complete winning a tie
+        if (a_resp[1:0] != 2'b00) om[o].exp.kept[a] = 1'b1;
+        if (b_resp[1:0] != 2'b00) om[o].exp.kept[b] = 1'b1;
+        if (a_resp == RESP_SD || b_resp == RESP_SD) begin
+          om[o].exp.sd_kept  = 1'b1;
+          om[o].exp.sd_owner = rnf_idx_t'(a_resp == RESP_SD ? a : b);
+        end
+        om[o].exp.got_data = 1'b1;
+        if (rank_of(a_resp) > rank_of(b_resp)) begin
+          om[o].exp.data_src = rnf_idx_t'(a);
+        end else if (rank_of(b_resp) > rank_of(a_resp)) begin
+          om[o].exp.data_src = rnf_idx_t'(b);
+        end else begin
+          om[o].exp.data_src = rnf_idx_t'(first_done);
+        end
+        om[o].exp.data_resp = (int'(om[o].exp.data_src) == a) ? a_resp : b_resp;
+        om[o].exp.data_pd   = om[o].exp.data_resp[2];
+        close_manual(o, 0, what);
+        orders++;
+      end
+    end
+    $display("tb_snoop: %s, %0d orders", what, orders);
+  endtask
+
+  // A refused beat ahead of the legal answer of target 1 to SnpCleanInvalid,
+  // its two beats in either order and at several gaps
+  task automatic refused_then_legal(input int src, input dat_op_e opcode, input resp_t resp,
+                                    input logic data_id, input string what);
+    for (int gap = 2; gap <= 7; gap++) begin
+      for (int order = 0; order < 2; order++) begin
+        int o;
+        open_manual(SNP_CLEAN_INVALID, 32'h0000_0002, 1'b0, 1, o);
+        expect_errors++;
+        direct_beat(cycle + 2, owner_t'(o), src, opcode, resp, data_id, 1'b1, 1'b0);
+        direct_beat(cycle + 2 + gap, owner_t'(o), 1, DAT_SNP_RESP_DATA, RESP_I_PD, 1'(order), 1'b0,
+                    1'b0);
+        direct_beat(cycle + 5 + gap, owner_t'(o), 1, DAT_SNP_RESP_DATA, RESP_I_PD, !1'(order), 1'b0,
+                    1'b1);
+        om[o].exp.got_data  = 1'b1;
+        om[o].exp.data_pd   = 1'b1;
+        om[o].exp.data_resp = RESP_I_PD;
+        om[o].exp.data_src  = rnf_idx_t'(1);
+        close_manual(o, 1, what);
+      end
+    end
+    $display("tb_snoop: %s, then the legal answer", what);
   endtask
 
   // Illegal answers, one per class of the table. Node 12 is asked for data, node 13 is not.
@@ -1084,9 +1256,11 @@ module tb_snoop #(
     dat_evt_valid = 1'b0;
     dat_evt = '0;
     dat_evt_stray = 1'b0;
+    manual_answers = 1'b0;
     foreach (om[o]) begin
       clear_owner(o);
       om[o].release_at = 0;
+      arrival_odd[o]   = 1'b0;
     end
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -1208,9 +1382,9 @@ module tb_snoop #(
     expect_error("a response with no open gather");
     inject_rsp(owner_t'(5), RNF_BASE + 7'd40, RESP_I);
     expect_error("a response from outside the RN-F range");
-    dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(70),
-                       src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
-                       sunk: 1'b0, ptl: 1'b0});
+    dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, first: 1'b0, stray: 1'b1,
+                       owner: owner_t'(70), src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK,
+                       err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
     expect_error("snoop data with no open gather");
 
     // Log every error when RSP and DAT errors meet, four stray responses and
@@ -1221,7 +1395,7 @@ module tb_snoop #(
       prior = seen_errors;
       for (int k = 0; k < 4; k++) inject_rsp(owner_t'(5), RNF_BASE + 7'd3, RESP_I);
       for (int k = 0; k < 2; k++) begin
-        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, first: 1'b0, stray: 1'b1,
                            owner: owner_t'(70), src: 2, resp: RESP_I_PD, err0: RESP_ERR_OK,
                            err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end
@@ -1270,7 +1444,7 @@ module tb_snoop #(
         fail($sformatf("case %0d is legal", c));
       end
       if (bad_cases[c].data) begin
-        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, first: 1'b0, stray: 1'b1,
                            owner: owner_t'(o), src: src, resp: bad_cases[c].resp,
                            err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end else begin
@@ -1301,7 +1475,7 @@ module tb_snoop #(
         fail($sformatf("forwarding case %0d is legal", c));
       end
       if (fwd_bad_cases[c].data) begin
-        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, first: 1'b0, stray: 1'b1,
                            owner: owner_t'(o), src: 12, resp: fwd_bad_cases[c].resp,
                            err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end else begin
@@ -1334,7 +1508,7 @@ module tb_snoop #(
       force_ret_rn = -1;
       while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
       if (stash_bad_cases[c].data) begin
-        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1,
+        dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, first: 1'b0, stray: 1'b1,
                            owner: owner_t'(o), src: 12, resp: stash_bad_cases[c].resp,
                            err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b0});
       end else begin
@@ -1368,9 +1542,10 @@ module tb_snoop #(
       force_op = SNP_NOP;
       force_ret_rn = -1;
       while (!om[o].taken || om[o].last_flit <= om[o].take_cycle) @(posedge clk);
-      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, stray: 1'b1, owner: owner_t'(o),
-                         src: ptl_cases[c].asked ? 12 : 13, resp: ptl_cases[c].resp,
-                         err0: RESP_ERR_OK, err1: RESP_ERR_OK, sunk: 1'b0, ptl: 1'b1});
+      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 0, first: 1'b0, stray: 1'b1,
+                         owner: owner_t'(o), src: ptl_cases[c].asked ? 12 : 13,
+                         resp: ptl_cases[c].resp, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
+                         sunk: 1'b0, ptl: 1'b1});
       expect_n_errors(2, ptl_cases[c].what);
       checks++;
       if (!om[o].busy || om[o].left != (is_fwd(ptl_cases[c].op) ? 1 : 2))
@@ -1414,6 +1589,51 @@ module tb_snoop #(
       if (om[o].busy) fail("several-holder gather did not finish");
     end
 
+    // Two senders of snoop data whose beats interleave are each credited with
+    // their own state
+    $display("tb_snoop: interleaved data of two senders");
+    interleave_cases(SNP_CLEAN, 8, RESP_SD, 5, RESP_I, "SnpClean answered SD and I");
+    interleave_cases(SNP_CLEAN, 3, RESP_SC, 2, RESP_I, "SnpClean answered SC and I");
+    interleave_cases(SNP_ONCE, 2, RESP_SC, 3, RESP_SC, "SnpOnce answered SC twice");
+
+    // A refused beat shifts no pairing, and the gather ends on the second
+    // legal beat
+    $display("tb_snoop: refused beats ahead of a legal answer");
+    refused_then_legal(1, DAT_SNP_RESP_DATA_PTL, RESP_SC, 1'b1, "SnpRespDataPtl SC");
+    refused_then_legal(1, DAT_SNP_RESP_DATA, RESP_SC, 1'b0, "SnpRespData SC");
+    refused_then_legal(1, DAT_SNP_RESP_DATA_FWDED, RESP_I_PD, 1'b1, "SnpRespDataFwded");
+    refused_then_legal(40, DAT_SNP_RESP_DATA, RESP_I_PD, 1'b0, "well-formed data from an I/O node");
+    refused_then_legal(20, DAT_SNP_RESP_DATA, RESP_I_PD, 1'b1,
+                       "well-formed data from an RN-F not snooped");
+
+    // Data from a target that has already answered is refused
+    begin
+      int o;
+      rsp_item_t r;
+      open_manual(SNP_CLEAN, 32'h0000_0018, 1'b1, 3, o);
+      r.ready_at = cycle;
+      r.stray = 1'b0;
+      r.flit = '0;
+      r.flit.tgt_id = NODE_ID;
+      r.flit.src_id = RNF_BASE + 7'd4;
+      r.flit.txn_id = txn_id_t'(o);
+      r.flit.opcode = RSP_SNP_RESP;
+      r.flit.resp = RESP_I;
+      rsp_list.push_back(r);
+      while (om[o].left != 1) @(posedge clk);
+      expect_errors += 2;
+      direct_beat(cycle + 2, owner_t'(o), 4, DAT_SNP_RESP_DATA, RESP_SC, 1'b0, 1'b1, 1'b0);
+      direct_beat(cycle + 3, owner_t'(o), 4, DAT_SNP_RESP_DATA, RESP_SC, 1'b1, 1'b1, 1'b0);
+      direct_beat(cycle + 6, owner_t'(o), 3, DAT_SNP_RESP_DATA, RESP_SC, 1'b1, 1'b0, 1'b0);
+      direct_beat(cycle + 7, owner_t'(o), 3, DAT_SNP_RESP_DATA, RESP_SC, 1'b0, 1'b0, 1'b1);
+      om[o].exp.kept[3]   = 1'b1;
+      om[o].exp.got_data  = 1'b1;
+      om[o].exp.data_resp = RESP_SC;
+      om[o].exp.data_src  = rnf_idx_t'(3);
+      close_manual(o, 2, "data from a target that had answered");
+      $display("tb_snoop: data from a target that had answered is refused");
+    end
+
     // An aborted gather ends without a result, and its late answers are logged
     // and dropped
     $display("tb_snoop: aborted victim gather");
@@ -1436,9 +1656,9 @@ module tb_snoop #(
       inject_rsp(owner_t'(v), RNF_BASE + 7'd4, RESP_I);
       expect_error("a response to an aborted gather");
       prior = seen_errors;
-      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, stray: 1'b1, owner: owner_t'(v),
-                         src: 5, resp: RESP_I_PD, err0: RESP_ERR_OK, err1: RESP_ERR_OK,
-                         sunk: 1'b1, ptl: 1'b0});
+      dat_list.push_back('{ready_at: cycle, gap: 0, beats: 1, first: 1'b0, stray: 1'b1,
+                         owner: owner_t'(v), src: 5, resp: RESP_I_PD, err0: RESP_ERR_OK,
+                         err1: RESP_ERR_OK, sunk: 1'b1, ptl: 1'b0});
       expect_error("snoop data to an aborted gather");
       repeat (20) @(posedge clk);
       checks++;
