@@ -186,16 +186,17 @@ module ehn_databuf_wr
   // Lines holding SLC data or snoop data that came poisoned or with DERR. The
   // poison policy governs their errors, where memory data passes as it came.
   logic [DB_LINES-1:0] own_r;
-  // Beat parity per owner and message class, so that memory data, snoop data
-  // and write data to one owner may interleave
-  localparam int CLASS_SNOOP = 0;
-  localparam int CLASS_WRITE = 1;
-  localparam int CLASS_MEMORY = 2;
-  localparam int MSG_CLASSES = 3;
+  // Beat parity per owner of write data and of memory data, so that the two
+  // may interleave for one owner. Each has one sender per owner, so every
+  // routed beat counts, also one that is written into no line. Snoop data is
+  // not paired here, because beats of several senders interleave and some are
+  // refused. The snoop engine pairs them per sender.
+  localparam int CLASS_WRITE = 0;
+  localparam int CLASS_MEMORY = 1;
+  localparam int MSG_CLASSES = 2;
 
   logic [OWNERS-1:0][MSG_CLASSES-1:0] beat_odd_r;
-  // Padded to four classes, so that no class code reads past the end
-  logic [3:0] a_beat_odd;
+  logic [MSG_CLASSES-1:0] a_beat_odd;
 
   // Read an owner's beat parity by compare, so that no owner code past the
   // last entry indexes the array
@@ -203,7 +204,7 @@ module ehn_databuf_wr
     a_beat_odd = '0;
     for (int o = 0; o < OWNERS; o++) begin
       if (a_r.owner == OWNER_W'(o)) begin
-        a_beat_odd = 4'(beat_odd_r[o]);
+        a_beat_odd = beat_odd_r[o];
       end
     end
   end
@@ -284,19 +285,22 @@ module ehn_databuf_wr
   logic b_is_wr;
   logic b_is_ptl;
   logic b_snoop_data;
-  be_t b_mask;
+  be_t  b_mask;
   logic b_old_any;
   logic b_old_all;
   logic b_keep;
   logic b_noop;
   logic b_keep_read;
   logic b_noop_read;
-  logic [1:0] b_class;
+  logic b_is_mem;
+  logic b_class;
 
   always_comb begin
     b_is_wr = a_r.opcode inside {DAT_COPY_BACK_WR_DATA, DAT_NON_COPY_BACK_WR_DATA};
+    b_is_mem = (a_r.opcode == DAT_COMP_DATA);
     b_is_ptl = (a_r.opcode == DAT_SNP_RESP_DATA_PTL);
-    b_snoop_data = b_is_ptl || (a_r.opcode == DAT_SNP_RESP_DATA);
+    b_snoop_data = a_r.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL,
+                                      DAT_SNP_RESP_DATA_FWDED};
     b_mask = (b_is_wr || b_is_ptl) ? a_r.be : '1;
     b_old_any = any_r[a_look_line_r][a_look_beat_r];
     b_old_all = all_r[a_look_line_r][a_look_beat_r];
@@ -304,8 +308,7 @@ module ehn_databuf_wr
     b_noop_read = !b_keep_read || (b_mask == '0) || (!b_is_wr && b_old_all);
     b_keep = b_keep_read && (!b_snoop_data || i_chk_legal);
     b_noop = !b_keep || (b_mask == '0) || (!b_is_wr && b_old_all);
-    b_class = b_is_wr ? 2'(CLASS_WRITE) :
-        (a_r.opcode == DAT_COMP_DATA) ? 2'(CLASS_MEMORY) : 2'(CLASS_SNOOP);
+    b_class = b_is_wr ? 1'(CLASS_WRITE) : 1'(CLASS_MEMORY);
 
     b_nxt.keep = b_keep;
     b_nxt.write = !b_noop;
@@ -320,7 +323,7 @@ module ehn_databuf_wr
     b_nxt.resp = a_r.resp;
     b_nxt.src_id = a_r.src_id;
     b_nxt.resp_err = a_r.resp_err;
-    b_nxt.last = a_r.operand || a_beat_odd[b_class];
+    b_nxt.last = a_r.operand || ((b_is_wr || b_is_mem) && a_beat_odd[b_class]);
     b_nxt.poison = a_r.poison;
     b_nxt.mask = b_mask;
     b_nxt.data = a_r.data;
@@ -374,7 +377,7 @@ module ehn_databuf_wr
         if (!b_noop && (b_mask == '1)) begin
           all_r[a_r.line][a_r.beat] <= 1'b1;
         end
-        if (!b_noop && (b_class == 2'(CLASS_SNOOP)) &&
+        if (!b_noop && b_snoop_data &&
             ((a_r.resp_err == RESP_ERR_DERR) || (a_r.poison != '0))) begin
           own_r[a_r.line] <= 1'b1;
         end
@@ -383,7 +386,8 @@ module ehn_databuf_wr
         end
       end
       for (int o = 0; o < OWNERS; o++) begin
-        if (a_valid_r && a_r.route && !a_r.operand && a_r.owner == OWNER_W'(o)) begin
+        if (a_valid_r && a_r.route && !a_r.operand && (b_is_wr || b_is_mem) &&
+            a_r.owner == OWNER_W'(o)) begin
           beat_odd_r[o][b_class] <= !a_beat_odd[b_class];
         end
       end
@@ -660,8 +664,16 @@ module ehn_databuf_wr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_take_valid[0] && a_valid_r && a_r.route && a_r.has |-> i_take_line[0] != a_r.line);
 
+  // A read is merged, unless the snoop engine's check refused the beat
   a_read_before_merge :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_valid |=> b_valid_r && b_r.rmw);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   o_rd_valid |=> b_valid_r && (b_r.rmw || !b_r.keep));
+
+  // Snoop data is never paired here
+  a_snoop_not_last :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_valid &&
+                   (o_evt.opcode inside {DAT_SNP_RESP_DATA, DAT_SNP_RESP_DATA_PTL,
+                                         DAT_SNP_RESP_DATA_FWDED}) |-> !o_evt.last);
 
   a_read_when_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) a_valid_r && b_nxt.rmw |=> $past(

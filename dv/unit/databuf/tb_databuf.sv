@@ -15,6 +15,10 @@ module tb_databuf;
   localparam int STREAM_CYCLES = 40;
   localparam int RACE_OFFSETS = 14;
   localparam int CLASSES = 3;
+  localparam owner_t PAIR_OWNER = 12;
+  localparam owner_t LINELESS_OWNER = 13;
+  localparam node_id_t LEGAL_NODE = 7'h21;
+  localparam node_id_t REFUSED_NODE = 7'h2a;
 
   typedef logic [DATA_W-1:0] beat_data_t;
 
@@ -34,6 +38,13 @@ module tb_databuf;
   // Tie off the ALU answer
   assign alu_rsp_valid = 1'b0;
   assign alu_rsp = '0;
+
+  // Keep every data event
+  db_evt_t evt_log[$];
+
+  always @(posedge clk) begin
+    if (rst_n && evt_valid) evt_log.push_back(evt);
+  end
 
   // Record the last write into the watched line and the watched beat's event
   db_line_t watch_line;
@@ -539,6 +550,112 @@ module tb_databuf;
     repeat (3) @(negedge clk);
   endtask
 
+  function automatic dat_flit_t snoop_flit(input node_id_t src, input owner_t owner,
+                                           input logic beat, input beat_data_t data);
+    dat_flit_t f;
+    f = beat_flit(2, owner, beat, data);
+    f.src_id = src;
+    f.resp = RESP_I_PD;
+    return f;
+  endfunction
+
+  // A refused snoop beat over a partly written beat reads the row for nothing
+  // and is written nowhere, and the legal answer that follows fills the bytes
+  // that the writer left
+  task automatic refused_case(input logic refused_beat);
+    db_line_t line;
+    beat_data_t write_data;
+    beat_data_t bad_data;
+    beat_data_t [1:0] snoop_data;
+    beat_data_t want;
+    dat_flit_t f;
+
+    take(PAIR_OWNER, line);
+    write_data = {8{$urandom()}};
+    bad_data = {8{32'h0bad_da7a}};
+    snoop_data[0] = {8{$urandom()}};
+    snoop_data[1] = {8{$urandom()}};
+    evt_log.delete();
+
+    f = beat_flit(1, PAIR_OWNER, refused_beat, write_data);
+    f.be = {16'h0000, 16'hffff};
+    send_beat(f);
+    repeat (4) @(negedge clk);
+    send_beat(snoop_flit(REFUSED_NODE, PAIR_OWNER, refused_beat, bad_data));
+    send_beat(snoop_flit(LEGAL_NODE, PAIR_OWNER, 1'b1, snoop_data[1]));
+    send_beat(snoop_flit(LEGAL_NODE, PAIR_OWNER, 1'b0, snoop_data[0]));
+    repeat (6) @(negedge clk);
+
+    for (int b = 0; b < 2; b++) begin
+      want = snoop_data[b];
+      if (b == int'(refused_beat)) want[127:0] = write_data[127:0];
+      expect_true(
+          row_data(ram[b][line]) == want, $sformatf(
+          "refused beat %0d: beat %0d of the line holds %h", refused_beat, b, row_data(ram[b][line])
+          ));
+    end
+    expect_true(evt_log.size() == 4, $sformatf(
+                "refused beat %0d: %0d events", refused_beat, evt_log.size()));
+    if (evt_log.size() == 4) begin
+      expect_true(evt_log[1].sunk && !evt_log[2].sunk && !evt_log[3].sunk, $sformatf(
+                  "refused beat %0d: snoop beats sunk %0d %0d %0d",
+                  refused_beat,
+                  evt_log[1].sunk,
+                  evt_log[2].sunk,
+                  evt_log[3].sunk
+                  ));
+      expect_true(!evt_log[1].last && !evt_log[2].last && !evt_log[3].last, $sformatf(
+                  "refused beat %0d: snoop beats marked last %0d %0d %0d",
+                  refused_beat,
+                  evt_log[1].last,
+                  evt_log[2].last,
+                  evt_log[3].last
+                  ));
+    end
+    free_line(line);
+    repeat (3) @(negedge clk);
+  endtask
+
+  // Write data and memory data of one owner interleave with snoop data,
+  // refused and kept, and each class is marked last on its own second beat.
+  // Beats to an owner with no line are sunk and still paired.
+  task automatic pairing_case();
+    db_line_t line;
+    dat_flit_t order[$];
+    bit want_last[$];
+    bit want_sunk[$];
+    bit ok;
+
+    take(PAIR_OWNER, line);
+    order = '{
+        beat_flit(0, PAIR_OWNER, 1'b1, {8{$urandom()}}),
+        beat_flit(1, PAIR_OWNER, 1'b0, {8{$urandom()}}),
+        snoop_flit(REFUSED_NODE, PAIR_OWNER, 1'b0, {8{$urandom()}}),
+        beat_flit(0, PAIR_OWNER, 1'b0, {8{$urandom()}}),
+        snoop_flit(LEGAL_NODE, PAIR_OWNER, 1'b1, {8{$urandom()}}),
+        beat_flit(1, PAIR_OWNER, 1'b1, {8{$urandom()}}),
+        beat_flit(1, LINELESS_OWNER, 1'b0, {8{$urandom()}}),
+        snoop_flit(LEGAL_NODE, LINELESS_OWNER, 1'b0, {8{$urandom()}}),
+        beat_flit(1, LINELESS_OWNER, 1'b1, {8{$urandom()}})
+    };
+    want_last = '{0, 0, 0, 1, 0, 1, 0, 0, 1};
+    want_sunk = '{0, 0, 1, 0, 0, 0, 1, 1, 1};
+    evt_log.delete();
+    foreach (order[i]) send_beat(order[i]);
+    repeat (6) @(negedge clk);
+
+    ok = (evt_log.size() == order.size());
+    foreach (evt_log[i]) begin
+      if (i < want_last.size() && (evt_log[i].last != want_last[i] ||
+                                   evt_log[i].sunk != want_sunk[i])) begin
+        ok = 1'b0;
+      end
+    end
+    expect_true(ok, $sformatf("pairing: %0d events, last and sunk %p", evt_log.size(), evt_log));
+    free_line(line);
+    repeat (3) @(negedge clk);
+  endtask
+
   initial begin
     bit written;
     string pattern;
@@ -600,6 +717,15 @@ module tb_databuf;
 
     $display("tb_databuf: a second flip in a row waiting for its write-back");
     for (int i = 0; i < 8; i++) double_case();
+
+    $display("tb_databuf: refused snoop data over a partly written beat");
+    refused_node  = REFUSED_NODE;
+    refuse_enable = 1'b1;
+    refused_case(1'b0);
+    refused_case(1'b1);
+
+    $display("tb_databuf: write data, memory data and snoop data of one owner interleaved");
+    pairing_case();
 
     if (errors == 0) begin
       $display("tb_databuf: PASS, %0d checks", checks);

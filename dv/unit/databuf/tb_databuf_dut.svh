@@ -16,6 +16,10 @@
   dat_flit_t dat;
   logic evt_valid;
   db_evt_t evt;
+  db_evt_t chk;
+  logic chk_legal;
+  bit refuse_enable;
+  bit [NODE_ID_W-1:0] refused_node;
   logic [DB_LINE_W:0] free_count;
   db_line_t [1:0] take_line;
   logic [1:0] take_valid;
@@ -76,8 +80,8 @@
       .i_dat             (dat),
       .o_evt_valid       (evt_valid),
       .o_evt             (evt),
-      .o_chk             (),
-      .i_chk_legal       (1'b1),
+      .o_chk             (chk),
+      .i_chk_legal       (chk_legal),
       .o_free_count      (free_count),
       .o_take_line       (take_line),
       .i_take_valid      (take_valid),
@@ -134,6 +138,9 @@
       .o_ce              (ce),
       .o_idle            (idle)
   );
+
+  // Refuse snoop data from one node once enabled, as the snoop engine's check would
+  assign chk_legal = !(refuse_enable && chk.src_id == refused_node);
 
   // Beat banks, one read and one write port, read data one cycle later
   logic [DB_ROW_W-1:0] ram[2][DB_LINES];
