@@ -273,6 +273,7 @@ module ehn_snoop
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_rnf_base      (rnf_base_r),
+      .i_rnf_node      (rnf_node_r),
       .i_open_valid    (open_valid_r),
       .i_open_owner    (open_owner_r),
       .i_open_targets  (open_targets_r),

@@ -9,6 +9,7 @@ module ehn_snoop_gather
     input logic i_clk,
     input logic i_rst_n,
     input node_id_t i_rnf_base,
+    input node_id_t [NUM_RNF-1:0] i_rnf_node,
     input logic [PORTS-1:0] i_open_valid,
     input owner_t [PORTS-1:0] i_open_owner,
     input rnf_vec_t [PORTS-1:0] i_open_targets,
@@ -169,8 +170,9 @@ module ehn_snoop_gather
   owner_mask_t complete_nxt;
   rnf_vec_t [OWNERS-1:0] pending_r;
   rnf_vec_t [OWNERS-1:0] pending_nxt;
-  rnf_vec_t [OWNERS-1:0][1:0] beat_in_r;
-  rnf_vec_t [OWNERS-1:0][1:0] beat_in_nxt;
+  // Targets with one beat of snoop data taken
+  rnf_vec_t [OWNERS-1:0] half_r;
+  rnf_vec_t [OWNERS-1:0] half_nxt;
   count_t [OWNERS-1:0] count_r;
   count_t [OWNERS-1:0] count_nxt;
   rnf_vec_t [OWNERS-1:0] kept_r;
@@ -223,20 +225,19 @@ module ehn_snoop_gather
   logic dat_snoop;
   logic dat_full;
   logic dat_ptl;
-  owner_mask_t dat_asked;
   logic [1:0] dat_state;
-  node_id_t dat_offset;
   logic dat_from_rnf;
   rnf_idx_t dat_src;
   rnf_vec_t dat_src_bit;
   rank_t dat_rank;
   logic dat_same_rsp;
+  owner_mask_t dat_asked;
+  owner_mask_t dat_legal;
   owner_mask_t dat_pending;
-  owner_mask_t dat_other_in;
+  owner_mask_t dat_half;
   owner_mask_t rsp_hit;
   owner_mask_t dat_beat_hit;
   owner_mask_t dat_msg_hit;
-  owner_mask_t dat_legal;
   owner_mask_t live;
   owner_mask_t count_one;
   owner_mask_t count_two;
@@ -314,21 +315,23 @@ module ehn_snoop_gather
   assign dat_ptl = (i_dat_evt.opcode == DAT_SNP_RESP_DATA_PTL);
   assign dat_state = i_dat_evt.resp[1:0];
 
-  // Name the sender of snoop data from the source ID that the data buffer passes on
-  assign dat_offset = i_dat_evt.src_id - i_rnf_base;
-  assign dat_from_rnf = (dat_offset < NODE_ID_W'(NUM_RNF));
-  assign dat_src = RNF_IDX_W'(dat_offset);
-  assign dat_src_bit = dat_from_rnf ? (rnf_vec_t'(1) << dat_src) : '0;
+  // Name the sender of snoop data from the source ID that the data buffer
+  // passes on. The one-hot sender is matched against each caching requester's
+  // node ID, which keeps the subtract off the per-sender lookups.
+  always_comb begin
+    for (int k = 0; k < NUM_RNF; k++) begin
+      dat_src_bit[k] = (i_dat_evt.src_id == i_rnf_node[k]);
+    end
+  end
+
+  assign dat_from_rnf = (dat_src_bit != '0);
+  assign dat_src = RNF_IDX_W'(i_dat_evt.src_id - i_rnf_base);
   assign dat_rank = i_dat_evt.resp[2] ? RANK_DIRTY : dat_state[1] ? RANK_KEPT : RANK_CLEAN;
   assign dat_same_rsp = rsp_snoop_r && dat_from_rnf && (rsp_src_r == dat_src);
   assign unused_fields = ^{i_rsp, i_dat_evt, i_dat_chk};
 
   // Match responses to open gathers. Every target answers once, and only a
-  // pending target may answer. Snoop data is paired per sender, whatever the
-  // order of the two beats and however the beats of several senders
-  // interleave, and the message counts on the second of its sender's beats.
-  // A beat of a sender whose SnpResp is taken in the same cycle matches
-  // nothing, so that a target is never counted twice.
+  // pending target may answer.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
       count_one[o] = (count_r[o] == count_t'(1));
@@ -336,22 +339,31 @@ module ehn_snoop_gather
       live[o] = open_r[o] && !complete_r[o];
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
+    end
+  end
+
+  // Snoop data is paired per sender, whatever the order of the two beats and
+  // however the beats of several senders interleave, and the message counts on
+  // the second beat of its sender, whose data_id is not checked. A beat of a
+  // sender whose SnpResp is taken in the same cycle is dropped, so that a
+  // target is never counted twice.
+  always_comb begin
+    for (int o = 0; o < OWNERS; o++) begin
       dat_asked[o] = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src);
       dat_legal[o] = dat_from_rnf &&
           (dat_ptl ? (UDP && ptl_legal(kind_r[o], dat_asked[o], i_dat_evt.resp)) :
            dat_full && !fwd_r[o] && data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
       dat_pending[o] = (pending_r[o] & dat_src_bit) != '0;
-      dat_other_in[o] = (beat_in_r[o][!i_dat_evt.data_id] & dat_src_bit) != '0;
+      dat_half[o] = (half_r[o] & dat_src_bit) != '0;
       dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
                         dat_pending[o] && !(dat_same_rsp && rsp_owner_r[o]);
-      dat_msg_hit[o] = dat_beat_hit[o] && dat_other_in[o];
+      dat_msg_hit[o] = dat_beat_hit[o] && dat_half[o];
     end
   end
 
   // Judge snoop data before the data buffer writes it, so that data which the
   // gather will drop never reaches the owner's line. The verdict needs the
   // gather open and the sender pending when the data arrives, as the count does.
-  node_id_t chk_offset;
   rnf_idx_t chk_src;
   rnf_vec_t chk_src_bit;
   logic chk_from_rnf;
@@ -362,32 +374,49 @@ module ehn_snoop_gather
   logic chk_pending;
   logic chk_fwd;
   snp_kind_e chk_kind;
+  logic chk_hit;
+  logic chk_ret_valid;
+  logic chk_ret_all;
+  rnf_idx_t chk_ret_rn;
   logic chk_asked;
 
-  assign chk_offset = i_dat_chk.src_id - i_rnf_base;
-  assign chk_from_rnf = (chk_offset < NODE_ID_W'(NUM_RNF));
-  assign chk_src = RNF_IDX_W'(chk_offset);
-  assign chk_src_bit = rnf_vec_t'(1) << chk_src;
-  assign chk_full = (i_dat_chk.opcode == DAT_SNP_RESP_DATA);
-  assign chk_ptl = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
+  assign chk_from_rnf = (chk_src_bit != '0);
+  assign chk_src = RNF_IDX_W'(i_dat_chk.src_id - i_rnf_base);
 
   always_comb begin
-    chk_live = 1'b0;
-    chk_fwd = 1'b0;
-    chk_kind = KIND_NONE;
-    chk_asked = 1'b0;
-    chk_pending_vec = '0;
-    for (int o = 0; o < OWNERS; o++) begin
-      if (i_dat_chk.owner == OWNER_W'(o)) begin
-        chk_live = live[o];
-        chk_fwd = fwd_r[o];
-        chk_kind = kind_r[o];
-        chk_asked = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == chk_src);
-        chk_pending_vec = pending_r[o];
-      end
+    for (int k = 0; k < NUM_RNF; k++) begin
+      chk_src_bit[k] = (i_dat_chk.src_id == i_rnf_node[k]);
     end
   end
 
+  assign chk_full = (i_dat_chk.opcode == DAT_SNP_RESP_DATA);
+  assign chk_ptl  = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
+
+  // Select the owner's fields one-hot, with no priority between owners
+  always_comb begin
+    chk_hit = 1'b0;
+    chk_live = 1'b0;
+    chk_fwd = 1'b0;
+    chk_kind = KIND_NONE;
+    chk_ret_valid = 1'b0;
+    chk_ret_all = 1'b0;
+    chk_ret_rn = '0;
+    chk_pending_vec = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      chk_hit = (i_dat_chk.owner == OWNER_W'(o));
+      chk_live = chk_live | (live[o] & chk_hit);
+      chk_fwd = chk_fwd | (fwd_r[o] & chk_hit);
+      chk_kind = snp_kind_e'(chk_kind | (kind_r[o] & {4{chk_hit}}));
+      chk_ret_valid = chk_ret_valid | (ret_valid_r[o] & chk_hit);
+      chk_ret_all = chk_ret_all | (ret_all_r[o] & chk_hit);
+      chk_ret_rn = chk_ret_rn | (ret_rn_r[o] & {RNF_IDX_W{chk_hit}});
+      chk_pending_vec = chk_pending_vec | (pending_r[o] & {NUM_RNF{chk_hit}});
+    end
+  end
+
+  // Compare the sender with the selected data target, which keeps the
+  // subtract apart from the owner select
+  assign chk_asked = chk_ret_valid && (chk_ret_all || chk_ret_rn == chk_src);
   assign chk_pending = (chk_pending_vec & chk_src_bit) != '0;
 
   assign o_dat_chk_legal = chk_from_rnf && chk_live && chk_pending && (chk_ptl ? (UDP && ptl_legal(
@@ -503,7 +532,7 @@ module ehn_snoop_gather
     open_nxt = open_r;
     complete_nxt = complete_r;
     pending_nxt = pending_r;
-    beat_in_nxt = beat_in_r;
+    half_nxt = half_r;
     count_nxt = count_r;
     kept_nxt = kept_r;
     sd_kept_nxt = sd_kept_r;
@@ -543,7 +572,7 @@ module ehn_snoop_gather
 
       // Snoop data, counted on the second beat of its sender
       if (dat_beat_hit[o]) begin
-        beat_in_nxt[o][i_dat_evt.data_id] = beat_in_r[o][i_dat_evt.data_id] | dat_src_bit;
+        half_nxt[o] = half_r[o] | dat_src_bit;
         resp_err_nxt[o] = worst(resp_err_nxt[o], i_dat_evt.resp_err);
       end
       if (dat_msg_hit[o]) begin
@@ -587,7 +616,7 @@ module ehn_snoop_gather
           open_nxt[o] = 1'b1;
           complete_nxt[o] = (i_open_targets[p] == '0);
           pending_nxt[o] = i_open_targets[p];
-          beat_in_nxt[o] = '0;
+          half_nxt[o] = '0;
           count_nxt[o] = popcount(i_open_targets[p]);
           kept_nxt[o] = '0;
           sd_kept_nxt[o] = 1'b0;
@@ -642,7 +671,7 @@ module ehn_snoop_gather
 
   always_ff @(posedge i_clk) begin
     pending_r <= pending_nxt;
-    beat_in_r <= beat_in_nxt;
+    half_r <= half_nxt;
     count_r <= count_nxt;
     kept_r <= kept_nxt;
     sd_kept_r <= sd_kept_nxt;
