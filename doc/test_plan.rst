@@ -40,7 +40,8 @@ no bit flips are injected.
 
 You can run a test on another seed by calling the harness yourself, after ``make TOP_HARNESS=sim tb-top``:
 ``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
-retry-classes, sf-thrash, bi-wb, snp-cu, reset, rand-init, errors, partial-random, udp-random, random-direct,
+retry-classes, retry-one-class-single, retry-classes-single, sf-thrash, bi-wb, snp-cu, reset, rand-init,
+errors, partial-random, udp-random, random-direct,
 random-direct-hot, slc-random-8, slc-random-32, recovery and sram-flips) also take ``--cycles`` for the length
 of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test fixes
 them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
@@ -52,9 +53,18 @@ Test                     What it covers
 random                   8 RN-F and 2 RN-I over lines that collide in SF sets, every flow of this build,
                          backpressure on every channel
 hot                      16 RN-F and 4 RN-I on 6 lines with long delays on CompAck, snoop answers and write data
-retry-one-class          the tracker held full by 48 requesters in one class, with the 48-grant bound
-retry-classes            the same over four classes with floors of 2
+retry-one-class          the tracker held full by 48 requesters in one class, each keeping two ReadOnce to lines
+                         of its own outstanding, retried ones included, with memory latency of about 300
+                         cycles. A retried request waits from its own RetryAck to the PCrdGrant that answers
+                         it, the requester's oldest RetryAck of that class not yet answered. Counting the
+                         answering grant, it must wait at most 48 grants, or, where more credits were owed
+                         ahead of it at its RetryAck, at most those plus one. The longest wait is printed
+retry-classes            the same over four classes with floors of 15
 credit-fairness-floors   floors 32, 32, 0 and 0 with alternating retirements (a known failure, see README)
+retry-one-class-single   the bound of retry-one-class with the tracker held full by 48 requesters that issue
+                         nothing new while a request waits for its credit. Requests already sent can still be
+                         retried, so one requester can be owed several credits
+retry-classes-single     the same over four classes with floors of 2
 sf-thrash                SF evictions and dirty back-invalidations through a full victim buffer
 bi-wb                    a back-invalidation crossing a write-back from the same requester
 snp-cu                   a snoop crossing that requester's own CleanUnique

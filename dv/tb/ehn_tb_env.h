@@ -167,6 +167,7 @@ struct Txn {
   uint64_t issue = 0;
   uint64_t retry_cycle = 0;
   uint64_t retry_grant_mark = 0;
+  uint64_t retry_owed_ahead = 0;  // credits the slice owed at this request's RetryAck
   int retries = 0;
   // read side
   LineData rdata;
@@ -298,7 +299,10 @@ class Requester {
   int max_outstanding = -1;  // -1: the configuration's
   std::vector<uint64_t> footprint;  // lines of its own for random traffic, empty: the configuration's
   uint64_t completed = 0, retried = 0, snoops = 0, crossing_cb = 0, crossing_cu = 0;
+  // Longest wait of a retried request, in PCrdGrants from its RetryAck to the grant that answers it
   uint64_t max_grant_wait = 0;
+  uint64_t max_grant_wait_ahead = 0;  // credits owed ahead of that request
+  uint64_t max_credits_owed = 0;  // most retried requests of this requester waiting for credits at once
   std::map<int, uint64_t> op_count;
   // CompAcks and write data not yet delivered to the slice, by line
   std::map<uint64_t, int> acks_in_flight;
@@ -393,8 +397,6 @@ class Requester {
   std::set<uint64_t> busy_lines_;
   std::map<uint64_t, CacheLine> cache_;
   int credits_[4] = {0, 0, 0, 0};
-  uint64_t pair_mark_[4] = {0, 0, 0, 0};
-  uint64_t pair_cycle_[4] = {0, 0, 0, 0};
   std::deque<int> credit_wait_[4];
   struct Delayed {
     uint64_t at;
@@ -745,6 +747,9 @@ class Env {
   Apb apb;
   uint64_t grants_total = 0;
   uint64_t retry_acks = 0;
+  // Retried requests whose credit came later than the grant bound allows, and retried requests measured
+  uint64_t grant_bound_misses = 0;
+  uint64_t grant_waits = 0;
   uint64_t sf_max_set_lines = 0;
   std::map<std::string, uint64_t> counters;
   // SF sets left out of the exactness check (sets that may be degraded)

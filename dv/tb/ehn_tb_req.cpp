@@ -177,8 +177,6 @@ void Requester::reset() {
   dvm_override = DvmAnswerOverride();
   for (int c = 0; c < 4; c++) {
     credits_[c] = 0;
-    pair_mark_[c] = 0;
-    pair_cycle_[c] = 0;
     credit_wait_[c].clear();
   }
 }
@@ -937,16 +935,25 @@ void Requester::take_rsp(const RspFlit& f) {
       return;
     }
     Txn& t = txns_[id];
-    uint64_t waited = env_.grants_total - pair_mark_[c];
-    bool counted = env_.cfg.grant_check_from && pair_cycle_[c] >= env_.cfg.grant_check_from;
-    if (!credit_wait_[c].empty()) {
-      pair_mark_[c] = env_.grants_total;
-      pair_cycle_[c] = env_.now;
+
+    // Count the grants since this request's own RetryAck, the answering one included
+    uint64_t waited = env_.grants_total - t.retry_grant_mark;
+    uint64_t bound = std::max((uint64_t)env_.cfg.grant_bound, t.retry_owed_ahead + 1);
+    bool counted = env_.cfg.grant_check_from && t.retry_cycle >= env_.cfg.grant_check_from;
+    if (counted) {
+      env_.grant_waits++;
+      if (waited > max_grant_wait) {
+        max_grant_wait = waited;
+        max_grant_wait_ahead = t.retry_owed_ahead;
+      }
     }
-    if (counted && waited > max_grant_wait) max_grant_wait = waited;
-    if (counted && env_.cfg.check_grant_bound && waited > (uint64_t)env_.cfg.grant_bound)
-      fail("RN %u: retried txn %02x got its credit after %llu grants (bound %d)", node_id, id,
-           (unsigned long long)waited, env_.cfg.grant_bound);
+    if (counted && env_.cfg.check_grant_bound && waited > bound) {
+      if (!env_.grant_bound_misses)
+        note("RN %u: retried txn %02x got its credit after %llu grants, %llu credits owed ahead at its RetryAck "
+             "(bound %llu)", node_id, id, (unsigned long long)waited, (unsigned long long)t.retry_owed_ahead,
+             (unsigned long long)bound);
+      env_.grant_bound_misses++;
+    }
     t.waiting_credit = false;
     t.with_credit = true;
     t.pcrd_type = c;
@@ -979,11 +986,11 @@ void Requester::take_rsp(const RspFlit& f) {
     t.waiting_credit = true;
     t.retry_cycle = env_.now;
     t.retry_grant_mark = env_.grants_total;
-    if (credit_wait_[cls].empty()) {
-      pair_mark_[cls] = env_.grants_total;
-      pair_cycle_[cls] = env_.now;
-    }
+    t.retry_owed_ahead = env_.retry_acks > env_.grants_total + 1 ? env_.retry_acks - env_.grants_total - 1 : 0;
     credit_wait_[cls].push_back(t.id);
+    uint64_t owed = 0;
+    for (int c = 0; c < 4; c++) owed += credit_wait_[c].size();
+    max_credits_owed = std::max(max_credits_owed, owed);
     env_.note_progress();
     if (credits_[cls] > 0) {
       credits_[cls]--;

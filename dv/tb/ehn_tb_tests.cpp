@@ -174,31 +174,58 @@ struct SfThrashTest : RandomTest {
   }
 };
 
-// Tracker held full by 48 requesters, with the grant bound checked per requester and class
+// Tracker held full by 48 requesters, with the grant bound checked per retried request. With several set,
+// every requester keeps two ReadOnce to lines of its own outstanding, retried ones included. Otherwise a
+// requester with a retried request issues nothing more until its credit comes.
 struct RetryTest : RandomTest {
   bool spread = false;
-  explicit RetryTest(bool s) : spread(s) { cycles = 30000; }
+  bool several = false;
+  RetryTest(bool s, bool n) : spread(s), several(n) { cycles = 30000; }
 
   void configure(Config& cfg) override {
-    cfg.rnf_weights = {{REQ_READ_SHARED, 6}, {REQ_READ_UNIQUE, 3}, {REQ_READ_ONCE, 3},
-                       {REQ_WRITE_UNIQUE_FULL, 1}, {OP_STORE, 2}, {REQ_EVICT, 2},
-                       {REQ_WRITE_BACK_FULL, 3}, {REQ_CLEAN_UNIQUE, 1}};
-    cfg.rni_weights = {{REQ_READ_ONCE, 4}, {REQ_READ_NO_SNP, 2}, {REQ_WRITE_UNIQUE_PTL, 2}, {REQ_WRITE_NO_SNP_FULL, 1}};
     cfg.num_rnf = 32;
     cfg.num_rni = 16;
-    cfg.max_outstanding = 6;
-    cfg.issue_prob = 0.5;
-    cfg.cache_lines = 16;
-    cfg.mem_lat_min = 150;
-    cfg.mem_lat_max = 200;
-    cfg.hold_while_retried = true;
     cfg.check_grant_bound = !getenv("EHN_TB_NO_BOUND");
-    for (int i = 0; i < 600; i++) cfg.footprint.push_back(region_line(cfg, 1000 + 13 * i));
     cfg.class_of_rn.assign(48, 0);
-    if (spread) {
-      for (int i = 0; i < 48; i++) cfg.class_of_rn[i] = i % 4;
-      for (int c = 0; c < 4; c++) cfg.floors[c] = 2;
+    if (several) {
+      cfg.rnf_weights = {{REQ_READ_ONCE, 1}};
+      cfg.rni_weights = {{REQ_READ_ONCE, 1}};
+      cfg.max_outstanding = 2;
+      cfg.issue_prob = 1.0;
+      cfg.mem_lat_min = 280;
+      cfg.mem_lat_max = 320;
+      for (int i = 0; i < 48 * 8; i++) cfg.footprint.push_back(region_line(cfg, 1000 + 13 * i));
+    } else {
+      cfg.rnf_weights = {{REQ_READ_SHARED, 6}, {REQ_READ_UNIQUE, 3}, {REQ_READ_ONCE, 3},
+                         {REQ_WRITE_UNIQUE_FULL, 1}, {OP_STORE, 2}, {REQ_EVICT, 2},
+                         {REQ_WRITE_BACK_FULL, 3}, {REQ_CLEAN_UNIQUE, 1}};
+      cfg.rni_weights = {{REQ_READ_ONCE, 4}, {REQ_READ_NO_SNP, 2}, {REQ_WRITE_UNIQUE_PTL, 2},
+                         {REQ_WRITE_NO_SNP_FULL, 1}};
+      cfg.max_outstanding = 6;
+      cfg.issue_prob = 0.5;
+      cfg.cache_lines = 16;
+      cfg.mem_lat_min = 150;
+      cfg.mem_lat_max = 200;
+      cfg.hold_while_retried = true;
+      for (int i = 0; i < 600; i++) cfg.footprint.push_back(region_line(cfg, 1000 + 13 * i));
     }
+    if (spread) {
+      // Floors that add up to less than the tracker, so that every class stays above its floor when full
+      for (int i = 0; i < 48; i++) cfg.class_of_rn[i] = i % 4;
+      for (int c = 0; c < 4; c++) cfg.floors[c] = several ? 15 : 2;
+    }
+  }
+
+  // Give each requester eight lines of its own
+  void start(Env& env) override {
+    if (!several) return;
+    const auto& fp = env.cfg.footprint;
+    int n = 0;
+    for (auto* group : {&env.rnf, &env.rni})
+      for (auto& r : *group) {
+        r->footprint.assign(fp.begin() + 8 * n, fp.begin() + 8 * (n + 1));
+        n++;
+      }
   }
 
   // Check the bound once the tracker has been full for a while
@@ -209,12 +236,27 @@ struct RetryTest : RandomTest {
 
   void report(Env& env) override {
     RandomTest::report(env);
-    uint64_t worst = 0;
-    for (auto& r : env.rnf) worst = std::max(worst, r->max_grant_wait);
-    for (auto& r : env.rni) worst = std::max(worst, r->max_grant_wait);
-    note("RetryAck %llu, PCrdGrant %llu, longest wait %llu grants (bound %d)", (unsigned long long)env.retry_acks,
-         (unsigned long long)env.grants_total, (unsigned long long)worst, env.cfg.grant_bound);
+    uint64_t worst = 0, ahead = 0, owed = 0;
+    std::string who = "none";
+    for (auto* group : {&env.rnf, &env.rni})
+      for (auto& r : *group) {
+        owed = std::max(owed, r->max_credits_owed);
+        if (r->max_grant_wait > worst) {
+          worst = r->max_grant_wait;
+          ahead = r->max_grant_wait_ahead;
+          who = std::string(r->caching ? "RN-F " : "RN-I ") + std::to_string(r->index);
+        }
+      }
+    note("RetryAck %llu, PCrdGrant %llu, %llu retried requests measured", (unsigned long long)env.retry_acks,
+         (unsigned long long)env.grants_total, (unsigned long long)env.grant_waits);
+    note("at most %llu retried requests of one requester waited for credits at once", (unsigned long long)owed);
+    note("longest wait of a retried request: %llu grants (%s, %llu credits owed ahead at its RetryAck, bound %d)",
+         (unsigned long long)worst, who.c_str(), (unsigned long long)ahead, env.cfg.grant_bound);
     if (env.retry_acks < 100) fail("only %llu RetryAcks: the tracker was not held full", (unsigned long long)env.retry_acks);
+    if (env.grant_bound_misses)
+      fail("%llu of %llu retried requests waited more than %d grants and more than the credits owed ahead of "
+           "them, longest %llu grants", (unsigned long long)env.grant_bound_misses,
+           (unsigned long long)env.grant_waits, env.cfg.grant_bound, (unsigned long long)worst);
   }
 };
 
@@ -480,8 +522,9 @@ struct ErrorTest : RandomTest {
 };
 
 std::vector<std::string> test_names() {
-  std::vector<std::string> names = {"random", "hot", "retry-one-class", "retry-classes", "sf-thrash",
-                                    "bi-wb", "snp-cu", "reset", "rand-init", "errors"};
+  std::vector<std::string> names = {"random",        "hot",   "retry-one-class", "retry-classes",
+                                    "retry-one-class-single", "retry-classes-single", "sf-thrash",
+                                    "bi-wb",         "snp-cu", "reset", "rand-init", "errors"};
   for (auto& kv : test_registry()) names.push_back(kv.first);
   return names;
 }
@@ -489,8 +532,10 @@ std::vector<std::string> test_names() {
 std::unique_ptr<Test> make_test(const std::string& name) {
   std::unique_ptr<Test> t;
   if (name == "random") t = std::make_unique<RandomTest>();
-  if (name == "retry-one-class") t = std::make_unique<RetryTest>(false);
-  if (name == "retry-classes") t = std::make_unique<RetryTest>(true);
+  if (name == "retry-one-class") t = std::make_unique<RetryTest>(false, true);
+  if (name == "retry-classes") t = std::make_unique<RetryTest>(true, true);
+  if (name == "retry-one-class-single") t = std::make_unique<RetryTest>(false, false);
+  if (name == "retry-classes-single") t = std::make_unique<RetryTest>(true, false);
   if (name == "sf-thrash") t = std::make_unique<SfThrashTest>();
   if (name == "hot") t = std::make_unique<HotTest>();
   if (name == "bi-wb") t = std::make_unique<BiWbTest>();

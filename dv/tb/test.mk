@@ -278,6 +278,11 @@ TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
 
+# Grant waits per retried request, and SF sets crowded past the victim buffer
+TOP_TESTS += retry-one-class-single retry-classes-single
+TOP_SEED_retry-one-class-single := 21
+TOP_SEED_retry-classes-single := 22
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
