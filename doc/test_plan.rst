@@ -65,6 +65,10 @@ retry-one-class-single   the bound of retry-one-class with the tracker held full
                          nothing new while a request waits for its credit. Requests already sent can still be
                          retried, so one requester can be owed several credits
 retry-classes-single     the same over four classes with floors of 2
+sf-victim-wake           a read that waits for a victim-buffer entry is woken by a free, and new reads that need
+                         a victim in the same SF set and in another full set are sent -6 to 33 cycles from the
+                         free, with a way freed by an Evict or a second free at once. Every read must be served
+                         while the six other back-invalidations are held
 sf-thrash                SF evictions and dirty back-invalidations through a full victim buffer
 bi-wb                    a back-invalidation crossing a write-back from the same requester
 snp-cu                   a snoop crossing that requester's own CleanUnique

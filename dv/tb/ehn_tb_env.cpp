@@ -620,6 +620,7 @@ void Env::sram_cycle() {
   }
   uint64_t live = __builtin_popcount(vb_valid_);
   if (live > counters["vb_peak"]) counters["vb_peak"] = live;
+  if (live == VB_ENTRIES) counters["vb_full_cycles"]++;
 }
 
 std::vector<uint64_t> Env::perf_counts() {

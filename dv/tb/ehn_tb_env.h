@@ -318,6 +318,8 @@ class Requester {
   // CompAck delay of a transaction in cycles (-1 keeps the model's choice), and the release of held CompAcks
   std::function<int(const Txn&)> comp_ack_delay;
   void release_comp_acks(uint64_t line);
+  // Send now the delayed snoop answers for a line
+  void release_snoop_answers(uint64_t line);
   void discard_comp_acks(uint64_t line);
   // Forget a transaction that the slice will never complete
   void abandon(int txn_id);
@@ -718,6 +720,8 @@ class Env {
   // SF observation
   bool sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const;
   bool vb_lists(uint64_t line, int rn) const;
+  // Valid victim-buffer entries, a bit each
+  uint32_t vb_valid() const { return vb_valid_; }
   int vb_live() const;
 
   // Stall counters, read from the probe bound into the top level

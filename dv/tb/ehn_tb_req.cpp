@@ -462,6 +462,11 @@ void Requester::release_comp_acks(uint64_t line) {
     if (d.is_ack && d.line == line && d.at > env_.now) d.at = env_.now;
 }
 
+void Requester::release_snoop_answers(uint64_t line) {
+  for (auto& d : delayed_)
+    if (!d.is_ack && !d.mesh && d.chan != CH_REQ && d.line == line && d.at > env_.now) d.at = env_.now;
+}
+
 void Requester::discard_comp_acks(uint64_t line) {
   for (auto it = delayed_.begin(); it != delayed_.end();) {
     if (it->is_ack && it->line == line) {

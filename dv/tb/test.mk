@@ -282,6 +282,8 @@ TOP_SEED_dvm-dct-latency := 246
 TOP_TESTS += retry-one-class-single retry-classes-single
 TOP_SEED_retry-one-class-single := 21
 TOP_SEED_retry-classes-single := 22
+TOP_TESTS += sf-victim-wake
+TOP_SEED_sf-victim-wake := 251
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
