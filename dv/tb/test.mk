@@ -24,6 +24,13 @@ TOP_SEED_reset := 51
 TOP_SEED_rand-init := 52
 TOP_SEED_errors := 61
 
+# Grant waits per retried request, and SF sets crowded past the victim buffer
+TOP_TESTS += retry-one-class-single retry-classes-single
+TOP_SEED_retry-one-class-single := 21
+TOP_SEED_retry-classes-single := 22
+TOP_TESTS += sf-victim-wake
+TOP_SEED_sf-victim-wake := 261
+
 # System-level cache: targets, directed cases and random traffic
 TOP_TESTS += latency-slc-hit throughput slc-hit slc-policy slc-victim-race slc-pull slc-rmw slc-ce slc-data-ue \
   slc-tag-ue slc-scrub slc-modes slc-cmo slc-random-8 slc-random-32
@@ -277,13 +284,6 @@ TOP_SEED_dvm-reset := 243
 TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
-
-# Grant waits per retried request, and SF sets crowded past the victim buffer
-TOP_TESTS += retry-one-class-single retry-classes-single
-TOP_SEED_retry-one-class-single := 21
-TOP_SEED_retry-classes-single := 22
-TOP_TESTS += sf-victim-wake
-TOP_SEED_sf-victim-wake := 251
 
 TESTS += $(TOP_TESTS:%=test-top-%)
 
