@@ -40,8 +40,8 @@ no bit flips are injected.
 
 You can run a test on another seed by calling the harness yourself, after ``make TOP_HARNESS=sim tb-top``:
 ``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
-retry-classes, retry-one-class-single, retry-classes-single, sf-thrash, bi-wb, snp-cu, reset, rand-init,
-errors, partial-random, udp-random, random-direct,
+retry-classes, retry-one-class-single, retry-classes-single, sf-crowded, sf-thrash, bi-wb, snp-cu, reset,
+rand-init, errors, partial-random, udp-random, random-direct,
 random-direct-hot, slc-random-8, slc-random-32, recovery and sram-flips) also take ``--cycles`` for the length
 of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test fixes
 them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
@@ -65,6 +65,11 @@ retry-one-class-single   the bound of retry-one-class with the tracker held full
                          nothing new while a request waits for its credit. Requests already sent can still be
                          retried, so one requester can be owed several credits
 retry-classes-single     the same over four classes with floors of 2
+sf-crowded               32 RN-F and 16 RN-I sending random requests of every opcode but exclusives to 60 to 80
+                         lines in two SF sets, with memory latency of 40 to 200 cycles. Every snoop answer
+                         sent in the first 500 cycles of each 1,500 is held to the end of those 500, so that
+                         back-invalidations fill the victim buffer and their entries then free together.
+                         Nothing may hang, and every request must complete in the final drain
 sf-victim-wake           a read that waits for a victim-buffer entry is woken by a free, and new reads that need
                          a victim in the same SF set and in another full set are sent -6 to 33 cycles from the
                          free, with a way freed by an Evict or a second free at once. Every read must be served

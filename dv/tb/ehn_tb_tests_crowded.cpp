@@ -12,6 +12,8 @@ struct CrowdedSetsTest : StepTest {
   static constexpr int SET_B = 42;
   uint64_t cycles = 20000;
   uint32_t stash_mask = 0;
+  static constexpr uint64_t PERIOD = 1500;
+  static constexpr uint64_t HELD = 500;
 
   bool set_cycles(uint64_t n) override {
     cycles = n;
@@ -28,15 +30,19 @@ struct CrowdedSetsTest : StepTest {
       (*w)[REQ_STASH_ONCE_UNIQUE] = 1;
       (*w)[REQ_STASH_ONCE_SHARED] = 1;
     }
+
+    // Free SF ways often, so that a replay waiting for a victim-buffer entry may find it no longer needs one
+    cfg.rni_weights[REQ_CLEAN_INVALID] = 4;
+    cfg.rni_weights[REQ_MAKE_INVALID] = 4;
+    cfg.rni_weights[REQ_WRITE_UNIQUE_FULL] = 4;
+    cfg.rnf_weights[REQ_EVICT] = 8;
+    cfg.rnf_weights[REQ_WRITE_BACK_FULL] = 8;
     cfg.num_rnf = NUM_RNF;
     cfg.num_rni = NUM_RNI;
     cfg.max_outstanding = 2;
     cfg.issue_prob = 0.05;
     cfg.mem_lat_min = 40;
     cfg.mem_lat_max = 200;
-
-    // Answer snoops slowly, so that back-invalidations fill the victim buffer
-    cfg.snoop_delay_max = 400;
 
     // Split 60 to 80 lines between the two sets
     Rng pick(cfg.seed ^ 0xc0deu);
@@ -59,6 +65,16 @@ struct CrowdedSetsTest : StepTest {
       e.cfg.stash_en = mask;
     });
     wait_apb();
+    // Hold every snoop answer in the first part of each period until that part ends, so that the victim
+    // buffer fills, waiters gather, and the held answers then free its entries together
+    act("snoop answers held in the first 500 cycles of every 1500", [this](Env& e) {
+      for (auto& r : e.rnf)
+        r->snoop_delay = [this, &e](const SnpFlit& f) {
+          uint64_t at = e.now % PERIOD;
+          if (at >= HELD) return -1;
+          return (int)(HELD - at + (f.txn_id & 7));
+        };
+    });
     act("traffic starts", [this](Env& e) {
       note("%zu lines in SF sets %d and %d", e.cfg.footprint.size(), SET_A, SET_B);
       traffic(e, true);

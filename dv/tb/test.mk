@@ -28,7 +28,8 @@ TOP_SEED_errors := 61
 TOP_TESTS += retry-one-class-single retry-classes-single
 TOP_SEED_retry-one-class-single := 21
 TOP_SEED_retry-classes-single := 22
-TOP_TESTS += sf-victim-wake
+TOP_TESTS += sf-crowded sf-victim-wake
+TOP_SEED_sf-crowded := 505
 TOP_SEED_sf-victim-wake := 261
 
 # System-level cache: targets, directed cases and random traffic
