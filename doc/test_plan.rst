@@ -55,10 +55,10 @@ random                   8 RN-F and 2 RN-I over lines that collide in SF sets, e
 hot                      16 RN-F and 4 RN-I on 6 lines with long delays on CompAck, snoop answers and write data
 retry-one-class          the tracker held full by 48 requesters in one class, each keeping two ReadOnce to lines
                          of its own outstanding, retried ones included, with memory latency of about 300
-                         cycles. A retried request waits from its own RetryAck to the PCrdGrant that answers
-                         it, the requester's oldest RetryAck of that class not yet answered. Counting the
-                         answering grant, it must wait at most 48 grants, or, where more credits were owed
-                         ahead of it at its RetryAck, at most those plus one. The longest wait is printed
+                         cycles. A PCrdGrant answers the requester's oldest unanswered RetryAck of its class.
+                         Each retried request is measured from its own RetryAck to the grant that answers it,
+                         that grant included, and may wait at most 48 grants, or, where more credits were owed
+                         ahead of it at its RetryAck, those plus one. The longest wait is printed
 retry-classes            the same over four classes with floors of 15
 credit-fairness-floors   floors 32, 32, 0 and 0 with alternating retirements (a known failure, see README)
 retry-one-class-single   the bound of retry-one-class with the tracker held full by 48 requesters that issue
@@ -73,7 +73,7 @@ sf-crowded               32 RN-F and 16 RN-I sending random requests of every op
 sf-victim-wake           a read that waits for a victim-buffer entry is woken by a free, and new reads that need
                          a victim in the same SF set and in another full set are sent -6 to 33 cycles from the
                          free, with a way freed by an Evict or a second free at once. Every read must be served
-                         while the six other back-invalidations are held
+                         while the other back-invalidations are held
 sf-thrash                SF evictions and dirty back-invalidations through a full victim buffer
 bi-wb                    a back-invalidation crossing a write-back from the same requester
 snp-cu                   a snoop crossing that requester's own CleanUnique

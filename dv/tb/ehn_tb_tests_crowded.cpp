@@ -6,14 +6,15 @@ namespace ehn {
 
 namespace {
 
-// Random requests of every opcode from 32 RN-Fs and 16 I/O requesters to 60 to 80 lines of two SF sets
+// Random requests of every opcode but exclusives from 32 RN-Fs and 16 I/O requesters to 60 to 80 lines of two
+// SF sets
 struct CrowdedSetsTest : StepTest {
   static constexpr int SET_A = 41;
   static constexpr int SET_B = 42;
-  uint64_t cycles = 20000;
-  uint32_t stash_mask = 0;
   static constexpr uint64_t PERIOD = 1500;
   static constexpr uint64_t HELD = 500;
+  uint64_t cycles = 20000;
+  uint32_t stash_mask = 0;
 
   bool set_cycles(uint64_t n) override {
     cycles = n;
@@ -37,6 +38,7 @@ struct CrowdedSetsTest : StepTest {
     cfg.rni_weights[REQ_WRITE_UNIQUE_FULL] = 4;
     cfg.rnf_weights[REQ_EVICT] = 8;
     cfg.rnf_weights[REQ_WRITE_BACK_FULL] = 8;
+
     cfg.num_rnf = NUM_RNF;
     cfg.num_rni = NUM_RNI;
     cfg.max_outstanding = 2;
@@ -65,6 +67,7 @@ struct CrowdedSetsTest : StepTest {
       e.cfg.stash_en = mask;
     });
     wait_apb();
+
     // Hold every snoop answer in the first part of each period until that part ends, so that the victim
     // buffer fills, waiters gather, and the held answers then free its entries together
     act("snoop answers held in the first 500 cycles of every 1500", [this](Env& e) {
@@ -90,12 +93,11 @@ struct CrowdedSetsTest : StepTest {
   }
 };
 
-// A replay woken by a victim-buffer free, with new reads that need a victim sent while it is in the pipe. RN-F 0
-// fills SF set P, RN-F 1 takes eight more lines of P, so that eight back-invalidations to RN-F 0 fill the victim
-// buffer, and their answers are held. RN-F 2 then reads a further line of P, which waits for an entry. One way of
-// P is freed by an Evict (or a second answer is released), one held answer is released, and at an offset from
-// that release four new reads need victims in P and in set Q, which RN-F 7 has filled. The six answers still held
-// are released only once every read has been served.
+// A replay woken by a victim-buffer free, met by new reads that need a victim. Eight back-invalidations from SF
+// set P fill the buffer with their answers held, and a further read of P waits for an entry. After an Evict has
+// freed a way of P (or with a second answer released), one answer is released, and four new reads that need
+// victims in P and in the full set Q are sent at an offset from that release. The other held answers are
+// released only once every read has been served.
 struct VictimWakeTest : StepTest {
   static constexpr int FIRST_SET = 300;
   static constexpr int FIRST_OFFSET = -6;
