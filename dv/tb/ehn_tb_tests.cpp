@@ -176,7 +176,8 @@ struct SfThrashTest : RandomTest {
 
 // Tracker held full by 48 requesters, with the grant bound checked per retried request. With several set,
 // every requester keeps two ReadOnce to lines of its own outstanding, retried ones included. Otherwise a
-// requester with a retried request issues nothing more until its credit comes.
+// requester with a retried request issues nothing new until its credit comes, although requests it has
+// already sent can still be retried.
 struct RetryTest : RandomTest {
   bool spread = false;
   bool several = false;
