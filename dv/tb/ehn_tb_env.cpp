@@ -796,7 +796,10 @@ void Env::apb_cycle() {
   if (apb.phase == 2) {
     if (!t.o_pready) return;
     Apb::Access a = apb.queue.front();
-    if (a.write) {
+    if (a.write && a.err_dest) {
+      *a.err_dest = t.o_pslverr ? 1 : 0;
+      apb.queue.pop_front();
+    } else if (a.write) {
       if ((bool)t.o_pslverr != a.expect_err)
         fail("APB write of %08x to %03x: PSLVERR %d, expected %d", a.data, a.addr, t.o_pslverr, a.expect_err);
       apb.queue.pop_front();

@@ -320,6 +320,8 @@ class Requester {
   std::function<int(const RspFlit&)> rsp_hold;
   // Inbound RSP flits that the test takes itself (true: the model never sees the flit)
   std::function<bool(const RspFlit&)> rsp_take;
+  // An atomic sends only its operand beat, also after CompDBIDResp
+  bool atomic_single_beat = false;
   int stash_nid = -1;  // stash target of the next request, -1 for none
   bool stash_nid_valid = true;  // stash_nid_valid of the next request when stash_nid is set
   // Stash target: 1 pulls, 0 refuses, -1 leaves the choice to the model. A target that must refuse refuses.
@@ -630,6 +632,7 @@ class Apb {
     bool once;  // read: compare once instead of polling
     uint32_t* dest = nullptr;  // read: where the data goes
     uint32_t strb = 0xf;
+    int* err_dest = nullptr;  // write: where PSLVERR goes, in place of the check
   };
   void push_write(uint32_t addr, uint32_t data, bool expect_err = false) {
     queue.push_back({true, addr, data, 0, expect_err, false});
@@ -643,6 +646,10 @@ class Apb {
   void push_read(uint32_t addr, uint32_t* dest) { queue.push_back({false, addr, 0, 0, false, false, dest}); }
   void push_write_strb(uint32_t addr, uint32_t data, uint32_t strb, bool expect_err = false) {
     queue.push_back({true, addr, data, 0, expect_err, false, nullptr, strb});
+  }
+  // Write that either outcome may answer; PSLVERR is stored in err
+  void push_write_any(uint32_t addr, uint32_t data, int* err) {
+    queue.push_back({true, addr, data, 0, false, false, nullptr, 0xf, err});
   }
   bool idle() const { return queue.empty() && phase == 0; }
   std::deque<Access> queue;

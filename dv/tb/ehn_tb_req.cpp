@@ -848,7 +848,7 @@ void Requester::send_wdata(Txn& t) {
   }
 
   // An atomic answered with DBIDResp sends the one beat that holds its operand
-  bool one_beat = is_atomic(t.op) && !t.comp_seen;
+  bool one_beat = is_atomic(t.op) && (!t.comp_seen || atomic_single_beat);
   int first = one_beat ? (int)(t.addr >> 5 & 1) : (int)rng_.below(2);
   for (int k = 0; k < (one_beat ? 1 : 2); k++) {
     int beat = k ^ first;
@@ -873,7 +873,7 @@ void Requester::send_wdata(Txn& t) {
         t.data_tgt, t.data_txn, resp_name(resp));
 
   // DWT writes and atomics wait for their completion
-  if (t.dwt || one_beat) return;
+  if (t.dwt || (one_beat && !t.comp_seen)) return;
   if (t.exp_comp_ack) send_comp_ack(t);
   finish(t);
 }
