@@ -661,6 +661,40 @@ dvm-dct-latency          the DCT snoop latency of four reads issued 20 flits int
 Each figure test prints its figure and fails when the target is missed.
 
 
+Floor limits, link records and atomics in the error flow
+--------------------------------------------------------
+
+=========================== ==================================================================================
+Test                        What it covers
+=========================== ==================================================================================
+class-floor-extremes        CLASS_FLOOR written through the drain with 32, 32, 0, 0, then 21, 21, 21, 0, then
+                            64, 0, 0, 0, 16 in each class, 63, 1, 0, 0, 0, 0, 0, 63 and 127 in each class.
+                            A refused write must leave the register unchanged, and a taken one must read back.
+                            For each value the register then holds, 40 ReadOnce from 40 requesters (10 per
+                            class, classes 2, 3, 0 and 1 in that order) are held at memory with latency 200.
+                            Each RetryAck must follow the acceptance rule where the floors add up to 63 or
+                            less, and otherwise no request may be retried while its class is below its floor
+                            and an entry is free. All 40 must be served within 15,000 cycles of memory's
+                            release, and one more read from each class 2 and 3 requester within 30,000 cycles
+                            while classes 0 and 1 keep the tracker busy
+link-parity-channels        header parity errors on a ReadShared REQ flit, a CompAck RSP flit and a DAT flit
+                            sampled in one cycle, on REQ and RSP, REQ and DAT, all three, and RSP and DAT, with
+                            different chunks and addresses above bit 31. Each case must leave one fatal LINK
+                            record with no overflow, the failing chunks of every channel in INFO, the TxnID of
+                            the DAT, RSP or REQ flit in that order, and the REQ flit's address where one was
+                            dropped, zero otherwise. A request is served after each case
+atomic-error-flow           AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare to an unmapped address, to
+                            an address of another slice with the slice-hash check on, with ``excl = 1``
+                            (illegal), and from a node ID outside both requester ranges, each with its one
+                            operand beat. AtomicStore must get CompDBIDResp with NDERR, or DBIDResp and then
+                            Comp I with NDERR after the beat. The others must get DBIDResp and then both
+                            CompData beats, zero, resp I and NDERR, after the beat. Each completion must come
+                            within 3,000 cycles, the request record must name the request and its cause, and
+                            STATUS must show the tracker idle 100 cycles later. Then 64 ReadOnce held at memory
+                            must all be accepted without a RetryAck, and no watchdog record may be left
+=========================== ==================================================================================
+
+
 Further seeds
 -------------
 

@@ -278,6 +278,13 @@ TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
 
+# Class floors at the register's limits, link errors on several channels in one cycle, and atomics in the
+# error flow
+TOP_TESTS += class-floor-extremes link-parity-channels atomic-error-flow
+TOP_SEED_class-floor-extremes := 251
+TOP_SEED_link-parity-channels := 252
+TOP_SEED_atomic-error-flow := 253
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
