@@ -1131,7 +1131,9 @@ void Requester::take_rsp(const RspFlit& f) {
     if (f.resp != RESP_I) fail("RN %u: Comp for %s has resp %s", node_id, req_op_name(t.op), resp_name(f.resp));
     t.comp_seen = true;
     t.comp_at = env_.now;
+    t.ack_dbid = f.dbid;
     if (!t.expect_error) complete_atomic(t);
+    if (t.exp_comp_ack) send_comp_ack(t);
     finish(t);
     return;
   }
@@ -1267,6 +1269,7 @@ void Requester::on_dat(const DatFlit& f) {
     } else {
       complete_atomic(t);
     }
+    if (t.exp_comp_ack) send_comp_ack(t);
     finish(t);
     return;
   }
