@@ -22,6 +22,7 @@ struct AtomicErrorFlowTest : StepTest {
     int op;
     int size;
     int offset;
+    bool ack;
   };
   std::vector<Case> cases;
   std::vector<uint64_t> misrouted;
@@ -57,6 +58,10 @@ struct AtomicErrorFlowTest : StepTest {
     }
   }
 
+  static std::string label(const Case& c) {
+    return std::string(kind_name(c.kind)) + " " + req_op_name(c.op) + (c.ack ? " with CompAck" : "");
+  }
+
   void configure(Config& cfg) override {
     mixed_weights(cfg);
     mixed_footprint(cfg);
@@ -66,12 +71,13 @@ struct AtomicErrorFlowTest : StepTest {
       uint64_t line = spare_line(cfg, 100 + k);
       if (slice_hash(line << 6) != cfg.slice_idx) misrouted.push_back(line);
     }
-    for (Kind kind : {UNMAPPED, MISROUTED, ILLEGAL, FOREIGN}) {
-      cases.push_back({kind, REQ_ATOMIC_STORE, 3, 0x28});
-      cases.push_back({kind, REQ_ATOMIC_LOAD, 2, 0x04});
-      cases.push_back({kind, REQ_ATOMIC_SWAP, 0, 0x3f});
-      cases.push_back({kind, REQ_ATOMIC_COMPARE, 4, 0x10});
-    }
+    for (Kind kind : {UNMAPPED, MISROUTED, ILLEGAL, FOREIGN})
+      for (bool ack : {false, true}) {
+        cases.push_back({kind, REQ_ATOMIC_STORE, 3, ack ? 0x08 : 0x28, ack});
+        cases.push_back({kind, REQ_ATOMIC_LOAD, 2, ack ? 0x24 : 0x04, ack});
+        cases.push_back({kind, REQ_ATOMIC_SWAP, 0, ack ? 0x1f : 0x3f, ack});
+        cases.push_back({kind, REQ_ATOMIC_COMPARE, 4, ack ? 0x30 : 0x10, ack});
+      }
   }
 
   void watch(Requester& r) {
@@ -147,22 +153,16 @@ struct AtomicErrorFlowTest : StepTest {
     beats.clear();
     cur_node = r->node_id;
     cur_dbid = -1;
-    int id;
-    if (c.kind == ILLEGAL) {
-      r->next = ReqExtras();
-      r->next.excl = true;
-      r->next.size = c.size;
-      r->next.offset = c.offset;
-      r->next.atomic_op = ATOMIC_EOR;
-      id = r->issue(c.op, line, false, r->qos_class, true);
-      if (id >= 0) {
-        uint64_t mask = 0;
-        for (int i = sh.base; i < sh.base + sh.sent; i++) mask |= 1ull << i;
-        r->set_write_data(id, operand, mask);
-      }
-    } else {
-      id = r->issue_atomic(c.op, line, c.offset, c.size, ATOMIC_ADD, operand);
-      if (id >= 0) r->mark_dropped(id);
+    r->next = ReqExtras();
+    r->next.excl = c.kind == ILLEGAL;
+    r->next.size = c.size;
+    r->next.offset = c.offset;
+    r->next.atomic_op = c.kind == ILLEGAL ? ATOMIC_EOR : ATOMIC_ADD;
+    int id = r->issue(c.op, line, c.ack, r->qos_class, true);
+    if (id >= 0) {
+      uint64_t mask = 0;
+      for (int i = sh.base; i < sh.base + sh.sent; i++) mask |= 1ull << i;
+      r->set_write_data(id, operand, mask);
     }
     if (id < 0) {
       fail("case %d: %s not issued", n, req_op_name(c.op));
@@ -171,8 +171,8 @@ struct AtomicErrorFlowTest : StepTest {
     cur_txn = id;
     cur_addr = r->txn(id)->addr;
     done_at = 0;
-    note("%s %s from node %u txn %02x, address %012llx", kind_name(c.kind), req_op_name(c.op), r->node_id, id,
-         (unsigned long long)cur_addr);
+    note("%s %s from node %u txn %02x, address %012llx, exp_comp_ack %d", kind_name(c.kind), req_op_name(c.op),
+         r->node_id, id, (unsigned long long)cur_addr, c.ack ? 1 : 0);
   }
 
   // Wait for the requester to see its completion
@@ -188,9 +188,8 @@ struct AtomicErrorFlowTest : StepTest {
       }
       uint64_t from = beats.empty() ? *start : beats.front().first;
       if (e.now - from > bound) {
-        fail("%s %s txn %02x: no completion %llu cycles after %s; seen:%s", kind_name(c.kind), req_op_name(c.op),
-             cur_txn, (unsigned long long)bound, beats.empty() ? "the request" : "its operand beat",
-             seen_text().c_str());
+        fail("%s txn %02x: no completion %llu cycles after %s; seen:%s", label(c).c_str(), cur_txn,
+             (unsigned long long)bound, beats.empty() ? "the request" : "its operand beat", seen_text().c_str());
         return true;
       }
       return false;
@@ -198,8 +197,7 @@ struct AtomicErrorFlowTest : StepTest {
   }
 
   void check_messages(const Case& c) {
-    const char* what = req_op_name(c.op);
-    std::string where = std::string(kind_name(c.kind)) + " " + what;
+    std::string where = label(c);
     int want_beat = (int)(cur_addr >> 5 & 1);
     if (beats.size() != 1 || beats[0].second != want_beat) {
       fail("%s: operand beats sent:%s, expected one beat %d", where.c_str(), seen_text().c_str(), want_beat);
@@ -243,6 +241,8 @@ struct AtomicErrorFlowTest : StepTest {
       const Case& c = cases[n];
       check_messages(c);
       check_request_record(e, cur_addr, cur_node, (uint32_t)cur_txn, (uint32_t)c.op, cause_of(c));
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_PROTO), EHN_ERR_STATUS_VALID, 0);
+      e.apb.push_check(EHN_ERR_STATUS(EHN_ERR_SRC_WDOG), EHN_ERR_STATUS_VALID, 0);
       e.apb.push_read(EHN_STATUS, &status);
     });
     wait_apb();
@@ -251,8 +251,8 @@ struct AtomicErrorFlowTest : StepTest {
       uint32_t tracker = 1u << (22 - EHN_STATUS_IDLE_SHIFT);
       uint32_t idle = status >> EHN_STATUS_IDLE_SHIFT & EHN_STATUS_IDLE_MASK;
       if (!(idle & tracker))
-        fail("%s %s txn %02x: tracker not idle 100 cycles after the completion (STATUS %08x), so its entry was not "
-             "freed", kind_name(c.kind), req_op_name(c.op), cur_txn, status);
+        fail("%s txn %02x: tracker not idle 100 cycles after the completion (STATUS %08x), so its entry was not "
+             "freed", label(c).c_str(), cur_txn, status);
     });
     act("", [this](Env&) {
       cur_node = 0;
