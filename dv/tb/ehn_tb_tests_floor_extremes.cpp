@@ -183,7 +183,11 @@ struct ClassFloorExtremesTest : StepTest {
     wait_cycles(1500);
     act("", [this, s](Env& e) {
       done_before.assign(USED, 0);
+      int busy = 0;
       for (int i = 0; i < USED; i++) done_before[i] = req(e, i).completed;
+      for (int i = 0; i < 2 * PER_CLASS; i++) busy += req(e, i).outstanding();
+      note("%d class 0 and 1 reads outstanding", busy);
+      if (busy < 2 * PER_CLASS) fail("classes 0 and 1 are not busy: %d reads outstanding", busy);
       for (int i = 2 * PER_CLASS; i < USED; i++) {
         Requester& r = req(e, i);
         if (r.issue(REQ_READ_ONCE, fresh_line(e.cfg, s, 64 + i), false, i / PER_CLASS) < 0)
@@ -199,7 +203,6 @@ struct ClassFloorExtremesTest : StepTest {
         for (int i = 0; i < 2 * PER_CLASS; i++) busy_done += req(e, i).completed - done_before[i];
         note("classes 2 and 3 served in %llu cycles beside %llu class 0 and 1 reads",
              (unsigned long long)(e.now - busy_start), (unsigned long long)busy_done);
-        if (busy_done < 20) fail("classes 0 and 1 were not kept busy (%llu reads)", (unsigned long long)busy_done);
         return true;
       }
       if (e.now - busy_start > busy_bound) {
