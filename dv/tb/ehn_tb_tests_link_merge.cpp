@@ -20,11 +20,18 @@ struct LinkParityChannelsTest : StepTest {
   uint64_t sent_at[CH_COUNT] = {};
   int sent_count = 0;
 
+  // A write whose data beat 0 carries a data-chunk error beside a REQ header error
+  const uint32_t write_txn = 0xd0;
+  int write_dbid = -1;
+  uint64_t write_line = 0;
+  LineData write_data;
+
   void configure(Config& cfg) override {
     mixed_weights(cfg);
     mixed_footprint(cfg);
     cfg.in_flit_prob = 1.0;
     cfg.allow_irq = true;
+    write_line = spare_line(cfg, 20);
     uint64_t high = 0x9a7654321000ull;
     uint64_t low = cfg.region_base + 0x5540;
     cases = {
@@ -41,10 +48,23 @@ struct LinkParityChannelsTest : StepTest {
   void start(Env& env) override {
     env.corrupt_in = [this, &env](Chan ch, const Bits&) -> uint32_t {
       if (watch) {
-        sent_at[ch] = env.now;
+        if (!sent_at[ch]) sent_at[ch] = env.now;
         sent_count++;
       }
       return 0;
+    };
+
+    // Take the slice's answers to the raw write, standing in for the requester model
+    env.rni[1]->rsp_take = [this, &env](const RspFlit& f) {
+      if (f.txn_id != write_txn || f.opcode == RSP_PCRD_GRANT) return false;
+      if (f.opcode != RSP_COMP_DBID_RESP || f.resp_err != ERR_OK || write_dbid >= 0) {
+        fail("raw WriteUniqueFull: unexpected %s with RespErr %u", rsp_op_name(f.opcode), f.resp_err);
+        return true;
+      }
+      write_dbid = (int)f.dbid;
+      env.refm->close_overlays(write_line);
+      env.refm->monitor_clear(write_line);
+      return true;
     };
     StepTest::start(env);
   }
@@ -54,6 +74,7 @@ struct LinkParityChannelsTest : StepTest {
     uint32_t base = e.cfg.rnf_base;
     watch = true;
     sent_count = 0;
+    for (auto& t : sent_at) t = 0;
     if (c.req_chunks) {
       ReqFlit q;
       q.tgt_id = e.cfg.slice_nid;
@@ -113,6 +134,68 @@ struct LinkParityChannelsTest : StepTest {
     check_error_records(e, 0);
   }
 
+  // WriteUniqueFull sent as raw flits, its data held until a REQ flit with a header error can go with beat 0
+  void write_case() {
+    act("REQ header error beside a data-chunk error in write data", [this](Env& e) {
+      ReqFlit q;
+      q.tgt_id = e.cfg.slice_nid;
+      q.src_id = e.cfg.rni_base + 1;
+      q.txn_id = write_txn;
+      q.opcode = REQ_WRITE_UNIQUE_FULL;
+      q.addr = e.line_addr(write_line);
+      e.send(CH_REQ, q.pack());
+    });
+    wait_for("CompDBIDResp of the raw write", [this](Env&) { return write_dbid >= 0; }, 2000);
+    act("", [this](Env& e) {
+      for (int i = 0; i < LINE_BYTES; i++) write_data.b[i] = (uint8_t)e.rng.next();
+      e.refm->write_unique_data(write_line, write_data, ~0ull);
+      watch = true;
+      sent_count = 0;
+      for (auto& t : sent_at) t = 0;
+      ReqFlit q;
+      q.tgt_id = e.cfg.slice_nid;
+      q.src_id = e.cfg.rnf_base + 5;
+      q.txn_id = 0xd1;
+      q.opcode = REQ_READ_SHARED;
+      q.exp_comp_ack = 1;
+      q.addr = 0x00c0ffee0000ull;
+      e.send(CH_REQ, q.pack(), 0x2);
+      for (int beat = 0; beat < 2; beat++) {
+        DatFlit d;
+        d.tgt_id = e.cfg.slice_nid;
+        d.src_id = e.cfg.rni_base + 1;
+        d.txn_id = (uint32_t)write_dbid;
+        d.opcode = DAT_NON_COPY_BACK_WR_DATA;
+        d.data_id = beat;
+        d.be = 0xffffffffu;
+        std::memcpy(d.data, write_data.b + 32 * beat, BEAT_BYTES);
+        e.send(CH_DAT, d.pack(), beat == 0 ? 0x4 : 0);
+      }
+    });
+    wait_cycles(60);
+    act("", [this](Env& e) {
+      watch = false;
+      if (sent_count != 3 || sent_at[CH_REQ] != sent_at[CH_DAT]) {
+        fail("the REQ flit and write-data beat 0 were not sampled in one cycle");
+        return;
+      }
+      uint32_t info = 0x2u << EHN_LINK_INFO_REQ_SHIFT | 0x4u << EHN_LINK_INFO_DAT_SHIFT |
+                      (uint32_t)write_dbid << EHN_LINK_INFO_TXN_SHIFT;
+      note("expecting one fatal LINK record, address 00c0ffee0000, INFO %08x", info);
+      uint32_t s = EHN_ERR_SRC_LINK;
+      e.apb.push_check(EHN_ERR_STATUS(s), ~0u, EHN_ERR_STATUS_VALID | EHN_ERR_SEV_FATAL << EHN_ERR_STATUS_SEV_SHIFT);
+      expect_record(e, s, EHN_ERR_SEV_FATAL, true, 0x00c0ffee0000ull, ~0u, info);
+      check_error_records(e, 0);
+    });
+    wait_apb();
+    then("", clean_step({write_line}));
+    act("", [this](Env& e) {
+      if (e.mem->poison(write_line) != 0x04)
+        fail("memory line %llx holds poison %02x after a data parity error in granule 2 of the write, expected 04",
+             (unsigned long long)write_line, e.mem->poison(write_line));
+    });
+  }
+
   void build(Env& env) override {
     prologue(0);
     for (size_t n = 0; n < cases.size(); n++) {
@@ -130,6 +213,9 @@ struct LinkParityChannelsTest : StepTest {
       });
       wait_quiet();
     }
+    wait_quiet();
+    write_case();
+    wait_quiet();
     act("random traffic after the link errors", [this](Env& e) { traffic(e, true); });
     wait_cycles(4000);
     epilogue();
