@@ -31,6 +31,7 @@ struct LinkParityChannelsTest : StepTest {
     mixed_footprint(cfg);
     cfg.in_flit_prob = 1.0;
     cfg.allow_irq = true;
+    cfg.mem_accept_poison = true;
     write_line = spare_line(cfg, 20);
     uint64_t high = 0x9a7654321000ull;
     uint64_t low = cfg.region_base + 0x5540;
