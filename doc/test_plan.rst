@@ -676,22 +676,26 @@ class-floor-extremes        CLASS_FLOOR written through the drain with 32, 32, 0
                             less, and otherwise no request may be retried while its class is below its floor
                             and an entry is free. All 40 must be served within 15,000 cycles of memory's
                             release, and one more read from each class 2 and 3 requester within 30,000 cycles
-                            while classes 0 and 1 keep the tracker busy
+                            while classes 0 and 1 keep the tracker busy (at least 20 of their reads outstanding
+                            when these are sent)
 link-parity-channels        header parity errors on a ReadShared REQ flit, a CompAck RSP flit and a DAT flit
                             sampled in one cycle, on REQ and RSP, REQ and DAT, all three, and RSP and DAT, with
                             different chunks and addresses above bit 31. Each case must leave one fatal LINK
                             record with no overflow, the failing chunks of every channel in INFO, the TxnID of
                             the DAT, RSP or REQ flit in that order, and the REQ flit's address where one was
-                            dropped, zero otherwise. A request is served after each case
+                            dropped, zero otherwise. A request is served after each case. Last, a REQ header
+                            error beside a data-chunk error in beat 0 of write data must give a fatal record
+                            with the REQ address and the write's granule poisoned in memory
 atomic-error-flow           AtomicStore, AtomicLoad, AtomicSwap and AtomicCompare to an unmapped address, to
                             an address of another slice with the slice-hash check on, with ``excl = 1``
                             (illegal), and from a node ID outside both requester ranges, each with its one
-                            operand beat. AtomicStore must get CompDBIDResp with NDERR, or DBIDResp and then
-                            Comp I with NDERR after the beat. The others must get DBIDResp and then both
-                            CompData beats, zero, resp I and NDERR, after the beat. Each completion must come
-                            within 3,000 cycles, the request record must name the request and its cause, and
-                            STATUS must show the tracker idle 100 cycles later. Then 64 ReadOnce held at memory
-                            must all be accepted without a RetryAck, and no watchdog record may be left
+                            operand beat and each with and without CompAck. AtomicStore must get CompDBIDResp
+                            with NDERR, or DBIDResp and then Comp I with NDERR after the beat. The others must
+                            get DBIDResp and then both CompData beats, zero, resp I and NDERR, after the beat.
+                            Each completion must come within 3,000 cycles, the request record must name the
+                            request and its cause, and STATUS must show the tracker idle 100 cycles later,
+                            with no protocol or watchdog record. Then 64 ReadOnce held at memory must all be
+                            accepted without a RetryAck
 =========================== ==================================================================================
 
 
