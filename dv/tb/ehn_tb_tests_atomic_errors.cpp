@@ -41,13 +41,12 @@ struct AtomicErrorFlowTest : StepTest {
   std::vector<Seen> seen;
   uint32_t cur_node = 0;
   int cur_txn = -1;
-  int cur_dbid = -1;
   std::vector<std::pair<uint64_t, int>> beats;  // cycle and data_id of each operand beat
   uint64_t cur_addr = 0;
-  uint64_t done_at = 0;
   uint32_t status = 0;
   bool gate_open = true;
   uint64_t retries_before = 0;
+  Env* env_ = nullptr;
 
   static const char* kind_name(Kind k) {
     switch (k) {
@@ -86,7 +85,6 @@ struct AtomicErrorFlowTest : StepTest {
     r.rsp_take = [this, rp](const RspFlit& f) {
       if (rp->node_id == cur_node && (int)f.txn_id == cur_txn && f.opcode != RSP_PCRD_GRANT) {
         seen.push_back({env_->now, false, (int)f.opcode, (int)f.resp_err, (int)f.resp, 0});
-        if (f.opcode == RSP_DBID_RESP || f.opcode == RSP_COMP_DBID_RESP) cur_dbid = (int)f.dbid;
       }
       return false;
     };
@@ -95,7 +93,6 @@ struct AtomicErrorFlowTest : StepTest {
         seen.push_back({env_->now, true, (int)f.opcode, (int)f.resp_err, (int)f.resp, (int)f.data_id});
     };
   }
-  Env* env_ = nullptr;
 
   void start(Env& env) override {
     env_ = &env;
@@ -117,8 +114,9 @@ struct AtomicErrorFlowTest : StepTest {
     std::string s;
     for (const Seen& m : seen) {
       char buf[96];
-      std::snprintf(buf, sizeof buf, " %s%s(err %d resp %s)@%llu", m.dat ? dat_op_name(m.opcode) : rsp_op_name(m.opcode),
-                    m.dat ? (m.data_id ? "[1]" : "[0]") : "", m.err, resp_name(m.resp), (unsigned long long)m.cycle);
+      std::snprintf(buf, sizeof buf, " %s%s(err %d resp %s)@%llu",
+                    m.dat ? dat_op_name(m.opcode) : rsp_op_name(m.opcode), m.dat ? (m.data_id ? "[1]" : "[0]") : "",
+                    m.err, resp_name(m.resp), (unsigned long long)m.cycle);
       s += buf;
     }
     for (auto& b : beats) s += " operand[" + std::to_string(b.second) + "]@" + std::to_string(b.first);
@@ -152,7 +150,6 @@ struct AtomicErrorFlowTest : StepTest {
     seen.clear();
     beats.clear();
     cur_node = r->node_id;
-    cur_dbid = -1;
     r->next = ReqExtras();
     r->next.excl = c.kind == ILLEGAL;
     r->next.size = c.size;
@@ -170,7 +167,6 @@ struct AtomicErrorFlowTest : StepTest {
     }
     cur_txn = id;
     cur_addr = r->txn(id)->addr;
-    done_at = 0;
     note("%s %s from node %u txn %02x, address %012llx, exp_comp_ack %d", kind_name(c.kind), req_op_name(c.op),
          r->node_id, id, (unsigned long long)cur_addr, c.ack ? 1 : 0);
   }
@@ -183,7 +179,6 @@ struct AtomicErrorFlowTest : StepTest {
       const Case& c = cases[n];
       Requester* r = requester_of(e, c, n);
       if (!r->txn(cur_txn)) {
-        done_at = e.now;
         return true;
       }
       uint64_t from = beats.empty() ? *start : beats.front().first;
@@ -221,14 +216,16 @@ struct AtomicErrorFlowTest : StepTest {
       if (ok && dat[0].data_id == dat[1].data_id) ok = false;
     }
     if (!ok) {
-      fail("%s txn %02x: messages%s do not form its error-flow completion", where.c_str(), cur_txn, seen_text().c_str());
+      fail("%s txn %02x: messages%s do not form its error-flow completion", where.c_str(), cur_txn,
+           seen_text().c_str());
       return;
     }
     note("%s completed%s", where.c_str(), seen_text().c_str());
   }
 
   uint32_t cause_of(const Case& c) {
-    return c.kind == UNMAPPED ? EHN_REQ_CAUSE_UNMAPPED : c.kind == MISROUTED ? EHN_REQ_CAUSE_MISROUTE : EHN_REQ_CAUSE_ILLEGAL;
+    if (c.kind == UNMAPPED) return EHN_REQ_CAUSE_UNMAPPED;
+    return c.kind == MISROUTED ? EHN_REQ_CAUSE_MISROUTE : EHN_REQ_CAUSE_ILLEGAL;
   }
 
   void run_case(int n) {

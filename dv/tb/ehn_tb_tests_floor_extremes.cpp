@@ -24,7 +24,6 @@ struct ClassFloorExtremesTest : StepTest {
   std::vector<uint64_t> done_before;
   uint64_t grants_before = 0;
   uint64_t busy_start = 0;
-  int setting_no = 0;
 
   void configure(Config& cfg) override {
     cfg.rnf_weights = {{REQ_READ_ONCE, 1}};
@@ -151,7 +150,8 @@ struct ClassFloorExtremesTest : StepTest {
         for (int k = 0; k < PER_CLASS; k++) {
           int i = c * PER_CLASS + k;
           Requester& r = req(e, i);
-          if (r.issue(REQ_READ_ONCE, fresh_line(e.cfg, s, i), false, c) < 0) fail("ReadOnce of requester %d not issued", i);
+          if (r.issue(REQ_READ_ONCE, fresh_line(e.cfg, s, i), false, c) < 0)
+            fail("ReadOnce of requester %d not issued", i);
         }
     });
     wait_cycles(600);

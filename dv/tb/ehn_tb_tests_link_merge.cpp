@@ -106,7 +106,9 @@ struct LinkParityChannelsTest : StepTest {
     }
   }
 
-  static int channels(const Case& c) { return (c.req_chunks ? 1 : 0) + (c.rsp_chunks ? 1 : 0) + (c.dat_chunks ? 1 : 0); }
+  static int channels(const Case& c) {
+    return (c.req_chunks ? 1 : 0) + (c.rsp_chunks ? 1 : 0) + (c.dat_chunks ? 1 : 0);
+  }
 
   void check_case(Env& e, int n, const Case& c) {
     watch = false;
@@ -210,7 +212,8 @@ struct LinkParityChannelsTest : StepTest {
       act("", [n](Env& e) {
         Requester& r = *e.rnf[(int)n % 4];
         uint64_t line = spare_line(e.cfg, (int)n);
-        if (r.issue(REQ_READ_SHARED, line, true, 0) < 0) fail("ReadShared of line %llx not issued", (unsigned long long)line);
+        if (r.issue(REQ_READ_SHARED, line, true, 0) < 0)
+          fail("ReadShared of line %llx not issued", (unsigned long long)line);
       });
       wait_quiet();
     }
