@@ -851,7 +851,7 @@ void Requester::send_wdata(Txn& t) {
   }
 
   // An atomic answered with DBIDResp sends the one beat that holds its operand
-  bool one_beat = is_atomic(t.op) && !t.comp_seen;
+  bool one_beat = is_atomic(t.op) && (!t.comp_seen || atomic_single_beat);
   int first = one_beat ? (int)(t.addr >> 5 & 1) : (int)rng_.below(2);
   for (int k = 0; k < (one_beat ? 1 : 2); k++) {
     int beat = k ^ first;
@@ -876,7 +876,7 @@ void Requester::send_wdata(Txn& t) {
         t.data_tgt, t.data_txn, resp_name(resp));
 
   // DWT writes and atomics wait for their completion
-  if (t.dwt || one_beat) return;
+  if (t.dwt || (one_beat && !t.comp_seen)) return;
   if (t.exp_comp_ack) send_comp_ack(t);
   finish(t);
 }
@@ -1143,7 +1143,9 @@ void Requester::take_rsp(const RspFlit& f) {
     if (f.resp != RESP_I) fail("RN %u: Comp for %s has resp %s", node_id, req_op_name(t.op), resp_name(f.resp));
     t.comp_seen = true;
     t.comp_at = env_.now;
+    t.ack_dbid = f.dbid;
     if (!t.expect_error) complete_atomic(t);
+    if (t.exp_comp_ack) send_comp_ack(t);
     finish(t);
     return;
   }
@@ -1279,6 +1281,7 @@ void Requester::on_dat(const DatFlit& f) {
     } else {
       complete_atomic(t);
     }
+    if (t.exp_comp_ack) send_comp_ack(t);
     finish(t);
     return;
   }
