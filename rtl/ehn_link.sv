@@ -325,6 +325,10 @@ module ehn_link
       err_nxt.info[INFO_TXN_LSB+:8] = rxrsp_r.f.txn_id;
     end else begin
       err_nxt.info[INFO_TXN_LSB+:8] = rxreq_r.f.txn_id;
+    end
+
+    // Take the address from a dropped REQ flit, whatever else failed
+    if (req_drop) begin
       err_nxt.addr = rxreq_r.f.addr;
     end
   end
