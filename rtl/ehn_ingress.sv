@@ -40,10 +40,7 @@ module ehn_ingress
   localparam int COUNT_W = TRK_ID_W + 1;
   localparam int MARGIN_W = COUNT_W + 1;
   localparam int NEED_W = COUNT_W + 2;
-  localparam int OWED_W = TXN_ID_W + 1;
-  localparam int STAMP_W = 16;
   localparam logic [COUNT_W-1:0] ENTRIES = COUNT_W'(TRK_ENTRIES);
-  localparam logic [OWED_W-1:0] OWED_MAX = '1;
 
   // Error info layout
   localparam int INFO_TXN_LSB = 0;
@@ -54,8 +51,6 @@ module ehn_ingress
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic signed [MARGIN_W-1:0] margin_t;
   typedef logic [NEED_W-1:0] need_t;
-  typedef logic [OWED_W-1:0] owed_t;
-  typedef logic [STAMP_W-1:0] stamp_t;
 
   // Decoded request waiting for its credit decision
   typedef struct packed {
@@ -65,14 +60,6 @@ module ehn_ingress
     logic rn_known;
     logic dvm;
   } dec_t;
-
-  // Owed (requester, class) pair in a class queue
-  typedef struct packed {
-    rn_idx_t rn;
-    stamp_t  stamp;
-  } pair_t;
-
-  localparam int PAIR_W = $bits(pair_t);
 
   // Decode
   logic dec_load;
@@ -140,31 +127,9 @@ module ehn_ingress
   logic need_inc;
   logic [CLASSES-1:0] margin_sign;
 
-  // Owed credits and class queues
-  owed_t [NUM_RN-1:0][CLASSES-1:0] owed_r;
-  logic [NUM_RN-1:0][CLASSES-1:0] owed_inc;
-  logic [NUM_RN-1:0][CLASSES-1:0] owed_dec;
-  logic retry_first;
-  logic [CLASSES-1:0] grant_more;
-  logic [CLASSES-1:0] head_valid;
-  pair_t [CLASSES-1:0] head;
-  logic [CLASSES-1:0] queue_push;
-  pair_t queue_push_data;
-  logic [CLASSES-1:0] head_from_push;
-  logic [CLASSES-1:0] held_valid_r;
-  pair_t held_r;
-  logic [CLASSES-1:0] head_pop;
-  logic [CLASSES-1:0] head_load;
-  logic [CLASSES-1:0] fifo_valid;
-  logic [CLASSES-1:0][PAIR_W-1:0] fifo_data;
-  stamp_t stamp_r;
+  // Owed credits
+  logic [CLASSES-1:0] queued;
   logic [CLASSES-1:0] eligible;
-  logic [CLASSES-1:0][CLASSES-1:0] older;
-  logic [CLASSES-1:0][CLASSES-1:0] older_r;
-  logic [CLASSES-1:0][CLASSES-1:0] older_nxt;
-  pair_t [CLASSES-1:0] fifo_head;
-  stamp_t [CLASSES-1:0] load_stamp;
-  logic [CLASSES-1:0] oldest;
   qos_class_t grant_class;
   rn_idx_t grant_rn;
 
@@ -199,35 +164,6 @@ module ehn_ingress
   // Entries a class still needs to reach its floor
   function automatic need_t deficit(input margin_t margin);
     return margin[MARGIN_W-1] ? '0 : need_t'(unsigned'(margin));
-  endfunction
-
-  // Read one owed counter. An index past the last requester (an unknown source)
-  // reads zero. The class is selected last, because it is known late.
-  function automatic owed_t owed_at(input owed_t [NUM_RN-1:0][CLASSES-1:0] owed, input rn_idx_t rn,
-                                    input qos_class_t class_idx);
-    owed_t [CLASSES-1:0] row;
-    row = '0;
-    for (int r = 0; r < NUM_RN; r++) begin
-      row = row | (owed[r] & {(CLASSES * OWED_W) {rn == rn_idx_t'(r)}});
-    end
-    return row[class_idx];
-  endfunction
-
-  // Compare arrival stamps across the counter wrap, as the sign of their
-  // difference. The borrow into the top bit comes from a tree of less and
-  // equal terms, because synthesis builds the subtraction as a ripple chain.
-  function automatic logic stamp_before(input stamp_t first, input stamp_t second);
-    logic [STAMP_W-2:0] less;
-    logic [STAMP_W-2:0] same;
-    less = ~first[STAMP_W-2:0] & second[STAMP_W-2:0];
-    same = ~(first[STAMP_W-2:0] ^ second[STAMP_W-2:0]);
-    for (int span = 1; span < STAMP_W - 1; span = span * 2) begin
-      for (int i = 0; i + span < STAMP_W - 1; i = i + 2 * span) begin
-        less[i] = less[i+span] || (same[i+span] && less[i]);
-        same[i] = same[i+span] && same[i];
-      end
-    end
-    return first[STAMP_W-1] ^ second[STAMP_W-1] ^ less[0];
   endfunction
 
   // Decode and check the request
@@ -342,69 +278,8 @@ module ehn_ingress
 
   assign may_take = may_take_r;
 
-  // Keep the age order of the class heads in a register. Every stamp compare
-  // is made before the grant is known, which then only selects the result.
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) begin
-      fifo_head[c] = pair_t'(fifo_data[c]);
-      if (fifo_valid[c]) begin
-        load_stamp[c] = fifo_head[c].stamp;
-      end else if (held_valid_r[c]) begin
-        load_stamp[c] = held_r.stamp;
-      end else begin
-        load_stamp[c] = stamp_r;
-      end
-    end
-    for (int i = 0; i < CLASSES; i++) begin
-      for (int j = 0; j < CLASSES; j++) begin
-        if (i == j) begin
-          older_nxt[i][j] = 1'b0;
-        end else if (head_load[i] && head_load[j]) begin
-          older_nxt[i][j] = stamp_before(load_stamp[i], load_stamp[j]);
-        end else if (head_load[i]) begin
-          older_nxt[i][j] = stamp_before(load_stamp[i], head[j].stamp);
-        end else if (head_load[j]) begin
-          older_nxt[i][j] = stamp_before(head[i].stamp, load_stamp[j]);
-        end else begin
-          older_nxt[i][j] = older_r[i][j];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      older_r <= '0;
-    end else begin
-      older_r <= older_nxt;
-    end
-  end
-
-  // Pick the oldest owed pair whose class may take an entry
-  always_comb begin
-    for (int i = 0; i < CLASSES; i++) begin
-      for (int j = 0; j < CLASSES; j++) begin
-        older[i][j] = (i == j) || older_r[i][j];
-      end
-    end
-    eligible = head_valid & may_take;
-    for (int i = 0; i < CLASSES; i++) begin
-      oldest[i] = eligible[i];
-      for (int j = 0; j < CLASSES; j++) begin
-        if (eligible[j] && !older[i][j]) begin
-          oldest[i] = 1'b0;
-        end
-      end
-    end
-    grant_class = '0;
-    for (int i = 0; i < CLASSES; i++) begin
-      if (oldest[i]) begin
-        grant_class = qos_class_t'(i);
-      end
-    end
-    grant_rn = head[grant_class].rn;
-  end
-
+  // Grant the oldest owed credit whose class may take an entry
+  assign eligible = queued & may_take;
   assign owed_may_take = |eligible;
 
   // Send one RetryAck or PCrdGrant per cycle, grants first. A slot is free while
@@ -579,105 +454,22 @@ module ehn_ingress
     end
   end
 
-  // Count owed credits per requester and class
-  assign retry_first = (owed_at(owed_r, dec_r.alloc.rn, req_class) == '0);
-
-  always_comb begin
-    for (int c = 0; c < CLASSES; c++) begin
-      grant_more[c] = (owed_at(owed_r, head[c].rn, qos_class_t'(c)) > owed_t'(1));
-    end
-  end
-
-  // Give every counter its own adder, so the grant pick drives only the enables.
-  // Each class column compares its own head, which keeps the head select of the
-  // grant pick off the enables.
-  always_comb begin
-    for (int r = 0; r < NUM_RN; r++) begin
-      for (int c = 0; c < CLASSES; c++) begin
-        owed_inc[r][c] = retry_fire && (dec_r.alloc.rn == rn_idx_t'(r)) &&
-            (req_class == qos_class_t'(c)) && (owed_r[r][c] != OWED_MAX);
-        owed_dec[r][c] = grant_fire && (head[c].rn == rn_idx_t'(r)) &&
-            (grant_class == qos_class_t'(c));
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RN; r++) begin
-        for (int c = 0; c < CLASSES; c++) begin
-          if (owed_dec[r][c]) begin
-            owed_r[r][c] <= owed_r[r][c] - 1'b1;
-          end else if (owed_inc[r][c]) begin
-            owed_r[r][c] <= owed_r[r][c] + 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  // Queue a pair on its first retry and again after a grant while more are owed
-  always_comb begin
-    queue_push = '0;
-    queue_push_data.stamp = stamp_r;
-    queue_push_data.rn = dec_r.alloc.rn;
-    if (retry_fire && retry_first) begin
-      queue_push[req_class] = 1'b1;
-    end
-    if (grant_fire && grant_more[grant_class]) begin
-      queue_push[grant_class] = 1'b1;
-      queue_push_data.rn = grant_rn;
-    end
-    head_pop = '0;
-    head_pop[grant_class] = grant_fire;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stamp_r <= '0;
-    end else if (|queue_push) begin
-      stamp_r <= stamp_r + 1'b1;
-    end
-  end
-
-  // Hold each pushed pair for a cycle before it is written to its queue, to keep
-  // the retry decision off the write enables of every queue row. The held pair
-  // sits behind the queue and ahead of a new push, so heads load as before.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_valid_r <= '0;
-    end else begin
-      held_valid_r <= queue_push & ~head_from_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    held_r <= queue_push_data;
-  end
-
-  // Class queues, each with its head in a register
-  for (genvar c = 0; c < CLASSES; c++) begin : g_queue
-    ehn_ingress_queue #(
-        .WIDTH(PAIR_W),
-        .DEPTH(NUM_RN)
-    ) u_queue (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_push          (queue_push[c]),
-        .i_push_data     (queue_push_data),
-        .i_held_valid    (held_valid_r[c]),
-        .i_held          (held_r),
-        .o_head_from_push(head_from_push[c]),
-        .i_pop           (head_pop[c]),
-        .o_head_valid    (head_valid[c]),
-        .o_head          (head[c]),
-        .o_head_load     (head_load[c]),
-        .o_next_valid    (fifo_valid[c]),
-        .o_next          (fifo_data[c])
-    );
-  end
+  // Queue one row per owed credit
+  ehn_ingress_owed #(
+      .CLASSES(CLASSES),
+      .DEPTH  (TRK_ENTRIES)
+  ) u_owed (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_retry      (retry_fire),
+      .i_retry_rn   (dec_r.alloc.rn),
+      .i_retry_class(req_class),
+      .i_may_take   (may_take),
+      .o_queued     (queued),
+      .o_grant_rn   (grant_rn),
+      .o_grant_class(grant_class),
+      .i_grant      (grant_fire)
+  );
 
   // Form RetryAck or PCrdGrant
   assign rsp_push = grant_fire || retry_fire || dvm_grant_fire || dvm_retry_fire;
@@ -787,9 +579,6 @@ module ehn_ingress
   a_one_entry_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(grant_fire && new_alloc));
 
-  a_one_held_pair :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(held_valid_r));
-
   a_one_rsp :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
       {grant_fire, retry_fire, dvm_grant_fire, dvm_retry_fire}
@@ -834,12 +623,6 @@ module ehn_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_retire_valid |-> occ_r[i_retire_class] != '0);
 
-  a_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) retry_fire |-> owed_at(
-      owed_r, dec_r.alloc.rn, req_class
-  ) != OWED_MAX)
-  else $error("owed-credit count full, a retried request would get no credit");
-
   a_no_take_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dec_load);
 
@@ -852,21 +635,6 @@ module ehn_ingress
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      !resync |-> margin_r[c] == margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c])
                      - margin_t'(resv_r[c]));
-
-    a_stamp_span :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                     head_valid[c] |-> (stamp_r - head[c].stamp) < stamp_t'(1 << (STAMP_W - 1)));
-
-    for (genvar d = 0; d < CLASSES; d++) begin : g_age
-      if (d != c) begin : g_pair
-        a_age_order :
-        assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                         head_valid[c] && head_valid[d] |->
-                         older_r[c][d] == stamp_before(
-            head[c].stamp, head[d].stamp
-        ));
-      end
-    end
   end
 
 endmodule

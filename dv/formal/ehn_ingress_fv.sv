@@ -139,6 +139,77 @@ module ehn_ingress_fv
 
   assign grant_owed = !grant_sent || owed_r != '0;
 
+  // Class credits owed at the ports, per type and in all
+  logic class_retry;
+  logic class_grant;
+  logic [QOS_CLASSES-1:0][OWED_W-1:0] type_owed_r;
+  logic [OWED_W+1:0] class_owed_r;
+  logic [OWED_W+1:0] class_owed_nxt;
+
+  assign class_retry = rsp_sent && (rsp.opcode == RSP_RETRY_ACK) && !rsp.pcrd_type[2];
+  assign class_grant = rsp_sent && (rsp.opcode == RSP_PCRD_GRANT) && !rsp.pcrd_type[2];
+  assign class_owed_nxt = class_owed_r + (OWED_W + 2)'(class_retry) - (OWED_W + 2)'(class_grant);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      type_owed_r  <= '0;
+      class_owed_r <= '0;
+    end else begin
+      for (int c = 0; c < QOS_CLASSES; c++) begin
+        type_owed_r[c] <= type_owed_r[c] +
+            OWED_W'(class_retry && rsp.pcrd_type[1:0] == qos_class_t'(c)) -
+            OWED_W'(class_grant && rsp.pcrd_type[1:0] == qos_class_t'(c));
+      end
+      class_owed_r <= class_owed_nxt;
+    end
+  end
+
+  // Credits share one order within a class, and across classes when every
+  // floor is zero, because their classes may then take an entry alike
+  logic floors_zero;
+  logic same_order;
+
+  assign floors_zero = (i_cfg.floor == '0);
+  assign same_order = class_grant && (floors_zero || rsp.pcrd_type == watch_type_r);
+
+  // Follow one credit owed to the watched pair from its RetryAck, with the
+  // credits owed ahead of it in its order. The order holds while the owed
+  // credits fit the queue, so the check ends for good once they may not.
+  logic fits_r;
+  logic follow_r;
+  logic [OWED_W+1:0] ahead_r;
+  logic follow_start;
+
+  assign follow_start = retry_sent && !watch_type_r[2] && !follow_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      fits_r <= 1'b1;
+      follow_r <= 1'b0;
+      ahead_r <= '0;
+    end else begin
+      if (class_owed_nxt >= (OWED_W + 2)'(TRK_ENTRIES - 2)) begin
+        fits_r <= 1'b0;
+      end
+      if (follow_start) begin
+        follow_r <= 1'b1;
+        ahead_r  <= floors_zero ? class_owed_r : (OWED_W + 2)'(type_owed_r[watch_type_r[1:0]]);
+      end else if (follow_r && same_order) begin
+        if (ahead_r == '0) begin
+          follow_r <= 1'b0;
+        end else begin
+          ahead_r <= ahead_r - 1'b1;
+        end
+      end
+    end
+  end
+
+  // The credit followed is the next one granted in its order once none is ahead
+  logic grant_in_order;
+
+  assign grant_in_order = !(fits_r && follow_r && same_order && ahead_r == '0) ||
+      (rsp.tgt_id == watch_node_r && rsp.pcrd_type == watch_type_r);
+
 `ifdef FORMAL
   // Start in reset
   logic started_r = 1'b0;
@@ -204,6 +275,7 @@ module ehn_ingress_fv
   always_comb begin
     if (i_rst_n) begin
       f_grant_owed : assert (grant_owed);
+      f_grant_in_order : assert (grant_in_order);
     end
   end
 
@@ -211,6 +283,8 @@ module ehn_ingress_fv
   always_comb begin
     if (i_rst_n) begin
       c_grant : cover (grant_sent);
+      c_grant_behind : cover (fits_r && follow_r && same_order && ahead_r == '0 && grant_sent &&
+                              type_owed_r[watch_type_r[1:0]] > OWED_W'(1));
     end
   end
 `else
@@ -218,6 +292,11 @@ module ehn_ingress_fv
   a_grant_owed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_sent |-> owed_r != '0)
   else $error("PCrdGrant to node %0h type %0d without a RetryAck owed", watch_node_r, watch_type_r);
+
+  a_grant_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_in_order)
+  else $error("PCrdGrant of type %0d to node %0h passed the credit owed to node %0h", rsp.pcrd_type,
+              rsp.tgt_id, watch_node_r);
 `endif
 
 endmodule

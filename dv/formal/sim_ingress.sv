@@ -5,6 +5,7 @@ module sim_ingress;
   import ehn_pkg::*;
 
   localparam int CYCLES = 20000;
+  localparam int STRETCH = 2500;
   localparam node_id_t RNF_BASE = 7'h00;
   localparam node_id_t RNI_BASE = 7'h20;
 
@@ -74,10 +75,15 @@ module sim_ingress;
   int dvm_grants;
   logic dvm_rsp_taken;
   int watched_grants;
+  int class_owed;
+  int in_order_checks;
+  int stretch;
+  int watch_rn;
 
   // Restart the requester, tracker and DVM slot models with the design
   task automatic restart();
     foreach (credits[r, c]) credits[r][c] = 0;
+    class_owed = 0;
     retire_due.delete();
     retire_of.delete();
     slot_due.delete();
@@ -87,7 +93,8 @@ module sim_ingress;
 
   // Draw the watched pair, a DVM type one time in five
   task automatic draw_watch();
-    watch_node = node_of($urandom_range(NUM_RN - 1));
+    watch_rn = $urandom_range(NUM_RN - 1);
+    watch_node = node_of(watch_rn);
     watch_type = ($urandom_range(4) == 0) ? PCRD_DVM : pcrd_type_t'($urandom_range(QOS_CLASSES - 1));
   endtask
 
@@ -116,6 +123,7 @@ module sim_ingress;
     grants = 0;
     dvm_grants = 0;
     watched_grants = 0;
+    in_order_checks = 0;
     rst_n = 1'b0;
     drain_req = 1'b0;
     req_valid = 1'b0;
@@ -129,6 +137,7 @@ module sim_ingress;
     draw_watch();
     req_percent = 50;
     hold = 200;
+    stretch = 0;
     restart();
     $display("sim_ingress: %0d cycles, %0d requesters, %0d tracker entries", CYCLES, NUM_RN,
              TRK_ENTRIES);
@@ -152,13 +161,20 @@ module sim_ingress;
                  cycle, req_percent, hold, retries, grants);
       end
 
-      // Reset in mid-traffic, then drain again to load the floors
-      rst_n = !(cycle % 8000 == 7999);
+      // Reset in mid-traffic, then drain again to load the floors. After the
+      // first stretch the floors are zero or not in turn, and retried requests
+      // are held back while 56 class credits are owed, so that the owed credits
+      // fit the queue and their order is checked.
+      rst_n = !(cycle % STRETCH == STRETCH - 1);
       if (!rst_n) begin
         restart();
         draw_watch();
+        stretch = cycle / STRETCH + 1;
+        for (int c = 0; c < QOS_CLASSES; c++) begin
+          cfg.floor[c] = (stretch % 2 == 1) ? 7'd0 : 7'(8 * (c + 1));
+        end
       end
-      drain_req = (cycle % 8000 < 4);
+      drain_req = (cycle % STRETCH < 4);
 
       // A requester sends, with a credit where it holds one, else retryable
       req_valid = 1'b0;
@@ -167,9 +183,16 @@ module sim_ingress;
         requester = $urandom_range(NUM_RN - 1);
         request_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
         dvm = ($urandom_range(4) == 0);
+
+        // Send one request in four from the watched pair
+        if ($urandom_range(3) == 0) begin
+          requester = watch_rn;
+          dvm = (watch_type == PCRD_DVM);
+          request_class = qos_class_t'(watch_type[1:0]);
+        end
         credit_type = dvm ? QOS_CLASSES : int'(request_class);
         have_credit = (credits[requester][credit_type] > 0) && ($urandom_range(1) == 0);
-        req_valid = 1'b1;
+        req_valid = have_credit || dvm || stretch == 0 || class_owed < 56;
         req.src_id = node_of(requester);
         req.txn_id = TXN_ID_W'($urandom);
         req.opcode = dvm ? REQ_DVM_OP : REQ_READ_NO_SNP;
@@ -222,12 +245,17 @@ module sim_ingress;
         retire_due.push_back(now + $urandom_range(hold / 2, hold));
         retire_of.push_back(alloc.qos_class);
       end
+      if (rst_n && u_fv.fits_r && u_fv.follow_r && u_fv.same_order && u_fv.ahead_r == '0) begin
+        in_order_checks++;
+      end
       if (rst_n && rsp_valid && rsp_ready) begin
         if (rsp.opcode == RSP_RETRY_ACK) begin
           retries++;
+          if (rsp.pcrd_type != PCRD_DVM) class_owed++;
         end else if (rsp.opcode == RSP_PCRD_GRANT) begin
           grants++;
           if (rsp.pcrd_type == PCRD_DVM) dvm_grants++;
+          else class_owed--;
           for (int r = 0; r < NUM_RN; r++) begin
             if (node_of(r) == rsp.tgt_id) credits[r][rsp.pcrd_type]++;
           end
@@ -238,7 +266,9 @@ module sim_ingress;
 
     $display("sim_ingress: %0d RetryAcks, %0d PCrdGrants (%0d DVM), %0d to the watched pair",
              retries, grants, dvm_grants, watched_grants);
+    $display("sim_ingress: %0d class grants checked in order", in_order_checks);
     if (grants == 0 || dvm_grants == 0) $fatal(1, "sim_ingress: no class or no DVM PCrdGrant was sent");
+    if (in_order_checks == 0) $fatal(1, "sim_ingress: no class grant was checked in order");
     $display("sim_ingress: passed");
     $finish;
   end

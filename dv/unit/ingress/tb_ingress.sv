@@ -90,6 +90,17 @@ module tb_ingress;
   addr_t err_addr_due;
   logic err_expected;
 
+  // Class credit model: one element per owed credit, in order of RetryAck.
+  // Past the owed-credit queue the order is free, so the check then only asks
+  // that the credit was owed, until every owed credit has been granted.
+  typedef struct {
+    int requester;
+    int qos_class;
+  } owed_t;
+  owed_t class_owed[$];
+  logic class_spilled;
+  int class_spills;
+
   // DVM credit model: requesters owed DVM credits in order, owed counts, and
   // reservations granted and not yet used
   int dvm_queue[$];
@@ -165,6 +176,8 @@ module tb_ingress;
     foreach (credits[r, c]) credits[r][c] = 0;
     foreach (dvm_credits[r]) dvm_credits[r] = 0;
     foreach (dvm_owed[r]) dvm_owed[r] = 0;
+    class_owed.delete();
+    class_spilled = 1'b0;
     dvm_queue.delete();
     dvm_resv_seen = 0;
     slot_free_at.delete();
@@ -271,6 +284,7 @@ module tb_ingress;
     dvm_rsps = 0;
     drains = 0;
     slots_live_max = 0;
+    class_spills = 0;
     dvm_rsp_next = '0;
     dvm_rsp_wait = 0;
     foreach (txn_next[r]) txn_next[r] = $urandom_range(255);
@@ -533,6 +547,16 @@ module tb_ingress;
               if (dvm_owed[taken[idx].requester] == 0) dvm_queue.push_back(taken[idx].requester);
               dvm_owed[taken[idx].requester]++;
               dvm_retries++;
+            end else begin
+              owed_t credit;
+              credit.requester = taken[idx].requester;
+              credit.qos_class = int'(rsp.pcrd_type[1:0]);
+              class_owed.push_back(credit);
+              // Two more RetryAcks may sit in the response slots, already queued
+              if (!class_spilled && class_owed.size() + 2 >= TRK_ENTRIES) begin
+                class_spilled = 1'b1;
+                class_spills++;
+              end
             end
             taken.delete(idx);
           end
@@ -560,6 +584,20 @@ module tb_ingress;
                         "cycle %0d: DVM credit with %0d live slots and %0d reserved", cycle,
                         slot_free_at.size(), dvm_resv_seen));
           end else if (r >= 0) begin
+            int found;
+            found = -1;
+            foreach (class_owed[i]) begin
+              if (found < 0 && class_owed[i].requester == r &&
+                  class_owed[i].qos_class == int'(rsp.pcrd_type[1:0])) begin
+                found = i;
+              end
+            end
+            // With every floor zero each class may take an entry whenever one is free
+            expect_true(found == 0 || (found > 0 && class_spilled), $sformatf(
+                        "cycle %0d: class %0d credit to requester %0d, owed %0d places down",
+                        cycle, rsp.pcrd_type, r, found));
+            if (found >= 0) class_owed.delete(found);
+            if (class_owed.size() == 0) class_spilled = 1'b0;
             credits[r][rsp.pcrd_type[1:0]]++;
             grants++;
           end
@@ -611,6 +649,8 @@ module tb_ingress;
              dvm_sent, dvm_slots_taken, dvm_retries, dvm_grants, dvm_credited);
     $display("tb_ingress: %0d illegal DVMOps, %0d DVM reservations handed back, %0d DVM unit responses",
              dvm_illegal, dvm_returned, dvm_rsps);
+    $display("tb_ingress: %0d class credits still owed, %0d stretches past the owed-credit queue",
+             class_owed.size(), class_spills);
     $display("tb_ingress: %0d resets over %0d cycles, %0d first-cycle requests taken, %0d drains",
              resets, reset_cycles, first_cycle_takes, drains);
     $display("tb_ingress: %0d checks, %0d errors", checks, errors);

@@ -1,0 +1,303 @@
+// Owed credits in order of RetryAck
+
+module ehn_ingress_owed
+  import ehn_pkg::*;
+#(
+    parameter  int CLASSES = QOS_CLASSES,
+    parameter  int DEPTH   = TRK_ENTRIES,
+    localparam int CLASS_W = (CLASSES > 1) ? $clog2(CLASSES) : 1
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // RetryAck sent this cycle
+    input logic i_retry,
+    input rn_idx_t i_retry_rn,
+    input logic [CLASS_W-1:0] i_retry_class,
+
+    // Oldest queued credit of a class that may take an entry, and its grant
+    input logic [CLASSES-1:0] i_may_take,
+    output logic [CLASSES-1:0] o_queued,
+    output rn_idx_t o_grant_rn,
+    output logic [CLASS_W-1:0] o_grant_class,
+    input logic i_grant
+);
+
+  localparam int PAIRS = NUM_RN * CLASSES;
+  localparam int COUNT_W = $clog2(DEPTH + 1);
+  localparam int SPILL_W = TXN_ID_W + 1;
+  localparam int TOTAL_W = SPILL_W + $clog2(PAIRS);
+  localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+  localparam logic [SPILL_W-1:0] SPILL_MAX = '1;
+
+  typedef logic [COUNT_W-1:0] count_t;
+  typedef logic [SPILL_W-1:0] spill_t;
+  typedef logic [TOTAL_W-1:0] total_t;
+
+  typedef struct packed {
+    rn_idx_t rn;
+    logic [CLASS_W-1:0] qos_class;
+  } credit_t;
+
+  // Queue rows, oldest in row 0
+  logic [DEPTH-1:0] row_valid_r;
+  credit_t [DEPTH-1:0] row_r;
+  count_t count_r;
+  count_t [CLASSES-1:0] class_count_r;
+
+  // Credits past the queue, counted per (requester, class) pair
+  spill_t [PAIRS-1:0] spill_r;
+  total_t spill_total_r;
+  logic [PAIRS-1:0] spill_any;
+  logic [PAIRS-1:0] refill_grant;
+  logic refill_valid;
+  // The pair is taken from the one-hot grant, as the index holds requester and class
+  // verilator lint_off UNUSEDSIGNAL
+  logic [$clog2(PAIRS)-1:0] refill_idx;
+  // verilator lint_on UNUSEDSIGNAL
+  logic refill_pick;
+  credit_t refill_credit;
+
+  // Pushes, each a cycle behind its source
+  logic push_valid_r;
+  credit_t push_r;
+  logic refill_valid_r;
+  credit_t refill_r;
+  logic push_queue;
+  logic push_spill;
+  logic write;
+  credit_t write_data;
+  logic [DEPTH-1:0] at_count;
+  logic [DEPTH-1:0] below_count;
+  logic [DEPTH-1:0] write_row;
+
+  // Grant pick
+  logic [DEPTH-1:0] eligible;
+  logic [DEPTH-1:0] at_or_after;
+  logic [DEPTH-1:0] first;
+  logic [DEPTH-1:0] shift;
+
+  // Pair index of a requester and class
+  function automatic int pair_of(input int rn, input int class_idx);
+    return rn * CLASSES + class_idx;
+  endfunction
+
+  // Register the RetryAck, so that the late response decision drives only this register
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_valid_r <= 1'b0;
+    end else begin
+      push_valid_r <= i_retry;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    push_r.rn <= i_retry_rn;
+    push_r.qos_class <= i_retry_class;
+  end
+
+  // Queue a credit while the queue has a row and no credit waits past it,
+  // else count it for its pair. A refill in flight is older than the push.
+  assign push_queue = push_valid_r && (spill_total_r == '0) && !refill_valid_r && (count_r != FULL);
+  assign push_spill = push_valid_r && !push_queue;
+
+  // Move spilled credits into the queue as rows free, one a cycle, taking the
+  // pairs in turn so that none is passed over for good
+  always_comb begin
+    for (int p = 0; p < PAIRS; p++) begin
+      spill_any[p] = (spill_r[p] != '0);
+    end
+  end
+
+  assign refill_pick = refill_valid && ((count_r + count_t'(refill_valid_r)) != FULL);
+
+  ehn_rr_arb #(
+      .N(PAIRS)
+  ) u_refill_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (spill_any),
+      .i_advance  (refill_pick),
+      .o_valid    (refill_valid),
+      .o_grant    (refill_grant),
+      .o_grant_idx(refill_idx)
+  );
+
+  always_comb begin
+    refill_credit = '0;
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        if (refill_grant[pair_of(r, c)]) begin
+          refill_credit.rn = refill_credit.rn | rn_idx_t'(r);
+          refill_credit.qos_class = refill_credit.qos_class | CLASS_W'(c);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refill_valid_r <= 1'b0;
+    end else begin
+      refill_valid_r <= refill_pick;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    refill_r <= refill_credit;
+  end
+
+  // Count spilled credits per pair and in all
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      spill_r <= '0;
+      spill_total_r <= '0;
+    end else begin
+      for (int r = 0; r < NUM_RN; r++) begin
+        for (int c = 0; c < CLASSES; c++) begin
+          logic up;
+          logic down;
+          up = push_spill && (push_r.rn == rn_idx_t'(r)) && (push_r.qos_class == CLASS_W'(c)) &&
+              (spill_r[pair_of(r, c)] != SPILL_MAX);
+          down = refill_pick && refill_grant[pair_of(r, c)];
+          if (up && !down) begin
+            spill_r[pair_of(r, c)] <= spill_r[pair_of(r, c)] + 1'b1;
+          end else if (down && !up) begin
+            spill_r[pair_of(r, c)] <= spill_r[pair_of(r, c)] - 1'b1;
+          end
+        end
+      end
+      if (push_spill && !refill_pick) begin
+        spill_total_r <= spill_total_r + 1'b1;
+      end else if (refill_pick && !push_spill) begin
+        spill_total_r <= spill_total_r - 1'b1;
+      end
+    end
+  end
+
+  // Pick the oldest row whose class may take an entry. The prefix OR is built
+  // in log2(DEPTH) levels, as a loop over the rows would ripple.
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      eligible[i] = row_valid_r[i] && i_may_take[row_r[i].qos_class];
+    end
+    at_or_after = eligible;
+    for (int span = 1; span < DEPTH; span = span * 2) begin
+      for (int i = DEPTH - 1; i >= span; i--) begin
+        at_or_after[i] = at_or_after[i] || at_or_after[i-span];
+      end
+    end
+    first[0] = eligible[0];
+    for (int i = 1; i < DEPTH; i++) begin
+      first[i] = eligible[i] && !at_or_after[i-1];
+    end
+  end
+
+  always_comb begin
+    o_grant_rn = '0;
+    o_grant_class = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      o_grant_rn = o_grant_rn | (row_r[i].rn & {RN_IDX_W{first[i]}});
+      o_grant_class = o_grant_class | (row_r[i].qos_class & {CLASS_W{first[i]}});
+    end
+  end
+
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      o_queued[c] = (class_count_r[c] != '0);
+    end
+  end
+
+  // Close the gap of a granted row and write a push behind the last row. The
+  // row compares come from the count register, so the grant only selects.
+  assign write = push_queue || refill_valid_r;
+  assign write_data = refill_valid_r ? refill_r : push_r;
+
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      at_count[i] = (count_r == count_t'(i));
+      below_count[i] = (count_r == count_t'(i + 1));
+      write_row[i] = write && (i_grant ? below_count[i] : at_count[i]);
+      shift[i] = i_grant && at_or_after[i];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      row_valid_r <= '0;
+    end else begin
+      for (int i = 0; i < DEPTH; i++) begin
+        if (write_row[i]) begin
+          row_valid_r[i] <= 1'b1;
+        end else if (shift[i]) begin
+          row_valid_r[i] <= (i + 1 < DEPTH) ? row_valid_r[(i+1)%DEPTH] : 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < DEPTH; i++) begin
+      if (write_row[i]) begin
+        row_r[i] <= write_data;
+      end else if (shift[i] && (i + 1 < DEPTH)) begin
+        row_r[i] <= row_r[(i+1)%DEPTH];
+      end
+    end
+  end
+
+  // Count queued rows in all and per class
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      class_count_r <= '0;
+    end else begin
+      if (write && !i_grant) begin
+        count_r <= count_r + 1'b1;
+      end else if (i_grant && !write) begin
+        count_r <= count_r - 1'b1;
+      end
+      for (int c = 0; c < CLASSES; c++) begin
+        logic up;
+        logic down;
+        up   = write && (write_data.qos_class == CLASS_W'(c));
+        down = i_grant && (o_grant_class == CLASS_W'(c));
+        if (up && !down) begin
+          class_count_r[c] <= class_count_r[c] + 1'b1;
+        end else if (down && !up) begin
+          class_count_r[c] <= class_count_r[c] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Assertions
+  a_grant_eligible :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> |eligible)
+  else $error("grant without an eligible owed credit");
+
+  a_queued_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (|eligible) == (|(o_queued & i_may_take)));
+
+  a_rows_packed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   row_valid_r == DEPTH'((DEPTH + 1)'((DEPTH + 1)'(1) << count_r) - 1'b1));
+
+  a_write_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> count_r != FULL);
+
+  a_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push_queue && refill_valid_r));
+
+  a_spill_total :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (spill_total_r == '0) == (spill_any == '0));
+
+  a_spill_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push_spill |-> spill_r[pair_of(
+      int'(push_r.rn), int'(push_r.qos_class)
+  )] != SPILL_MAX)
+  else $error("spilled-credit count full, a retried request would get no credit");
+
+endmodule
