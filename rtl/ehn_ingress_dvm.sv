@@ -22,12 +22,9 @@ module ehn_ingress_dvm
     output rn_idx_t    o_grant_rn
 );
 
-  localparam int OWED_W = TXN_ID_W + 1;
-  localparam logic [OWED_W-1:0] OWED_MAX = '1;
   localparam int SLOT_COUNT_W = $clog2(DVM_SLOTS + 1);
   localparam logic [SLOT_COUNT_W-1:0] SLOTS = SLOT_COUNT_W'(DVM_SLOTS);
 
-  typedef logic [OWED_W-1:0] owed_t;
   typedef logic [SLOT_COUNT_W-1:0] slot_count_t;
 
   logic credit_ok;
@@ -38,34 +35,12 @@ module ehn_ingress_dvm
   slot_count_t open_nxt;
   slot_count_t resv_r;
   slot_count_t resv_nxt;
-  owed_t [NUM_RN-1:0] owed_r;
-  logic [NUM_RN-1:0] owed_inc;
-  logic [NUM_RN-1:0] owed_dec;
-  logic retry_first;
-  logic grant_more;
-  logic push;
-  rn_idx_t push_rn;
-  logic head_from_push;
-  logic held_valid_r;
-  rn_idx_t held_r;
   logic head_valid;
   rn_idx_t head;
-  // Only the queue head and the held requester are read
+  // One class only
   // verilator lint_off UNUSEDSIGNAL
-  logic head_load;
-  logic next_valid;
-  rn_idx_t next;
+  logic head_class;
   // verilator lint_on UNUSEDSIGNAL
-
-  // Read one requester's owed credits. An index past the last requester reads zero.
-  function automatic owed_t owed_at(input owed_t [NUM_RN-1:0] owed, input rn_idx_t rn);
-    owed_t value;
-    value = '0;
-    for (int r = 0; r < NUM_RN; r++) begin
-      value = value | (owed[r] & {OWED_W{rn == rn_idx_t'(r)}});
-    end
-    return value;
-  endfunction
 
   // Decide a legal DVMOp by the slots, as the tracker rules decide by entries. A
   // slot may be taken only while no requester waits for a DVM credit.
@@ -102,65 +77,21 @@ module ehn_ingress_dvm
     end
   end
 
-  // Count owed credits per requester
-  assign retry_first = (owed_at(owed_r, i_rn) == '0);
-  assign grant_more  = (owed_at(owed_r, head) > owed_t'(1));
-
-  always_comb begin
-    for (int r = 0; r < NUM_RN; r++) begin
-      owed_inc[r] = i_retry_fire && (i_rn == rn_idx_t'(r)) && (owed_r[r] != OWED_MAX);
-      owed_dec[r] = i_grant_fire && (head == rn_idx_t'(r));
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      owed_r <= '0;
-    end else begin
-      for (int r = 0; r < NUM_RN; r++) begin
-        if (owed_dec[r]) begin
-          owed_r[r] <= owed_r[r] - 1'b1;
-        end else if (owed_inc[r]) begin
-          owed_r[r] <= owed_r[r] + 1'b1;
-        end
-      end
-    end
-  end
-
-  // Queue a requester on its first DVM retry and again after a grant while more
-  // are owed. The push is held for a cycle, as for the class queues.
-  assign push = (i_retry_fire && retry_first) || (i_grant_fire && grant_more);
-  assign push_rn = i_grant_fire ? head : i_rn;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      held_valid_r <= 1'b0;
-    end else begin
-      held_valid_r <= push && !head_from_push;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    held_r <= push_rn;
-  end
-
-  ehn_ingress_queue #(
-      .WIDTH(RN_IDX_W),
-      .DEPTH(NUM_RN)
-  ) u_queue (
-      .i_clk           (i_clk),
-      .i_rst_n         (i_rst_n),
-      .i_push          (push),
-      .i_push_data     (push_rn),
-      .i_held_valid    (held_valid_r),
-      .i_held          (held_r),
-      .o_head_from_push(head_from_push),
-      .i_pop           (i_grant_fire),
-      .o_head_valid    (head_valid),
-      .o_head          (head),
-      .o_head_load     (head_load),
-      .o_next_valid    (next_valid),
-      .o_next          (next)
+  // Queue one row per owed DVM credit, as for the class credits
+  ehn_ingress_owed #(
+      .CLASSES(1),
+      .DEPTH  (NUM_RN)
+  ) u_owed (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_retry      (i_retry_fire),
+      .i_retry_rn   (i_rn),
+      .i_retry_class(1'b0),
+      .i_may_take   (1'b1),
+      .o_queued     (head_valid),
+      .o_grant_rn   (head),
+      .o_grant_class(head_class),
+      .i_grant      (i_grant_fire)
   );
 
   // Assertions
@@ -186,16 +117,5 @@ module ehn_ingress_dvm
   a_fire_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_grant_fire |-> o_grant_want) and (i_retry_fire |-> o_retry_want));
-
-  a_owed_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_retry_fire |-> owed_at(
-      owed_r, i_rn
-  ) != OWED_MAX)
-  else $error("owed DVM credit count full, a retried DVMOp would get no credit");
-
-  a_queued_owed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) head_valid |-> owed_at(
-      owed_r, head
-  ) != '0);
 
 endmodule

@@ -8,7 +8,6 @@ rtl/ehn_secded_enc.sv
 rtl/ehn_secded_dec.sv
 rtl/ehn_link.sv
 rtl/ehn_ingress_decode.sv
-rtl/ehn_ingress_queue.sv
 rtl/ehn_ingress_owed.sv
 rtl/ehn_ingress_dvm.sv
 rtl/ehn_ingress.sv

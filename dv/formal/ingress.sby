@@ -13,16 +13,14 @@ timeout 900
 smtbmc yices
 
 [script]
-read_slang --ignore-assertions ehn_pkg.sv ehn_fifo.sv ehn_rr_arb.sv ehn_ingress_decode.sv ehn_ingress_queue.sv ehn_ingress_owed.sv ehn_ingress_dvm.sv ehn_ingress.sv --top ehn_ingress
+read_slang --ignore-assertions ehn_pkg.sv ehn_rr_arb.sv ehn_ingress_decode.sv ehn_ingress_owed.sv ehn_ingress_dvm.sv ehn_ingress.sv --top ehn_ingress
 read_slang -DFORMAL ehn_pkg.sv ehn_ingress_fv.sv --top ehn_ingress_fv
 prep -top ehn_ingress_fv
 
 [files]
 ../../rtl/ehn_pkg.sv
-../../rtl/ehn_fifo.sv
 ../../rtl/ehn_rr_arb.sv
 ../../rtl/ehn_ingress_decode.sv
-../../rtl/ehn_ingress_queue.sv
 ../../rtl/ehn_ingress_owed.sv
 ../../rtl/ehn_ingress_dvm.sv
 ../../rtl/ehn_ingress.sv

@@ -1,8 +1,6 @@
 rtl/ehn_pkg.sv
-rtl/ehn_fifo.sv
 rtl/ehn_rr_arb.sv
 rtl/ehn_ingress_decode.sv
-rtl/ehn_ingress_queue.sv
 rtl/ehn_ingress_owed.sv
 rtl/ehn_ingress_dvm.sv
 rtl/ehn_ingress.sv

@@ -101,9 +101,11 @@ module tb_ingress;
   logic class_spilled;
   int class_spills;
 
-  // DVM credit model: requesters owed DVM credits in order, owed counts, and
-  // reservations granted and not yet used
+  // DVM credit model: one element per owed DVM credit in order of RetryAck,
+  // owed counts per requester, and reservations granted and not yet used
   int dvm_queue[$];
+  logic dvm_spilled;
+  int dvm_spills;
   int dvm_owed[NUM_RN];
   int dvm_resv_seen;
 
@@ -179,6 +181,7 @@ module tb_ingress;
     class_owed.delete();
     class_spilled = 1'b0;
     dvm_queue.delete();
+    dvm_spilled = 1'b0;
     dvm_resv_seen = 0;
     slot_free_at.delete();
     taken.delete();
@@ -285,6 +288,7 @@ module tb_ingress;
     drains = 0;
     slots_live_max = 0;
     class_spills = 0;
+    dvm_spills = 0;
     dvm_rsp_next = '0;
     dvm_rsp_wait = 0;
     foreach (txn_next[r]) txn_next[r] = $urandom_range(255);
@@ -544,8 +548,12 @@ module tb_ingress;
                         "cycle %0d: RetryAck to %h/%h of type %0d", cycle, rsp.tgt_id, rsp.txn_id,
                         rsp.pcrd_type));
             if (taken[idx].dvm) begin
-              if (dvm_owed[taken[idx].requester] == 0) dvm_queue.push_back(taken[idx].requester);
+              dvm_queue.push_back(taken[idx].requester);
               dvm_owed[taken[idx].requester]++;
+              if (!dvm_spilled && dvm_queue.size() + 2 >= NUM_RN) begin
+                dvm_spilled = 1'b1;
+                dvm_spills++;
+              end
               dvm_retries++;
             end else begin
               owed_t credit;
@@ -567,16 +575,21 @@ module tb_ingress;
           expect_true(r >= 0 && rsp.pcrd_type <= PCRD_DVM, $sformatf(
                       "cycle %0d: PCrdGrant to %h of type %0d", cycle, rsp.tgt_id, rsp.pcrd_type));
           if (r >= 0 && rsp.pcrd_type == PCRD_DVM) begin
-            expect_true(dvm_queue.size() > 0 && dvm_queue[0] == r, $sformatf(
+            int found;
+            found = -1;
+            foreach (dvm_queue[i]) begin
+              if (found < 0 && dvm_queue[i] == r) found = i;
+            end
+            expect_true(found == 0 || (found > 0 && dvm_spilled), $sformatf(
                         "cycle %0d: DVM credit to requester %0d, expected the oldest owed, %0d",
                         cycle, r, dvm_queue.size() > 0 ? dvm_queue[0] : -1));
             expect_true(!(in_drain && drain_age > DRAIN_SETTLE), $sformatf(
                         "cycle %0d: DVM credit granted %0d cycles into a drain", cycle, drain_age));
-            if (dvm_queue.size() > 0 && dvm_queue[0] == r) begin
-              void'(dvm_queue.pop_front());
+            if (found >= 0) begin
+              dvm_queue.delete(found);
               dvm_owed[r]--;
-              if (dvm_owed[r] > 0) dvm_queue.push_back(r);
             end
+            if (dvm_queue.size() == 0) dvm_spilled = 1'b0;
             dvm_credits[r]++;
             dvm_resv_seen++;
             dvm_grants++;
@@ -649,8 +662,8 @@ module tb_ingress;
              dvm_sent, dvm_slots_taken, dvm_retries, dvm_grants, dvm_credited);
     $display("tb_ingress: %0d illegal DVMOps, %0d DVM reservations handed back, %0d DVM unit responses",
              dvm_illegal, dvm_returned, dvm_rsps);
-    $display("tb_ingress: %0d class credits still owed, %0d stretches past the owed-credit queue",
-             class_owed.size(), class_spills);
+    $display("tb_ingress: %0d class credits still owed, %0d class and %0d DVM stretches past the owed-credit queues",
+             class_owed.size(), class_spills, dvm_spills);
     $display("tb_ingress: %0d resets over %0d cycles, %0d first-cycle requests taken, %0d drains",
              resets, reset_cycles, first_cycle_takes, drains);
     $display("tb_ingress: %0d checks, %0d errors", checks, errors);

@@ -16,4 +16,4 @@ test-ingress-random-start:
 	@mkdir -p $(BUILD)/$@
 	@echo "$@: simulator, seed $(INGRESS_SEED), random start state"
 	$(SIM_RUN) -f $(INGRESS_FILES) --top tb_ingress --seed $(INGRESS_SEED) \
-	  $(call SIM_RANDOM_START,$(INGRESS_SEED),ehn_ingress ehn_ingress_decode ehn_ingress_queue ehn_ingress_owed ehn_ingress_dvm ehn_fifo ehn_rr_arb) 2>&1 | tee $(BUILD)/$@/sim.log
+	  $(call SIM_RANDOM_START,$(INGRESS_SEED),ehn_ingress ehn_ingress_decode ehn_ingress_owed ehn_ingress_dvm ehn_rr_arb) 2>&1 | tee $(BUILD)/$@/sim.log
