@@ -92,7 +92,6 @@ module ehn_ras_csr
   logic [31:0] wdata_r;
   logic [3:0] strb_r;
   logic mode_sel_r;
-  logic floor_starve_r;
   region_size_t write_size_r;
   logic access;
   logic write;
@@ -196,24 +195,6 @@ module ehn_ras_csr
         (addr[3:2] != 2'd3);
   endfunction
 
-  // Find CLASS_FLOOR writes that would leave a class of floor zero without
-  // service. Such a class is never below its floor, and with the floors adding up
-  // to 64 or more the free entries never exceed the entries the others still need.
-  function automatic logic floor_starves(input logic [31:0] wdata, input logic [3:0] strb,
-                                         input logic [QOS_CLASSES-1:0][TRK_ID_W:0] floors);
-    logic [TRK_ID_W+2:0] sum;
-    logic zero;
-    logic [TRK_ID_W:0] floor;
-    sum  = '0;
-    zero = 1'b0;
-    for (int c = 0; c < QOS_CLASSES; c++) begin
-      floor = strb[c] ? wdata[8*c+:TRK_ID_W+1] : floors[c];
-      sum   = sum + (TRK_ID_W + 3)'(floor);
-      zero  = zero || (floor == '0);
-    end
-    return zero && (sum >= (TRK_ID_W + 3)'(TRK_ENTRIES));
-  endfunction
-
   // Hold PREADY low through reset and the cycle after it. The register clears only
   // at the first reset edge, so the reset itself closes the first cycle.
   always_ff @(posedge i_clk) begin
@@ -233,7 +214,6 @@ module ehn_ras_csr
       wdata_r <= i_pwdata;
       strb_r <= i_pstrb;
       mode_sel_r <= mode_reg(i_paddr);
-      floor_starve_r <= (i_paddr == ADDR_CLASS_FLOOR) && floor_starves(i_pwdata, i_pstrb, floor_r);
       write_size_r <= clamp_size(i_pwdata[5:0]);
     end
   end
@@ -278,7 +258,7 @@ module ehn_ras_csr
     end
   end
 
-  assign mode_refused = write && mode_addr && (!drained || floor_starve_r);
+  assign mode_refused = write && mode_addr && !drained;
   assign wr_ok = write && !mode_refused;
 
   // Control register
