@@ -126,6 +126,9 @@ module ehn_ingress
   logic need_dec;
   logic need_inc;
   logic [CLASSES-1:0] margin_sign;
+  logic floors_full_r;
+  logic [CLASSES-1:0] floor_zero_r;
+  logic [CLASSES-1:0] holds_none;
 
   // Owed credits
   logic [CLASSES-1:0] queued;
@@ -232,6 +235,22 @@ module ehn_ingress
     for (int c = 0; c < CLASSES; c++) begin
       below[c] = (margin_r[c] > margin_t'(0));
       margin_sign[c] = margin_r[c][MARGIN_W-1];
+      holds_none[c] = floors_full_r && floor_zero_r[c] && (margin_r[c] == '0);
+    end
+  end
+
+  // Note floors that add up to the whole tracker. A class of floor zero would
+  // then never be served, so it may take an entry while it holds none.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      floors_full_r <= 1'b0;
+      floor_zero_r  <= '0;
+    end else begin
+      floors_full_r <= (need_t'(i_cfg.floor[0]) + need_t'(i_cfg.floor[1]) + need_t'(i_cfg.floor[2]) +
+                        need_t'(i_cfg.floor[3])) >= need_t'(TRK_ENTRIES);
+      for (int c = 0; c < CLASSES; c++) begin
+        floor_zero_r[c] <= (i_cfg.floor[c] == '0);
+      end
     end
   end
 
@@ -260,7 +279,8 @@ module ehn_ingress
           hyp_margin = margin_r[c] - margin_t'(hyp_up[c]) + margin_t'(down[c]);
         end
         may_take_if[e][c] = (hyp_free != '0) &&
-            ((hyp_margin > margin_t'(0)) || (need_t'(hyp_free) > hyp_need));
+            ((hyp_margin > margin_t'(0)) || (need_t'(hyp_free) > hyp_need) ||
+             (floors_full_r && floor_zero_r[c] && (hyp_margin == '0)));
       end
     end
   end
@@ -611,10 +631,14 @@ module ehn_ingress
                    + 32'(resv_r[0]) + 32'(resv_r[1]) + 32'(resv_r[2]) + 32'(resv_r[3])
                    == TRK_ENTRIES);
 
+  // The floor flags lag a floor write in a drain by a cycle
   a_may_take :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   may_take_r == ((free_r == '0) ? '0 :
-                                  (below | {CLASSES{need_t'(free_r) > need_r}})));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $stable(
+      floor_zero_r
+  ) && $stable(
+      floors_full_r
+  ) |-> may_take_r ==
+      ((free_r == '0) ? '0 : (below | holds_none | {CLASSES{need_t'(free_r) > need_r}})));
 
   a_need_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !resync |-> need_r == need_sum);

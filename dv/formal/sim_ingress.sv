@@ -79,6 +79,7 @@ module sim_ingress;
   int in_order_checks;
   int stretch;
   int watch_rn;
+  int zero_floor_grants;
 
   // Restart the requester, tracker and DVM slot models with the design
   task automatic restart();
@@ -124,6 +125,7 @@ module sim_ingress;
     dvm_grants = 0;
     watched_grants = 0;
     in_order_checks = 0;
+    zero_floor_grants = 0;
     rst_n = 1'b0;
     drain_req = 1'b0;
     req_valid = 1'b0;
@@ -162,16 +164,16 @@ module sim_ingress;
       end
 
       // Reset in mid-traffic, then drain again to load the floors. After the
-      // first stretch the floors are zero or not in turn, and retried requests
-      // are held back while 56 class credits are owed, so that the owed credits
-      // fit the queue and their order is checked.
+      // first stretch the floors are zero or 32, 32, 0 and 0 in turn, and
+      // retried requests are held back while 56 class credits are owed, so that
+      // the owed credits fit the queue and their order is checked.
       rst_n = !(cycle % STRETCH == STRETCH - 1);
       if (!rst_n) begin
         restart();
         draw_watch();
         stretch = cycle / STRETCH + 1;
         for (int c = 0; c < QOS_CLASSES; c++) begin
-          cfg.floor[c] = (stretch % 2 == 1) ? 7'd0 : 7'(8 * (c + 1));
+          cfg.floor[c] = (stretch % 2 == 1 || c >= 2) ? 7'd0 : 7'd32;
         end
       end
       drain_req = (cycle % STRETCH < 4);
@@ -256,6 +258,7 @@ module sim_ingress;
           grants++;
           if (rsp.pcrd_type == PCRD_DVM) dvm_grants++;
           else class_owed--;
+          if (cfg.floor[0] == 7'd32 && rsp.pcrd_type inside {3'd2, 3'd3}) zero_floor_grants++;
           for (int r = 0; r < NUM_RN; r++) begin
             if (node_of(r) == rsp.tgt_id) credits[r][rsp.pcrd_type]++;
           end
@@ -266,9 +269,11 @@ module sim_ingress;
 
     $display("sim_ingress: %0d RetryAcks, %0d PCrdGrants (%0d DVM), %0d to the watched pair",
              retries, grants, dvm_grants, watched_grants);
-    $display("sim_ingress: %0d class grants checked in order", in_order_checks);
+    $display("sim_ingress: %0d class grants checked in order, %0d to classes 2 and 3 under floors 32, 32, 0 and 0",
+             in_order_checks, zero_floor_grants);
     if (grants == 0 || dvm_grants == 0) $fatal(1, "sim_ingress: no class or no DVM PCrdGrant was sent");
     if (in_order_checks == 0) $fatal(1, "sim_ingress: no class grant was checked in order");
+    if (zero_floor_grants == 0) $fatal(1, "sim_ingress: classes 2 and 3 were never served under floors 32, 32, 0 and 0");
     $display("sim_ingress: passed");
     $finish;
   end
