@@ -28,6 +28,7 @@ module ehn_ingress_owed
   localparam int SPILL_W = TXN_ID_W + 1;
   localparam int TOTAL_W = SPILL_W + $clog2(PAIRS);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(DEPTH);
+  localparam logic [COUNT_W-1:0] SHARED = COUNT_W'(DEPTH - CLASSES);
   localparam logic [SPILL_W-1:0] SPILL_MAX = '1;
 
   typedef logic [COUNT_W-1:0] count_t;
@@ -51,6 +52,13 @@ module ehn_ingress_owed
   logic [PAIRS-1:0] spill_any;
   logic [PAIRS-1:0] refill_grant;
   logic refill_valid;
+  logic [CLASSES-1:0] class_spilled;
+  logic [CLASSES-1:0] class_empty;
+  logic [PAIRS-1:0] first_of_class;
+  logic [PAIRS-1:0] refill_req;
+  logic refill_first;
+  logic push_first;
+  count_t used;
   // The pair is taken from the one-hot grant, as the index holds requester and class
   // verilator lint_off UNUSEDSIGNAL
   logic [$clog2(PAIRS)-1:0] refill_idx;
@@ -96,27 +104,49 @@ module ehn_ingress_owed
     push_r.qos_class <= i_retry_class;
   end
 
-  // Queue a credit while the queue has a row and no credit waits past it,
-  // else count it for its pair. A refill in flight is older than the push.
-  assign push_queue = push_valid_r && (spill_total_r == '0) && !refill_valid_r && (count_r != FULL);
-  assign push_spill = push_valid_r && !push_queue;
-
-  // Move spilled credits into the queue as rows free, one a cycle, taking the
-  // pairs in turn so that none is passed over for good
+  // Find the classes with credits past the queue, and those with no row
   always_comb begin
-    for (int p = 0; p < PAIRS; p++) begin
-      spill_any[p] = (spill_r[p] != '0);
+    class_spilled = '0;
+    for (int r = 0; r < NUM_RN; r++) begin
+      for (int c = 0; c < CLASSES; c++) begin
+        spill_any[pair_of(r, c)] = (spill_r[pair_of(r, c)] != '0);
+        class_spilled[c] = class_spilled[c] || spill_any[pair_of(r, c)];
+      end
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      class_empty[c] = (class_count_r[c] == '0) &&
+          !(refill_valid_r && (refill_r.qos_class == CLASS_W'(c)));
+      for (int r = 0; r < NUM_RN; r++) begin
+        first_of_class[pair_of(r, c)] = class_empty[c] && spill_any[pair_of(r, c)];
+      end
     end
   end
 
-  assign refill_pick = refill_valid && ((count_r + count_t'(refill_valid_r)) != FULL);
+  // Queue a credit while a shared row is free and no credit waits past the
+  // queue, else count it for its pair. The last row of each class is kept for
+  // a class that has none, so every class with owed credits soon has a row and
+  // a free entry never waits for a credit stuck past the queue. A refill in
+  // flight is older than the push.
+  assign push_first = class_empty[push_r.qos_class] && !class_spilled[push_r.qos_class] &&
+      (count_r != FULL);
+  assign push_queue = push_valid_r && !refill_valid_r &&
+      (((spill_total_r == '0) && (count_r < SHARED)) || push_first);
+  assign push_spill = push_valid_r && !push_queue;
+
+  // Move spilled credits into the queue as rows free, one a cycle, taking the
+  // pairs in turn so that none is passed over for good. Pairs of a class with
+  // no row go first, into the kept rows.
+  assign used = count_r + count_t'(refill_valid_r) + count_t'(push_valid_r);
+  assign refill_first = |first_of_class;
+  assign refill_req = refill_first ? first_of_class : spill_any;
+  assign refill_pick = refill_valid && (refill_first ? (used < FULL) : (used < SHARED));
 
   ehn_rr_arb #(
       .N(PAIRS)
   ) u_refill_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (spill_any),
+      .i_req      (refill_req),
       .i_advance  (refill_pick),
       .o_valid    (refill_valid),
       .o_grant    (refill_grant),
@@ -286,6 +316,10 @@ module ehn_ingress_owed
 
   a_write_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> count_r != FULL);
+
+  a_room_for_class :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == FULL |-> &o_queued)
+  else $error("owed-credit queue full while a class has no row");
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push_queue && refill_valid_r));

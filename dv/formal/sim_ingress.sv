@@ -165,7 +165,7 @@ module sim_ingress;
 
       // Reset in mid-traffic, then drain again to load the floors. After the
       // first stretch the floors are zero or 32, 32, 0 and 0 in turn, and
-      // retried requests are held back while 56 class credits are owed, so that
+      // retried requests are held back while 48 class credits are owed, so that
       // the owed credits fit the queue and their order is checked.
       rst_n = !(cycle % STRETCH == STRETCH - 1);
       if (!rst_n) begin
@@ -194,7 +194,7 @@ module sim_ingress;
         end
         credit_type = dvm ? QOS_CLASSES : int'(request_class);
         have_credit = (credits[requester][credit_type] > 0) && ($urandom_range(1) == 0);
-        req_valid = have_credit || dvm || stretch == 0 || class_owed < 56;
+        req_valid = have_credit || dvm || stretch == 0 || class_owed < 48;
         req.src_id = node_of(requester);
         req.txn_id = TXN_ID_W'($urandom);
         req.opcode = dvm ? REQ_DVM_OP : REQ_READ_NO_SNP;

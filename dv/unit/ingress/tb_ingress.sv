@@ -550,7 +550,7 @@ module tb_ingress;
             if (taken[idx].dvm) begin
               dvm_queue.push_back(taken[idx].requester);
               dvm_owed[taken[idx].requester]++;
-              if (!dvm_spilled && dvm_queue.size() + 2 >= NUM_RN) begin
+              if (!dvm_spilled && dvm_queue.size() + 2 >= NUM_RN - 1) begin
                 dvm_spilled = 1'b1;
                 dvm_spills++;
               end
@@ -560,8 +560,9 @@ module tb_ingress;
               credit.requester = taken[idx].requester;
               credit.qos_class = int'(rsp.pcrd_type[1:0]);
               class_owed.push_back(credit);
-              // Two more RetryAcks may sit in the response slots, already queued
-              if (!class_spilled && class_owed.size() + 2 >= TRK_ENTRIES) begin
+              // Two more RetryAcks may sit in the response slots, already queued,
+              // and the last row of each class is kept for a class with none
+              if (!class_spilled && class_owed.size() + 2 >= TRK_ENTRIES - QOS_CLASSES) begin
                 class_spilled = 1'b1;
                 class_spills++;
               end
