@@ -51,17 +51,19 @@ module ehn_ingress_owed
   total_t spill_total_r;
   logic [PAIRS-1:0] spill_any;
   logic [PAIRS-1:0] refill_grant;
-  logic refill_valid;
   logic [CLASSES-1:0] class_spilled;
   logic [CLASSES-1:0] class_empty;
   logic [PAIRS-1:0] first_of_class;
-  logic [PAIRS-1:0] refill_req;
+  logic [PAIRS-1:0] first_grant;
+  logic [PAIRS-1:0] shared_grant;
+  logic shared_valid;
   logic refill_first;
   logic push_first;
   count_t used;
   // The pair is taken from the one-hot grant, as the index holds requester and class
   // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(PAIRS)-1:0] refill_idx;
+  logic [$clog2(PAIRS)-1:0] first_idx;
+  logic [$clog2(PAIRS)-1:0] shared_idx;
   // verilator lint_on UNUSEDSIGNAL
   logic refill_pick;
   credit_t refill_credit;
@@ -135,22 +137,34 @@ module ehn_ingress_owed
 
   // Move spilled credits into the queue as rows free, one a cycle, taking the
   // pairs in turn so that none is passed over for good. Pairs of a class with
-  // no row go first, into the kept rows.
+  // no row go first, into the kept rows, with a turn of their own so that they
+  // do not move the turn of the shared rows.
   assign used = count_r + count_t'(refill_valid_r) + count_t'(push_valid_r);
-  assign refill_first = |first_of_class;
-  assign refill_req = refill_first ? first_of_class : spill_any;
-  assign refill_pick = refill_valid && (refill_first ? (used < FULL) : (used < SHARED));
+  assign refill_pick = refill_first ? (used < FULL) : (shared_valid && (used < SHARED));
+  assign refill_grant = refill_first ? first_grant : shared_grant;
 
   ehn_rr_arb #(
       .N(PAIRS)
-  ) u_refill_arb (
+  ) u_first_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (refill_req),
-      .i_advance  (refill_pick),
-      .o_valid    (refill_valid),
-      .o_grant    (refill_grant),
-      .o_grant_idx(refill_idx)
+      .i_req      (first_of_class),
+      .i_advance  (refill_pick && refill_first),
+      .o_valid    (refill_first),
+      .o_grant    (first_grant),
+      .o_grant_idx(first_idx)
+  );
+
+  ehn_rr_arb #(
+      .N(PAIRS)
+  ) u_shared_arb (
+      .i_clk      (i_clk),
+      .i_rst_n    (i_rst_n),
+      .i_req      (spill_any),
+      .i_advance  (refill_pick && !refill_first),
+      .o_valid    (shared_valid),
+      .o_grant    (shared_grant),
+      .o_grant_idx(shared_idx)
   );
 
   always_comb begin
