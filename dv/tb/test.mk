@@ -285,6 +285,13 @@ TOP_SEED_class-floor-extremes := 251
 TOP_SEED_link-parity-channels := 252
 TOP_SEED_atomic-error-flow := 253
 
+# Grant waits per retried request, and SF sets crowded past the victim buffer
+TOP_TESTS += retry-one-class-single retry-classes-single
+TOP_SEED_retry-one-class-single := 21
+TOP_SEED_retry-classes-single := 22
+TOP_TESTS += sf-victim-wake
+TOP_SEED_sf-victim-wake := 251
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
