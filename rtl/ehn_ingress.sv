@@ -474,10 +474,11 @@ module ehn_ingress
     end
   end
 
-  // Queue one row per owed credit
+  // Queue one row per owed credit. Two rows per requester keep the order of
+  // RetryAck while each requester holds up to three requests the full tracker refused.
   ehn_ingress_owed #(
       .CLASSES(CLASSES),
-      .DEPTH  (TRK_ENTRIES)
+      .DEPTH  (2 * NUM_RN)
   ) u_owed (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),

@@ -188,7 +188,7 @@ module ehn_ingress_fv
       follow_r <= 1'b0;
       ahead_r <= '0;
     end else begin
-      if (class_owed_nxt >= (OWED_W + 2)'(TRK_ENTRIES - QOS_CLASSES - 2)) begin
+      if (class_owed_nxt >= (OWED_W + 2)'(2 * NUM_RN - QOS_CLASSES - 2)) begin
         fits_r <= 1'b0;
       end
       if (follow_start) begin

@@ -562,7 +562,7 @@ module tb_ingress;
               class_owed.push_back(credit);
               // Two more RetryAcks may sit in the response slots, already queued,
               // and the last row of each class is kept for a class with none
-              if (!class_spilled && class_owed.size() + 2 >= TRK_ENTRIES - QOS_CLASSES) begin
+              if (!class_spilled && class_owed.size() + 2 >= 2 * NUM_RN - QOS_CLASSES) begin
                 class_spilled = 1'b1;
                 class_spills++;
               end
