@@ -52,7 +52,7 @@ module ehn_ingress_owed
   logic [PAIRS-1:0] spill_any;
   logic [PAIRS-1:0] refill_grant;
   logic [CLASSES-1:0] class_spilled;
-  logic [CLASSES-1:0] class_empty;
+  logic [CLASSES-1:0] class_empty_r;
   logic [PAIRS-1:0] first_of_class;
   logic [PAIRS-1:0] first_grant;
   logic [PAIRS-1:0] shared_grant;
@@ -116,10 +116,9 @@ module ehn_ingress_owed
       end
     end
     for (int c = 0; c < CLASSES; c++) begin
-      class_empty[c] = (class_count_r[c] == '0) &&
-          !(refill_valid_r && (refill_r.qos_class == CLASS_W'(c)));
       for (int r = 0; r < NUM_RN; r++) begin
-        first_of_class[pair_of(r, c)] = class_empty[c] && spill_any[pair_of(r, c)];
+        first_of_class[pair_of(r, c)] = class_empty_r[c] && !refill_valid_r &&
+            spill_any[pair_of(r, c)];
       end
     end
   end
@@ -129,7 +128,7 @@ module ehn_ingress_owed
   // a class that has none, so every class with owed credits soon has a row and
   // a free entry never waits for a credit stuck past the queue. A refill in
   // flight is older than the push.
-  assign push_first = class_empty[push_r.qos_class] && !class_spilled[push_r.qos_class] &&
+  assign push_first = class_empty_r[push_r.qos_class] && !class_spilled[push_r.qos_class] &&
       (count_r != FULL);
   assign push_queue = push_valid_r && !refill_valid_r &&
       (((spill_total_r == '0) && (count_r < SHARED)) || push_first);
@@ -138,7 +137,8 @@ module ehn_ingress_owed
   // Move spilled credits into the queue as rows free, one a cycle, taking the
   // pairs in turn so that none is passed over for good. Pairs of a class with
   // no row go first, into the kept rows, with a turn of their own so that they
-  // do not move the turn of the shared rows.
+  // do not move the turn of the shared rows. Such a refill waits while another
+  // is in flight, so that the registered empty flags hold.
   assign used = count_r + count_t'(refill_valid_r) + count_t'(push_valid_r);
   assign refill_pick = refill_first ? (used < FULL) : (shared_valid && (used < SHARED));
   assign refill_grant = refill_first ? first_grant : shared_grant;
@@ -235,6 +235,13 @@ module ehn_ingress_owed
     for (int i = 1; i < DEPTH; i++) begin
       first[i] = eligible[i] && !at_or_after[i-1];
     end
+
+    // Take the head row alone when there is one class, as the rows are packed
+    if (CLASSES == 1) begin
+      first = '0;
+      first[0] = eligible[0];
+      at_or_after = {DEPTH{eligible[0]}};
+    end
   end
 
   always_comb begin
@@ -295,6 +302,7 @@ module ehn_ingress_owed
     if (!i_rst_n) begin
       count_r <= '0;
       class_count_r <= '0;
+      class_empty_r <= '1;
     end else begin
       if (write && !i_grant) begin
         count_r <= count_r + 1'b1;
@@ -311,6 +319,8 @@ module ehn_ingress_owed
         end else if (down && !up) begin
           class_count_r[c] <= class_count_r[c] - 1'b1;
         end
+        class_empty_r[c] <= !up && ((class_count_r[c] == '0) ||
+                                    (down && (class_count_r[c] == count_t'(1))));
       end
     end
   end
@@ -330,6 +340,9 @@ module ehn_ingress_owed
 
   a_write_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write |-> count_r != FULL);
+
+  a_empty_flags :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_empty_r == ~o_queued);
 
   a_room_for_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r == FULL |-> &o_queued)
