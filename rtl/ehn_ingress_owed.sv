@@ -49,7 +49,7 @@ module ehn_ingress_owed
   // Credits past the queue, counted per (requester, class) pair
   spill_t [PAIRS-1:0] spill_r;
   total_t spill_total_r;
-  logic [PAIRS-1:0] spill_any;
+  logic [PAIRS-1:0] spill_any_r;
   logic [PAIRS-1:0] refill_grant;
   logic [CLASSES-1:0] class_spilled;
   logic [CLASSES-1:0] class_empty_r;
@@ -106,19 +106,19 @@ module ehn_ingress_owed
     push_r.qos_class <= i_retry_class;
   end
 
-  // Find the classes with credits past the queue, and those with no row
+  // Find the classes with credits past the queue, and the pairs of a class with
+  // no row. With one class the queue is then empty, so the shared rows serve.
   always_comb begin
     class_spilled = '0;
     for (int r = 0; r < NUM_RN; r++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        spill_any[pair_of(r, c)] = (spill_r[pair_of(r, c)] != '0);
-        class_spilled[c] = class_spilled[c] || spill_any[pair_of(r, c)];
+        class_spilled[c] = class_spilled[c] || spill_any_r[pair_of(r, c)];
       end
     end
     for (int c = 0; c < CLASSES; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
-        first_of_class[pair_of(r, c)] = class_empty_r[c] && !refill_valid_r &&
-            spill_any[pair_of(r, c)];
+        first_of_class[pair_of(r, c)] = (CLASSES > 1) && class_empty_r[c] && !refill_valid_r &&
+            spill_any_r[pair_of(r, c)];
       end
     end
   end
@@ -160,7 +160,7 @@ module ehn_ingress_owed
   ) u_shared_arb (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_req      (spill_any),
+      .i_req      (spill_any_r),
       .i_advance  (refill_pick && !refill_first),
       .o_valid    (shared_valid),
       .o_grant    (shared_grant),
@@ -191,10 +191,12 @@ module ehn_ingress_owed
     refill_r <= refill_credit;
   end
 
-  // Count spilled credits per pair and in all
+  // Count spilled credits per pair and in all, with a flag per pair that keeps
+  // the count compare off the refill arbiters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spill_r <= '0;
+      spill_any_r <= '0;
       spill_total_r <= '0;
     end else begin
       for (int r = 0; r < NUM_RN; r++) begin
@@ -206,8 +208,10 @@ module ehn_ingress_owed
           down = refill_pick && refill_grant[pair_of(r, c)];
           if (up && !down) begin
             spill_r[pair_of(r, c)] <= spill_r[pair_of(r, c)] + 1'b1;
+            spill_any_r[pair_of(r, c)] <= 1'b1;
           end else if (down && !up) begin
             spill_r[pair_of(r, c)] <= spill_r[pair_of(r, c)] - 1'b1;
+            spill_any_r[pair_of(r, c)] <= (spill_r[pair_of(r, c)] != spill_t'(1));
           end
         end
       end
@@ -353,7 +357,12 @@ module ehn_ingress_owed
 
   a_spill_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (spill_total_r == '0) == (spill_any == '0));
+                   (spill_total_r == '0) == (spill_any_r == '0));
+
+  for (genvar p = 0; p < PAIRS; p++) begin : g_spill_any
+    a_spill_any :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) spill_any_r[p] == (spill_r[p] != '0));
+  end
 
   a_spill_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) push_spill |-> spill_r[pair_of(
