@@ -24,6 +24,7 @@ module ehn_ingress_owed
 );
 
   localparam int PAIRS = NUM_RN * CLASSES;
+  localparam int INDEXES = 1 << CLASS_W;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int SPILL_W = TXN_ID_W + 1;
   localparam int TOTAL_W = SPILL_W + $clog2(PAIRS);
@@ -52,6 +53,11 @@ module ehn_ingress_owed
   logic [PAIRS-1:0] spill_any_r;
   logic [PAIRS-1:0] refill_grant;
   logic [CLASSES-1:0] class_spilled;
+
+  // Class flags widened to every value of a class field
+  logic [INDEXES-1:0] may_take_at;
+  logic [INDEXES-1:0] empty_at;
+  logic [INDEXES-1:0] spilled_at;
   logic [CLASSES-1:0] class_empty_r;
   logic [PAIRS-1:0] first_of_class;
   logic [PAIRS-1:0] first_grant;
@@ -128,7 +134,10 @@ module ehn_ingress_owed
   // a class that has none, so every class with owed credits soon has a row and
   // a free entry never waits for a credit stuck past the queue. A refill in
   // flight is older than the push.
-  assign push_first = class_empty_r[push_r.qos_class] && !class_spilled[push_r.qos_class] &&
+  assign may_take_at = INDEXES'(i_may_take);
+  assign empty_at = INDEXES'(class_empty_r);
+  assign spilled_at = INDEXES'(class_spilled);
+  assign push_first = empty_at[push_r.qos_class] && !spilled_at[push_r.qos_class] &&
       (count_r != FULL);
   assign push_queue = push_valid_r && !refill_valid_r &&
       (((spill_total_r == '0) && (count_r < SHARED)) || push_first);
@@ -227,7 +236,7 @@ module ehn_ingress_owed
   // in log2(DEPTH) levels, as a loop over the rows would ripple.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
-      eligible[i] = row_valid_r[i] && i_may_take[row_r[i].qos_class];
+      eligible[i] = row_valid_r[i] && may_take_at[row_r[i].qos_class];
     end
     at_or_after = eligible;
     for (int span = 1; span < DEPTH; span = span * 2) begin
