@@ -90,9 +90,22 @@ module tb_ingress;
   addr_t err_addr_due;
   logic err_expected;
 
-  // DVM credit model: requesters owed DVM credits in order, owed counts, and
-  // reservations granted and not yet used
+  // Class credit model: one element per owed credit, in order of RetryAck.
+  // Past the owed-credit queue the order is free, so the check then only asks
+  // that the credit was owed, until every owed credit has been granted.
+  typedef struct {
+    int requester;
+    int qos_class;
+  } owed_t;
+  owed_t class_owed[$];
+  logic class_spilled;
+  int class_spills;
+
+  // DVM credit model: one element per owed DVM credit in order of RetryAck,
+  // owed counts per requester, and reservations granted and not yet used
   int dvm_queue[$];
+  logic dvm_spilled;
+  int dvm_spills;
   int dvm_owed[NUM_RN];
   int dvm_resv_seen;
 
@@ -165,7 +178,10 @@ module tb_ingress;
     foreach (credits[r, c]) credits[r][c] = 0;
     foreach (dvm_credits[r]) dvm_credits[r] = 0;
     foreach (dvm_owed[r]) dvm_owed[r] = 0;
+    class_owed.delete();
+    class_spilled = 1'b0;
     dvm_queue.delete();
+    dvm_spilled = 1'b0;
     dvm_resv_seen = 0;
     slot_free_at.delete();
     taken.delete();
@@ -271,6 +287,8 @@ module tb_ingress;
     dvm_rsps = 0;
     drains = 0;
     slots_live_max = 0;
+    class_spills = 0;
+    dvm_spills = 0;
     dvm_rsp_next = '0;
     dvm_rsp_wait = 0;
     foreach (txn_next[r]) txn_next[r] = $urandom_range(255);
@@ -530,9 +548,24 @@ module tb_ingress;
                         "cycle %0d: RetryAck to %h/%h of type %0d", cycle, rsp.tgt_id, rsp.txn_id,
                         rsp.pcrd_type));
             if (taken[idx].dvm) begin
-              if (dvm_owed[taken[idx].requester] == 0) dvm_queue.push_back(taken[idx].requester);
+              dvm_queue.push_back(taken[idx].requester);
               dvm_owed[taken[idx].requester]++;
+              if (!dvm_spilled && dvm_queue.size() + 2 >= NUM_RN - 1) begin
+                dvm_spilled = 1'b1;
+                dvm_spills++;
+              end
               dvm_retries++;
+            end else begin
+              owed_t credit;
+              credit.requester = taken[idx].requester;
+              credit.qos_class = int'(rsp.pcrd_type[1:0]);
+              class_owed.push_back(credit);
+              // Two more RetryAcks may sit in the response slots, already queued,
+              // and the last row of each class is kept for a class with none
+              if (!class_spilled && class_owed.size() + 2 >= 2 * NUM_RN - QOS_CLASSES) begin
+                class_spilled = 1'b1;
+                class_spills++;
+              end
             end
             taken.delete(idx);
           end
@@ -543,16 +576,21 @@ module tb_ingress;
           expect_true(r >= 0 && rsp.pcrd_type <= PCRD_DVM, $sformatf(
                       "cycle %0d: PCrdGrant to %h of type %0d", cycle, rsp.tgt_id, rsp.pcrd_type));
           if (r >= 0 && rsp.pcrd_type == PCRD_DVM) begin
-            expect_true(dvm_queue.size() > 0 && dvm_queue[0] == r, $sformatf(
+            int found;
+            found = -1;
+            foreach (dvm_queue[i]) begin
+              if (found < 0 && dvm_queue[i] == r) found = i;
+            end
+            expect_true(found == 0 || (found > 0 && dvm_spilled), $sformatf(
                         "cycle %0d: DVM credit to requester %0d, expected the oldest owed, %0d",
                         cycle, r, dvm_queue.size() > 0 ? dvm_queue[0] : -1));
             expect_true(!(in_drain && drain_age > DRAIN_SETTLE), $sformatf(
                         "cycle %0d: DVM credit granted %0d cycles into a drain", cycle, drain_age));
-            if (dvm_queue.size() > 0 && dvm_queue[0] == r) begin
-              void'(dvm_queue.pop_front());
+            if (found >= 0) begin
+              dvm_queue.delete(found);
               dvm_owed[r]--;
-              if (dvm_owed[r] > 0) dvm_queue.push_back(r);
             end
+            if (dvm_queue.size() == 0) dvm_spilled = 1'b0;
             dvm_credits[r]++;
             dvm_resv_seen++;
             dvm_grants++;
@@ -560,6 +598,20 @@ module tb_ingress;
                         "cycle %0d: DVM credit with %0d live slots and %0d reserved", cycle,
                         slot_free_at.size(), dvm_resv_seen));
           end else if (r >= 0) begin
+            int found;
+            found = -1;
+            foreach (class_owed[i]) begin
+              if (found < 0 && class_owed[i].requester == r &&
+                  class_owed[i].qos_class == int'(rsp.pcrd_type[1:0])) begin
+                found = i;
+              end
+            end
+            // With every floor zero each class may take an entry whenever one is free
+            expect_true(found == 0 || (found > 0 && class_spilled), $sformatf(
+                        "cycle %0d: class %0d credit to requester %0d, owed %0d places down",
+                        cycle, rsp.pcrd_type, r, found));
+            if (found >= 0) class_owed.delete(found);
+            if (class_owed.size() == 0) class_spilled = 1'b0;
             credits[r][rsp.pcrd_type[1:0]]++;
             grants++;
           end
@@ -611,6 +663,8 @@ module tb_ingress;
              dvm_sent, dvm_slots_taken, dvm_retries, dvm_grants, dvm_credited);
     $display("tb_ingress: %0d illegal DVMOps, %0d DVM reservations handed back, %0d DVM unit responses",
              dvm_illegal, dvm_returned, dvm_rsps);
+    $display("tb_ingress: %0d class credits still owed, %0d class and %0d DVM stretches past the owed-credit queues",
+             class_owed.size(), class_spills, dvm_spills);
     $display("tb_ingress: %0d resets over %0d cycles, %0d first-cycle requests taken, %0d drains",
              resets, reset_cycles, first_cycle_takes, drains);
     $display("tb_ingress: %0d checks, %0d errors", checks, errors);
