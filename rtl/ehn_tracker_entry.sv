@@ -268,9 +268,11 @@ module ehn_tracker_entry
 
   // Count write beats in the error flow. Such an entry holds no line, so the data
   // buffer's beat parity for it may be off by the single beat of an earlier DVMOp
-  // of this entry, and its last flag is ignored. A DVMOp ends on its one beat.
+  // or atomic of this entry, and its last flag is ignored. A DVMOp and every atomic
+  // end on their one beat.
   logic err_count_r;
   logic err_beat_r;
+  logic single_beat;
   logic wdata_hit;
 
   always_ff @(posedge i_clk) begin
@@ -288,7 +290,8 @@ module ehn_tracker_entry
     end
   end
 
-  assign wdata_hit = err_count_r ? (i_wbeat_en && (dvm_op || err_beat_r)) : i_wdata_en;
+  assign single_beat = dvm_op || atomic_op;
+  assign wdata_hit = err_count_r ? (i_wbeat_en && (single_beat || err_beat_r)) : i_wdata_en;
   assign expired = wdog_fired;
   assign out_of_pipe = (state_r inside {ST_CHAIN, ST_VB_WAIT, ST_RES_WAIT, ST_ACTIVE}) ||
       (state_r == ST_READY && !offered_r);
