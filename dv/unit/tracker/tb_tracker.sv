@@ -635,6 +635,21 @@ module tb_tracker;
       reqs[id].dbid_err = RESP_ERR_OK;
       reqs[id].wd_exp = 1'b1;
       reqs[id].then_act = THEN_COMP;
+    end else if (reqs[id].a.opcode inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                                          REQ_ATOMIC_COMPARE}) begin
+      // An atomic sends one beat. AtomicStore completes as a write, the others take
+      // DBIDResp for their beat and complete as a read.
+      reqs[id].single_beat = 1'b1;
+      reqs[id].dbid_exp = 1'b1;
+      reqs[id].dbid_err = RESP_ERR_NDERR;
+      reqs[id].wd_exp = 1'b1;
+      if (reqs[id].a.opcode == REQ_ATOMIC_STORE) begin
+        reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
+        reqs[id].then_act = THEN_NONE;
+      end else begin
+        reqs[id].dbid_op  = RSP_DBID_RESP;
+        reqs[id].then_act = THEN_COMPDATA;
+      end
     end else if (reqs[id].kind == KIND_WRITE) begin
       reqs[id].dbid_exp = 1'b1;
       reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
@@ -830,8 +845,8 @@ module tb_tracker;
     e.sunk = reqs[id].err_flow;
     due = cyc + rand_range(1, 10);
 
-    // Send the one beat of a DVMOp. The data buffer marks it last or not, as the
-    // beat parity of a lineless owner happens to stand.
+    // Send the one beat of a DVMOp or an atomic. In the error flow the data buffer
+    // marks it last or not, as the beat parity of a lineless owner happens to stand.
     if (reqs[id].single_beat) begin
       e.data_id = 1'b0;
       e.last = coin(50);
@@ -2604,6 +2619,33 @@ module tb_tracker;
     end
   endtask
 
+  // Atomics in the error flow, each ending on its one data beat, mixed with
+  // error-flow writes and ordinary requests that reuse their entries
+  task automatic test_atomic_error();
+    req_op_e atomics[4];
+    int id;
+    phase_name = "atomic error flow";
+    $display("tb_tracker: %s", phase_name);
+    atomics = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    set_ready(100, 80);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 12; k++) begin
+        id = queue_req(make_req(k % LINES, atomics[k%4], req_err_e'(1 + (k + round) % 3)), cyc + k);
+        reqs[id].plan = PLAN_ERROR;
+        n_error++;
+        if (k % 3 == 0) begin
+          id = queue_req(make_req(k % LINES, random_op(KIND_WRITE), req_err_e'(1 + k % 3)),
+                         cyc + k + 1);
+          reqs[id].plan = PLAN_ERROR;
+          n_error++;
+        end else begin
+          id = add_random((k + 3) % LINES, cyc + k + 1);
+        end
+      end
+      drain($sformatf("atomics in the error flow, round %0d", round));
+    end
+  endtask
+
   // Outbound RSP shared with ingress
   task automatic test_rsp_merge();
     int id;
@@ -3791,6 +3833,7 @@ module tb_tracker;
     test_lost_free();
     test_error();
     test_dvm_error();
+    test_atomic_error();
     test_rsp_merge();
     test_watchdog();
     test_absorb_release();
