@@ -114,7 +114,6 @@ module ehn_tracker
   logic [3:0] res_wait[N];
   logic [3:0] resv[N];
   logic [3:0] lacked[N];
-  logic [3:0] freed_in_pass[N];
   pass_req_t pass[N];
   rsp_flit_t rsp[N];
   db_send_t send[N];
@@ -281,31 +280,24 @@ module ehn_tracker
     end
   end
 
-  // Wake replay waiters one at a time, oldest first. A freed resource wakes one
-  // waiter, and a replay that did not fail for a resource again passes the turn
-  // on, because two frees can arrive as one pulse. A free seen while a pass that
-  // then lacked the resource was in the pipe gives one more turn a cycle later,
-  // once that entry is among the waiters, because the pipe checked before it.
+  // Wake replay waiters one at a time, oldest first. Each resource has a turn. A
+  // free gives one, and a replay that held the turn hands it on unless it lacked the
+  // resource again, because two frees can arrive as one pulse. A turn that finds no
+  // waiter is kept until one comes: a pass refused by the reserve may still be in
+  // the pipe when the turn that drops the reserve goes by, and no free may follow.
+  // A replay that lacked the resource again had it taken by others, whose frees
+  // give the next turn.
   logic [3:0] freed;
   logic [3:0] lacked_out;
-  logic [3:0] lost_free;
-  logic [3:0] lost_turn_r;
   logic [3:0] turn;
+  logic [3:0] turn_up;
+  logic [3:0] turn_kept_r;
+  logic [3:0] wait_now[N];
   entry_vec_t waiters[4];
   entry_vec_t wake_pick[4];
 
   assign freed = {i_memwr_freed, i_memrd_freed, i_db_freed, |i_vb_freed};
   assign lacked_out = lacked[i_out.trk];
-  assign lost_free = (i_out_valid && i_out.replay && !i_out.vb_wait) ?
-      (i_out.lack & (freed_in_pass[i_out.trk] | freed)) : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      lost_turn_r <= '0;
-    end else begin
-      lost_turn_r <= lost_free;
-    end
-  end
 
   // Give the turns of an entry absorbed while waiting a cycle later, once it has
   // left the waiters, because it may take a turn in the cycle it is absorbed
@@ -327,18 +319,33 @@ module ehn_tracker
     end
   end
 
+  // An entry waits for one resource at a time and keeps each turn it takes
   always_comb begin
+    for (int i = 0; i < N; i++) begin
+      wait_now[i] = wait_first(res_wait[i]);
+    end
     for (int r = 0; r < 4; r++) begin
-      turn[r] = freed[r] || lost_turn_r[r] || dropped_r[r] ||
+      turn[r] = freed[r] || dropped_r[r] ||
           (i_out_valid && lacked_out[r] && !i_out.vb_wait && !(i_out.replay && i_out.lack[r]));
+      turn_up[r] = turn[r] || turn_kept_r[r];
       for (int i = 0; i < N; i++) begin
-        waiters[r][i] = res_wait[i][r];
+        waiters[r][i] = wait_now[i][r];
       end
-      wake_pick[r] = turn[r] ? oldest(waiters[r], elder) : '0;
+      wake_pick[r] = turn_up[r] ? oldest(waiters[r], elder) : '0;
     end
     for (int i = 0; i < N; i++) begin
       for (int r = 0; r < 4; r++) begin
         res_wake[i][r] = wake_pick[r][i];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_kept_r <= '0;
+    end else begin
+      for (int r = 0; r < 4; r++) begin
+        turn_kept_r[r] <= turn_up[r] && (waiters[r] == '0);
       end
     end
   end
@@ -572,7 +579,6 @@ module ehn_tracker
         .i_alu_derr     (i_alu_done.derr),
         .i_alu_malformed(i_alu_done.malformed),
         .i_res_wake     (res_wake[gi]),
-        .i_res_freed    (freed),
         .i_vb_valid     (i_vb_valid),
         .i_vb_freed     (i_vb_freed),
         .i_rsp_load     (rsp_load[gi]),
@@ -598,7 +604,6 @@ module ehn_tracker
         .o_res_wait     (res_wait[gi]),
         .o_resv         (resv[gi]),
         .o_lacked       (lacked[gi]),
-        .o_freed_in_pass(freed_in_pass[gi]),
         .o_drop_turn    (drop_turn[gi]),
         .o_pass         (pass[gi]),
         .o_rsp_want     (rsp_want[gi]),

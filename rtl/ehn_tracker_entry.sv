@@ -48,7 +48,6 @@ module ehn_tracker_entry
 
     // Resources and victim buffer
     input logic [3:0] i_res_wake,
-    input logic [3:0] i_res_freed,
     input logic [VB_ENTRIES-1:0] i_vb_valid,
     input logic [VB_ENTRIES-1:0] i_vb_freed,
 
@@ -80,7 +79,6 @@ module ehn_tracker_entry
     output logic [3:0] o_res_wait,
     output logic [3:0] o_resv,
     output logic [3:0] o_lacked,
-    output logic [3:0] o_freed_in_pass,
     output logic [3:0] o_drop_turn,
     output pass_req_t o_pass,
     output logic o_rsp_want,
@@ -176,7 +174,6 @@ module ehn_tracker_entry
   logic [3:0] lacked_r;
   logic [3:0] lack_rem_r;
   logic [3:0] lack_rem_nxt;
-  logic [3:0] freed_in_pass_r;
   logic wdog_fired;
   logic wdog_pend;
   logic wdog_done;
@@ -436,7 +433,6 @@ module ehn_tracker_entry
       kind_r <= PASS_REQUEST;
       lacked_r <= '0;
       lack_rem_r <= '0;
-      freed_in_pass_r <= '0;
       slc_pend_r <= '0;
       contain_pend_r <= 1'b0;
       owed_r <= 1'b0;
@@ -494,13 +490,6 @@ module ehn_tracker_entry
           kind_r <= PASS_REPLAY;
         end else if (effective) begin
           kind_r <= PASS_REQUEST;
-        end
-
-        // Note frees while the pass is in the pipe
-        if (i_accept) begin
-          freed_in_pass_r <= i_res_freed;
-        end else if (state_r == ST_PASS) begin
-          freed_in_pass_r <= freed_in_pass_r | i_res_freed;
         end
 
         // Wait for lacked resources
@@ -730,7 +719,6 @@ module ehn_tracker_entry
                         state_r inside {ST_READY, ST_RES_WAIT, ST_VB_WAIT}) ?
       (lacked_r & ~((state_r == ST_RES_WAIT) ? lack_rem_nxt : 4'b0)) : '0;
   assign o_lacked = lacked_r;
-  assign o_freed_in_pass = freed_in_pass_r;
   assign o_resv = (state_r == ST_RES_WAIT ||
                    ((state_r == ST_READY || state_r == ST_PASS || state_r == ST_VB_WAIT) &&
                     kind_r == PASS_REPLAY)) ? lacked_r : '0;

@@ -41,6 +41,12 @@ package ehn_tracker_pkg;
     return value & ~(below << 1);
   endfunction
 
+  // Resource that a replay waits for first, the lowest lacked. Waiting in one fixed
+  // order keeps two replays from each holding a turn that the other waits for.
+  function automatic logic [3:0] wait_first(input logic [3:0] lack);
+    return lack & ~{lack[2:0], 1'b0} & ~{lack[1:0], 2'b0} & ~{lack[0], 3'b0};
+  endfunction
+
   // Oldest member of a set of live entries
   function automatic entry_vec_t oldest(input entry_vec_t members,
                                         input entry_vec_t age[TRK_ENTRIES]);
