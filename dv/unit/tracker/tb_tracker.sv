@@ -74,6 +74,7 @@ module tb_tracker;
     int done_cyc;
     int plan;
     bit want_victim;
+    bit victim_first_only;
     bit stall_mem;
     bit ack_manual;
     flow_ctx_t ctx;
@@ -977,7 +978,8 @@ module tb_tracker;
           need[LACK_DB] = 1'b0;
           need[LACK_MEMRD] = 1'b1;
         end
-        if (reqs[id].want_victim) need[LACK_VB] = 1'b1;
+        if (reqs[id].want_victim && !(reqs[id].victim_first_only && p.kind == PASS_REPLAY))
+          need[LACK_VB] = 1'b1;
       end
       PH_READ_SNOOP: begin
         if (!p.snp.got_data) need[LACK_MEMRD] = 1'b1;
@@ -2581,6 +2583,75 @@ module tb_tracker;
     set_pools(40, 32, 16, 8);
   endtask
 
+  // A replay hands its turn on without taking the resource while requests that the
+  // reserve refused are still in the pipe, and no free follows. They must still be
+  // woken. The replay of the first waiter finds it needs no victim entry any more,
+  // as when a way of its set has freed.
+  task automatic test_reserve_refused();
+    int x;
+    int a;
+    int c;
+    int d;
+    int death;
+    phase_name = "refused by the reserve";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    for (int offset = 0; offset <= 12; offset++) begin
+      set_pools(40, 32, 16, 1);
+      x = add(0, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+      reqs[x].want_victim = 1'b1;
+      a = add(1, REQ_READ_ONCE, PLAN_SLC_HIT, cyc + 2);
+      reqs[a].want_victim = 1'b1;
+      reqs[a].victim_first_only = 1'b1;
+      while (!reqs[a].waiting) step();
+      death = -1;
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        if (vb_live[v]) death = vb_dies[v];
+      end
+      expect_true(death > cyc, "victim entry of the first request still live");
+      c = add(2, REQ_READ_ONCE, PLAN_SLC_HIT, death + offset);
+      reqs[c].want_victim = 1'b1;
+      d = add(3, REQ_READ_ONCE, PLAN_SLC_HIT, death + offset + 1);
+      reqs[d].want_victim = 1'b1;
+      while (!(reqs[c].done && reqs[d].done)) step();
+      expect_true(cyc - death < 400, $sformatf(
+                  "requests refused near the turn at offset %0d took %0d cycles", offset,
+                  cyc - death));
+      drain($sformatf("requests allocated %0d cycles after the free", offset));
+    end
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // Two replays that each lacked a data-buffer line and a memory read slot must not
+  // each keep the turn that the other waits for. The younger one gets the freed line
+  // and the older one, whose request pass came later behind its line's chain, the
+  // freed read slot, and then no resource frees again.
+  task automatic test_crossed_turns();
+    int h;
+    int v;
+    int m;
+    int w;
+    phase_name = "crossed turns";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    set_pools(1, 1, 16, 8);
+    h = add(0, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+    reqs[h].slc_delay = 300;
+    v = add(0, REQ_READ_ONCE, PLAN_MEM, cyc + 1);
+    m = add(3, REQ_READ_ONCE, PLAN_DMT, cyc + 2);
+    reqs[m].stall_mem = 1'b1;
+    w = add(2, REQ_READ_ONCE, PLAN_MEM, cyc + 12);
+    while (!reqs[w].waiting) step();
+    expect_true(reqs[w].lacked == 4'b0110, $sformatf(
+                "younger read lacked %b, expected a line and a read slot", reqs[w].lacked));
+    while (!reqs[v].waiting) step();
+    expect_true(reqs[v].lacked == 4'b0110, $sformatf(
+                "older read lacked %b, expected a line and a read slot", reqs[v].lacked));
+    while (!(reqs[v].done && reqs[w].done)) step();
+    drain("two replays that lacked two resources");
+    set_pools(40, 32, 16, 8);
+  endtask
+
   // Error flow: completions with NDERR and no passes
   task automatic test_error();
     int id;
@@ -3831,6 +3902,8 @@ module tb_tracker;
     test_replay();
     test_merged_free();
     test_lost_free();
+    test_reserve_refused();
+    test_crossed_turns();
     test_error();
     test_dvm_error();
     test_atomic_error();
