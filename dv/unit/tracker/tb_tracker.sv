@@ -2597,13 +2597,26 @@ module tb_tracker;
     $display("tb_tracker: %s", phase_name);
     set_ready(100, 100);
     for (int offset = 0; offset <= 12; offset++) begin
+      int start;
+      bit vb_busy;
+
+      // Let the victim entries of the last round free first, so that one stays
+      do begin
+        vb_busy = 1'b0;
+        for (int v = 0; v < VB_ENTRIES; v++) vb_busy |= vb_live[v];
+        step();
+      end while (vb_busy);
+      run(5);
       set_pools(40, 32, 16, 1);
       x = add(0, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
       reqs[x].want_victim = 1'b1;
-      a = add(1, REQ_READ_ONCE, PLAN_SLC_HIT, cyc + 2);
+      a = add(1, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
       reqs[a].want_victim = 1'b1;
       reqs[a].victim_first_only = 1'b1;
-      while (!reqs[a].waiting) step();
+      start = cyc;
+      while (!reqs[a].waiting && !reqs[a].done && cyc - start < 300) step();
+      expect_true(reqs[a].waiting, $sformatf(
+                  "round %0d: second request does not wait for a victim entry", offset));
       death = -1;
       for (int v = 0; v < VB_ENTRIES; v++) begin
         if (vb_live[v]) death = vb_dies[v];
