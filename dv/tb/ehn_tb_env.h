@@ -167,6 +167,7 @@ struct Txn {
   uint64_t issue = 0;
   uint64_t retry_cycle = 0;
   uint64_t retry_grant_mark = 0;
+  uint64_t retry_owed_ahead = 0;  // credits the slice owed at this request's RetryAck
   int retries = 0;
   // read side
   LineData rdata;
@@ -298,7 +299,10 @@ class Requester {
   int max_outstanding = -1;  // -1: the configuration's
   std::vector<uint64_t> footprint;  // lines of its own for random traffic, empty: the configuration's
   uint64_t completed = 0, retried = 0, snoops = 0, crossing_cb = 0, crossing_cu = 0;
+  // Longest wait of a retried request, in PCrdGrants from its RetryAck to the grant that answers it
   uint64_t max_grant_wait = 0;
+  uint64_t max_grant_wait_ahead = 0;  // credits owed ahead of that request
+  uint64_t max_credits_owed = 0;  // most retried requests of this requester waiting for credits at once
   std::map<int, uint64_t> op_count;
   // CompAcks and write data not yet delivered to the slice, by line
   std::map<uint64_t, int> acks_in_flight;
@@ -314,6 +318,8 @@ class Requester {
   // CompAck delay of a transaction in cycles (-1 keeps the model's choice), and the release of held CompAcks
   std::function<int(const Txn&)> comp_ack_delay;
   void release_comp_acks(uint64_t line);
+  // Send now the delayed snoop answers for a line
+  void release_snoop_answers(uint64_t line);
   void discard_comp_acks(uint64_t line);
   // Forget a transaction that the slice will never complete
   void abandon(int txn_id);
@@ -395,8 +401,6 @@ class Requester {
   std::set<uint64_t> busy_lines_;
   std::map<uint64_t, CacheLine> cache_;
   int credits_[4] = {0, 0, 0, 0};
-  uint64_t pair_mark_[4] = {0, 0, 0, 0};
-  uint64_t pair_cycle_[4] = {0, 0, 0, 0};
   std::deque<int> credit_wait_[4];
   struct Delayed {
     uint64_t at;
@@ -723,6 +727,8 @@ class Env {
   // SF observation
   bool sf_lookup(uint64_t line, uint32_t* presence, int* state, int* owner) const;
   bool vb_lists(uint64_t line, int rn) const;
+  // Valid victim-buffer entries, a bit each
+  uint32_t vb_valid() const { return vb_valid_; }
   int vb_live() const;
 
   // Stall counters, read from the probe bound into the top level
@@ -752,6 +758,9 @@ class Env {
   Apb apb;
   uint64_t grants_total = 0;
   uint64_t retry_acks = 0;
+  // Retried requests whose credit came later than the grant bound allows, and retried requests measured
+  uint64_t grant_bound_misses = 0;
+  uint64_t grant_waits = 0;
   uint64_t sf_max_set_lines = 0;
   std::map<std::string, uint64_t> counters;
   // SF sets left out of the exactness check (sets that may be degraded)
