@@ -74,6 +74,7 @@ module tb_tracker;
     int done_cyc;
     int plan;
     bit want_victim;
+    bit victim_first_only;
     bit stall_mem;
     bit ack_manual;
     flow_ctx_t ctx;
@@ -635,6 +636,21 @@ module tb_tracker;
       reqs[id].dbid_err = RESP_ERR_OK;
       reqs[id].wd_exp = 1'b1;
       reqs[id].then_act = THEN_COMP;
+    end else if (reqs[id].a.opcode inside {REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP,
+                                          REQ_ATOMIC_COMPARE}) begin
+      // An atomic sends one beat. AtomicStore completes as a write, the others take
+      // DBIDResp for their beat and complete as a read.
+      reqs[id].single_beat = 1'b1;
+      reqs[id].dbid_exp = 1'b1;
+      reqs[id].dbid_err = RESP_ERR_NDERR;
+      reqs[id].wd_exp = 1'b1;
+      if (reqs[id].a.opcode == REQ_ATOMIC_STORE) begin
+        reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
+        reqs[id].then_act = THEN_NONE;
+      end else begin
+        reqs[id].dbid_op  = RSP_DBID_RESP;
+        reqs[id].then_act = THEN_COMPDATA;
+      end
     end else if (reqs[id].kind == KIND_WRITE) begin
       reqs[id].dbid_exp = 1'b1;
       reqs[id].dbid_op  = RSP_COMP_DBID_RESP;
@@ -830,8 +846,8 @@ module tb_tracker;
     e.sunk = reqs[id].err_flow;
     due = cyc + rand_range(1, 10);
 
-    // Send the one beat of a DVMOp. The data buffer marks it last or not, as the
-    // beat parity of a lineless owner happens to stand.
+    // Send the one beat of a DVMOp or an atomic. In the error flow the data buffer
+    // marks it last or not, as the beat parity of a lineless owner happens to stand.
     if (reqs[id].single_beat) begin
       e.data_id = 1'b0;
       e.last = coin(50);
@@ -962,7 +978,8 @@ module tb_tracker;
           need[LACK_DB] = 1'b0;
           need[LACK_MEMRD] = 1'b1;
         end
-        if (reqs[id].want_victim) need[LACK_VB] = 1'b1;
+        if (reqs[id].want_victim && !(reqs[id].victim_first_only && p.kind == PASS_REPLAY))
+          need[LACK_VB] = 1'b1;
       end
       PH_READ_SNOOP: begin
         if (!p.snp.got_data) need[LACK_MEMRD] = 1'b1;
@@ -2566,6 +2583,88 @@ module tb_tracker;
     set_pools(40, 32, 16, 8);
   endtask
 
+  // A replay hands its turn on without taking the resource while requests that the
+  // reserve refused are still in the pipe, and no free follows. They must still be
+  // woken. The replay of the first waiter finds it needs no victim entry any more,
+  // as when a way of its set has freed.
+  task automatic test_reserve_refused();
+    int x;
+    int a;
+    int c;
+    int d;
+    int death;
+    phase_name = "refused by the reserve";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    for (int offset = 0; offset <= 12; offset++) begin
+      int start;
+      bit vb_busy;
+
+      // Let the victim entries of the last round free first, so that one stays
+      do begin
+        vb_busy = 1'b0;
+        for (int v = 0; v < VB_ENTRIES; v++) vb_busy |= vb_live[v];
+        step();
+      end while (vb_busy);
+      run(5);
+      set_pools(40, 32, 16, 1);
+      x = add(0, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+      reqs[x].want_victim = 1'b1;
+      a = add(1, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+      reqs[a].want_victim = 1'b1;
+      reqs[a].victim_first_only = 1'b1;
+      start = cyc;
+      while (!reqs[a].waiting && !reqs[a].done && cyc - start < 300) step();
+      expect_true(reqs[a].waiting, $sformatf(
+                  "round %0d: second request does not wait for a victim entry", offset));
+      death = -1;
+      for (int v = 0; v < VB_ENTRIES; v++) begin
+        if (vb_live[v]) death = vb_dies[v];
+      end
+      expect_true(death > cyc, "victim entry of the first request still live");
+      c = add(2, REQ_READ_ONCE, PLAN_SLC_HIT, death + offset);
+      reqs[c].want_victim = 1'b1;
+      d = add(3, REQ_READ_ONCE, PLAN_SLC_HIT, death + offset + 1);
+      reqs[d].want_victim = 1'b1;
+      while (!(reqs[c].done && reqs[d].done)) step();
+      expect_true(cyc - death < 400, $sformatf(
+                  "requests refused near the turn at offset %0d took %0d cycles", offset,
+                  cyc - death));
+      drain($sformatf("requests allocated %0d cycles after the free", offset));
+    end
+    set_pools(40, 32, 16, 8);
+  endtask
+
+  // Two replays that each lacked a data-buffer line and a memory read slot must not
+  // each keep the turn that the other waits for. The younger one gets the freed line
+  // and the older one, whose request pass came later behind its line's chain, the
+  // freed read slot, and then no resource frees again.
+  task automatic test_crossed_turns();
+    int h;
+    int v;
+    int m;
+    int w;
+    phase_name = "crossed turns";
+    $display("tb_tracker: %s", phase_name);
+    set_ready(100, 100);
+    set_pools(1, 1, 16, 8);
+    h = add(0, REQ_READ_ONCE, PLAN_SLC_HIT, cyc);
+    reqs[h].slc_delay = 300;
+    v = add(0, REQ_READ_ONCE, PLAN_MEM, cyc + 1);
+    m = add(3, REQ_READ_ONCE, PLAN_DMT, cyc + 2);
+    reqs[m].stall_mem = 1'b1;
+    w = add(2, REQ_READ_ONCE, PLAN_MEM, cyc + 12);
+    while (!reqs[w].waiting) step();
+    expect_true(reqs[w].lacked == 4'b0110, $sformatf(
+                "younger read lacked %b, expected a line and a read slot", reqs[w].lacked));
+    while (!reqs[v].waiting) step();
+    expect_true(reqs[v].lacked == 4'b0110, $sformatf(
+                "older read lacked %b, expected a line and a read slot", reqs[v].lacked));
+    while (!(reqs[v].done && reqs[w].done)) step();
+    drain("two replays that lacked two resources");
+    set_pools(40, 32, 16, 8);
+  endtask
+
   // Error flow: completions with NDERR and no passes
   task automatic test_error();
     int id;
@@ -2601,6 +2700,33 @@ module tb_tracker;
         n_error++;
       end
       drain($sformatf("illegal DVMOps, round %0d", round));
+    end
+  endtask
+
+  // Atomics in the error flow, each ending on its one data beat, mixed with
+  // error-flow writes and ordinary requests that reuse their entries
+  task automatic test_atomic_error();
+    req_op_e atomics[4];
+    int id;
+    phase_name = "atomic error flow";
+    $display("tb_tracker: %s", phase_name);
+    atomics = '{REQ_ATOMIC_STORE, REQ_ATOMIC_LOAD, REQ_ATOMIC_SWAP, REQ_ATOMIC_COMPARE};
+    set_ready(100, 80);
+    for (int round = 0; round < 4; round++) begin
+      for (int k = 0; k < 12; k++) begin
+        id = queue_req(make_req(k % LINES, atomics[k%4], req_err_e'(1 + (k + round) % 3)), cyc + k);
+        reqs[id].plan = PLAN_ERROR;
+        n_error++;
+        if (k % 3 == 0) begin
+          id = queue_req(make_req(k % LINES, random_op(KIND_WRITE), req_err_e'(1 + k % 3)),
+                         cyc + k + 1);
+          reqs[id].plan = PLAN_ERROR;
+          n_error++;
+        end else begin
+          id = add_random((k + 3) % LINES, cyc + k + 1);
+        end
+      end
+      drain($sformatf("atomics in the error flow, round %0d", round));
     end
   endtask
 
@@ -3789,8 +3915,11 @@ module tb_tracker;
     test_replay();
     test_merged_free();
     test_lost_free();
+    test_reserve_refused();
+    test_crossed_turns();
     test_error();
     test_dvm_error();
+    test_atomic_error();
     test_rsp_merge();
     test_watchdog();
     test_absorb_release();
