@@ -104,8 +104,11 @@ Unit                    Size                      Property                      
                                                   of an SLC victim only after its line has filled,
                                                   and every ReadReceipt and direct-write Comp
                                                   reaches its tracker entry two cycles later
-``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    52 s
-                                                  a RetryAck owed to it
+``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    17 s
+                                                  a RetryAck owed to it, and a followed credit is
+                                                  the next granted in its class (in every class when
+                                                  every floor is 0) once no credit is owed ahead of
+                                                  it, while fewer than 86 class credits are owed
 ``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   67 s
                                                   model of the slots says its slot holds the line,
                                                   under every operation (unique grants included)
@@ -194,8 +197,8 @@ What is not proved
 * The tracker order proof runs with the watchdog off and no absorb clear. With the watchdog tick, its limit
   and the clear left free at depth 16, the bounded search found no failure through step 14, and step 14 alone
   took 11 minutes of solver time, so that form stays out of ``make formal``.
-* The ingress proof is bounded at depth 9. It covers a first RetryAck and PCrdGrant. The fairness bound of
-  48 grants is measured by the fairness test and is not proved.
+* The ingress proof is bounded at depth 9. It covers a first RetryAck and PCrdGrant, and the grant order of a
+  followed credit. The fairness bound of 48 grants is measured by the retry tests and is not proved.
 * No property here states progress for the data-buffer pool, the memory interface or ingress. A lost wake
   or a request that never issues is found only by the tests.
 * The exclusive monitor is proved only to depth 10 with 4 slots and depth 8 with 64. An unbounded run (PDR)

@@ -195,7 +195,8 @@ Range           Owner
 
 Each victim-buffer entry has two TxnIDs. It uses one of them until an absorbing record takes it (see
 `Victim-buffer watchdog`_), and then the other. An entry whose two TxnIDs are both held by records is not used
-until you clear the records.
+until you clear the records. A request that needs a victim-buffer entry while none can be used replays, and is
+served once an entry frees or the records are cleared.
 
 Every inbound RSP and DAT flit is routed by its TxnID alone. Write data carries the DBID given in the
 CompDBIDResp or DBIDResp. A snoop response carries the snoop's TxnID. CompAck carries, in its TxnID field, the
@@ -345,8 +346,9 @@ parallel with the snoops. Because at most one cache
 can hold the line dirty, every data response carries the same value, and the slice uses the first. The entry is
 then rebuilt from the responses. The caches listed as keeping the line are exactly those whose response state
 is not I. The owner is the cache whose response, with or without data, left it in UC, UD, UDP or SD, or the
-requester granted PassDirty. A sharer is never named owner, and a cache that passed its dirty data and ended
-in I is not listed. Evict and the copy-backs in a degraded set follow the data flit's own state: a
+requester granted PassDirty. A cache whose data response was SC is never named owner, and a cache that passed
+its dirty data and ended in I is not listed. A lone cache that kept the line and answered without data is
+named owner, because the slice does not tell SnpResp UC from SnpResp SC. Evict and the copy-backs in a degraded set follow the data flit's own state: a
 copy-back whose data carries PassDirty is written to memory even when its requester is not listed.
 
 The snoop filter is not exact in a degraded set. Degraded sets stay degraded until reset, or until you clear
@@ -357,7 +359,8 @@ Snoops and legal responses
 
 The slice asks for data (``ret_to_src = 1``) only from the owner. A snooped cache that holds the line and was
 asked for data answers with SnpRespData and its final state. A cache that does not hold the line answers
-SnpResp with resp I. The slice accepts only the responses below. Each data response is two beats.
+SnpResp with resp I. The slice accepts only the responses below. Each data response is two beats, which may
+arrive in either order and interleaved with the beats of other snooped caches.
 
 ================= ============================================================================================
 Snoop             Legal responses
@@ -428,8 +431,9 @@ completed line, with these differences:
 The owner's WriteBackPtl of a UDP line is served as in `Flows`_: merged into the SLC line on a hit, otherwise
 a partial write to memory under its byte enables.
 
-A response that is not in this table, or one from a node that was not snooped, is a protocol error. It is
-logged and dropped, and the gather goes on waiting for a legal answer from that target.
+A response that is not in this table, one from a node that was not snooped, or a further answer from a node
+that has already answered, is a protocol error. It is logged and dropped, and the gather goes on waiting for a
+legal answer from that target.
 
 Flows
 ~~~~~
@@ -445,7 +449,7 @@ writes memory, an SLC hit is updated instead.
   With an owner listed, SnpOnce to the owner. If it returns data, CompData I from that data. Otherwise, or
   with no owner listed, a memory read and CompData I from memory. CompAck if requested. An owner that answered
   I is removed from the presence vector. An owner that answers SnpOnce or SnpOnceFwd with a valid state keeps
-  its listing and its owner mark.
+  its listing and its owner mark. A listing of the requester is removed, with its owner mark.
 
 ``ReadClean``, ``ReadShared``, ``ReadNotSharedDirty``
   Snoop-filter miss: a snoop-filter entry is allocated (see `Snoop-filter evictions`_), memory read,
@@ -553,8 +557,9 @@ The Murphi model of the protocol (``doc/models.rst``) needed the rules below. Th
 - WriteCleanFull data is a snapshot. The requester may write the line again before memory is written, so
   memory can be older than a dirty owner's copy.
 - A read from a cache that the snoop filter lists as a holder drops that listing first, because the
-  requester reads from I and the listing is stale. An owned-shared entry stays owned-shared when the listing
-  is dropped, so an SD owner left alone gets SnpClean or SnpCleanFwd.
+  requester reads from I and the listing is stale. The snoop is chosen from the entry before the listing is
+  dropped, so an owned-shared line whose only sharer is the requester still gets SnpClean or SnpCleanFwd. An
+  SD owner left without sharers stays listed as the owner.
 - The owner mark means that the owner may hold the line dirty. An SD owner whose sharers have all gone keeps
   the mark, because the snoop filter cannot tell SD from UD.
 
@@ -710,6 +715,9 @@ Request                   Completion
 ========================= ================================================================================
 reads                     CompData, both beats zero, resp I, RespErr NDERR
 writes                    CompDBIDResp with NDERR. The data flits are accepted and dropped
+AtomicStore               CompDBIDResp with NDERR. The one data beat is accepted and dropped
+AtomicLoad, AtomicSwap,   DBIDResp with NDERR, then, once the one data beat has arrived, CompData with both
+AtomicCompare             beats zero, resp I, RespErr NDERR
 dataless requests         Comp I with NDERR
 illegal DVMOp             DBIDResp with DBID = the tracker entry (RespErr OK), then Comp I with NDERR as a
                           separate response, never CompDBIDResp. Its single NonCopyBackWrData beat is accepted
@@ -730,17 +738,27 @@ used, ``free`` the entries neither held nor reserved, and ``need`` the sum over 
 - A request with ``allow_retry = 0`` uses a P-credit of its ``pcrd_type`` and is always accepted. Sending one
   without a credit is a protocol error.
 - A request with ``allow_retry = 1`` of class ``k`` is accepted when ``free > 0`` and either
-  ``occ[k] + resv[k] < FLOOR[k]`` or ``free > need``. Otherwise the slice sends RetryAck with
-  ``pcrd_type = k`` and owes the requester one credit of class ``k``.
-- The slice queues each (requester, class) pair that is owed credits once, in order of arrival. Whenever an
-  entry may be given to a class by the rule above, the oldest queued pair of such a class gets PCrdGrant, the
-  entry is reserved for that class, and the pair goes back to the tail of the queue if it is owed more.
+  ``occ[k] + resv[k] < FLOOR[k]`` or ``free > need``. When the floors add up to 64 or more, a class whose
+  floor is 0 is also accepted while ``occ[k] + resv[k] = 0``, because ``free > need`` would otherwise never
+  hold for it. Otherwise the slice sends RetryAck with ``pcrd_type = k`` and owes the requester one credit
+  of class ``k``.
+- The slice keeps its owed credits in a queue, one element per RetryAck, in the order the RetryAcks were
+  sent. Whenever an entry may be given to a class by the rule above, the oldest owed credit of such a class
+  gets PCrdGrant, and the entry is reserved for that class.
 - The requester then resends the request with ``allow_retry = 0`` and the granted ``pcrd_type``. It may use a
   credit for any request of that class.
 
-With every class at or above its floor, as when the tracker is held full, a pair waits for at most the other
-pairs queued ahead of it. When each of 48 requesters is owed credits in one class, every retried request gets
-its credit within 48 grants.
+Credits of one class are granted in the order of their RetryAcks, and so are the credits of all classes while
+every class may take the free entry, as with no floors set. A retried request then gets its credit right after
+the credits that were owed ahead of it when its RetryAck was sent, so it waits for at most 48 grants, or one
+grant more than the credits owed ahead of it where that is more. With floors set, a credit of a class that may
+not take the free entry is passed by later credits of classes that may.
+
+The queue holds 96 credits, and the last four places are kept for a class that has no credit queued. A credit
+owed while the other 92 places are full, or while credits wait outside the queue, is counted for its
+(requester, class) pair outside the queue. Those credits enter the queue one at a time as places free, and the
+pairs take turns. The first credit of a class with none queued goes ahead of the others. No credit waits for
+good, but beyond the queue the order is not that of the RetryAcks.
 
 While ``DRAIN_REQ`` is set no PCrdGrant is sent. The slice recounts ``need`` in the cycle after the drain request
 clears, so the first class PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB
@@ -772,7 +790,9 @@ from the same requester                   answers SnpCleanInvalid with its dirty
 full tracker                              RetryAck and P-credits, see `Retry and protocol credits`_
 full victim buffer, data buffer or        the request pass that needs the resource takes none of them and is
 memory queue                              replayed when the resource frees. The oldest waiting request gets the
-                                          first freed resource
+                                          first freed resource. A request that lacks several resources waits
+                                          for them one at a time (victim-buffer entry, data-buffer line,
+                                          memory read slot, memory write slot) and keeps each one it is given
 two exclusive stores to one line          served in order. The first passes if its monitor slot
                                           holds the line, and clears every other slot holding it, so the second
                                           fails
@@ -915,10 +935,11 @@ DVM credits
 
 DVM credits work like the tracker's, with their own type (``pcrd_type = 4``) and the slots in place of
 entries. A DVMOp with ``allow_retry = 1`` is accepted when a slot is free and not reserved and no requester is owed
-a DVM credit. Otherwise the slice sends RetryAck with ``pcrd_type = 4`` and owes the requester one DVM credit. Requesters owed DVM credits are
-queued once each, in order of arrival. When a slot frees and is not reserved, the oldest queued requester gets
-PCrdGrant with ``pcrd_type = 4``, the slot is reserved for it, and it goes back to the tail of the queue if it
-is owed more. It then resends the DVMOp with ``allow_retry = 0`` and ``pcrd_type = 4``, which is always
+a DVM credit. Otherwise the slice sends RetryAck with ``pcrd_type = 4`` and owes the requester one DVM credit. Owed DVM
+credits are queued one element per RetryAck, in the order sent. When a slot frees and is not reserved, the
+oldest owed DVM credit gets PCrdGrant with ``pcrd_type = 4``, and the slot is reserved for its requester. The
+queue holds 47 credits. Beyond that, credits are counted per requester and enter the queue as places free,
+with the requesters taking turns. The requester then resends the DVMOp with ``allow_retry = 0`` and ``pcrd_type = 4``, which is always
 accepted. A DVM credit never takes a tracker entry, and a class credit never takes a slot. A DVMOp sent with
 ``allow_retry = 0`` and a ``pcrd_type`` other than 4, or any other request sent with ``pcrd_type = 4``, is a
 request without a credit.

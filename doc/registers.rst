@@ -370,7 +370,10 @@ zero.
      - FLOORc
      - RW
      - 0
-     - Tracker entries kept for QoS class c (c = 0 to 3)
+     - Tracker entries kept for QoS class c (c = 0 to 3). Every value is
+       taken. Where the floors add up to 64 or more, a class of floor 0
+       gets one entry at a time (see Retry and protocol credits in the
+       interface specification)
    * - GROUP_POLICY
      - 2g+1:2g
      - POLICYg
@@ -649,7 +652,7 @@ not allow for its snoop and target. The record address is zero.
      - TxnID in bits 14:8
    * - 7:5
      - zero
-     - Bit 7 last beat, bit 6 beat number, bit 5 RespErr bit 1
+     - Bit 7 zero, bit 6 beat number, bit 5 RespErr bit 1
    * - 4:3
      - RespErr
      - Bit 4 RespErr bit 0, bit 3 zero
