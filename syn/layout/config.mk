@@ -28,7 +28,7 @@ export GDS_ALLOW_EMPTY = fake.*
 export CORE_UTILIZATION ?= 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= 0.58
 
 # Keep 5 um around macros, for the wires into the pins along their edges
 export MACRO_PLACE_HALO = 5 5
