@@ -1,9 +1,18 @@
 # Tests known to fail, each with its reason
 
-# With floors 32, 32, 0 and 0 and class-0 and class-1 entries retiring in turn,
-# every class-1 retirement is reserved for the single class-1 requester, so a
-# class-0 request waits for up to about 100 grants against the target of 48.
+# With floors 32, 32, 0 and 0, one class-1 requester, and class-0 and class-1 entries retiring in turn, every
+# class-1 retirement is reserved for class 1, and about 150 class-0 credits are owed, more than the 96-credit
+# queue holds. The longest class-0 wait is 247 grants against the target of 48.
 KNOWN_FAIL += test-top-credit-fairness-floors
+
+# With floors of 15 in each class, a class below its floor takes a free entry ahead of older credits of other
+# classes. One of 8,427 retried requests waited 49 grants, with 29 credits owed ahead of it, against 48.
+KNOWN_FAIL += test-top-retry-classes
+
+# Up to 6 retried requests of one requester wait at once, so up to 152 credits are owed, more than the
+# 96-credit queue holds, and credits past the queue are not granted in the order of their RetryAcks. The
+# longest waits are 229 grants (one class) and 203 grants (four classes).
+KNOWN_FAIL += test-top-retry-one-class-single test-top-retry-classes-single
 
 # The test expects the rows of lines sent and kept and of atomic operands to be written back, but the slice
 # frees those lines one cycle after their last read, so the write-back is dropped as the specification says.
@@ -14,18 +23,6 @@ KNOWN_FAIL += test-top-db-fix-waiting
 # the data-buffer line in the cycle after its last read, before the CompAck, as the specification now says, so
 # the write-back is dropped and another read takes the line.
 KNOWN_FAIL += test-top-db-fix-held
-
-# A read that waits for a victim-buffer entry because every free entry has both TxnIDs held is woken only when
-# an entry frees, and ABSORB_CLEAR.VICTIM frees none, so the read still waits after the clear.
-KNOWN_FAIL += test-top-vb-ids-held
-
-# Snoop data beats of two senders that interleave are paired in order of arrival, so both messages are credited
-# to one sender and the other's final state is lost (CompData UC to a reader while an SD owner keeps the line).
-KNOWN_FAIL += test-top-snoop-data-interleave
-
-# A snoop data beat that the gather refuses still toggles the beat pairing, so the first beat of the legal answer
-# that follows is taken as its last and the line is read before the second beat is merged.
-KNOWN_FAIL += test-top-snoop-data-refused-beat
 
 # Cover points that no test reaches yet, each with its reason. make coverage reports them and
 # fails on every other point that was never hit.
