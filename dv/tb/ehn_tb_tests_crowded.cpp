@@ -6,15 +6,27 @@ namespace ehn {
 
 namespace {
 
-// Random requests of every opcode but exclusives from 32 RN-Fs and 16 I/O requesters to 60 to 80 lines of two
-// SF sets
+// Traffic settings of the crowded-set test
+struct CrowdedSettings {
+  int exclusives = 0;
+  int outstanding = 2;
+  double issue_prob = 0.05;
+  uint64_t held = 500;
+  bool free_ways = true;
+};
+
+// Random requests of every opcode (exclusives only where the settings weight them) from 32 RN-Fs and 16 I/O
+// requesters to 60 to 80 lines of two SF sets
 struct CrowdedSetsTest : StepTest {
   static constexpr int SET_A = 41;
   static constexpr int SET_B = 42;
   static constexpr uint64_t PERIOD = 1500;
-  static constexpr uint64_t HELD = 500;
+  CrowdedSettings set;
   uint64_t cycles = 20000;
   uint32_t stash_mask = 0;
+
+  CrowdedSetsTest() = default;
+  explicit CrowdedSetsTest(const CrowdedSettings& settings) : set(settings) {}
 
   bool set_cycles(uint64_t n) override {
     cycles = n;
@@ -33,16 +45,19 @@ struct CrowdedSetsTest : StepTest {
     }
 
     // Free SF ways often, so that a replay waiting for a victim-buffer entry may find it no longer needs one
-    cfg.rni_weights[REQ_CLEAN_INVALID] = 4;
-    cfg.rni_weights[REQ_MAKE_INVALID] = 4;
-    cfg.rni_weights[REQ_WRITE_UNIQUE_FULL] = 4;
-    cfg.rnf_weights[REQ_EVICT] = 8;
-    cfg.rnf_weights[REQ_WRITE_BACK_FULL] = 8;
+    if (set.free_ways) {
+      cfg.rni_weights[REQ_CLEAN_INVALID] = 4;
+      cfg.rni_weights[REQ_MAKE_INVALID] = 4;
+      cfg.rni_weights[REQ_WRITE_UNIQUE_FULL] = 4;
+      cfg.rnf_weights[REQ_EVICT] = 8;
+      cfg.rnf_weights[REQ_WRITE_BACK_FULL] = 8;
+    }
+    if (set.exclusives) cfg.rnf_weights[OP_EXCL_LOAD] = set.exclusives;
 
     cfg.num_rnf = NUM_RNF;
     cfg.num_rni = NUM_RNI;
-    cfg.max_outstanding = 2;
-    cfg.issue_prob = 0.05;
+    cfg.max_outstanding = set.outstanding;
+    cfg.issue_prob = set.issue_prob;
     cfg.mem_lat_min = 40;
     cfg.mem_lat_max = 200;
 
@@ -70,24 +85,26 @@ struct CrowdedSetsTest : StepTest {
 
     // Hold every snoop answer in the first part of each period until that part ends, so that the victim
     // buffer fills, waiters gather, and the held answers then free its entries together
-    act("snoop answers held in the first 500 cycles of every 1500", [this](Env& e) {
-      for (auto& r : e.rnf)
-        r->snoop_delay = [this, &e](const SnpFlit& f) {
-          uint64_t at = e.now % PERIOD;
-          if (at >= HELD) return -1;
-          return (int)(HELD - at + (f.txn_id & 7));
-        };
-    });
+    if (set.held) {
+      act("snoop answers held in the first " + std::to_string(set.held) + " cycles of every 1500", [this](Env& e) {
+        for (auto& r : e.rnf)
+          r->snoop_delay = [this, &e](const SnpFlit& f) {
+            uint64_t at = e.now % PERIOD;
+            if (at >= set.held) return -1;
+            return (int)(set.held - at + (f.txn_id & 7));
+          };
+      });
+    }
     act("traffic starts", [this](Env& e) {
       note("%zu lines in SF sets %d and %d", e.cfg.footprint.size(), SET_A, SET_B);
       traffic(e, true);
     });
     wait_cycles(cycles);
-    act("traffic stops, every request must complete", [](Env& e) {
+    act("traffic stops, every request must complete", [this](Env& e) {
       note("victim buffer peak %llu entries, full for %llu cycles, %llu RetryAcks",
            (unsigned long long)e.counters["vb_peak"], (unsigned long long)e.counters["vb_full_cycles"],
            (unsigned long long)e.retry_acks);
-      if (e.counters["vb_peak"] < (uint64_t)VB_ENTRIES) fail("the victim buffer was never full");
+      if (set.held && e.counters["vb_peak"] < (uint64_t)VB_ENTRIES) fail("the victim buffer was never full");
     });
     epilogue();
   }
@@ -240,7 +257,29 @@ struct VictimWakeTest : StepTest {
   }
 };
 
+// Exclusive pairs among deeper and denser traffic, with the harness's own snoop delays
+TestMaker crowded_exclusive() {
+  CrowdedSettings set;
+  set.exclusives = 3;
+  set.outstanding = 4;
+  set.issue_prob = 0.2;
+  set.held = 0;
+  set.free_ways = false;
+  return [set] { return std::make_unique<CrowdedSetsTest>(set); };
+}
+
+// Four requests outstanding per requester at twice the issue rate, without the extra SF way frees
+TestMaker crowded_deep() {
+  CrowdedSettings set;
+  set.outstanding = 4;
+  set.issue_prob = 0.1;
+  set.free_ways = false;
+  return [set] { return std::make_unique<CrowdedSetsTest>(set); };
+}
+
 TestRegistration reg_crowded("sf-crowded", maker<CrowdedSetsTest>());
+TestRegistration reg_crowded_exclusive("sf-crowded-exclusive", crowded_exclusive());
+TestRegistration reg_crowded_deep("sf-crowded-deep", crowded_deep());
 TestRegistration reg_wake("sf-victim-wake", maker<VictimWakeTest>());
 
 }  // namespace
