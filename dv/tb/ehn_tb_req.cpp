@@ -1171,6 +1171,10 @@ void Requester::take_rsp(const RspFlit& f) {
       if (t.op == REQ_CLEAN_UNIQUE || t.op == REQ_MAKE_UNIQUE) {
         if (!excl_store) env_.refm->monitor_clear(t.line);
       }
+
+      // Clear the monitor for a StashOnceUnique with a valid target, whether or not the target pulls later
+      if (t.op == REQ_STASH_ONCE_UNIQUE && env_.refm->stash_target_valid(node_id, t.stash_nid, t.stash_valid))
+        env_.refm->monitor_clear(t.line);
       if (t.op == REQ_CLEAN_UNIQUE) {
         auto c = cache_.find(t.line);
         if (c != cache_.end() && c->second.state == LS_SC) {
