@@ -396,12 +396,13 @@ void RefModel::check_atomic(const char* who, int rn, const Txn& t, const LineDat
            ret.b[diff], hex_line(*returned).c_str(), hex_line(ret).c_str());
   }
 
-  // Store the new value, and keep bytes computed from unknown ones unknown
+  // Store the new value, and keep bytes computed from unknown ones unknown. They are marked before the store,
+  // because the store takes the snapshot that reads of the line are checked against.
   if (known) {
     store(-1, t.line, line, target);
   } else {
-    store(-1, t.line, line, 0);
     r.unknown |= target;
+    store(-1, t.line, line, 0);
   }
 
   // Drop the atomic's own snoop answers, so that no later read of the line takes them as its own
