@@ -40,8 +40,8 @@ no bit flips are injected.
 
 You can run a test on another seed by calling the harness yourself, after ``make TOP_HARNESS=sim tb-top``:
 ``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
-retry-classes, retry-one-class-single, retry-classes-single, sf-crowded, sf-thrash, bi-wb, snp-cu, reset,
-rand-init, errors, partial-random, udp-random, random-direct,
+retry-classes, retry-one-class-single, retry-classes-single, sf-crowded and its two settings, sf-thrash,
+bi-wb, snp-cu, reset, rand-init, errors, partial-random, udp-random, random-direct,
 random-direct-hot, slc-random-8, slc-random-32, recovery and sram-flips) also take ``--cycles`` for the length
 of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test fixes
 them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
@@ -69,7 +69,11 @@ sf-crowded               32 RN-F and 16 RN-I sending random requests of every op
                          lines in two SF sets, with memory latency of 40 to 200 cycles. Every snoop answer
                          sent in the first 500 cycles of each 1,500 is held to the end of those 500, so that
                          back-invalidations fill the victim buffer and their entries then free together.
-                         Nothing may hang, and every request must complete in the final drain
+                         Nothing may hang, and every request must complete in the final drain. Two settings
+                         run by name outside the test list: sf-crowded-exclusive adds exclusive pairs with 4
+                         requests outstanding per requester at issue probability 0.2 and no held answers,
+                         and sf-crowded-deep keeps the held answers with 4 outstanding at probability 0.1.
+                         Neither weights the requests that free SF ways more heavily
 sf-victim-wake           a read that waits for a victim-buffer entry is woken by a free, and new reads that need
                          a victim in the same SF set and in another full set are sent -6 to 33 cycles from the
                          free, with a way freed by an Evict or a second free at once. Every read must be served
