@@ -70,7 +70,7 @@ sf-crowded               32 RN-F and 16 RN-I sending random requests of every op
                          sent in the first 500 cycles of each 1,500 is held to the end of those 500, so that
                          back-invalidations fill the victim buffer and their entries then free together.
                          Nothing may hang, and every request must complete in the final drain. Two settings
-                         run by name outside the test list: sf-crowded-exclusive adds exclusive pairs with 4
+                         run as tests of their own: sf-crowded-exclusive adds exclusive pairs with 4
                          requests outstanding per requester at issue probability 0.2 and no held answers,
                          and sf-crowded-deep keeps the held answers with 4 outstanding at probability 0.1.
                          Neither weights the requests that free SF ways more heavily

@@ -28,8 +28,10 @@ TOP_SEED_errors := 61
 TOP_TESTS += retry-one-class-single retry-classes-single
 TOP_SEED_retry-one-class-single := 21
 TOP_SEED_retry-classes-single := 22
-TOP_TESTS += sf-crowded sf-victim-wake
+TOP_TESTS += sf-crowded sf-crowded-exclusive sf-crowded-deep sf-victim-wake
 TOP_SEED_sf-crowded := 505
+TOP_SEED_sf-crowded-exclusive := 9
+TOP_SEED_sf-crowded-deep := 3
 TOP_SEED_sf-victim-wake := 261
 
 # System-level cache: targets, directed cases and random traffic
