@@ -149,16 +149,23 @@ module tb_vb;
   end
 
   // Every entry that leaves is reported as freed in the cycle its valid bit falls,
-  // because the tracker wakes the replays that lacked an entry on that pulse
+  // because the tracker wakes the replays that lacked an entry on that pulse. A free
+  // entry that the absorb clear opens is reported in the cycle after the clear.
   logic [VB_ENTRIES-1:0] valid_q;
+  logic [VB_ENTRIES-1:0] opened;
+  logic clear_q;
   int freed_seen = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
+      opened  <= '0;
+      clear_q <= 1'b0;
     end else begin
       for (int i = 0; i < VB_ENTRIES; i++) begin
-        if (vb_freed[i] != (valid_q[i] && !vb_valid[i])) begin
+        if (clear_q && vb_freed[i] && !valid_q[i] && !vb_valid[i]) begin
+          opened[i] <= 1'b1;
+        end else if (vb_freed[i] != (valid_q[i] && !vb_valid[i])) begin
           fail($sformatf(
                "entry %0d: freed %0d with valid %0d after %0d",
                i,
@@ -170,6 +177,7 @@ module tb_vb;
         freed_seen += vb_freed[i];
       end
       valid_q <= vb_valid;
+      clear_q <= absorb_clear;
     end
   end
 
@@ -417,6 +425,8 @@ module tb_vb;
     check(absorbed == '0, "records not cleared");
     check(avail && alloc_idx == 0 && alloc_owner == owner_t'(8'h40),
           "entry 0 not offered under TxnID 40 after the clear");
+    @(posedge clk);
+    check(opened == 8'h01, $sformatf("entries %b reported freed by the clear, want 00000001", opened));
     for (int i = 1; i < VB_ENTRIES; i++) begin
       wait_flit(0, id_a);
       answer(id_a, 0);
