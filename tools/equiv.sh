@@ -21,8 +21,6 @@ ref_libs=$7
 libs=$8
 threads=${EQUIV_THREADS:-4}
 budget=${EQUIV_BUDGET_S:-3600}
-reset=${EQUIV_RESET:-i_rst_n}
-reset_cycles=${EQUIV_RESET_CYCLES:-4}
 
 for path in "$file_list" "$netlist" "$hints"; do
   if [ ! -e "$path" ]; then
@@ -72,8 +70,6 @@ mode: replace
 golden_x: $golden_x
 coarse_cells: true
 clock: ['i_clk']
-reset: {$reset: 0}
-reset_cycles: $reset_cycles
 hints: ['in/hints']
 threads: $threads
 budget_wall_s: $budget
