@@ -1395,8 +1395,9 @@ latency            cycles from the cycle in which link RX samples the REQ flit (
                    first outbound DAT flit (read hit) or SNP flit (one DCT snoop) is valid, on an idle slice
 throughput         32 RN-F models, 70 % reads and 30 % writes over an SLC-resident footprint and no snoops, outbound
                    DAT beats per cycle over 20,000 cycles after warm-up
-fairness           with the tracker held full by 48 requesters, the number of PCrdGrants sent between a RetryAck
-                   and the PCrdGrant that answers it
+fairness           with the tracker held full by 48 requesters, for each retried request, the number of PCrdGrants
+                   sent after its RetryAck, up to and including the PCrdGrant that answers it (the requester's
+                   oldest unanswered RetryAck of that class)
 recovery           200,000 cycles with 1 in 1,000 SRAM reads flipping one bit and 1 in 20,000 flipping two. No
                    wrong data marked clean, every single-bit error corrected, every double-bit error logged, no hang
 ================== ==================================================================================================
