@@ -103,26 +103,26 @@ Results
 
 These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
 are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
-The cells and area per unit are those of the runs on commit 784e562, the RTL of release 1.1 with the DVM slots.
+The cells and area per unit are those of the run on commit c448714, the RTL of release 1.2.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,573     1,462.0
-ehn_ingress   40,889    5,333.6
-ehn_dvm       11,004    1,529.3
-ehn_tracker   146,276   19,188.5
-ehn_tagpipe   44,006    6,155.7
-ehn_sf        42,447    5,867.3
-ehn_slc       42,740    6,393.1
-ehn_snoop     51,091    7,101.3
-ehn_databuf   83,940    11,901.0
-ehn_atomic    25,888    3,597.7
-ehn_memif     33,012    4,569.7
-ehn_ras_csr   10,228    1,365.8
-ehn_err_merge 4,587     682.6
-top level     8,330     633.0
-**Total**     556,392   76,136.0
+ehn_link      9,543     1,455.4
+ehn_ingress   31,057    3,902.7
+ehn_dvm       11,064    1,525.5
+ehn_tracker   147,295   19,291.0
+ehn_tagpipe   43,358    6,068.5
+ehn_sf        42,426    5,861.3
+ehn_slc       43,793    6,437.7
+ehn_snoop     60,678    8,762.5
+ehn_databuf   85,957    11,945.4
+ehn_atomic    25,908    3,595.6
+ehn_memif     33,017    4,569.2
+ehn_ras_csr   10,262    1,372.6
+ehn_err_merge 4,666     688.4
+top level     8,314     632.1
+**Total**     559,703   76,461.6
 ============= ========= ===========
 
 The first row below is the RTL of release 1.0 (commit db51d27), which this RTL replaces. The slack from
@@ -137,7 +137,16 @@ db51d27     97,676     −344.8       −48,236.1    475        527,246    +138.
 4e7d23e     99,412     −28.4        −1,025.1     50         530,099    +132.8 ps    +25 ps
 784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
 784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
+c448714     103,135    −361.5       −143,106.1   1,259      559,703    +200.8 ps    +26 ps
 =========== ========== ============ ============ ========== ========== ============ ==========
+
+Commit c448714 is the RTL of release 1.2. It misses the clock by 361.5 ps on 1,259 endpoints in one run.
+Of these, 1,067 lie in ingress's queue of owed credits (``u_owed``): they start at the refill register
+``refill_valid_r``, pass the request vector and the 192-way round-robin choice of the credits counted past the
+queue, and end in that arbiter's pointer (``above_last_r``, worst −361.5 ps, 35 levels) and in the per-pair
+counts ``spill_r`` (−343.2 ps). A further 148 run in the DVM slots from ``rsp_r`` into ``waiting_r``
+(−26.8 ps), 43 in the data buffer's write-back engine (−20.0 ps) and one in the tag pipe. The layout estimate
+meets the clock by 26 ps, and the routed layout build meets it at both corners.
 
 Commit 784e562 is the RTL of release 1.1, which adds the DVM slots to commit 4e7d23e and changes the tracker's
 error flow, and its two runs give the same netlist. It misses the clock by 149.4 ps on 123 endpoints, and
@@ -217,7 +226,7 @@ These changes took the failing paths of release 1.0 off the clock:
   registers that they read on such paths (the caching requesters' base and the poison policy).
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. Its figures on commit 784e562 are given with the layout's, below.
+libraries. Its figures on commit 3f139d3 are given with the layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
@@ -291,7 +300,7 @@ fakeram7_64x256, fakeregfile_128x64 and fakeregfile_64x64). Their LEF and Libert
 ``ADDITIONAL_LEFS`` and ``ADDITIONAL_LIBS``. The kit gives one timing view per macro, which is used at both
 corners. The macros have no layout in the kit, so ``GDS_ALLOW_EMPTY`` matches them. The macro halo is 5 um on
 each side. The die is sized for 40 % utilization of the core by cells and macros together, with a placement
-density of 0.60.
+density of 0.58.
 
 The register files have all their pins on one edge on M4, and in fakeregfile_128x64 each pin lies 24 nm from
 the macro's own supply stripes. The router reached those pins cleanly only where the nearest M5 track passed
@@ -350,42 +359,51 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The figures below come from one ``make pnr`` run on commit 784e562, the RTL of release 1.1, with four threads
-(``PNR_THREADS``), on a machine that other builds were also using. It replaces the four layouts of older RTL,
-whose figures are no longer given. The flow ran to the end, GDS merge included, and ``pnr-check`` passed.
+The figures below come from one ``make pnr`` run on commit c448714, the RTL of release 1.2, with four threads
+(``PNR_THREADS``), on a machine that other builds were also using. Its netlist was synthesized by ``make
+synth-slice`` on commit 3f139d3, whose RTL is that of c448714. The flow ran to the end, GDS merge included, and
+``pnr-check`` passed. A first run on the same netlist, at a placement density of 0.60, routed with one short
+and two spacing faults on M4 at a write-data pin of the snoop filter's pLRU register file, beside the macro's
+own supply stripe, and the extraction refused it. The second run, at 0.58, is the one given here. Layouts of
+older RTL are not given.
 
 =================================================== ======================================= ======================
 Figure                                              Value                                   Measured by
 =================================================== ======================================= ======================
-cells after synthesis                               526,970 (101,268 registers)             ``make synth-slice``
-worst setup slack after synthesis, slow corner      −735.8 ps (1,448 failing endpoints)     ``make synth-slice``
-synthesis's layout estimate, slow corner            +25 ps                                  ``make synth-slice``
-die                                                 819.2 × 819.2 um (0.671 mm²)            ``make pnr-check``
-core area                                           664,217 um²                             ``make pnr-check``
-utilization of the core by cells and macros         41.1 %                                  ``make pnr-check``
-standard cells and macros                           609,543 and 162                         ``make pnr-check``
-routed nets and unrouted nets                       630,715 and 0                           ``make pnr-check``
+cells after synthesis                               533,716 (101,086 registers)             ``make synth-slice``
+worst setup slack after synthesis, slow corner      −548.4 ps (2,508 failing endpoints)     ``make synth-slice``
+synthesis's layout estimate, slow corner            +21 ps                                  ``make synth-slice``
+die                                                 820.6 × 820.6 um (0.673 mm²)            ``make pnr-check``
+core area                                           666,460 um²                             ``make pnr-check``
+utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
+standard cells and macros                           612,606 and 162                         ``make pnr-check``
+routed nets and unrouted nets                       633,738 and 0                           ``make pnr-check``
 router DRC violations                               0                                       ``make pnr-check``
-worst setup and hold slack at WC, extracted         +11.3 ps and +39.2 ps                   ``make pnr-check``
-worst setup and hold slack at BC, extracted         +369.2 ps and +9.2 ps                   ``make pnr-check``
-worst setup slack at WC after the clock tree        −157.9 ps (119 endpoints), from         ``make pnr``
-                                                    ``i_rst_n`` into a data-buffer macro
-hold buffers                                        328 after the clock tree, 1,022 more    ``make pnr``
+worst setup and hold slack at WC, extracted         +17.9 ps and +31.6 ps                   ``make pnr-check``
+worst setup and hold slack at BC, extracted         +409.7 ps and +19.7 ps                  ``make pnr-check``
+worst setup slack at WC after the clock tree        −204.0 ps (179 endpoints), into a       ``make pnr``
+                                                    data-buffer macro's read address
+hold buffers                                        574 after the clock tree, 1,564 more    ``make pnr``
                                                     after global routing
-worst setup slack at WC after global routing        +37.6 ps, no failing endpoint           ``make pnr``
-flow run time                                       20.6 min on four threads                ``make pnr``
-routed netlist equal to the RTL                     yes (exit 0), in about 8 minutes on     ``make pnr-equiv``
-                                                    four threads
+worst setup slack at WC after global routing        +50.6 ps, no failing endpoint           ``make pnr``
+flow run time                                       16.1 min on four threads                ``make pnr``
+routed netlist equal to the RTL                     not proved, no answer (exit 2) twice    ``make pnr-equiv``
 =================================================== ======================================= ======================
 
-After synthesis, the paths from ``i_rst_n`` are timed on one unbuffered net, and the macro address paths
-through unbuffered fan-out, so synthesis's own slack of this build is far below the layout's. After the clock
-tree the worst setup path ran from ``i_rst_n`` into a data-buffer macro's read address, before the reset tree
-was buffered. Global routing's repair closed it.
+After synthesis, the worst paths run from the tag pipe's S2 register into the snoop filter's macro address
+pins through unbuffered fan-out, and from the data buffer's writer into the snoop engine's gather, so
+synthesis's own slack of this build is far below the layout's. After the clock tree the worst setup path ran
+into a data-buffer macro's read address, before global routing's repair closed it.
+
+``make pnr-equiv`` gave no answer on this layout. The first run ended after 31 minutes: eqcheck found no
+partner for 4,717 registers of the reference that synthesis had merged, the first of them bits of the link's
+DAT transmit register ``txdat_r``, and asked for the reset to be named. A second run with ``i_rst_n`` held low
+for 4 cycles as the reset (commit 2779acd, taken back afterwards) used its whole budget of 3,600 s and ended
+with the same finding. The layout of release 1.1 was proved in about 8 minutes with the same job.
 
 ``make gate-level`` ran on the netlist of the same ``make synth-slice`` run. ``gate-reset`` found every
 control output known in the 612 cycles after reset, with 16 credits returned on each inbound channel, and
-``gate-test`` passed the test ``random`` (seed 11) after 41,864 cycles.
+``gate-test`` passed the test ``random`` (seed 11) after 41,882 cycles.
 
 The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 21 minutes
 on four threads, so it is not needed.
