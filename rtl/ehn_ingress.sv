@@ -78,6 +78,7 @@ module ehn_ingress
   logic no_retry_wait;
   qos_class_t req_class;
   logic owed_may_take;
+  logic owed_grant;
   logic slot_free;
   logic new_alloc;
   logic credit_alloc;
@@ -132,6 +133,7 @@ module ehn_ingress
 
   // Owed credits
   logic [CLASSES-1:0] queued;
+  logic [CLASSES-1:0] ahead;
   logic [CLASSES-1:0] eligible;
   qos_class_t grant_class;
   rn_idx_t grant_rn;
@@ -298,14 +300,17 @@ module ehn_ingress
 
   assign may_take = may_take_r;
 
-  // Grant the oldest owed credit whose class may take an entry
+  // Grant the oldest owed credit in reach whose class may take an entry. An
+  // owed credit of such a class out of reach still keeps the entry from new
+  // requests, so the entry waits for the class of the credit that holds the grants.
   assign eligible = queued & may_take;
   assign owed_may_take = |eligible;
+  assign owed_grant = |(ahead & may_take);
 
   // Send one RetryAck or PCrdGrant per cycle, grants first. A slot is free while
   // the spare is empty, so that the tracker's ready does not reach the owed counters.
   assign slot_free = !spare_valid_r;
-  assign grant_want = owed_may_take && slot_free && !i_drain_req && !resync && !no_retry_wait;
+  assign grant_want = owed_grant && slot_free && !i_drain_req && !resync && !no_retry_wait;
 
   // Decide the request in the decode register. A legal DVMOp goes to the DVM
   // slots, and every other request, an illegal DVMOp included, to the tracker.
@@ -325,10 +330,11 @@ module ehn_ingress
   assign new_alloc = dec_valid_r && trk_req && !resync && !credit_ok &&
       (no_retry ? (free_r != '0) : (!owed_may_take && may_take[req_class]));
   // Grants stop during a drain, so a request that would wait for them is retried
-  // instead, and the drain can complete with credits still owed
+  // instead, and the drain can complete with credits still owed. A request is
+  // retried too while an older credit holds the grants back, because the held
+  // class may need a request queued behind this one to free its entries.
   assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
-      (i_drain_req ? (owed_may_take || !may_take[req_class]) :
-                     (!owed_may_take && !may_take[req_class]));
+      (i_drain_req || !owed_grant) && (owed_may_take || !may_take[req_class]);
 
   // Decide a legal DVMOp by the DVM slots and their credits
   assign dvm_req = dec_valid_r && dec_r.dvm;
@@ -487,6 +493,7 @@ module ehn_ingress
       .i_retry_class(req_class),
       .i_may_take   (may_take),
       .o_queued     (queued),
+      .o_ahead      (ahead),
       .o_grant_rn   (grant_rn),
       .o_grant_class(grant_class),
       .i_grant      (grant_fire)

@@ -37,9 +37,10 @@ module ehn_ingress_dvm
   slot_count_t resv_nxt;
   logic head_valid;
   rn_idx_t head;
-  // One class only
+  // One class only, whose head is always ahead
   // verilator lint_off UNUSEDSIGNAL
   logic head_class;
+  logic head_ahead;
   // verilator lint_on UNUSEDSIGNAL
 
   // Decide a legal DVMOp by the slots, as the tracker rules decide by entries. A
@@ -89,6 +90,7 @@ module ehn_ingress_dvm
       .i_retry_class(1'b0),
       .i_may_take   (1'b1),
       .o_queued     (head_valid),
+      .o_ahead      (head_ahead),
       .o_grant_rn   (head),
       .o_grant_class(head_class),
       .i_grant      (i_grant_fire)

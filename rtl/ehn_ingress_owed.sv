@@ -15,9 +15,11 @@ module ehn_ingress_owed
     input rn_idx_t i_retry_rn,
     input logic [CLASS_W-1:0] i_retry_class,
 
-    // Oldest queued credit of a class that may take an entry, and its grant
+    // Oldest queued credit of a class that may take an entry, and its grant.
+    // A class is ahead when it has a credit that a grant may reach.
     input logic [CLASSES-1:0] i_may_take,
     output logic [CLASSES-1:0] o_queued,
+    output logic [CLASSES-1:0] o_ahead,
     output rn_idx_t o_grant_rn,
     output logic [CLASS_W-1:0] o_grant_class,
     input logic i_grant
@@ -92,6 +94,7 @@ module ehn_ingress_owed
   logic [DEPTH-1:0] at_or_after;
   logic [DEPTH-1:0] first;
   logic [DEPTH-1:0] shift;
+  logic [DEPTH-1:0] reach;
 
   // Pair index of a requester and class
   function automatic int pair_of(input int rn, input int class_idx);
@@ -233,7 +236,9 @@ module ehn_ingress_owed
   end
 
   // Pick the oldest row whose class may take an entry. The prefix OR is built
-  // in log2(DEPTH) levels, as a loop over the rows would ripple.
+  // in log2(DEPTH) levels, as a loop over the rows would ripple. A grant goes
+  // to that row only when the row is in reach, which is decided apart from
+  // the class flags and joined at the valid, so the row select stays short.
   always_comb begin
     for (int i = 0; i < DEPTH; i++) begin
       eligible[i] = row_valid_r[i] && may_take_at[row_r[i].qos_class];
@@ -284,6 +289,86 @@ module ehn_ingress_owed
       write_row[i] = write && (i_grant ? below_count[i] : at_count[i]);
       shift[i] = i_grant && at_or_after[i];
     end
+  end
+
+  if (CLASSES > 1) begin : g_budget
+    localparam int PASS_LIMIT = NUM_RN - 1;
+    localparam int BUDGET_W = $clog2(PASS_LIMIT + 1);
+
+    typedef logic [BUDGET_W-1:0] budget_t;
+
+    // Grants that may still pass each row, and a flag for none left
+    budget_t [DEPTH-1:0] budget_r;
+    logic [DEPTH-1:0] spent_r;
+    logic [DEPTH-1:0] spent_ahead;
+    logic [DEPTH-1:0] passed;
+    budget_t write_budget;
+
+    // Give a new credit the passes left before the requester would wait past
+    // the fairness bound, counted from the rows queued ahead of it
+    assign write_budget = (count_r >= count_t'(PASS_LIMIT)) ? '0 :
+        budget_t'(count_t'(PASS_LIMIT) - count_r);
+
+    // Find the rows at or ahead of the first row with no passes left. Rows
+    // past the count are spent, and never ahead of a queued row.
+    always_comb begin
+      spent_ahead = spent_r << 1;
+      for (int span = 1; span < DEPTH; span = span * 2) begin
+        spent_ahead = spent_ahead | (spent_ahead << span);
+      end
+      reach = ~spent_ahead;
+    end
+
+    // Note the classes with a row in reach
+    always_comb begin
+      for (int c = 0; c < CLASSES; c++) begin
+        o_ahead[c] = 1'b0;
+        for (int i = 0; i < DEPTH; i++) begin
+          o_ahead[c] = o_ahead[c] ||
+              (row_valid_r[i] && reach[i] && (row_r[i].qos_class == CLASS_W'(c)));
+        end
+      end
+    end
+
+    // Move the budgets with their rows, and take one from each row a grant passes
+    assign passed = {DEPTH{i_grant}} & row_valid_r & ~at_or_after;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        budget_r <= '0;
+        spent_r  <= '1;
+      end else begin
+        for (int i = 0; i < DEPTH; i++) begin
+          if (write_row[i]) begin
+            budget_r[i] <= write_budget;
+            spent_r[i]  <= (write_budget == '0);
+          end else if (shift[i]) begin
+            budget_r[i] <= (i + 1 < DEPTH) ? budget_r[(i+1)%DEPTH] : '0;
+            spent_r[i]  <= (i + 1 < DEPTH) ? spent_r[(i+1)%DEPTH] : 1'b1;
+          end else if (passed[i]) begin
+            budget_r[i] <= budget_r[i] - 1'b1;
+            spent_r[i]  <= (budget_r[i] == budget_t'(1));
+          end
+        end
+      end
+    end
+
+    // Assertions
+    for (genvar i = 0; i < DEPTH; i++) begin : g_row
+      a_spent_flag :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) spent_r[i] == (budget_r[i] == '0));
+
+      a_pass_budget :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n) passed[i] |-> !spent_r[i])
+      else $error("owed credit in row %0d passed with no passes left", i);
+
+      a_budget_bound :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                       row_valid_r[i] && !spent_r[i] |-> 32'(budget_r[i]) + i <= PASS_LIMIT);
+    end
+  end else begin : g_head
+    assign reach   = '1;
+    assign o_ahead = o_queued;
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,8 +425,12 @@ module ehn_ingress_owed
 
   // Assertions
   a_grant_eligible :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> |eligible)
-  else $error("grant without an eligible owed credit");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> |(first & reach))
+  else $error("grant without an eligible owed credit in reach");
+
+  a_ahead_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   (|(first & reach)) == (|(o_ahead & i_may_take)));
 
   a_queued_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
