@@ -26,6 +26,7 @@ module ehn_ingress_owed
 );
 
   localparam int PAIRS = NUM_RN * CLASSES;
+  localparam int PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
   localparam int INDEXES = 1 << CLASS_W;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int SPILL_W = TXN_ID_W + 1;
@@ -37,6 +38,8 @@ module ehn_ingress_owed
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [SPILL_W-1:0] spill_t;
   typedef logic [TOTAL_W-1:0] total_t;
+  typedef logic [PAIRS-1:0] pairs_t;
+  typedef logic [PAIR_W-1:0] pair_idx_t;
 
   typedef struct packed {
     rn_idx_t rn;
@@ -52,8 +55,7 @@ module ehn_ingress_owed
   // Credits past the queue, counted per (requester, class) pair
   spill_t [PAIRS-1:0] spill_r;
   total_t spill_total_r;
-  logic [PAIRS-1:0] spill_any_r;
-  logic [PAIRS-1:0] refill_grant;
+  pairs_t spill_any_r;
   logic [CLASSES-1:0] class_spilled;
 
   // Class flags widened to every value of a class field
@@ -61,20 +63,26 @@ module ehn_ingress_owed
   logic [INDEXES-1:0] empty_at;
   logic [INDEXES-1:0] spilled_at;
   logic [CLASSES-1:0] class_empty_r;
-  logic [PAIRS-1:0] first_of_class;
-  logic [PAIRS-1:0] first_grant;
-  logic [PAIRS-1:0] shared_grant;
-  logic shared_valid;
-  logic refill_first;
   logic push_first;
+
+  // Refill pick, registered as a candidate and committed the cycle after
+  pairs_t first_of_class;
+  pairs_t first_above_r;
+  pairs_t shared_above_r;
+  pairs_t first_pick;
+  pairs_t shared_pick;
+  logic pick_first;
+  logic pick_valid;
+  pair_idx_t first_idx;
+  pair_idx_t shared_idx;
+  credit_t first_credit;
+  credit_t shared_credit;
+  logic cand_valid_r;
+  logic cand_first_r;
+  pair_idx_t cand_idx_r;
+  credit_t cand_r;
   count_t used;
-  // The pair is taken from the one-hot grant, as the index holds requester and class
-  // verilator lint_off UNUSEDSIGNAL
-  logic [$clog2(PAIRS)-1:0] first_idx;
-  logic [$clog2(PAIRS)-1:0] shared_idx;
-  // verilator lint_on UNUSEDSIGNAL
-  logic refill_pick;
-  credit_t refill_credit;
+  logic commit;
 
   // Pushes, each a cycle behind its source
   logic push_valid_r;
@@ -99,6 +107,21 @@ module ehn_ingress_owed
   // Pair index of a requester and class
   function automatic int pair_of(input int rn, input int class_idx);
     return rn * CLASSES + class_idx;
+  endfunction
+
+  // Keep the lowest set bit. The prefix OR is built in log2 levels.
+  function automatic pairs_t lowest(input pairs_t value);
+    pairs_t below;
+    below = value;
+    for (int span = 1; span < PAIRS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return value & ~(below << 1);
+  endfunction
+
+  // Pick the lowest request above the last one taken, else the lowest
+  function automatic pairs_t round_robin(input pairs_t request, input pairs_t above);
+    return ((request & above) != '0) ? lowest(request & above) : lowest(request);
   endfunction
 
   // Register the RetryAck, so that the late response decision drives only this register
@@ -146,46 +169,73 @@ module ehn_ingress_owed
       (((spill_total_r == '0) && (count_r < SHARED)) || push_first);
   assign push_spill = push_valid_r && !push_queue;
 
-  // Move spilled credits into the queue as rows free, one a cycle, taking the
-  // pairs in turn so that none is passed over for good. Pairs of a class with
-  // no row go first, into the kept rows, with a turn of their own so that they
-  // do not move the turn of the shared rows. Such a refill waits while another
-  // is in flight, so that the registered empty flags hold.
-  assign used = count_r + count_t'(refill_valid_r) + count_t'(push_valid_r);
-  assign refill_pick = refill_first ? (used < FULL) : (shared_valid && (used < SHARED));
-  assign refill_grant = refill_first ? first_grant : shared_grant;
+  // Move spilled credits into the queue as rows free, taking the pairs in turn
+  // so that none is passed over for good. Pairs of a class with no row go
+  // first, into the kept rows, with a turn of their own so that they do not
+  // move the turn of the shared rows. The pick is made from registers into a
+  // candidate, and committed the cycle after when its rows have room.
+  assign first_pick = round_robin(first_of_class, first_above_r);
+  assign shared_pick = round_robin(spill_any_r, shared_above_r);
+  assign pick_first = (CLASSES > 1) && !refill_valid_r && ((class_empty_r & class_spilled) != '0);
+  assign pick_valid = (spill_any_r != '0);
 
-  ehn_rr_arb #(
-      .N(PAIRS)
-  ) u_first_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (first_of_class),
-      .i_advance  (refill_pick && refill_first),
-      .o_valid    (refill_first),
-      .o_grant    (first_grant),
-      .o_grant_idx(first_idx)
-  );
-
-  ehn_rr_arb #(
-      .N(PAIRS)
-  ) u_shared_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (spill_any_r),
-      .i_advance  (refill_pick && !refill_first),
-      .o_valid    (shared_valid),
-      .o_grant    (shared_grant),
-      .o_grant_idx(shared_idx)
-  );
-
+  // Encode both one-hot picks, and choose between them after, which keeps
+  // the choice off the wide vectors
   always_comb begin
-    refill_credit = '0;
+    first_idx = '0;
+    shared_idx = '0;
+    first_credit = '0;
+    shared_credit = '0;
     for (int r = 0; r < NUM_RN; r++) begin
       for (int c = 0; c < CLASSES; c++) begin
-        if (refill_grant[pair_of(r, c)]) begin
-          refill_credit.rn = refill_credit.rn | rn_idx_t'(r);
-          refill_credit.qos_class = refill_credit.qos_class | CLASS_W'(c);
+        if (first_pick[pair_of(r, c)]) begin
+          first_idx = first_idx | PAIR_W'(pair_of(r, c));
+          first_credit.rn = first_credit.rn | rn_idx_t'(r);
+          first_credit.qos_class = first_credit.qos_class | CLASS_W'(c);
+        end
+        if (shared_pick[pair_of(r, c)]) begin
+          shared_idx = shared_idx | PAIR_W'(pair_of(r, c));
+          shared_credit.rn = shared_credit.rn | rn_idx_t'(r);
+          shared_credit.qos_class = shared_credit.qos_class | CLASS_W'(c);
+        end
+      end
+    end
+  end
+
+  // Pick again every cycle without a commit, since requests and rows change.
+  // A commit changes the spill counts, so no candidate follows it directly,
+  // and a refill takes at most every other cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      cand_valid_r <= 1'b0;
+      cand_first_r <= 1'b0;
+    end else begin
+      cand_valid_r <= pick_valid && !commit;
+      cand_first_r <= pick_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    cand_idx_r <= pick_first ? first_idx : shared_idx;
+    cand_r <= pick_first ? first_credit : shared_credit;
+  end
+
+  // Commit the candidate while its rows have room. A candidate for the shared
+  // rows gives way to a class that has just run out of rows.
+  assign used = count_r + count_t'(refill_valid_r) + count_t'(push_valid_r);
+  assign commit = cand_valid_r && (cand_first_r ? (used < FULL) : ((used < SHARED) && !pick_first));
+
+  // Move the turn past the committed pair
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_above_r  <= '0;
+      shared_above_r <= '0;
+    end else if (commit) begin
+      for (int p = 0; p < PAIRS; p++) begin
+        if (cand_first_r) begin
+          first_above_r[p] <= (PAIR_W'(p) > cand_idx_r);
+        end else begin
+          shared_above_r[p] <= (PAIR_W'(p) > cand_idx_r);
         end
       end
     end
@@ -195,16 +245,16 @@ module ehn_ingress_owed
     if (!i_rst_n) begin
       refill_valid_r <= 1'b0;
     end else begin
-      refill_valid_r <= refill_pick;
+      refill_valid_r <= commit;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    refill_r <= refill_credit;
+    refill_r <= cand_r;
   end
 
   // Count spilled credits per pair and in all, with a flag per pair that keeps
-  // the count compare off the refill arbiters
+  // the count compare off the refill pick
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       spill_r <= '0;
@@ -217,7 +267,7 @@ module ehn_ingress_owed
           logic down;
           up = push_spill && (push_r.rn == rn_idx_t'(r)) && (push_r.qos_class == CLASS_W'(c)) &&
               (spill_r[pair_of(r, c)] != SPILL_MAX);
-          down = refill_pick && refill_grant[pair_of(r, c)];
+          down = commit && (cand_idx_r == PAIR_W'(pair_of(r, c)));
           if (up && !down) begin
             spill_r[pair_of(r, c)] <= spill_r[pair_of(r, c)] + 1'b1;
             spill_any_r[pair_of(r, c)] <= 1'b1;
@@ -227,9 +277,9 @@ module ehn_ingress_owed
           end
         end
       end
-      if (push_spill && !refill_pick) begin
+      if (push_spill && !commit) begin
         spill_total_r <= spill_total_r + 1'b1;
-      end else if (refill_pick && !push_spill) begin
+      end else if (commit && !push_spill) begin
         spill_total_r <= spill_total_r - 1'b1;
       end
     end
@@ -452,6 +502,17 @@ module ehn_ingress_owed
 
   a_one_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(push_queue && refill_valid_r));
+
+  a_commit_spilled :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) commit |-> spill_any_r[cand_idx_r])
+  else $error("refill of a pair with no spilled credit");
+
+  a_pick_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_first == (first_of_class != '0));
+
+  a_commit_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   commit && cand_first_r |-> empty_at[cand_r.qos_class] && !refill_valid_r);
 
   a_spill_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,5 +1,4 @@
 rtl/ehn_pkg.sv
-rtl/ehn_rr_arb.sv
 rtl/ehn_ingress_decode.sv
 rtl/ehn_ingress_owed.sv
 rtl/ehn_ingress_dvm.sv
