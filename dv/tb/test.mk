@@ -302,6 +302,11 @@ TOP_SEED_class-floor-extremes := 251
 TOP_SEED_link-parity-channels := 252
 TOP_SEED_atomic-error-flow := 253
 
+# Grant waits with the tracker held full under even and split class floors
+TOP_TESTS += fairness-floors-even fairness-floors-split
+TOP_SEED_fairness-floors-even := 273
+TOP_SEED_fairness-floors-split := 272
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
