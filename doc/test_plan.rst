@@ -42,10 +42,11 @@ You can run a test on another seed by calling the harness yourself, after ``make
 ``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
 retry-classes, retry-one-class-single, retry-classes-single, sf-crowded and its two settings, sf-thrash,
 bi-wb, snp-cu, reset, rand-init, errors, partial-random, udp-random, random-direct,
-random-direct-hot, slc-random-8, slc-random-32, recovery and sram-flips) also take ``--cycles`` for the length
-of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test fixes
-them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
-can run the slice with a single DAT credit and take about half the completions of another.
+random-direct-hot, slc-random-8, slc-random-32, recovery, sram-flips, fairness-floors-even and
+fairness-floors-split) also take ``--cycles`` for the length of their traffic phase. Any other test stops
+with an error when it is given ``--cycles``. Unless a test fixes them, the seed also draws the credits (1 to
+16) that the partner grants on each outbound channel, so one seed can run the slice with a single DAT credit
+and take about half the completions of another.
 
 ======================== =====================================================================================
 Test                     What it covers
@@ -758,6 +759,25 @@ atomic-error-flow           AtomicStore, AtomicLoad, AtomicSwap and AtomicCompar
                             with no protocol or watchdog record. Then 64 ReadOnce held at memory must all be
                             accepted without a RetryAck
 =========================== ==================================================================================
+
+
+Grant waits under class floors
+------------------------------
+
+Both tests hold the tracker full with 48 requesters (32 RN-F and 16 RN-I, requester n in class n mod 4) that
+keep ReadOnce to eight lines of their own outstanding, retried ones included. SLC allocation is turned off and
+memory answers after 300 cycles, so every read goes to memory. From 2,000 cycles after the traffic starts, each
+retried request is measured as in retry-one-class and held to the same bound. Every read is checked against the
+reference model, and the test prints the longest wait per class, the credits owed ahead of the longest one and
+the number of retried requests measured.
+
+======================== =====================================================================================
+Test                     What it covers
+======================== =====================================================================================
+fairness-floors-even     floors of 16 in every class, two reads outstanding per requester, 30,000 cycles
+fairness-floors-split    floors 32, 32, 0 and 0, four reads outstanding per requester of classes 0 and 1 and two
+                         per requester of classes 2 and 3, 30,000 cycles
+======================== =====================================================================================
 
 
 Further seeds
