@@ -620,7 +620,8 @@ StashOnceShared              Comp I to the requester at once. An owner other tha
                              CompData SC, or UC when no other cache is listed, and the target is added.
 StashOnceUnique              Comp I to the requester at once. Every listed cache but the target gets
                              SnpUnique, the owner with ``ret_to_src = 1``. Dirty data is written to
-                             memory (or the SLC). After every answer, SnpStashUnique to the target.
+                             memory (or the SLC). The line may then be read back from there for the
+                             offer. After every answer, SnpStashUnique to the target.
                              Without snoop data the line is read from the SLC or memory, before or
                              while the stash snoop goes out. A data pull gets CompData UC and
                              the target becomes the only holder.
