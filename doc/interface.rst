@@ -349,7 +349,9 @@ is not I. The owner is the cache whose response, with or without data, left it i
 requester granted PassDirty. A cache whose data response was SC is never named owner, and a cache that passed
 its dirty data and ended in I is not listed. A lone cache that kept the line and answered without data is
 named owner, because the slice does not tell SnpResp UC from SnpResp SC. Evict and the copy-backs in a degraded set follow the data flit's own state: a
-copy-back whose data carries PassDirty is written to memory even when its requester is not listed.
+copy-back whose data carries PassDirty is written to memory even when its requester is not listed. A failed
+exclusive store and a stash request whose target is not valid snoop no cache there either, and change the entry
+only as they do in any other set.
 
 The snoop filter is not exact in a degraded set. Degraded sets stay degraded until reset, or until you clear
 them through the register block after flushing the caches.
