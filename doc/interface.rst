@@ -746,16 +746,24 @@ used, ``free`` the entries neither held nor reserved, and ``need`` the sum over 
   hold for it. Otherwise the slice sends RetryAck with ``pcrd_type = k`` and owes the requester one credit
   of class ``k``.
 - The slice keeps its owed credits in a queue, one element per RetryAck, in the order the RetryAcks were
-  sent. Whenever an entry may be given to a class by the rule above, the oldest owed credit of such a class
-  gets PCrdGrant, and the entry is reserved for that class.
+  sent. PCrdGrant gives a free entry to an owed credit of a class that may take it by the rule above, and
+  the entry is then reserved for that class. Which credit gets it, and when, is described below.
 - The requester then resends the request with ``allow_retry = 0`` and the granted ``pcrd_type``. It may use a
   credit for any request of that class.
 
-Credits of one class are granted in the order of their RetryAcks, and so are the credits of all classes while
-every class may take the free entry, as with no floors set. A retried request then gets its credit right after
-the credits that were owed ahead of it when its RetryAck was sent, so it waits for at most 48 grants, or one
-grant more than the credits owed ahead of it where that is more. With floors set, a credit of a class that may
-not take the free entry is passed by later credits of classes that may.
+Each credit in the queue may be passed by a limited number of grants. A credit that enters the queue behind
+``n`` others may be passed ``47 - n`` times, and not at all when ``n`` is 47 or more. A grant to a credit passes
+every credit ahead of it in the queue and uses one pass of each. The grant goes to the oldest credit whose class
+may take the free entry, among the credits up to and including the first one that has no pass left (or among
+all of them while each has a pass left). When none of those may take the entry, no PCrdGrant is sent until one
+of them can, even if a credit further back could take it. Until then a new request with ``allow_retry = 1`` is
+retried, whatever its class, while the class of any credit in the queue may take the entry, so the free entry
+waits for those credits.
+
+Credits of one class are therefore granted in the order of their RetryAcks, and so are the credits of all
+classes while every class may take the free entry, as with no floors set. A retried request whose credit is
+queued when its RetryAck is sent gets it within 48 grants, or one grant more than the credits owed ahead of it
+where that is more, whether floors are set or not.
 
 The queue holds 96 credits, and the last four places are kept for a class that has no credit queued. A credit
 owed while the other 92 places are full, or while credits wait outside the queue, is counted for its
