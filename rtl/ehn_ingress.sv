@@ -328,13 +328,13 @@ module ehn_ingress
   // reserved entry) takes the next free entry ahead of grants. Holding it behind
   // the floors would block the credited requests queued behind it for good.
   assign new_alloc = dec_valid_r && trk_req && !resync && !credit_ok &&
-      (no_retry ? (free_r != '0) : (!owed_may_take && may_take[req_class]));
+      (no_retry ? (free_r != '0) : ((i_drain_req ? !owed_may_take : !owed_grant) && may_take[req_class]));
   // Grants stop during a drain, so a request that would wait for them is retried
   // instead, and the drain can complete with credits still owed. A request is
   // retried too while an older credit holds the grants back, because the held
   // class may need a request queued behind this one to free its entries.
   assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
-      (i_drain_req || !owed_grant) && (owed_may_take || !may_take[req_class]);
+      (i_drain_req ? (owed_may_take || !may_take[req_class]) : (!owed_grant && !may_take[req_class]));
 
   // Decide a legal DVMOp by the DVM slots and their credits
   assign dvm_req = dec_valid_r && dec_r.dvm;
