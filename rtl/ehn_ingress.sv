@@ -59,6 +59,9 @@ module ehn_ingress
     pcrd_type_t pcrd_type;
     logic rn_known;
     logic dvm;
+    logic retry_ok;
+    logic [QOS_CLASSES-1:0] credit_class;
+    logic [QOS_CLASSES-1:0] alloc_class;
   } dec_t;
 
   // Decode
@@ -73,6 +76,8 @@ module ehn_ingress
   logic recalc_q_r;
   logic credit_ok;
   logic class_typed;
+  logic class_may_take;
+  logic hold_clear;
   logic trk_req;
   logic no_retry;
   logic no_retry_wait;
@@ -113,6 +118,10 @@ module ehn_ingress
   margin_t [CLASSES-1:0] margin_nxt;
   count_t free_r;
   count_t free_nxt;
+  logic free_any_r;
+  logic free_any_nxt;
+  logic [CLASSES-1:0] resv_any_r;
+  logic [CLASSES-1:0] resv_any_nxt;
   need_t need_r;
   need_t need_nxt;
   need_t need_sum;
@@ -182,6 +191,17 @@ module ehn_ingress
       .o_rn_known   (dec_nxt.rn_known),
       .o_dvm        (dec_nxt.dvm)
   );
+
+  // Decode ahead what the credit decision needs, so that the allocation valid
+  // is a few gates from registers. A credit class is set only for a tracker
+  // request that carries a class credit.
+  assign dec_nxt.retry_ok = dec_nxt.allow_retry && dec_nxt.rn_known;
+
+  for (genvar c = 0; c < CLASSES; c++) begin : g_dec_class
+    assign dec_nxt.credit_class[c] = !dec_nxt.dvm && !dec_nxt.allow_retry && dec_nxt.rn_known &&
+        (dec_nxt.pcrd_type == pcrd_type_t'(c));
+    assign dec_nxt.alloc_class[c] = (dec_nxt.alloc.qos_class == qos_class_t'(c));
+  end
 
   // Take a request while the decode register is free or being emptied. The
   // reset is read directly, because a register would still show ready in the
@@ -317,24 +337,27 @@ module ehn_ingress
   // Only the four class types are class credits.
   assign trk_req = !dec_r.dvm;
   assign class_typed = !dec_r.pcrd_type[2];
-  assign credit_ok = trk_req && !dec_r.allow_retry && dec_r.rn_known && class_typed &&
-      (resv_r[dec_r.pcrd_type[1:0]] != '0);
+  assign credit_ok = |(dec_r.credit_class & resv_any_r);
   assign req_class = credit_ok ? dec_r.pcrd_type[1:0] : dec_r.alloc.qos_class;
-  assign no_retry = !credit_ok && !(dec_r.allow_retry && dec_r.rn_known);
+  assign no_retry = !credit_ok && !dec_r.retry_ok;
   assign no_retry_wait = dec_valid_r && trk_req && no_retry;
   assign credit_alloc = dec_valid_r && !resync && credit_ok;
+
+  // Check the request's own class, which is the class of every new request
+  assign class_may_take = |(dec_r.alloc_class & may_take);
+  assign hold_clear = i_drain_req ? !owed_may_take : !owed_grant;
 
   // A request that cannot be retried (an unknown source, or AllowRetry = 0 with no
   // reserved entry) takes the next free entry ahead of grants. Holding it behind
   // the floors would block the credited requests queued behind it for good.
   assign new_alloc = dec_valid_r && trk_req && !resync && !credit_ok &&
-      (no_retry ? (free_r != '0) : ((i_drain_req ? !owed_may_take : !owed_grant) && may_take[req_class]));
+      (dec_r.retry_ok ? (hold_clear && class_may_take) : free_any_r);
   // Grants stop during a drain, so a request that would wait for them is retried
   // instead, and the drain can complete with credits still owed. A request is
   // retried too while an older credit holds the grants back, because the held
   // class may need a request queued behind this one to free its entries.
   assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
-      (i_drain_req ? (owed_may_take || !may_take[req_class]) : (!owed_grant && !may_take[req_class]));
+      (i_drain_req ? (owed_may_take || !class_may_take) : (!owed_grant && !class_may_take));
 
   // Decide a legal DVMOp by the DVM slots and their credits
   assign dvm_req = dec_valid_r && dec_r.dvm;
@@ -464,18 +487,43 @@ module ehn_ingress
     end
   end
 
+  // Flag the nonzero counts for the credit decision, each from the count
+  // register and the step taken
+  always_comb begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (resv_inc[c] && !resv_dec[c]) begin
+        resv_any_nxt[c] = 1'b1;
+      end else if (resv_dec[c] && !resv_inc[c]) begin
+        resv_any_nxt[c] = (resv_r[c] != count_t'(1));
+      end else begin
+        resv_any_nxt[c] = (resv_r[c] != '0);
+      end
+    end
+    if (i_retire_valid && !up_valid) begin
+      free_any_nxt = 1'b1;
+    end else if (up_valid && !i_retire_valid) begin
+      free_any_nxt = (free_r != count_t'(1));
+    end else begin
+      free_any_nxt = (free_r != '0);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       occ_r <= '0;
       resv_r <= '0;
+      resv_any_r <= '0;
       margin_r <= '0;
       free_r <= ENTRIES;
+      free_any_r <= 1'b1;
       need_r <= '0;
     end else begin
       occ_r <= occ_nxt;
       resv_r <= resv_nxt;
+      resv_any_r <= resv_any_nxt;
       margin_r <= margin_nxt;
       free_r <= free_nxt;
+      free_any_r <= free_any_nxt;
       need_r <= need_nxt;
     end
   end
@@ -601,6 +649,9 @@ module ehn_ingress
                    class_typed && resv_r[dec_r.pcrd_type[1:0]] != '0)
   else $error("request without retry permission holds no reserved entry");
 
+  a_free_flag :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) free_any_r == (free_r != '0));
+
   a_alloc_has_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) new_alloc |-> free_r != '0);
 
@@ -663,6 +714,9 @@ module ehn_ingress
   else $error("request port ready in reset");
 
   for (genvar c = 0; c < CLASSES; c++) begin : g_assert
+    a_resv_flag :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) resv_any_r[c] == (resv_r[c] != '0));
+
     a_margin :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
                      !resync |-> margin_r[c] == margin_t'(i_cfg.floor[c]) - margin_t'(occ_r[c])
