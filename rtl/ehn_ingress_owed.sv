@@ -48,7 +48,9 @@ module ehn_ingress_owed
 
   // Queue rows, oldest in row 0
   logic [DEPTH-1:0] row_valid_r;
+  logic [DEPTH-1:0] row_valid_nxt;
   credit_t [DEPTH-1:0] row_r;
+  credit_t [DEPTH-1:0] row_nxt;
   count_t count_r;
   count_t [CLASSES-1:0] class_count_r;
 
@@ -349,9 +351,15 @@ module ehn_ingress_owed
 
     // Grants that may still pass each row, and a flag for none left
     budget_t [DEPTH-1:0] budget_r;
+    budget_t [DEPTH-1:0] budget_nxt;
     logic [DEPTH-1:0] spent_r;
+    logic [DEPTH-1:0] spent_nxt;
     logic [DEPTH-1:0] spent_ahead;
+    logic [1:0][CLASSES-1:0] ahead_if;
     logic [DEPTH-1:0] passed;
+    logic [CLASSES-1:0] ahead_rows;
+    logic [CLASSES-1:0] ahead_nxt;
+    logic [CLASSES-1:0] ahead_r;
     budget_t write_budget;
 
     // Give a new credit the passes left before the requester would wait past
@@ -372,9 +380,9 @@ module ehn_ingress_owed
     // Note the classes with a row in reach
     always_comb begin
       for (int c = 0; c < CLASSES; c++) begin
-        o_ahead[c] = 1'b0;
+        ahead_rows[c] = 1'b0;
         for (int i = 0; i < DEPTH; i++) begin
-          o_ahead[c] = o_ahead[c] ||
+          ahead_rows[c] = ahead_rows[c] ||
               (row_valid_r[i] && reach[i] && (row_r[i].qos_class == CLASS_W'(c)));
         end
       end
@@ -383,25 +391,91 @@ module ehn_ingress_owed
     // Move the budgets with their rows, and take one from each row a grant passes
     assign passed = {DEPTH{i_grant}} & row_valid_r & ~at_or_after;
 
+    always_comb begin
+      for (int i = 0; i < DEPTH; i++) begin
+        budget_nxt[i] = budget_r[i];
+        spent_nxt[i]  = spent_r[i];
+        if (write_row[i]) begin
+          budget_nxt[i] = write_budget;
+          spent_nxt[i]  = (write_budget == '0);
+        end else if (shift[i]) begin
+          budget_nxt[i] = (i + 1 < DEPTH) ? budget_r[(i+1)%DEPTH] : '0;
+          spent_nxt[i]  = (i + 1 < DEPTH) ? spent_r[(i+1)%DEPTH] : 1'b1;
+        end else if (passed[i]) begin
+          budget_nxt[i] = budget_r[i] - 1'b1;
+          spent_nxt[i]  = (budget_r[i] == budget_t'(1));
+        end
+      end
+    end
+
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         budget_r <= '0;
         spent_r  <= '1;
       end else begin
+        budget_r <= budget_nxt;
+        spent_r  <= spent_nxt;
+      end
+    end
+
+    // Register the classes in reach from the next rows and budgets, found both
+    // with and without a grant and picked by the grant last. The grant is late
+    // and reaches every row, so it must not drive the prefix over the budgets.
+    always_comb begin
+      for (int g = 0; g < 2; g++) begin
+        logic [DEPTH-1:0] hyp_valid;
+        logic [DEPTH-1:0] hyp_spent;
+        logic [DEPTH-1:0] hyp_ahead;
+        logic [DEPTH-1:0][CLASS_W-1:0] hyp_class;
         for (int i = 0; i < DEPTH; i++) begin
-          if (write_row[i]) begin
-            budget_r[i] <= write_budget;
-            spent_r[i]  <= (write_budget == '0);
-          end else if (shift[i]) begin
-            budget_r[i] <= (i + 1 < DEPTH) ? budget_r[(i+1)%DEPTH] : '0;
-            spent_r[i]  <= (i + 1 < DEPTH) ? spent_r[(i+1)%DEPTH] : 1'b1;
-          end else if (passed[i]) begin
-            budget_r[i] <= budget_r[i] - 1'b1;
-            spent_r[i]  <= (budget_r[i] == budget_t'(1));
+          hyp_valid[i] = row_valid_r[i];
+          hyp_spent[i] = spent_r[i];
+          hyp_class[i] = row_r[i].qos_class;
+          if (write && ((g == 1) ? below_count[i] : at_count[i])) begin
+            hyp_valid[i] = 1'b1;
+            hyp_spent[i] = (write_budget == '0);
+            hyp_class[i] = write_data.qos_class;
+          end else if ((g == 1) && at_or_after[i]) begin
+            hyp_valid[i] = (i + 1 < DEPTH) ? row_valid_r[(i+1)%DEPTH] : 1'b0;
+            hyp_spent[i] = (i + 1 < DEPTH) ? spent_r[(i+1)%DEPTH] : 1'b1;
+            if (i + 1 < DEPTH) begin
+              hyp_class[i] = row_r[(i+1)%DEPTH].qos_class;
+            end
+          end else if ((g == 1) && row_valid_r[i]) begin
+            hyp_spent[i] = (budget_r[i] == budget_t'(1));
+          end
+        end
+
+        // Find the rows at or ahead of the first spent row
+        hyp_ahead = hyp_spent << 1;
+        for (int span = 1; span < DEPTH; span = span * 2) begin
+          hyp_ahead = hyp_ahead | (hyp_ahead << span);
+        end
+        for (int c = 0; c < CLASSES; c++) begin
+          ahead_if[g][c] = 1'b0;
+          for (int i = 0; i < DEPTH; i++) begin
+            ahead_if[g][c] = ahead_if[g][c] ||
+                (hyp_valid[i] && !hyp_ahead[i] && (hyp_class[i] == CLASS_W'(c)));
           end
         end
       end
     end
+
+    assign ahead_nxt = i_grant ? ahead_if[1] : ahead_if[0];
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ahead_r <= '0;
+      end else begin
+        ahead_r <= ahead_nxt;
+      end
+    end
+
+    assign o_ahead = ahead_r;
+
+    a_ahead_rows :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) ahead_r == ahead_rows)
+    else $error("registered classes in reach differ from the rows");
 
     // Assertions
     for (genvar i = 0; i < DEPTH; i++) begin : g_row
@@ -421,28 +495,32 @@ module ehn_ingress_owed
     assign o_ahead = o_queued;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      row_valid_r <= '0;
-    end else begin
-      for (int i = 0; i < DEPTH; i++) begin
-        if (write_row[i]) begin
-          row_valid_r[i] <= 1'b1;
-        end else if (shift[i]) begin
-          row_valid_r[i] <= (i + 1 < DEPTH) ? row_valid_r[(i+1)%DEPTH] : 1'b0;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) begin
+      row_valid_nxt[i] = row_valid_r[i];
+      row_nxt[i] = row_r[i];
+      if (write_row[i]) begin
+        row_valid_nxt[i] = 1'b1;
+        row_nxt[i] = write_data;
+      end else if (shift[i]) begin
+        row_valid_nxt[i] = (i + 1 < DEPTH) ? row_valid_r[(i+1)%DEPTH] : 1'b0;
+        if (i + 1 < DEPTH) begin
+          row_nxt[i] = row_r[(i+1)%DEPTH];
         end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int i = 0; i < DEPTH; i++) begin
-      if (write_row[i]) begin
-        row_r[i] <= write_data;
-      end else if (shift[i] && (i + 1 < DEPTH)) begin
-        row_r[i] <= row_r[(i+1)%DEPTH];
-      end
+    if (!i_rst_n) begin
+      row_valid_r <= '0;
+    end else begin
+      row_valid_r <= row_valid_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    row_r <= row_nxt;
   end
 
   // Count queued rows in all and per class
