@@ -146,6 +146,27 @@ module ehn_snoop_gather
     return (b > a) ? b : a;
   endfunction
 
+  // Match a source ID against every caching requester's node ID. The node IDs
+  // are distinct, so at most one bit is set.
+  function automatic rnf_vec_t sender_bits(input node_id_t src_id,
+                                           input node_id_t [NUM_RNF-1:0] node);
+    rnf_vec_t bits;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      bits[k] = (src_id == node[k]);
+    end
+    return bits;
+  endfunction
+
+  // Encode a one-hot sender as its index, zero when no caching requester sent
+  function automatic rnf_idx_t sender_index(input rnf_vec_t bits);
+    rnf_idx_t index;
+    index = '0;
+    for (int k = 0; k < NUM_RNF; k++) begin
+      index = index | (RNF_IDX_W'(k) & {RNF_IDX_W{bits[k]}});
+    end
+    return index;
+  endfunction
+
   // Targets of a command, summed as a tree
   function automatic count_t popcount(input rnf_vec_t vec);
     logic [7:0][2:0] nibble;
@@ -231,16 +252,29 @@ module ehn_snoop_gather
   rnf_vec_t dat_src_bit;
   rank_t dat_rank;
   logic dat_same_rsp;
-  owner_mask_t dat_asked;
-  owner_mask_t dat_legal;
+  owner_mask_t dat_owner_hit;
+  logic dat_fwd;
+  snp_kind_e dat_kind;
+  logic dat_ret_valid;
+  logic dat_ret_all;
+  rnf_idx_t dat_ret_rn;
+  logic dat_asked;
+  logic dat_legal;
   owner_mask_t dat_pending;
   owner_mask_t dat_half;
+  owner_mask_t dat_take;
   owner_mask_t rsp_hit;
   owner_mask_t dat_beat_hit;
   owner_mask_t dat_msg_hit;
   owner_mask_t live;
   owner_mask_t count_one;
   owner_mask_t count_two;
+  count_t [OWNERS-1:0] count_less_one;
+  count_t [OWNERS-1:0] count_less_two;
+  count_t [OWNERS-1:0] count_after_rsp;
+  count_t [OWNERS-1:0] count_after_both;
+  owner_mask_t complete_after_rsp;
+  owner_mask_t complete_after_both;
 
   logic unused_fields;
 
@@ -316,18 +350,13 @@ module ehn_snoop_gather
   assign dat_state = i_dat_evt.resp[1:0];
 
   // Name the sender of snoop data from the source ID that the data buffer
-  // passes on. The one-hot sender is matched against each caching requester's
-  // node ID, which keeps the subtract off the per-sender lookups.
-  always_comb begin
-    for (int k = 0; k < NUM_RNF; k++) begin
-      dat_src_bit[k] = (i_dat_evt.src_id == i_rnf_node[k]);
-    end
-  end
-
+  // passes on. Both the index and the compares come from the one-hot match
+  // with the node IDs, so no subtract sits in front of the gathers.
+  assign dat_src_bit = sender_bits(i_dat_evt.src_id, i_rnf_node);
   assign dat_from_rnf = (dat_src_bit != '0);
-  assign dat_src = RNF_IDX_W'(i_dat_evt.src_id - i_rnf_base);
+  assign dat_src = sender_index(dat_src_bit);
   assign dat_rank = i_dat_evt.resp[2] ? RANK_DIRTY : dat_state[1] ? RANK_KEPT : RANK_CLEAN;
-  assign dat_same_rsp = rsp_snoop_r && dat_from_rnf && (rsp_src_r == dat_src);
+  assign dat_same_rsp = rsp_snoop_r && ((rsp_src_bit_r & dat_src_bit) != '0);
   assign unused_fields = ^{i_rsp, i_dat_evt, i_dat_chk};
 
   // Match responses to open gathers. Every target answers once, and only a
@@ -336,11 +365,39 @@ module ehn_snoop_gather
     for (int o = 0; o < OWNERS; o++) begin
       count_one[o] = (count_r[o] == count_t'(1));
       count_two[o] = (count_r[o] == count_t'(2));
+      count_less_one[o] = count_r[o] - count_t'(1);
+      count_less_two[o] = count_r[o] - count_t'(2);
       live[o] = open_r[o] && !complete_r[o];
       rsp_hit[o] = rsp_snoop_r && rsp_owner_r[o] && live[o] &&
                    ((pending_r[o] & rsp_src_bit_r) != '0);
     end
   end
+
+  // Only the data's own owner can take it, so its snoop kind and data target
+  // are selected one-hot and judged once, leaving a single verdict to fan out
+  // to the gathers.
+  always_comb begin
+    dat_fwd = 1'b0;
+    dat_kind = KIND_NONE;
+    dat_ret_valid = 1'b0;
+    dat_ret_all = 1'b0;
+    dat_ret_rn = '0;
+    for (int o = 0; o < OWNERS; o++) begin
+      dat_owner_hit[o] = (i_dat_evt.owner == OWNER_W'(o));
+      dat_fwd = dat_fwd | (fwd_r[o] & dat_owner_hit[o]);
+      dat_kind = snp_kind_e'(dat_kind | (kind_r[o] & {4{dat_owner_hit[o]}}));
+      dat_ret_valid = dat_ret_valid | (ret_valid_r[o] & dat_owner_hit[o]);
+      dat_ret_all = dat_ret_all | (ret_all_r[o] & dat_owner_hit[o]);
+      dat_ret_rn = dat_ret_rn | (ret_rn_r[o] & {RNF_IDX_W{dat_owner_hit[o]}});
+    end
+  end
+
+  assign dat_asked = dat_ret_valid && (dat_ret_all || dat_src_bit[dat_ret_rn]);
+  assign dat_legal = dat_snoop && dat_from_rnf && (dat_ptl ? (UDP && ptl_legal(
+      dat_kind, dat_asked, i_dat_evt.resp
+  )) : dat_full && !dat_fwd && data_legal(
+      dat_kind, dat_asked, i_dat_evt.resp
+  ));
 
   // Snoop data is paired per sender, whatever the order of the two beats and
   // however the beats of several senders interleave, and the message counts on
@@ -349,14 +406,11 @@ module ehn_snoop_gather
   // target is never counted twice.
   always_comb begin
     for (int o = 0; o < OWNERS; o++) begin
-      dat_asked[o] = ret_valid_r[o] && (ret_all_r[o] || ret_rn_r[o] == dat_src);
-      dat_legal[o] = dat_from_rnf &&
-          (dat_ptl ? (UDP && ptl_legal(kind_r[o], dat_asked[o], i_dat_evt.resp)) :
-           dat_full && !fwd_r[o] && data_legal(kind_r[o], dat_asked[o], i_dat_evt.resp));
       dat_pending[o] = (pending_r[o] & dat_src_bit) != '0;
       dat_half[o] = (half_r[o] & dat_src_bit) != '0;
-      dat_beat_hit[o] = dat_snoop && i_dat_evt.owner == OWNER_W'(o) && live[o] && dat_legal[o] &&
-                        dat_pending[o] && !(dat_same_rsp && rsp_owner_r[o]);
+      dat_take[o] = dat_owner_hit[o] && live[o] && dat_pending[o] &&
+                    !(dat_same_rsp && rsp_owner_r[o]);
+      dat_beat_hit[o] = dat_take[o] && dat_legal;
       dat_msg_hit[o] = dat_beat_hit[o] && dat_half[o];
     end
   end
@@ -364,7 +418,6 @@ module ehn_snoop_gather
   // Judge snoop data before the data buffer writes it, so that data which the
   // gather will drop never reaches the owner's line. The verdict needs the
   // gather open and the sender pending when the data arrives, as the count does.
-  rnf_idx_t chk_src;
   rnf_vec_t chk_src_bit;
   logic chk_from_rnf;
   logic chk_full;
@@ -380,17 +433,11 @@ module ehn_snoop_gather
   rnf_idx_t chk_ret_rn;
   logic chk_asked;
 
+  assign chk_src_bit = sender_bits(i_dat_chk.src_id, i_rnf_node);
   assign chk_from_rnf = (chk_src_bit != '0);
-  assign chk_src = RNF_IDX_W'(i_dat_chk.src_id - i_rnf_base);
-
-  always_comb begin
-    for (int k = 0; k < NUM_RNF; k++) begin
-      chk_src_bit[k] = (i_dat_chk.src_id == i_rnf_node[k]);
-    end
-  end
 
   assign chk_full = (i_dat_chk.opcode == DAT_SNP_RESP_DATA);
-  assign chk_ptl  = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
+  assign chk_ptl = (i_dat_chk.opcode == DAT_SNP_RESP_DATA_PTL);
 
   // Select the owner's fields one-hot, with no priority between owners
   always_comb begin
@@ -414,9 +461,7 @@ module ehn_snoop_gather
     end
   end
 
-  // Compare the sender with the selected data target, which keeps the
-  // subtract apart from the owner select
-  assign chk_asked = chk_ret_valid && (chk_ret_all || chk_ret_rn == chk_src);
+  assign chk_asked = chk_ret_valid && (chk_ret_all || chk_src_bit[chk_ret_rn]);
   assign chk_pending = (chk_pending_vec & chk_src_bit) != '0;
 
   assign o_dat_chk_legal = chk_from_rnf && chk_live && chk_pending && (chk_ptl ? (UDP && ptl_legal(
@@ -427,7 +472,8 @@ module ehn_snoop_gather
 
   assign o_rsp_err = rsp_snoop_r && !(|rsp_hit);
   assign o_rsp_err_flit = rsp_r;
-  assign o_dat_err = dat_snoop && !(|dat_beat_hit);
+  // Reduce the owners before the late verdict joins, to keep it off the OR
+  assign o_dat_err = dat_snoop && !(dat_legal && (|dat_take));
 
   // Pick one completed gather per cycle, round-robin in two levels: among the
   // groups of 16 owners, and within the picked group. A single arbiter over
@@ -594,15 +640,18 @@ module ehn_snoop_gather
         data_pd_nxt[o]  = data_pd_r[o] || i_dat_evt.resp[2];
       end
 
-      // Count down, with the subtractions and the zero check taken from the
-      // register, so the hits only select
-      if (rsp_hit[o] && dat_msg_hit[o]) begin
-        count_nxt[o] = count_r[o] - count_t'(2);
-        complete_nxt[o] = complete_nxt[o] || count_two[o];
-      end else if (rsp_hit[o] || dat_msg_hit[o]) begin
-        count_nxt[o] = count_r[o] - count_t'(1);
-        complete_nxt[o] = complete_nxt[o] || count_one[o];
-      end
+      // Count down. The response is applied first and the data message last,
+      // because the data hit arrives late. Its step is an AND-OR of the two
+      // candidates, so that synthesis cannot merge the subtractions into one
+      // with the hit on its operand.
+      count_after_rsp[o] = rsp_hit[o] ? count_less_one[o] : count_r[o];
+      count_after_both[o] = rsp_hit[o] ? count_less_two[o] : count_less_one[o];
+      complete_after_rsp[o] = rsp_hit[o] && count_one[o];
+      complete_after_both[o] = rsp_hit[o] ? count_two[o] : count_one[o];
+      count_nxt[o] = (count_after_both[o] & {COUNT_W{dat_msg_hit[o]}}) |
+                     (count_after_rsp[o] & {COUNT_W{!dat_msg_hit[o]}});
+      complete_nxt[o] = complete_nxt[o] ||
+          (dat_msg_hit[o] ? complete_after_both[o] : complete_after_rsp[o]);
 
       // Close the gather whose result leaves
       if (pick_onehot[o]) begin
