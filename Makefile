@@ -196,10 +196,11 @@ pnr-check:
 	python3 syn/layout/check_layout.py --figures $(PNR_LOGS)/figures.log --drc $(PNR_REPORTS)/5_route_drc.rpt \
 	  --runtime $(PNR_DIR)/runtime_s --out $(PNR_DIR)/figures.txt
 
-# Prove the routed netlist equal to the RTL
+# Prove the routed netlist equal to the RTL by way of the netlist that the layout started from. The layout
+# removes logic that drives nothing, after which the synthesis stages no longer lead to the routed netlist.
 pnr-equiv:
-	$(EQUIV_RUN) $(PNR_DIR)/equiv $(SLICE) $(SLICE_FILES) $(PNR_RESULTS)/6_final.v $(SLICE_SYNTH_DIR)/stages \
-	  "$(PARAMS_layout:-G%=%)" "$(SLICE_MACRO_LIBS)" "$(SYNTH_LIBS) $(SLICE_MACRO_LIBS)"
+	$(EQUIV_RUN) $(PNR_DIR)/equiv $(SLICE) $(SLICE_FILES) $(PNR_RESULTS)/1_2_yosys.v $(SLICE_SYNTH_DIR)/stages \
+	  "$(PARAMS_layout:-G%=%)" "$(SLICE_MACRO_LIBS)" "$(SYNTH_LIBS) $(SLICE_MACRO_LIBS)" $(PNR_RESULTS)/6_final.v
 
 # Gate-level runs of the synthesized slice (outside CI): a reset from an unknown state with the kit's cell
 # models, and one top-level test in the harness

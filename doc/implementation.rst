@@ -328,10 +328,13 @@ Checks
   ``figure`` line or a line of the DRC report cannot be read, when a figure is missing, and on any unrouted
   signal net, DRC violation, negative setup or hold slack at either corner, or a layout with no macro. It writes the figures to ``build/pnr/figures.txt``.
 - ``pnr-equiv`` proves the routed netlist ``6_final.v`` equal to the RTL of ``ehn_slice`` at the layout
-  parameters, with the macros compared at their pins. Only the checker's exit 0 passes, and a result of no
-  answer fails like a difference. The synthesis run's inner stages guide the proof. The RTL holds an x from an
-  out-of-range index and from an x constant, so the proof lets the netlist put any value where the RTL gives
-  an x.
+  parameters, with the macros compared at their pins, in two steps. The first proves the netlist that the
+  layout started from (``1_2_yosys.v``) equal to the RTL, guided by the synthesis run's inner stages. The
+  second proves ``6_final.v`` equal to ``1_2_yosys.v``. Both must pass, and a result of no answer fails like
+  a difference. The middle step is needed because the flow's floorplan step removes logic that drives nothing,
+  registers included, after which the stages no longer lead to the routed netlist. The RTL holds an x from
+  an out-of-range index and from an x constant, so the first step lets the netlist put any value where the
+  RTL gives an x.
 
 ``pnr-flow``, ``pnr-check`` and ``pnr-equiv`` can be run one at a time on the files of an earlier run. They
 work in the folder that ``PNR_DIR`` names (``build/pnr`` by default), so you can point the checks at a copy of
