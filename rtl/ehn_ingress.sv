@@ -124,6 +124,8 @@ module ehn_ingress
   logic [CLASSES-1:0] resv_any_nxt;
   need_t need_r;
   need_t need_nxt;
+  need_t need_up;
+  need_t need_down;
   need_t need_sum;
   logic [CLASSES-1:0] below;
   logic [CLASSES-1:0] may_take;
@@ -353,9 +355,10 @@ module ehn_ingress
   assign new_alloc = dec_valid_r && trk_req && !resync && !credit_ok &&
       (dec_r.retry_ok ? (hold_clear && class_may_take) : free_any_r);
   // Grants stop during a drain, so a request that would wait for them is retried
-  // instead, and the drain can complete with credits still owed. A request is
-  // retried too while an older credit holds the grants back, because the held
-  // class may need a request queued behind this one to free its entries.
+  // instead, and the drain can complete with credits still owed. While an older
+  // credit holds the grants back, a request is accepted or retried by its own
+  // class alone, because the held class may need a request queued behind this
+  // one to free its entries.
   assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
       (i_drain_req ? (owed_may_take || !class_may_take) : (!owed_grant && !class_may_take));
 
@@ -437,7 +440,11 @@ module ehn_ingress
     end
   end
 
-  assign need_dec = |(up & ~down & below);
+  assign need_dec  = |(up & ~down & below);
+
+  // Step the need by a choice among its values one up and one down
+  assign need_up   = need_r + 1'b1;
+  assign need_down = need_r - 1'b1;
 
   always_comb begin
     need_inc = 1'b0;
@@ -482,8 +489,12 @@ module ehn_ingress
     free_nxt = free_r - count_t'(up_valid) + count_t'(i_retire_valid);
     if (resync) begin
       need_nxt = need_sum + need_t'(need_inc);
+    end else if (need_dec && !need_inc) begin
+      need_nxt = need_down;
+    end else if (need_inc && !need_dec) begin
+      need_nxt = need_up;
     end else begin
-      need_nxt = need_r - need_t'(need_dec) + need_t'(need_inc);
+      need_nxt = need_r;
     end
   end
 
