@@ -27,6 +27,8 @@ module ehn_ingress_owed
 
   localparam int PAIRS = NUM_RN * CLASSES;
   localparam int PAIR_W = (PAIRS > 1) ? $clog2(PAIRS) : 1;
+  localparam int PICK_GROUP = 16;
+  localparam int PICK_GROUPS = (PAIRS + PICK_GROUP - 1) / PICK_GROUP;
   localparam int INDEXES = 1 << CLASS_W;
   localparam int COUNT_W = $clog2(DEPTH + 1);
   localparam int SPILL_W = TXN_ID_W + 1;
@@ -40,6 +42,8 @@ module ehn_ingress_owed
   typedef logic [TOTAL_W-1:0] total_t;
   typedef logic [PAIRS-1:0] pairs_t;
   typedef logic [PAIR_W-1:0] pair_idx_t;
+  typedef logic [PICK_GROUPS*PICK_GROUP-1:0] padded_t;
+  typedef logic [PICK_GROUPS-1:0] groups_t;
 
   typedef struct packed {
     rn_idx_t rn;
@@ -57,6 +61,8 @@ module ehn_ingress_owed
   // Credits past the queue, counted per (requester, class) pair
   spill_t [PAIRS-1:0] spill_r;
   total_t spill_total_r;
+  logic push_spill_r;
+  logic commit_r;
   pairs_t spill_any_r;
   logic [CLASSES-1:0] class_spilled;
 
@@ -79,6 +85,16 @@ module ehn_ingress_owed
   pair_idx_t shared_idx;
   credit_t first_credit;
   credit_t shared_credit;
+  logic pick_valid_r;
+  logic pick_first_r;
+  padded_t first_above_lowest_r;
+  padded_t first_all_lowest_r;
+  groups_t first_above_any_r;
+  groups_t first_all_any_r;
+  padded_t shared_above_lowest_r;
+  padded_t shared_all_lowest_r;
+  groups_t shared_above_any_r;
+  groups_t shared_all_any_r;
   logic cand_valid_r;
   logic cand_first_r;
   pair_idx_t cand_idx_r;
@@ -111,19 +127,53 @@ module ehn_ingress_owed
     return rn * CLASSES + class_idx;
   endfunction
 
-  // Keep the lowest set bit. The prefix OR is built in log2 levels.
-  function automatic pairs_t lowest(input pairs_t value);
-    pairs_t below;
-    below = value;
-    for (int span = 1; span < PAIRS; span = span * 2) begin
-      below = below | (below << span);
+  // Keep the lowest set bit of each group of 16 pairs
+  function automatic padded_t lowest_each(input pairs_t value);
+    padded_t padded;
+    logic [PICK_GROUP-1:0] below;
+    padded_t result;
+    padded = padded_t'(value);
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      below = padded[g*PICK_GROUP+:PICK_GROUP];
+      for (int span = 1; span < PICK_GROUP; span = span * 2) begin
+        below = below | (below << span);
+      end
+      result[g*PICK_GROUP+:PICK_GROUP] = padded[g*PICK_GROUP+:PICK_GROUP] & ~(below << 1);
     end
-    return value & ~(below << 1);
+    return result;
   endfunction
 
-  // Pick the lowest request above the last one taken, else the lowest
-  function automatic pairs_t round_robin(input pairs_t request, input pairs_t above);
-    return ((request & above) != '0) ? lowest(request & above) : lowest(request);
+  // Flag the groups of 16 pairs that hold a set bit
+  function automatic groups_t any_each(input pairs_t value);
+    padded_t padded;
+    groups_t result;
+    padded = padded_t'(value);
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      result[g] = (padded[g*PICK_GROUP+:PICK_GROUP] != '0);
+    end
+    return result;
+  endfunction
+
+  // Keep the pair of the lowest flagged group, from the lowest pairs of each
+  // group above the turn when any is flagged, else from those of all groups
+  function automatic pairs_t take_group(input padded_t above_lowest, input padded_t all_lowest,
+                                        input groups_t above_any, input groups_t all_any);
+    groups_t any;
+    groups_t below;
+    padded_t lowest;
+    padded_t result;
+    any = (above_any != '0) ? above_any : all_any;
+    lowest = (above_any != '0) ? above_lowest : all_lowest;
+    below = any;
+    for (int span = 1; span < PICK_GROUPS; span = span * 2) begin
+      below = below | (below << span);
+    end
+    below = below << 1;
+    for (int g = 0; g < PICK_GROUPS; g++) begin
+      result[g*PICK_GROUP+:PICK_GROUP] = lowest[g*PICK_GROUP+:PICK_GROUP] &
+          {PICK_GROUP{any[g] && !below[g]}};
+    end
+    return result[PAIRS-1:0];
   endfunction
 
   // Register the RetryAck, so that the late response decision drives only this register
@@ -151,7 +201,7 @@ module ehn_ingress_owed
     end
     for (int c = 0; c < CLASSES; c++) begin
       for (int r = 0; r < NUM_RN; r++) begin
-        first_of_class[pair_of(r, c)] = (CLASSES > 1) && class_empty_r[c] && !refill_valid_r &&
+        first_of_class[pair_of(r, c)] = (CLASSES > 1) && class_empty_r[c] &&
             spill_any_r[pair_of(r, c)];
       end
     end
@@ -161,25 +211,57 @@ module ehn_ingress_owed
   // queue, else count it for its pair. The last row of each class is kept for
   // a class that has none, so every class with owed credits soon has a row and
   // a free entry never waits for a credit stuck past the queue. A refill in
-  // flight is older than the push.
+  // flight is older than the push. The total counts a spilled push a cycle
+  // late, so a push spilled in the last cycle also sends this one past the
+  // queue, and a refill a cycle late, which can only spill a push needlessly.
   assign may_take_at = INDEXES'(i_may_take);
   assign empty_at = INDEXES'(class_empty_r);
   assign spilled_at = INDEXES'(class_spilled);
   assign push_first = empty_at[push_r.qos_class] && !spilled_at[push_r.qos_class] &&
       (count_r != FULL);
   assign push_queue = push_valid_r && !refill_valid_r &&
-      (((spill_total_r == '0) && (count_r < SHARED)) || push_first);
+      (((spill_total_r == '0) && !push_spill_r && (count_r < SHARED)) || push_first);
   assign push_spill = push_valid_r && !push_queue;
 
   // Move spilled credits into the queue as rows free, taking the pairs in turn
   // so that none is passed over for good. Pairs of a class with no row go
   // first, into the kept rows, with a turn of their own so that they do not
-  // move the turn of the shared rows. The pick is made from registers into a
-  // candidate, and committed the cycle after when its rows have room.
-  assign first_pick = round_robin(first_of_class, first_above_r);
-  assign shared_pick = round_robin(spill_any_r, shared_above_r);
+  // move the turn of the shared rows. Each group's lowest pair is found from
+  // registers, the group and its pair are picked the cycle after into a
+  // candidate, and that is committed the cycle after when its rows have room.
   assign pick_first = (CLASSES > 1) && !refill_valid_r && ((class_empty_r & class_spilled) != '0);
   assign pick_valid = (spill_any_r != '0);
+
+  // Register the lowest pairs of each group for both picks. A commit changes
+  // the spill counts and the turns, so a pick made in its cycle is dropped.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pick_valid_r <= 1'b0;
+      pick_first_r <= 1'b0;
+    end else begin
+      pick_valid_r <= pick_valid && !commit;
+      pick_first_r <= pick_first;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    first_above_lowest_r <= lowest_each(first_of_class & first_above_r);
+    first_all_lowest_r <= lowest_each(first_of_class);
+    first_above_any_r <= any_each(first_of_class & first_above_r);
+    first_all_any_r <= any_each(first_of_class);
+    shared_above_lowest_r <= lowest_each(spill_any_r & shared_above_r);
+    shared_all_lowest_r <= lowest_each(spill_any_r);
+    shared_above_any_r <= any_each(spill_any_r & shared_above_r);
+    shared_all_any_r <= any_each(spill_any_r);
+  end
+
+  // Pick the pair of the lowest group, taking the pairs above the turn first
+  assign first_pick = take_group(
+      first_above_lowest_r, first_all_lowest_r, first_above_any_r, first_all_any_r
+  );
+  assign shared_pick = take_group(
+      shared_above_lowest_r, shared_all_lowest_r, shared_above_any_r, shared_all_any_r
+  );
 
   // Encode both one-hot picks, and choose between them after, which keeps
   // the choice off the wide vectors
@@ -204,22 +286,21 @@ module ehn_ingress_owed
     end
   end
 
-  // Pick again every cycle without a commit, since requests and rows change.
-  // A commit changes the spill counts, so no candidate follows it directly,
-  // and a refill takes at most every other cycle.
+  // Take a candidate from each pick made after the last commit, so a refill
+  // takes at most every third cycle
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       cand_valid_r <= 1'b0;
       cand_first_r <= 1'b0;
     end else begin
-      cand_valid_r <= pick_valid && !commit;
-      cand_first_r <= pick_first;
+      cand_valid_r <= pick_valid_r && !commit;
+      cand_first_r <= pick_first_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    cand_idx_r <= pick_first ? first_idx : shared_idx;
-    cand_r <= pick_first ? first_credit : shared_credit;
+    cand_idx_r <= pick_first_r ? first_idx : shared_idx;
+    cand_r <= pick_first_r ? first_credit : shared_credit;
   end
 
   // Commit the candidate while its rows have room. A candidate for the shared
@@ -255,6 +336,18 @@ module ehn_ingress_owed
     refill_r <= cand_r;
   end
 
+  // Count spilled pushes and refills in the total a cycle late, as both are
+  // decided late and the total would put a carry chain behind them
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      push_spill_r <= 1'b0;
+      commit_r <= 1'b0;
+    end else begin
+      push_spill_r <= push_spill;
+      commit_r <= commit;
+    end
+  end
+
   // Count spilled credits per pair and in all, with a flag per pair that keeps
   // the count compare off the refill pick
   always_ff @(posedge i_clk) begin
@@ -279,9 +372,9 @@ module ehn_ingress_owed
           end
         end
       end
-      if (push_spill && !commit) begin
+      if (push_spill_r && !commit_r) begin
         spill_total_r <= spill_total_r + 1'b1;
-      end else if (commit && !push_spill) begin
+      end else if (commit_r && !push_spill_r) begin
         spill_total_r <= spill_total_r - 1'b1;
       end
     end
@@ -586,7 +679,8 @@ module ehn_ingress_owed
   else $error("refill of a pair with no spilled credit");
 
   a_pick_first :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pick_first == (first_of_class != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   pick_first == (!refill_valid_r && (first_of_class != '0)));
 
   a_commit_first :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -594,7 +688,8 @@ module ehn_ingress_owed
 
   a_spill_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   (spill_total_r == '0) == (spill_any_r == '0));
+                   (spill_total_r + total_t'(push_spill_r) - total_t'(commit_r) == '0) ==
+                   (spill_any_r == '0));
 
   for (genvar p = 0; p < PAIRS; p++) begin : g_spill_any
     a_spill_any :
