@@ -98,6 +98,8 @@ struct Config {
   bool check_sf = true;
   bool check_grant_bound = false;
   int grant_bound = 48;
+  // Retried requests with more credits owed ahead than this are measured and not held to the bound
+  uint64_t grant_check_owed_max = ~0ull;
   uint64_t grant_check_from = 0;  // cycle from which the bound is checked
   bool rand_init = false;
   bool allow_irq = false;

@@ -952,7 +952,8 @@ void Requester::take_rsp(const RspFlit& f) {
         max_grant_wait_ahead = t.retry_owed_ahead;
       }
     }
-    if (counted && env_.cfg.check_grant_bound && waited > bound) {
+    bool held = t.retry_owed_ahead <= env_.cfg.grant_check_owed_max;
+    if (counted && held && env_.cfg.check_grant_bound && waited > bound) {
       if (!env_.grant_bound_misses)
         note("RN %u: retried txn %02x got its credit after %llu grants, %llu credits owed ahead at its RetryAck "
              "(bound %llu)", node_id, id, (unsigned long long)waited, (unsigned long long)t.retry_owed_ahead,
