@@ -302,6 +302,10 @@ TOP_SEED_class-floor-extremes := 251
 TOP_SEED_link-parity-channels := 252
 TOP_SEED_atomic-error-flow := 253
 
+# Random credit grants under class floors, drains and floor changes
+TOP_TESTS += grant-probe
+TOP_SEED_grant-probe := 14
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
