@@ -307,6 +307,10 @@ TOP_TESTS += fairness-floors-even fairness-floors-split
 TOP_SEED_fairness-floors-even := 273
 TOP_SEED_fairness-floors-split := 272
 
+# Random credit grants under class floors, drains and floor changes
+TOP_TESTS += grant-probe
+TOP_SEED_grant-probe := 14
+
 TESTS += $(TOP_TESTS:%=test-top-%)
 
 .PHONY: tb-top $(TOP_TESTS:%=test-top-%)
