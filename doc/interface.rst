@@ -751,19 +751,24 @@ used, ``free`` the entries neither held nor reserved, and ``need`` the sum over 
 - The requester then resends the request with ``allow_retry = 0`` and the granted ``pcrd_type``. It may use a
   credit for any request of that class.
 
-Each credit in the queue may be passed by a limited number of grants. A credit that enters the queue behind
-``n`` others may be passed ``47 - n`` times, and not at all when ``n`` is 47 or more. A grant to a credit passes
-every credit ahead of it in the queue and uses one pass of each. The grant goes to the oldest credit whose class
-may take the free entry, among the credits up to and including the first one that has no pass left (or among
-all of them while each has a pass left). When none of those may take the entry, no PCrdGrant is sent until one
-of them can, even if a credit further back could take it. Until then a new request with ``allow_retry = 1`` is
-retried, whatever its class, while the class of any credit in the queue may take the entry, so the free entry
-waits for those credits.
+Each credit in the queue may be passed by a limited number of grants. A credit whose RetryAck is sent while
+``n`` credits are queued may be passed ``47 - n`` times, and never when ``n`` is 47 or more. A credit that
+waited outside the queue (see below) counts the credits queued when it enters, before any grant in that cycle.
+A grant to a credit passes every credit ahead of it in the queue and uses one pass of each. The grant goes to
+the oldest credit whose class may take the free entry, among the credits up to and including the first one
+that has no pass left (or among all of them while each has a pass left). When none of those may take the
+entry, no PCrdGrant is sent until one of them can, even if a credit further back could take it.
 
 Credits of one class are therefore granted in the order of their RetryAcks, and so are the credits of all
 classes while every class may take the free entry, as with no floors set. A retried request whose credit is
 queued when its RetryAck is sent gets it within 48 grants, or one grant more than the credits owed ahead of it
 where that is more, whether floors are set or not.
+
+Grants take free entries ahead of new requests. A new request with ``allow_retry = 1`` is held, neither
+accepted nor retried, while a PCrdGrant can be sent. While none can be sent, because no credit is owed or
+because the grant is held back as above, the request is accepted when its class may take the free entry by the
+rule above and retried when it may not. New requests of classes that may take entries are still accepted while
+a held credit waits. They take no PCrdGrant and use no pass of any credit.
 
 The queue holds 96 credits, and the last four places are kept for a class that has no credit queued. A credit
 owed while the other 92 places are full, or while credits wait outside the queue, is counted for its
@@ -771,9 +776,11 @@ owed while the other 92 places are full, or while credits wait outside the queue
 pairs take turns. The first credit of a class with none queued goes ahead of the others. No credit waits for
 good, but beyond the queue the order is not that of the RetryAcks.
 
-While ``DRAIN_REQ`` is set no PCrdGrant is sent. The slice recounts ``need`` in the cycle after the drain request
-clears, so the first class PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB
-access phase of the write that clears ``DRAIN_REQ``, and the first DVM PCrdGrant no earlier than the fourth.
+While ``DRAIN_REQ`` is set no PCrdGrant is sent. A new request with ``allow_retry = 1`` is then retried while
+the class of any credit in the queue may take the free entry, or while its own class may not, and is accepted
+otherwise. The slice recounts ``need`` in the cycle after the drain request clears, so the first class
+PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB access phase of the write
+that clears ``DRAIN_REQ``, and the first DVM PCrdGrant no earlier than the fourth.
 
 Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
 before any PCrdGrant that answers it.
