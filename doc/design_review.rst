@@ -75,8 +75,7 @@ Findings
        a SnpResp dropped for a header parity error.
    * - R7. Grants by class priority let a lone requester in a class at its floor wait about 100 grants.
      - high
-     - Floors only gate new requests. Grants go to the oldest queued (requester, class) pair whose class may
-       take the free entry (see case 4 below).
+     - Grants are not ordered by class priority. They follow the queue of owed credits of case 4 below.
      - ``test-top-retry-one-class`` and ``test-top-retry-classes`` (the fairness bound),
        ``test-top-floor-change`` (the acceptance rule after floors change through the drain) and
        ``test-top-pcrdgrant-before-retryack``.
@@ -125,12 +124,15 @@ Findings
    * - 4. A single round-robin over requesters, skipped by class floors, starves 46 requesters when class-0
        and class-1 entries retire alternately.
      - high
-     - Each (requester, class) pair owed credits is queued once in arrival order. A grant goes to the oldest
-       pair whose class may take the entry, and the pair is requeued if it is owed more.
-     - Built in ingress. No requester starves: ``test-top-retry-classes`` and
-       ``test-top-credit-fairness-floors``. The latter fails its 48-grant bound and is a known issue: with
-       floors 32, 32, 0 and 0 and alternating retirements, every class-1 retirement is reserved for the one
-       class-1 requester, so a class-0 request waits for about 100 grants, and no grant order can do better.
+     - Owed credits are queued one per RetryAck, in the order sent, and a grant goes to the oldest credit whose
+       class may take the entry. Each queued credit may be passed only a limited number of times (see Retry
+       and protocol credits in the interface specification), which holds the bound for credits in the queue
+       with floors set.
+     - Built in ingress. ``test-top-fairness-floors-even`` (floors of 16 in each class, 48 requesters) and
+       ``test-top-fairness-floors-split`` (floors 32, 32, 0 and 0) pass, with longest waits of 48 grants (33
+       credits owed ahead) and 87 grants (86 owed ahead, bound 87). ``test-top-credit-fairness-floors`` still
+       fails its bound, with a longest wait of 142 grants, because more than 96 credits are owed and credits
+       past the queue are not kept in RetryAck order. It is listed as a known issue.
    * - 5. A victim-buffer entry whose snoop response is lost waits forever, so drain never completes and the
        buffer can fill for good.
      - high
