@@ -39,14 +39,13 @@ models of the PDK's RAM macros inside the design. The harness's SRAM models then
 no bit flips are injected.
 
 You can run a test on another seed by calling the harness yourself, after ``make TOP_HARNESS=sim tb-top``:
-``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class,
-retry-classes, retry-one-class-single, retry-classes-single, sf-crowded and its two settings, sf-thrash,
-bi-wb, snp-cu, reset, rand-init, errors, partial-random, udp-random, random-direct,
-random-direct-hot, slc-random-8, slc-random-32, recovery, sram-flips, fairness-floors-even and
-fairness-floors-split) also take ``--cycles`` for the length of their traffic phase. Any other test stops
-with an error when it is given ``--cycles``. Unless a test fixes them, the seed also draws the credits (1 to
-16) that the partner grants on each outbound channel, so one seed can run the slice with a single DAT credit
-and take about half the completions of another.
+``build/tb-top/Vehn_top --test hot --seed 1005``. The random tests (random, hot, retry-one-class, retry-classes,
+retry-one-class-single, retry-classes-single, sf-crowded and its two settings, sf-thrash, bi-wb, snp-cu, reset,
+rand-init, errors, partial-random, udp-random, random-direct, random-direct-hot, slc-random-8, slc-random-32,
+recovery, sram-flips, fairness-floors-even, fairness-floors-split and grant-probe) also take ``--cycles`` for the
+length of their traffic phase. Any other test stops with an error when it is given ``--cycles``. Unless a test
+fixes them, the seed also draws the credits (1 to 16) that the partner grants on each outbound channel, so one seed
+can run the slice with a single DAT credit and take about half the completions of another.
 
 ======================== =====================================================================================
 Test                     What it covers
@@ -778,6 +777,45 @@ fairness-floors-even     floors of 16 in every class, two reads outstanding per 
 fairness-floors-split    floors 32, 32, 0 and 0, four reads outstanding per requester of classes 0 and 1 and two
                          per requester of classes 2 and 3, 30,000 cycles
 ======================== =====================================================================================
+
+Both tests fail when fewer than 100 RetryAcks are sent, because the tracker was then not held full.
+
+The random test grant-probe holds the same bound under settings drawn from its seed, which it prints before
+24,000 cycles of traffic.
+
+=================== ==========================================================================================
+Setting             Drawn from
+=================== ==========================================================================================
+floors              all zero, 4 to 63 in all spread over up to four classes, exactly 64 spread over up to four
+                    classes, above 64 with up to four classes of 1 to 127, or 64 in one class (weights 2, 3,
+                    3, 3 and 2)
+requesters          all 48 in half the seeds, otherwise 16 to 47 split between RN-F and RN-I, each with a limit
+                    of 1 to 4 requests outstanding
+classes             uniform, three in four requesters in one class, two classes, one class, or any class but
+                    the one with the largest floor
+requests            the harness's mixed request weights, each scaled by 0 to 2, with ReadOnce, ReadShared,
+                    WriteUniqueFull and WriteUniquePtl always present (ReadOnce and both WriteUniques from
+                    RN-I), and exclusives and atomics in half the seeds. A requester issues with probability
+                    0.25, 0.6 or 1 per cycle, and in half the seeds issues nothing new while a request waits
+                    for its credit
+lines               12 lines of each requester's own and 32 lines shared by all
+memory              latency 50 to 400 cycles, and SLC allocation turned off in three seeds of four
+DVM                 in a third of the seeds, DVMOps from a few RN-F and RN-D beside the traffic
+drains              0 to 4 events spread over the traffic. Two in three are drains, which must complete within
+                    15,000 cycles and are held for up to 1,500 cycles, and three in four of these write new
+                    floors, drawn as above. The others set ``DRAIN_REQ`` for 20 to 400 cycles
+=================== ==========================================================================================
+
+From 2,000 cycles after the traffic starts, a retried request whose credit entered the queue at its RetryAck is
+held to the bound of retry-one-class. That is a request with at most 91 credits owed ahead of it, or with 92 to 95
+when no credit of its class is owed. A request with more owed ahead may have waited outside the queue, so its wait
+is counted and printed but not held to the bound. The requester models and the test count the misses separately,
+and the two counts must agree. A request still open after 4,000 other requests have completed is starved and fails
+the test. Every completion is checked against the reference model. After the traffic the slice must go quiet within
+60,000 cycles, and the floors are cleared through a drain, so that a class of floor 0 is not held to one entry
+during the flush. The test ends with no error record left and memory equal to the reference model. It prints the
+RetryAcks and grants, the drains and floor writes, the longest wait per class, the credits owed ahead of the
+longest one by class, and the first six misses.
 
 
 Further seeds
