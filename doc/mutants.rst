@@ -161,11 +161,15 @@ deleted. ``build/mutants/results.tsv`` holds one line per row. ``--record`` writ
 status column for you to commit (``timeout`` and ``error`` as ``survived``). The script exits with 1 when a
 run mutant is not killed.
 
-The status column holds the verdicts of the last full run, in which every one of the 32 runnable rows was
+The status column holds the verdicts of the last full run, in which every one of the 31 runnable rows was
 killed. That run was made with ``--no-baseline --jobs 1``, in two parts, and every test that the rows name
 passes in the same tree. The three runnable DVM rows (M44, M46 and M47) were run by ``make test-mutants
 MUTANT_UNITS=dvm`` and killed by ``test-dvm``, and M45 was first a survivor. Row M34 is gone, because the
-tracker's error flow for an illegal DVMOp split its line in ``ehn_tracker_event.sv`` in two. The five ``gone`` rows and the ``no-build`` row were not run, and the waived and
+tracker's error flow for an illegal DVMOp split its line in ``ehn_tracker_event.sv`` in two. Rows M36 and M37
+are gone, because the exclusive monitor now forms the own-slot hit and the slot decode a cycle ahead and
+neither line exists any more. Row M07 is gone, because the formatter now aligns its line with the need count's
+new steps (``assign need_dec  =``), so the exact text is no longer in ``ehn_ingress.sv``. The eight ``gone``
+rows and the ``no-build`` row were not run, and the waived and
 equivalent rows are not run.
 
 In CI
