@@ -103,26 +103,26 @@ Results
 
 These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
 are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
-The cells and area per unit are those of the run on commit c448714, the RTL of release 1.2.
+The cells and area per unit are those of the run on commit d35d37b, which holds the current RTL.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,543     1,455.4
-ehn_ingress   31,057    3,902.7
-ehn_dvm       11,064    1,525.5
-ehn_tracker   147,295   19,291.0
-ehn_tagpipe   43,358    6,068.5
-ehn_sf        42,426    5,861.3
-ehn_slc       43,793    6,437.7
-ehn_snoop     60,678    8,762.5
-ehn_databuf   85,957    11,945.4
-ehn_atomic    25,908    3,595.6
-ehn_memif     33,017    4,569.2
-ehn_ras_csr   10,262    1,372.6
-ehn_err_merge 4,666     688.4
-top level     8,314     632.1
-**Total**     559,703   76,461.6
+ehn_link      9,405     1,438.7
+ehn_ingress   38,033    4,860.2
+ehn_dvm       11,139    1,538.3
+ehn_tracker   147,184   19,292.0
+ehn_tagpipe   43,242    6,059.7
+ehn_sf        43,164    5,906.2
+ehn_slc       43,798    6,437.5
+ehn_snoop     61,871    8,891.8
+ehn_databuf   85,045    11,833.4
+ehn_atomic    26,380    3,648.7
+ehn_memif     32,920    4,552.6
+ehn_ras_csr   10,206    1,372.0
+ehn_err_merge 4,652     687.8
+top level     8,374     637.1
+**Total**     567,775   77,507.5
 ============= ========= ===========
 
 The first row below is the RTL of release 1.0 (commit db51d27), which this RTL replaces. The slack from
@@ -138,15 +138,26 @@ db51d27     97,676     −344.8       −48,236.1    475        527,246    +138.
 784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
 784e562     103,310    −149.4       −2,335.5     123        556,392    +93.7 ps     +7 ps
 c448714     103,135    −361.5       −143,106.1   1,259      559,703    +200.8 ps    +26 ps
+e7d1a49     103,135    −361.5       −143,106.1   1,259      559,703    +200.8 ps    +26 ps
+d35d37b     104,832    −79.3        −3,505.1     122        567,775    +162.5 ps    +14 ps
 =========== ========== ============ ============ ========== ========== ============ ==========
 
-Commit c448714 is the RTL of release 1.2. It misses the clock by 361.5 ps on 1,259 endpoints in one run.
-Of these, 1,067 lie in ingress's queue of owed credits (``u_owed``): they start at the refill register
-``refill_valid_r``, pass the request vector and the 192-way round-robin choice of the credits counted past the
-queue, and end in that arbiter's pointer (``above_last_r``, worst −361.5 ps, 35 levels) and in the per-pair
-counts ``spill_r`` (−343.2 ps). A further 148 run in the DVM slots from ``rsp_r`` into ``waiting_r``
-(−26.8 ps), 43 in the data buffer's write-back engine (−20.0 ps) and one in the tag pipe. The layout estimate
-meets the clock by 26 ps, and the routed layout build meets it at both corners.
+Commit d35d37b holds the current RTL. It misses the clock by 79.3 ps on 122 endpoints, and no failing path
+crosses from one unit into another. In the tag pipe, 2 endpoints of the dispatch stage's ``s5_act_r`` are
+reached from ``s4_prep_r`` (−79.3 ps, 23 levels) and 33 of ``s4_look_r`` from ``s3_r`` (−59.7 ps). In the
+DVM slots, 2 endpoints of the flit register ``u_cast.flit_r`` are reached from ``head_r`` (−57.0 ps) and 70
+of ``waiting_r`` from ``rsp_r`` (−37.9 ps). Eleven run from the data buffer's ``u_wr.a_r`` to the output
+``o_db_raddr`` (−33.7 ps). Three run from ingress's ``may_take_r`` on the grant path into ``need_r`` and
+``rsp_r`` (−33.2 ps), and one runs between two tracker entries (−8.3 ps). None lies in the queue of owed
+credits. The layout estimate meets the clock by 14 ps. The miss is listed among the README's known issues.
+
+Commit c448714 is the RTL of release 1.2, and commit e7d1a49 has the same RTL and gives the same netlist. It
+misses the clock by 361.5 ps on 1,259 endpoints. Of these, 1,067 lie in ingress's queue of owed credits
+(``u_owed``), where the refill of a spilled credit was decided in one cycle. Those paths start at the refill
+register ``refill_valid_r``, pass the count of used rows, the refill pick and two 192-way round-robin choices,
+and end in the spill counts (``spill_r``), their flags and total, and the arbiters' turns (worst −361.5 ps,
+35 levels). A further 148 run in the DVM slots from ``rsp_r`` into ``waiting_r`` (−26.8 ps), 43 in the data
+buffer's write-back engine (−20.0 ps) and one in the tag pipe. The layout estimate meets the clock by 26 ps.
 
 Commit 784e562 is the RTL of release 1.1, which adds the DVM slots to commit 4e7d23e and changes the tracker's
 error flow, and its two runs give the same netlist. It misses the clock by 149.4 ps on 123 endpoints, and
@@ -157,8 +168,7 @@ engine (``u_fix``, −46.6 ps at worst) and 3 at ``u_wr.a_look_line_r``. Seven s
 end in the issue stage's ``preq_off_r`` (−44.8 ps), and single paths start in the snoop engine, the snoop
 filter and the link. None starts or ends in the DVM slots or in ingress. The layout estimate meets the clock
 by 7 ps. The best figure of this work, −28.4 ps on 50 endpoints, was reached on commit 4e7d23e, before the
-DVM slots and the error flow's beat count. The misses on commit 784e562 are listed among the README's
-known issues.
+DVM slots and the error flow's beat count.
 
 Both runs on commit 4e7d23e give the same netlist and miss the clock by 28.4 ps on 50 endpoints. Forty-two
 of them lie in the exclusive monitor, from ``update_same_r`` into ``slot_addr_r`` (worst −21.0 ps). Seven run
@@ -184,6 +194,10 @@ e772de1     −70.2        6          530,745    the re-read count, before it wa
 92b6993     −36.9        9          549,728    DVM notes and the ingress split, before the timing changes
 d0cc388     −170.1       142        556,480    the timing changes and the DVM slots together, before the
                                                error flow's beat count
+5225cb9     −260.1       673        569,285    the bound on passes of a queued credit, and the refill pick a
+                                               cycle ahead of its commit, before the changes below
+d5bdbbc     −55.3        120        563,727    the changes of ingress, the snoop gather and the exclusive
+                                               monitor, before the queue's spill total counted a cycle late
 =========== ============ ========== ========== ============================================================
 
 The figures move by tens to hundreds of picoseconds whenever the RTL changes, also where the change does not
@@ -224,6 +238,33 @@ These changes took the failing paths of release 1.0 off the clock:
 - The snoop engine keeps the node ID of every caching requester in a register, so the SNP flit's target is
   picked from the one-hot target with no add behind it. It and the data buffer keep copies of the mode
   registers that they read on such paths (the caching requesters' base and the poison policy).
+
+The run on commit 5225cb9, with the queue's refill pick already a cycle ahead, missed by 260.1 ps on 673
+endpoints. Of these, 300 ran from ingress's decode register ``dec_r`` into the tracker entries, 202 from the
+data buffer's ``u_wr.c_r`` into the snoop gather, 119 from the exclusive monitor's ``update_same_r`` into
+``slot_valid_r`` and ``slot_addr_r`` (−130.9 ps), and 17 ended in the queue's pass budgets. These changes took
+the failing paths of release 1.2 and of that run off the clock:
+
+- The queue of owed credits registers the lowest spilled pair of each group of 16 pairs, both among the pairs
+  above the turn and among all pairs. The cycle after, it picks the group and its pair into a candidate
+  register (``cand_r``), and the cycle after that it commits the candidate if its rows have room. A refill
+  therefore takes at most every third cycle.
+- The spill total (``spill_total_r``) counts a spilled push and a refill a cycle late, so a push in the cycle
+  after a spilled push also spills. In the run of commit d5bdbbc two endpoints of the spill total missed by
+  11.4 ps.
+- The classes in reach of a grant (``ahead_r``) are registered from the queue's next rows. They are worked
+  out for both outcomes of the grant, which picks between them last. Each queued credit's pass budget has a
+  registered flag for zero (``spent_r``).
+- Ingress's decode stage stores the credit class and the request class one-hot, and a ``retry_ok`` flag, in
+  ``dec_r``. The flags for a nonzero reservation (``resv_any_r``) and a free entry (``free_any_r``) are
+  registers, so ``o_alloc_valid`` is a few gates from flops. The need count (``need_r``) steps by a choice
+  between its value plus one and minus one.
+- The snoop gather finds the data sender's index, and compares it with the registered requester indexes,
+  from the one-hot node match (``sender_bits`` and ``sender_index``) rather than from a subtract. Whether the
+  data is legal for the gather that owns it is judged once (``dat_legal``) and fans out to the gathers.
+- The exclusive monitor registers the own-slot hit, the same-slot flag and the operation decode a cycle ahead
+  (``update_own_hit_r``, ``update_same_slot_r`` and ``update_addr_write_r``), so the line match only selects
+  at the slot registers.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
 libraries. Its figures on commit 3f139d3 are given with the layout's, below.
