@@ -267,7 +267,7 @@ the failing paths of release 1.2 and of that run off the clock:
   at the slot registers.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. Its figures on commit 3f139d3 are given with the layout's, below.
+libraries. Its figures on commit d35d37b are given with the layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
@@ -403,51 +403,46 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The figures below come from one ``make pnr`` run on commit c448714, the RTL of release 1.2, with four threads
-(``PNR_THREADS``), on a machine that other builds were also using. Its netlist was synthesized by ``make
-synth-slice`` on commit 3f139d3, whose RTL is that of c448714. The flow ran to the end, GDS merge included, and
-``pnr-check`` passed. A first run on the same netlist, at a placement density of 0.60, routed with one short
-and two spacing faults on M4 at a write-data pin of the snoop filter's pLRU register file, beside the macro's
-own supply stripe, and the extraction refused it. The second run, at 0.58, is the one given here. Layouts of
-older RTL are not given.
+The figures below come from one ``make pnr`` run on commit d35d37b with four threads (``PNR_THREADS``), on a
+machine that other builds were also using. The RTL of that commit is the RTL of this release. The run
+synthesized the netlist with ``make synth-slice``, ran the flow to the end, GDS merge included, and passed
+``pnr-check`` and ``pnr-equiv``. It is the first layout of this RTL. Layouts of older RTL are not given.
 
 =================================================== ======================================= ======================
 Figure                                              Value                                   Measured by
 =================================================== ======================================= ======================
-cells after synthesis                               533,716 (101,086 registers)             ``make synth-slice``
-worst setup slack after synthesis, slow corner      −548.4 ps (2,508 failing endpoints)     ``make synth-slice``
-synthesis's layout estimate, slow corner            +21 ps                                  ``make synth-slice``
-die                                                 820.6 × 820.6 um (0.673 mm²)            ``make pnr-check``
-core area                                           666,460 um²                             ``make pnr-check``
+cells after synthesis                               541,485 (102,844 registers)             ``make synth-slice``
+worst setup slack after synthesis, slow corner      −656.8 ps (820 failing endpoints)       ``make synth-slice``
+synthesis's layout estimate, slow corner            +28 ps                                  ``make synth-slice``
+die                                                 822.2 × 822.2 um (0.676 mm²)            ``make pnr-check``
+core area                                           669,067 um²                             ``make pnr-check``
 utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
-standard cells and macros                           612,606 and 162                         ``make pnr-check``
-routed nets and unrouted nets                       633,738 and 0                           ``make pnr-check``
+standard cells and macros                           618,273 and 162                         ``make pnr-check``
+routed nets and unrouted nets                       638,977 and 0                           ``make pnr-check``
 router DRC violations                               0                                       ``make pnr-check``
-worst setup and hold slack at WC, extracted         +17.9 ps and +31.6 ps                   ``make pnr-check``
-worst setup and hold slack at BC, extracted         +409.7 ps and +19.7 ps                  ``make pnr-check``
-worst setup slack at WC after the clock tree        −204.0 ps (179 endpoints), into a       ``make pnr``
+worst setup and hold slack at WC, extracted         +36.3 ps and +35.8 ps                   ``make pnr-check``
+worst setup and hold slack at BC, extracted         +360.0 ps and +17.1 ps                  ``make pnr-check``
+worst setup slack at WC after the clock tree        −271.3 ps (193 endpoints), into a       ``make pnr``
                                                     data-buffer macro's read address
-hold buffers                                        574 after the clock tree, 1,564 more    ``make pnr``
+hold buffers                                        564 after the clock tree, 924 more      ``make pnr``
                                                     after global routing
-worst setup slack at WC after global routing        +50.6 ps, no failing endpoint           ``make pnr``
-flow run time                                       16.1 min on four threads                ``make pnr``
-routed netlist equal to the RTL                     not proved, no answer (exit 2) twice    ``make pnr-equiv``
+worst setup slack at WC after global routing        +9.8 ps, no failing endpoint            ``make pnr``
+flow run time                                       14.7 min on four threads                ``make pnr``
+routed netlist equal to the RTL                     proved (exit 0 in both steps)           ``make pnr-equiv``
 =================================================== ======================================= ======================
 
-After synthesis, the worst paths run from the tag pipe's S2 register into the snoop filter's macro address
-pins through unbuffered fan-out, and from the data buffer's writer into the snoop engine's gather, so
-synthesis's own slack of this build is far below the layout's. After the clock tree the worst setup path ran
-into a data-buffer macro's read address, before global routing's repair closed it.
+After synthesis, the worst paths run from the tag pipe's S2 and S3 registers into the address and enable pins
+of the snoop filter's and the SLC tags' macros through unbuffered fan-out, so synthesis's own slack of this
+build is far below the layout's. After the clock tree the worst setup path ran from ``i_rst_n`` into a
+data-buffer macro's read address, before global routing's repair closed it.
 
-``make pnr-equiv`` gave no answer on this layout. The first run ended after 31 minutes: eqcheck found no
-partner for 4,717 registers of the reference that synthesis had merged, the first of them bits of the link's
-DAT transmit register ``txdat_r``, and asked for the reset to be named. A second run with ``i_rst_n`` held low
-for 4 cycles as the reset (commit 2779acd, taken back afterwards) used its whole budget of 3,600 s and ended
-with the same finding. The layout of release 1.1 was proved in about 8 minutes with the same job.
+``make pnr-equiv`` proved the routed netlist equal to the RTL in its two steps. The first, from the RTL to the
+netlist that the layout started from, guided by the synthesis stages, took about four minutes on four threads.
+The second, from that netlist to ``6_final.v``, took 23 seconds. Both ended with exit 0.
 
 ``make gate-level`` ran on the netlist of the same ``make synth-slice`` run. ``gate-reset`` found every
 control output known in the 612 cycles after reset, with 16 credits returned on each inbound channel, and
 ``gate-test`` passed the test ``random`` (seed 11) after 41,882 cycles.
 
-The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 21 minutes
+The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 15 minutes
 on four threads, so it is not needed.
