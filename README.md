@@ -5,8 +5,8 @@ the point of coherence and serialization for the addresses that hash to it. It t
 caching requesters may hold in an exact snoop filter, serves 64 transactions at a time over a 256-bit data
 path, and protects every array with SECDED.
 
-This is release 1.2 of the slice. It has the features of release 1.1 (release 1.0 with DVM broadcast) and
-repairs defects found in it. The repository holds the RTL of every
+This is release 1.3 of the slice. It has the features of release 1.1 (release 1.0 with DVM broadcast) and
+repairs defects found in releases 1.1 and 1.2. The repository holds the RTL of every
 unit below, its top-level and unit testbenches with the reference model, the proofs, the Murphi models of the
 protocol, the tag pipe and the DVM flows, the synthesis and layout scripts, the register header and the
 documents. The known issues at the end of this page are what the release does not meet.
@@ -35,7 +35,8 @@ documents. The known issues at the end of this page are what the release does no
 - Request decode, address map with eight regions, slice-hash check, and an error completion (NDERR) for
   unmapped, misrouted and illegal requests.
 - Four QoS classes with tracker floors, RetryAck and P-credit grants in the order of the RetryAcks (a queue of
-  96 owed credits), with the same order for DVM credits.
+  96 owed credits). A queued credit may be passed by a limited number of grants to credits of other classes,
+  so that with floors set it still gets its grant within 48 grants. DVM credits have a queue of their own.
 - 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay, two-level round-robin
   arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR where no data can
   still reach it, and stays as an absorbing entry until software clears it, and other requests to its line
@@ -136,12 +137,12 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit 6018d2a with an
-empty `HOME` and `make -j2`, took 19 min 51 s of wall-clock time on a machine of 8 cores that other builds
-were also using. Its `make test` passed 207 targets and ran the 6 listed failures as known failures. It
-took in 181 top-level runs, 34 mutant rows, 12 proof files and 8 proof simulations. The commits after 6018d2a change only the
-documents, apart from a change of the equivalence job that was taken back. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
-by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit f3b18ea with an
+empty `HOME` and `make -j2`, took 20 min 34 s of wall-clock time on a machine of 8 cores that other builds
+were also using. Its `make test` passed 212 targets and ran the 5 listed failures as known failures. It
+took in 184 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after f3b18ea
+change only the documents. Both job slots are busy for nearly the whole run, so the time is set by the total
+work rather than by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
 The largest shares of its work were the 145 top-level tests (1,403 s of one slot), the proofs (about 800 s),
 the coverage harness build (482 s), the unit testbenches' Verilator builds (about 420 s) and the mutant runs
 (351 s).
@@ -165,67 +166,63 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 
 ## Measured results
 
-Every figure below was measured on commit 6018d2a, except where the row says otherwise. Its RTL is that of
-commit 3f139d3. The tests ran in the coverage harness of the CI run named under CI time.
+Every figure below was measured on commit f3b18ea, except where the row says otherwise. Its RTL is that of
+the release. The tests ran in the coverage harness of the CI run named under CI time.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
 | SLC read hit, REQ accepted to first DAT flit, idle | 16 cycles | ≤ 18 | `make test-top-latency-slc-hit` |
-| outbound DAT beats per cycle, 32 RN-F, 70/30, SLC-resident (seed 82) | 0.929 | ≥ 0.85 | `make test-top-throughput` |
+| outbound DAT beats per cycle, 32 RN-F, 70/30, SLC-resident (seed 82) | 0.932 | ≥ 0.85 | `make test-top-throughput` |
 | read with one DCT snoop, REQ accepted to SNP flit, idle | 9 cycles | ≤ 10 | `make test-top-latency-dct` |
 | read with one DCT snoop during a 47-target DVM broadcast | 10 cycles | ≤ 10 | `make test-top-dvm-dct-latency` |
 | DVMOp data beat accepted to first SnpDVMOp flit, idle | 4 cycles | ≤ 6 | `make test-top-dvm-latency` |
 | DVM broadcast to 47 targets on an idle channel | 94 flits in 94 cycles, the last 98 cycles after the data beat | 94 cycles plus the latency | `make test-top-dvm-broadcast-47` |
-| longest grant wait of a retried request, tracker full, 48 requesters with two requests each, one class | 37 grants (36 credits owed ahead) over 9,590 retried requests | ≤ 48 | `make test-top-retry-one-class` |
-| the same over four classes with floors of 15 | 49 grants for 1 of 8,427 retried requests (29 credits owed ahead), missed; every other within 48 | ≤ 48 | `make test-top-retry-classes` |
-| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 670 flips injected, 632 corrections counted, 38 double-bit errors logged; 126 corrected data-buffer rows rewritten, written back or freed before their write-back, none left waiting | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
-| line and branch coverage of the top-level tests, lowest unit | lines 91.7 % (snoop), branches 93.0 % (registers); 98.9 % and 98.2 % over all units | ≥ 90 % | `make coverage` |
+| longest grant wait of a retried request, tracker full, 48 requesters with two requests each, one class | 37 grants (36 credits owed ahead) over 9,331 retried requests | ≤ 48 | `make test-top-retry-one-class` |
+| the same over four classes with floors of 15 | 48 grants (29 credits owed ahead) over 8,429 retried requests | ≤ 48 | `make test-top-retry-classes` |
+| the same with floors of 16 in each class, two ReadOnce per requester, memory latency 300 | 48 grants (33 credits owed ahead) | ≤ 48 | `make test-top-fairness-floors-even` |
+| the same with floors 32, 32, 0 and 0, four ReadOnce per requester of classes 0 and 1, two of classes 2 and 3 | 87 grants, with 86 credits owed ahead (bound 87) | ≤ 48, or one more than the credits owed ahead | `make test-top-fairness-floors-split` |
+| recovery, 200,000 cycles of flips in every array (seed 97) | no wrong data marked clean and no hang; 670 flips injected, 632 corrections counted, 38 double-bit errors logged; 126 corrected data-buffer rows rewritten or written back, none left waiting | every single-bit error counted, every double-bit error logged | `make test-top-recovery` |
+| line and branch coverage of the top-level tests, lowest unit | lines 92.1 % (snoop), branches 93.0 % (registers); 98.9 % and 98.3 % over all units | ≥ 90 % | `make coverage` |
 | cover points of the test plan hit by the top-level tests | 91 of 91 | every point | `make coverage` |
-| planted faults (mutants) killed | 34 of 34 runnable rows; M15, M29, M33 and M45 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
-| cells, full build | 559,703 | | `make synth` on commit c448714 |
-| worst setup slack at 1,739 ps, slow corner, full build | −361.5 ps (1,259 endpoints) on commit c448714; best run −28.4 ps on commit 4e7d23e, before the DVM slots | ≥ 0 | `make synth` |
-| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr-check` on commit c448714 |
-| worst setup and hold slack of the routed slice, extracted | WC +17.9 / +31.6 ps, BC +409.7 / +19.7 ps | ≥ 0 | `make pnr-check` on commit c448714 |
-| layout flow run time | 16.1 min on four threads | | `make pnr` on commit c448714 |
-| routed netlist equal to the RTL | not proved: no answer (exit 2) in two runs | yes | `make pnr-equiv` on commits c448714 and 2779acd |
-| gate-level reset of the synthesized `ehn_slice` from unknown values | every control output known, 16 credits on each inbound channel | pass | `make gate-level` on commit c448714 |
-| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,882 cycles | pass | `make gate-level` on commit c448714 |
+| planted faults (mutants) killed | 31 of 31 runnable rows; M15, M29, M33 and M45 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
+| cells, full build | 567,775 | | `make synth` on commit d35d37b |
+| worst setup slack at 1,739 ps, slow corner, full build | −79.3 ps (122 endpoints), none in the queue of owed credits | ≥ 0 | `make synth` on commit d35d37b |
+| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr-check` on commit d35d37b |
+| worst setup and hold slack of the routed slice, extracted | WC +36.3 / +35.8 ps, BC +360.0 / +17.1 ps | ≥ 0 | `make pnr-check` on commit d35d37b |
+| layout flow run time | 14.7 min on four threads | | `make pnr` on commit d35d37b |
+| routed netlist equal to the RTL | proved, in two steps by way of the netlist that the layout started from | yes | `make pnr-equiv` on commit d35d37b |
+| gate-level reset of the synthesized `ehn_slice` from unknown values | every control output known, 16 credits on each inbound channel | pass | `make gate-level` on commit d35d37b |
+| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,882 cycles | pass | `make gate-level` on commit d35d37b |
 
-The coverage and mutant figures come from the 181 top-level test runs and the mutant runs of the CI run
-named under CI time. The throughput test also prints the pipe's stall counters. The layout is the whole `ehn_slice` in the layout
-build, 612,606 cells and 162 macros on a die of 820.6 × 820.6 um, and `doc/implementation.rst` gives its
-figures. Its netlist comes from `make synth-slice` on commit 3f139d3, whose RTL is that of commit c448714.
+The coverage and mutant figures come from the 184 top-level test runs and the mutant runs of the CI run
+named under CI time. The throughput test also prints the pipe's stall counters. The layout is the whole
+`ehn_slice` in the layout build, 618,273 cells and 162 macros on a die of 822.2 × 822.2 um, and
+`doc/implementation.rst` gives its figures. Its netlist comes from `make synth-slice` in the same run. Commit
+d35d37b has the RTL of the release.
 
 ## Known issues
 
 Each line gives the issue and its reason.
 
-- The fairness target is missed with floors set. `test-top-retry-classes` fails: with floors of 15 in each
-  class, a class below its floor takes a free entry ahead of older credits of other classes, and 1 of 8,427
-  retried requests waited 49 grants (29 credits owed ahead of it) against 48. `test-top-credit-fairness-floors`
-  fails: with floors 32, 32, 0 and 0, one class-1 requester, and class-0 and class-1 entries retiring in turn,
-  about 150 class-0 credits are owed, and the longest class-0 wait is 247 grants.
-- The grant order holds only within the queue of 96 owed credits. `test-top-retry-one-class-single` and
-  `test-top-retry-classes-single` fail: their requesters keep sending while retried, up to 6 retried requests
-  of one requester wait at once and up to 152 credits are owed, and credits counted past the queue are not
-  granted in the order of their RetryAcks. The longest waits are 229 grants (one class) and 203 grants (four
-  classes) against 48, or one more than the credits owed ahead.
+- The grant order holds only within the queue of 96 owed credits. Three tests fail because more credits are
+  owed than the queue holds, and credits counted past the queue are not granted in the order of their
+  RetryAcks. `test-top-credit-fairness-floors` (floors 32, 32, 0 and 0, one class-1 requester with 48 requests
+  and 47 class-0 requesters with four) has a longest wait of 142 grants, by a request with 105 credits owed
+  ahead of it, against 48. In `test-top-retry-one-class-single` and `test-top-retry-classes-single` up to 6
+  retried requests of one requester wait at once, and the longest waits are 257 grants (90 credits owed ahead)
+  and 263 grants (119 owed ahead).
 - `test-top-db-fix-waiting` and `test-top-db-fix-held` fail. They expect the corrected data-buffer rows of
   lines that are sent and kept, of atomic operands and of reads whose CompAck is held to be written back, but
   the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
   specification says. The ports do not show which lines stay allocated.
-- Setup timing of the full build misses 1,739 ps at the slow corner by 361.5 ps on 1,259 endpoints in the run
-  of `make synth` on commit c448714. Of these, 1,067 lie in ingress's queue of owed credits, from the refill
-  register through the 192-way round-robin choice of the credits counted past the queue (35 levels), 148 in
-  the DVM slots (−26.8 ps), 43 in the data buffer's write-back engine (−20.0 ps) and one in the tag pipe. The
-  best figure of this work was −28.4 ps on 50 endpoints (commit 4e7d23e, before the DVM slots). Synthesis
-  times unbuffered nets under an ideal clock, and its layout estimate meets the clock by 26 ps. The routed
-  layout build meets setup and hold at both corners. `doc/implementation.rst` gives every run.
-- The routed netlist of commit c448714 is not proved equal to its RTL. `make pnr-equiv` gave no answer
-  (exit 2) twice: after 31 minutes it found no partner for 4,717 reference registers that synthesis had
-  merged (the first of them bits of the link's DAT transmit register) and asked for the reset to be named,
-  and with `i_rst_n` named as a reset of 4 cycles (commit 2779acd) it ran out of its 3,600 s budget with the
-  same finding. The gate-level runs of the synthesized netlist pass.
+- Setup timing of the full build misses 1,739 ps at the slow corner by 79.3 ps on 122 endpoints in the run of
+  `make synth` on commit d35d37b, whose RTL is that of this release. The failing paths lie in the tag pipe (35,
+  from S3 and S4 into `s4_look_r` and the dispatch stage, worst −79.3 ps), the DVM slots (72, worst −57.0 ps),
+  the data buffer's read address output (11, −33.7 ps), the ingress grant path (3, −33.2 ps) and one tracker
+  entry. None lies in the queue of owed credits. The best run of this RTL's changes gave −55.3 ps on 120
+  endpoints (commit d5bdbbc), two of them in that queue. Synthesis times unbuffered nets under an ideal clock, and its
+  layout estimate meets the clock by 14 ps. The routed layout build meets setup and hold at both corners.
+  `doc/implementation.rst` gives every run.
 - Two malformed snoop data answers are not refused. A DAT flit with a reserved opcode is written into the
   data-buffer line that its TxnID names without a check, and the second beat of a snoop data answer is
   counted without checking its data_id, so a node that sends the same beat twice ends its answer early. Both
