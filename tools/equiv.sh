@@ -8,8 +8,8 @@
 #
 # The floorplan step of the layout removes logic that drives nothing, registers
 # included, so the stages no longer lead to the routed netlist when synthesis
-# left such logic. The second job pairs the registers by name and lets the
-# removed ones off, as nothing reads them.
+# left such logic. The second job compares the two netlists at their outputs
+# and macro pins, on which the removed registers have no effect.
 
 set -euo pipefail
 
