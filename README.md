@@ -36,8 +36,8 @@ documents. The known issues at the end of this page are what the release does no
   unmapped, misrouted and illegal requests.
 - Four QoS classes with tracker floors, RetryAck and P-credit grants in the order of the RetryAcks (a queue of
   96 owed credits). A queued credit may be passed by a limited number of grants to credits of other classes,
-  so that with floors set it still gets its grant within 48 grants. DVM credits are granted in the order of
-  their RetryAcks from a queue of their own.
+  so that with floors set it still gets its grant within 48 grants, or one more than the credits owed ahead
+  of it where that is more. DVM credits are granted in the order of their RetryAcks from a queue of their own.
 - 64-entry tracker with same-line chains, DBIDs, way locks, oldest-first replay, two-level round-robin
   arbiters, and a per-entry watchdog. An expired entry completes its requester with NDERR where no data can
   still reach it, and stays as an absorbing entry until software clears it, and other requests to its line
