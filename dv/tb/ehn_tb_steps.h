@@ -243,6 +243,17 @@ struct StepTest : Test {
     });
   }
 
+  // Allocate nothing in the SLC through the drain handshake, so that every read goes to memory
+  void slc_alloc_off(const std::string& label) {
+    act(label, [](Env& e) {
+      program_drain(e, true);
+      e.apb.push_write(EHN_GROUP_POLICY, 0xaa);
+      e.apb.push_check(EHN_GROUP_POLICY, ~0u, 0xaa);
+      program_drain(e, false);
+    });
+    wait_apb();
+  }
+
   // Change CTRL modes through the drain handshake
   void set_ctrl(uint32_t modes) {
     act("", [modes](Env& e) {

@@ -55,14 +55,7 @@ struct FairnessFloorsTest : StepTest {
 
     prologue(0);
 
-    // Turn SLC allocation off so that every read goes to memory
-    act("SLC allocation off", [](Env& e) {
-      program_drain(e, true);
-      e.apb.push_write(EHN_GROUP_POLICY, 0xaa);
-      e.apb.push_check(EHN_GROUP_POLICY, ~0u, 0xaa);
-      program_drain(e, false);
-    });
-    wait_apb();
+    slc_alloc_off("SLC allocation off");
 
     act("traffic starts", [this](Env& e) {
       traffic(e, true);

@@ -221,14 +221,7 @@ struct ClassFloorExtremesTest : StepTest {
   void build(Env&) override {
     prologue(0);
 
-    // Allocate nothing in the SLC, so that every read goes to memory
-    act("", [](Env& e) {
-      program_drain(e, true);
-      e.apb.push_write(EHN_GROUP_POLICY, 0xaa);
-      e.apb.push_check(EHN_GROUP_POLICY, ~0u, 0xaa);
-      program_drain(e, false);
-    });
-    wait_apb();
+    slc_alloc_off("");
     for (int s = 0; s < (int)settings.size(); s++) {
       write_floors(s);
       held_phase(s);

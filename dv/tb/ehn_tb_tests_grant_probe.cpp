@@ -448,15 +448,7 @@ struct GrantProbeTest : StepTest {
 
   void build(Env&) override {
     prologue(0);
-    if (slc_off) {
-      act("", [](Env& e) {
-        program_drain(e, true);
-        e.apb.push_write(EHN_GROUP_POLICY, 0xaa);
-        e.apb.push_check(EHN_GROUP_POLICY, ~0u, 0xaa);
-        program_drain(e, false);
-      });
-      wait_apb();
-    }
+    if (slc_off) slc_alloc_off("");
     act("traffic starts", [this](Env& e) {
       for (auto& s : settings) note("%s", s.c_str());
       traffic(e, true);
