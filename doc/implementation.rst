@@ -103,7 +103,8 @@ Results
 
 These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
 are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
-The cells and area per unit are those of the run on commit d35d37b, which holds the current RTL.
+The cells and area per unit are those of the run on commit d35d37b, whose RTL differs from the current RTL only
+in two comments.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
@@ -142,14 +143,14 @@ e7d1a49     103,135    −361.5       −143,106.1   1,259      559,703    +200.
 d35d37b     104,832    −79.3        −3,505.1     122        567,775    +162.5 ps    +14 ps
 =========== ========== ============ ============ ========== ========== ============ ==========
 
-Commit d35d37b holds the current RTL. It misses the clock by 79.3 ps on 122 endpoints, and no failing path
-crosses from one unit into another. In the tag pipe, 2 endpoints of the dispatch stage's ``s5_act_r`` are
-reached from ``s4_prep_r`` (−79.3 ps, 23 levels) and 33 of ``s4_look_r`` from ``s3_r`` (−59.7 ps). In the
-DVM slots, 2 endpoints of the flit register ``u_cast.flit_r`` are reached from ``head_r`` (−57.0 ps) and 70
-of ``waiting_r`` from ``rsp_r`` (−37.9 ps). Eleven run from the data buffer's ``u_wr.a_r`` to the output
+Commit d35d37b holds the current RTL but for two comments. It misses the clock by 79.3 ps on 122 endpoints, and
+no failing path crosses from one unit into another. In the tag pipe, 2 endpoints of the dispatch stage's
+``s5_act_r`` are reached from ``s4_prep_r`` (−79.3 ps, 23 levels) and 33 of ``s4_look_r`` from ``s3_r`` (−59.7
+ps). In the DVM slots, 2 endpoints of the flit register ``u_cast.flit_r`` are reached from ``head_r`` (−57.0 ps)
+and 70 of ``waiting_r`` from ``rsp_r`` (−37.9 ps). Eleven run from the data buffer's ``u_wr.a_r`` to the output
 ``o_db_raddr`` (−33.7 ps). Three run from ingress's ``may_take_r`` on the grant path into ``need_r`` and
-``rsp_r`` (−33.2 ps), and one runs between two tracker entries (−8.3 ps). None lies in the queue of owed
-credits. The layout estimate meets the clock by 14 ps. The miss is listed among the README's known issues.
+``rsp_r`` (−33.2 ps), and one runs between two tracker entries (−8.3 ps). None lies in the queue of owed credits.
+The layout estimate meets the clock by 14 ps. The miss is listed among the README's known issues.
 
 Commit c448714 is the RTL of release 1.2, and commit e7d1a49 has the same RTL and gives the same netlist. It
 misses the clock by 361.5 ps on 1,259 endpoints. Of these, 1,067 lie in ingress's queue of owed credits
@@ -404,7 +405,8 @@ Figures
 ~~~~~~~
 
 The figures below come from one ``make pnr`` run on commit d35d37b with four threads (``PNR_THREADS``), on a
-machine that other builds were also using. The RTL of that commit is the RTL of this release. The run
+machine that other builds were also using. The RTL of that commit differs from the RTL of this release only in
+two comments. The run
 synthesized the netlist with ``make synth-slice``, ran the flow to the end, GDS merge included, and passed
 ``pnr-check`` and ``pnr-equiv``. It is the first layout of this RTL. Layouts of older RTL are not given.
 

@@ -322,9 +322,8 @@ module ehn_ingress
 
   assign may_take = may_take_r;
 
-  // Grant the oldest owed credit in reach whose class may take an entry. An
-  // owed credit of such a class out of reach still keeps the entry from new
-  // requests, so the entry waits for the class of the credit that holds the grants.
+  // Grant the oldest owed credit in reach whose class may take an entry. A
+  // credit behind one that may not be passed again is out of reach.
   assign eligible = queued & may_take;
   assign owed_may_take = |eligible;
   assign owed_grant = |(ahead & may_take);

@@ -73,7 +73,7 @@ module ehn_ingress_owed
   logic [CLASSES-1:0] class_empty_r;
   logic push_first;
 
-  // Refill pick, registered as a candidate and committed the cycle after
+  // Refill pick: the lowest pairs of each group, then a candidate, then its commit
   pairs_t first_of_class;
   pairs_t first_above_r;
   pairs_t shared_above_r;

@@ -199,8 +199,8 @@ the release. The tests ran in the coverage harness of the CI run named under CI 
 The coverage and mutant figures come from the 184 top-level test runs and the mutant runs of the CI run
 named under CI time. The throughput test also prints the pipe's stall counters. The layout is the whole
 `ehn_slice` in the layout build, 618,273 cells and 162 macros on a die of 822.2 × 822.2 um, and
-`doc/implementation.rst` gives its figures. Its netlist comes from `make synth-slice` in the same run. Commit
-d35d37b has the RTL of the release.
+`doc/implementation.rst` gives its figures. Its netlist comes from `make synth-slice` in the same run. The RTL of
+commit d35d37b differs from the release's only in two comments.
 
 ## Known issues
 
@@ -218,7 +218,7 @@ Each line gives the issue and its reason.
   the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
   specification says. The ports do not show which lines stay allocated.
 - Setup timing of the full build misses 1,739 ps at the slow corner by 79.3 ps on 122 endpoints in the run of
-  `make synth` on commit d35d37b, whose RTL is that of this release. The failing paths lie in the tag pipe (35,
+  `make synth` on commit d35d37b, whose RTL differs from this release's only in two comments. The failing paths lie in the tag pipe (35,
   from S3 and S4 into `s4_look_r` and the dispatch stage, worst −79.3 ps), the DVM slots (72, worst −57.0 ps),
   the data buffer's read address output (11, −33.7 ps), the ingress grant path (3, −33.2 ps) and one tracker
   entry. None lies in the queue of owed credits. The best run of this RTL's changes gave −55.3 ps on 120
