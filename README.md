@@ -138,12 +138,12 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit d6e6571 with an
-empty `HOME` and `make -j2`, took 18 min 35 s of wall-clock time on a machine of 8 cores that other builds
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit 78e262f with an
+empty `HOME` and `make -j2`, took 18 min 47 s of wall-clock time on a machine of 8 cores that other builds
 were also using. Its `make test` passed 212 targets and ran the 5 listed failures as known failures. It
-took in 184 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after d6e6571
-change only this page. A run on commit f3b18ea, whose RTL and tests are the same, took 20 min 34 s and gave the
-same figures. Both job slots are busy for nearly the whole run, so the time is set by the total
+took in 184 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after 78e262f
+change only this page. Runs on commits f3b18ea and d6e6571, whose RTL and tests differ from it only in comments
+and in how the tests share one step, took 20 min 34 s and 18 min 35 s and gave the same figures. Both job slots are busy for nearly the whole run, so the time is set by the total
 work rather than by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
 The largest shares of its work were the 145 top-level tests (1,403 s of one slot), the proofs (about 800 s),
 the coverage harness build (482 s), the unit testbenches' Verilator builds (about 420 s) and the mutant runs
@@ -168,7 +168,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 
 ## Measured results
 
-Every figure below was measured on commit d6e6571, except where the row says otherwise. Its RTL is that of
+Every figure below was measured on commit 78e262f, except where the row says otherwise. Its RTL is that of
 the release. The tests ran in the coverage harness of the CI run named under CI time.
 
 | Figure | Value | Target | Measured by |
