@@ -64,6 +64,10 @@ module ehn_ingress
     logic [QOS_CLASSES-1:0] alloc_class;
   } dec_t;
 
+  // Drain
+  logic dvm_live;
+  logic drain_hold;
+
   // Decode
   logic dec_load;
   dec_t dec_nxt;
@@ -205,10 +209,15 @@ module ehn_ingress
     assign dec_nxt.alloc_class[c] = (dec_nxt.alloc.qos_class == qos_class_t'(c));
   end
 
+  // Hold requests and class grants during a drain only while no DVM slot is live.
+  // A participant may hold its Sync answer until its own requests complete, so
+  // they are served as outside a drain until the slots are free.
+  assign drain_hold = i_drain_req && !dvm_live;
+
   // Take a request while the decode register is free or being emptied. The
   // reset is read directly, because a register would still show ready in the
   // first cycle of a synchronous reset.
-  assign o_req_ready = i_rst_n && !i_drain_req && (!dec_valid_r || dec_done);
+  assign o_req_ready = i_rst_n && !drain_hold && (!dec_valid_r || dec_done);
   assign dec_load = i_req_valid && o_req_ready;
 
   always_ff @(posedge i_clk) begin
@@ -228,7 +237,7 @@ module ehn_ingress
   end
 
   // Recompute the class margins while drained, because the floors may change then
-  assign recalc = i_drain_req && !dec_valid_r;
+  assign recalc = drain_hold && !dec_valid_r;
   assign resync = recalc || recalc_q_r;
 
   always_ff @(posedge i_clk) begin
@@ -331,7 +340,7 @@ module ehn_ingress
   // Send one RetryAck or PCrdGrant per cycle, grants first. A slot is free while
   // the spare is empty, so that the tracker's ready does not reach the owed counters.
   assign slot_free = !spare_valid_r;
-  assign grant_want = owed_grant && slot_free && !i_drain_req && !resync && !no_retry_wait;
+  assign grant_want = owed_grant && slot_free && !drain_hold && !resync && !no_retry_wait;
 
   // Decide the request in the decode register. A legal DVMOp goes to the DVM
   // slots, and every other request, an illegal DVMOp included, to the tracker.
@@ -346,7 +355,7 @@ module ehn_ingress
 
   // Check the request's own class, which is the class of every new request
   assign class_may_take = |(dec_r.alloc_class & may_take);
-  assign hold_clear = i_drain_req ? !owed_may_take : !owed_grant;
+  assign hold_clear = drain_hold ? !owed_may_take : !owed_grant;
 
   // A request that cannot be retried (an unknown source, or AllowRetry = 0 with no
   // reserved entry) takes the next free entry ahead of grants. Holding it behind
@@ -359,7 +368,7 @@ module ehn_ingress
   // class alone, because the held class may need a request queued behind this
   // one to free its entries.
   assign retry_want = dec_valid_r && trk_req && !resync && !credit_ok && !no_retry && slot_free &&
-      (i_drain_req ? (owed_may_take || !class_may_take) : (!owed_grant && !class_may_take));
+      (drain_hold ? (owed_may_take || !class_may_take) : (!owed_grant && !class_may_take));
 
   // Decide a legal DVMOp by the DVM slots and their credits
   assign dvm_req = dec_valid_r && dec_r.dvm;
@@ -381,7 +390,8 @@ module ehn_ingress
       .o_retry_want    (dvm_retry_want),
       .i_grant_fire    (dvm_grant_fire),
       .i_retry_fire    (dvm_retry_fire),
-      .o_grant_rn      (dvm_head)
+      .o_grant_rn      (dvm_head),
+      .o_slot_live     (dvm_live)
   );
 
   // Share the response slot between the class and DVM sides, taking turns when both want it
@@ -717,7 +727,7 @@ module ehn_ingress
                    i_retire_valid |-> occ_r[i_retire_class] != '0);
 
   a_no_take_in_drain :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !dec_load);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drain_hold |-> !dec_load);
 
   a_no_take_in_reset :
   assert property (@(posedge i_clk) !i_rst_n |-> !o_req_ready)

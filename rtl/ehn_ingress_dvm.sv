@@ -19,7 +19,8 @@ module ehn_ingress_dvm
     output logic       o_retry_want,
     input  logic       i_grant_fire,
     input  logic       i_retry_fire,
-    output rn_idx_t    o_grant_rn
+    output rn_idx_t    o_grant_rn,
+    output logic       o_slot_live
 );
 
   localparam int SLOT_COUNT_W = $clog2(DVM_SLOTS + 1);
@@ -44,17 +45,23 @@ module ehn_ingress_dvm
   // verilator lint_on UNUSEDSIGNAL
 
   // Decide a legal DVMOp by the slots, as the tracker rules decide by entries. A
-  // slot may be taken only while no requester waits for a DVM credit.
+  // slot may be taken only while no requester waits for a DVM credit. During a
+  // drain a DVMOp that may be retried is retried, so that no new operation keeps
+  // the slots, and with them the drain, busy.
   assign credit_ok = !i_allow_retry && (i_pcrd_type == PCRD_DVM) && (resv_r != '0);
   assign no_retry = !i_allow_retry && !credit_ok;
   assign no_retry_wait = i_req_valid && no_retry;
   assign o_credit_alloc = i_req_valid && credit_ok;
-  assign o_new_alloc = i_req_valid && !credit_ok && (open_r != '0) && (no_retry || !head_valid);
+  assign o_new_alloc = i_req_valid && !credit_ok && (open_r != '0) &&
+      (no_retry || (!head_valid && !i_drain_req));
   assign o_retry_want = i_req_valid && i_allow_retry && i_rsp_free &&
-      ((open_r == '0) || (head_valid && i_drain_req));
+      ((open_r == '0) || i_drain_req);
   assign o_grant_want = head_valid && (open_r != '0) && i_rsp_free && !i_drain_req &&
       !no_retry_wait;
   assign o_grant_rn = head;
+
+  // Flag a slot that holds an operation
+  assign o_slot_live = (SLOT_COUNT_W'(open_r + resv_r) != SLOTS);
 
   // Count free slots that are not reserved, and reserved ones. An illegal DVMOp
   // sent with a DVM credit, after the DVM mode changed in a drain, hands its
