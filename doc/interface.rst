@@ -776,11 +776,19 @@ owed while the other 92 places are full, or while credits wait outside the queue
 pairs take turns. The first credit of a class with none queued goes ahead of the others. No credit waits for
 good, but beyond the queue the order is not that of the RetryAcks.
 
-While ``DRAIN_REQ`` is set no PCrdGrant is sent. A new request with ``allow_retry = 1`` is then retried while
-the class of any credit in the queue may take the free entry, or while its own class may not, and is accepted
-otherwise. The slice recounts ``need`` in the cycle after the drain request clears, so the first class
-PCrdGrant after a drain leaves on RSP no earlier than the fifth cycle after the APB access phase of the write
-that clears ``DRAIN_REQ``, and the first DVM PCrdGrant no earlier than the fourth.
+While ``DRAIN_REQ`` is set and every DVM slot is free, ingress takes no request from the REQ link, so requests
+wait in its receive buffer, and no class PCrdGrant is sent. A request already in decode when the drain begins,
+or when the last live slot is freed, is decided by the drain rule: a new request with ``allow_retry = 1`` is
+retried while the class of any credit in the queue may take the free entry, or while its own class may not,
+and is accepted otherwise. While ``DRAIN_REQ`` is set and a DVM slot is live, ingress takes and decides
+requests and grants class credits exactly as outside a drain, because a participant may hold its Sync answer
+until its own requests have completed. A slot is live from the cycle in which ingress gives a DVMOp the slot
+until the slot is freed after its Comp. DVMOps follow the drain rule given under `DVM credits`_.
+
+The slice recounts ``need`` in the cycle after the drain request clears. After a drain in which no DVM slot was
+live, the first class PCrdGrant leaves on RSP no earlier than the fifth cycle after the APB access phase of the
+write that clears ``DRAIN_REQ``. The first DVM PCrdGrant after a drain leaves no earlier than the fourth cycle
+after that access phase.
 
 Requests, RetryAck and PCrdGrant have no ordering between different requesters. RetryAck for a request is sent
 before any PCrdGrant that answers it.
@@ -833,7 +841,7 @@ that slice, so a DVMOp is not subject to the address map or the slice-hash check
 
 DVM operations are held in 4 slots of their own. A DVMOp never takes a tracker entry, so DVM traffic never
 fills the tracker, and a participant's answer to a Sync may wait for the participant's own requests to the
-slice.
+slice other than DVMOps.
 
 Participants and legality
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -889,7 +897,9 @@ other fields     zero
 A target answers once per operation, with SnpResp (resp I, RespErr OK, TxnID = the snoop's TxnID), after it
 has received both parts. A target answers a Sync only after it has answered every earlier operation that it
 received, and after it has finished the operations' effects. It may hold a Sync answer while its own requests
-to the slice are outstanding.
+to the slice other than DVMOps are outstanding, and these are served during a drain (see `Retry and protocol
+credits`_). A Sync answer that waits for a DVMOp of the participant's own can wait until the Sync's watchdog
+expires, because that DVMOp may need a slot that the Sync holds, and no DVM credit is granted during a drain.
 
 Flow
 ~~~~
@@ -968,8 +978,13 @@ before ``DVM_CTRL.EN`` or the requester's ``DVM_RND_MASK`` bit is cleared stays 
 still owed when ``DVM_CTRL.EN`` is cleared is still granted. The DVMOp that uses such a credit is illegal,
 completes through the error flow as a request that cannot be retried, and frees the slot reserved for it.
 
-While ``DRAIN_REQ`` is set no DVM credit is granted, as for the tracker. When both have a RetryAck or PCrdGrant
-to send, the class credits and the DVM credits take turns.
+While ``DRAIN_REQ`` is set no DVM credit is granted, even while class credits are granted because a slot is
+live. A DVMOp with ``allow_retry = 1`` that ingress takes during a drain is retried with ``pcrd_type = 4`` even
+when a slot is free, and its credit is granted only after ``DRAIN_REQ`` clears. A DVMOp that carries a DVM
+credit, or that cannot be retried, takes a slot as outside a drain. No retryable DVMOp starts a new operation
+during a drain, so the slots that were live at its start can finish and free.
+
+When both have a RetryAck or PCrdGrant to send, the class credits and the DVM credits take turns.
 
 Slots and IDs
 ~~~~~~~~~~~~~
@@ -1025,9 +1040,11 @@ Modes and reset
 ~~~~~~~~~~~~~~~
 
 ``DVM_CTRL``, ``DVM_RNF_MASK`` and ``DVM_RND_MASK`` are mode registers. The slice reports drained only when
-every slot is free. A reset of the slice clears every slot and every owed DVM credit. A reset of the slice is
-part of a reset of the whole coherent system (every requester and memory node), because messages sent before
-the reset would otherwise reach slots and IDs used again after it.
+every slot is free. Until then ingress keeps serving requests during a drain (see `Retry and protocol
+credits`_), and the drain ends once the slots are free and the requests taken meanwhile have completed. A
+reset of the slice clears every slot and every owed DVM credit. A reset of the slice is part of a reset of the
+whole coherent system (every requester and memory node), because messages sent before the reset would
+otherwise reach slots and IDs used again after it.
 
 Snoop-filter evictions
 ----------------------
@@ -1376,9 +1393,11 @@ Drain handshake
 ~~~~~~~~~~~~~~~
 
 Mode registers change only in the drained state. You set the drain request. Ingress then stops taking new
-requests (they wait in the REQ receive buffer), and the slice reports drained when the tracker, victim buffer,
-memory interface, snoop engine and data buffer are idle. You then write the modes and clear the request. A
-mode register write outside the drained state is refused with PSLVERR and changes nothing.
+requests (they wait in the REQ receive buffer), except that it keeps serving them while a DVM slot is live,
+so that a participant can answer a Sync that waits for its own requests. The slice reports drained
+once the slots are free, the requests taken meanwhile have completed, and every unit is idle. You then write
+the modes and clear the request. A mode register write outside the drained state is refused with PSLVERR and
+changes nothing.
 
 Arrays
 ------

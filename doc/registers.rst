@@ -31,8 +31,10 @@ Drain handshake
 
 Modes are changed as follows:
 
-1. Set CTRL.DRAIN_REQ. Ingress then stops taking requests from the mesh.
-   Requests already on the link wait in its FIFO.
+1. Set CTRL.DRAIN_REQ. Ingress then stops taking requests from the mesh
+   once every DVM slot is free, and requests on the link wait in its FIFO.
+   While a slot is live, ingress keeps serving requests, so that a
+   participant can answer a Sync that waits for its own requests.
 2. Poll STATUS until DRAINED is 1. DRAINED is 1 while DRAIN_REQ is set and
    every unit reports idle in STATUS.IDLE. The tracker counts entries that
    hold an expired watchdog as idle, and the victim buffer ignores its
@@ -41,12 +43,13 @@ Modes are changed as follows:
 4. Clear CTRL.DRAIN_REQ.
 
 P-credits that are owed, or granted and not yet used, do not hold the drain,
-and this holds for DVM credits too. No PCrdGrant of any type is sent while
-DRAIN_REQ is set. The queues of owed credits are kept, and grants resume after
-DRAIN_REQ clears under the floors then set. A DVM credit granted before you
-clear DVM_CTRL.EN or an RN-D bit stays with its requester. The DVMOp that uses
-it is then illegal, takes the error flow and returns the reserved slot, so no
-slot stays reserved.
+and this holds for DVM credits too. While DRAIN_REQ is set, no DVM credit is
+granted, and no class credit is granted while every DVM slot is free. The
+queues of owed credits are kept, and grants resume after DRAIN_REQ clears
+under the floors then set. A DVM credit granted before you clear DVM_CTRL.EN
+or an RN-D bit stays with its requester. The DVMOp that uses it is then
+illegal, takes the error flow and returns the reserved slot, so no slot stays
+reserved.
 
 Register map
 ------------

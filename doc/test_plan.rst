@@ -706,6 +706,16 @@ dvm-mode-change          mode writes refused with PSLVERR outside the drain and 
                          slot, DRAINED and the DVM idle flag low until its answer, then new masks under which a
                          non-participant RN-F, a new participant and a new RN-D are served and the former RN-D's
                          DVMOp is illegal
+dvm-sync-drain           RN-F 2, a participant, holds its Sync answer for its own ReadOnce, which was retried
+                         while 64 RN-I reads filled the tracker. The drain is requested after RN-F 2 has
+                         received both parts of the Sync. The ReadOnce's credit is granted during the drain,
+                         the Sync completes with OK and no DVM record, and the drain ends well before the
+                         watchdog would expire
+dvm-sync-drain-link      the same hold, with RN-F 2's ReadOnce still in the link behind another requester's
+                         request when the drain starts. A TLBI sent during the drain is retried with
+                         ``pcrd_type = 4`` although a slot is free, and is granted after the drain. Once the
+                         Sync's slot is freed, new requests wait in the link and no PCrdGrant is sent until
+                         ``DRAIN_REQ`` clears
 dvm-reset                reset during the second of three broadcasts to 34 targets, with the models reset too.
                          The DVMOp issued at once after reset is sampled in the cycle after the first REQ credit,
                          waits in the link during the register drain, and is served with ID 0x50
