@@ -302,6 +302,16 @@ entry, and used a slot's ID again unchanged.
      - Each slot keeps, for each generation, a note of the nodes that still owe an expired use a message. The
        first such message from a noted node is a stray and clears the note.
      - ``test-top-dvm-alias-beat``, ``test-top-dvm-alias-answer`` and ``test-dvm``.
+   * - D7. Found by a run at the ports after the DVM RTL. A participant holds its Sync answer for its own
+       ReadOnce, which was retried while the tracker was full, and the drain is then requested. The drain
+       takes no request and grants no credit, yet the slice reports drained only with every slot free, so
+       the drain ends only when the slot's watchdog expires and the Sync completes with NDERR.
+     - high
+     - While a slot is live, ingress takes requests and grants class credits during a drain as outside
+       one. No DVM credit is granted and every DVMOp that may be retried is retried during a drain, so no
+       new operation keeps the slots live. A Sync answer may wait for the participant's own requests other
+       than DVMOps.
+     - ``test-top-dvm-sync-drain`` and ``test-top-dvm-sync-drain-link``.
 
 The reviewer found these sound: 94 cycles for a broadcast to 47 targets, the 6-cycle idle latency to the first
 SnpDVMOp flit, the DCT latency under DVM traffic (one flit of delay at most), the room for the new IDs in the

@@ -252,7 +252,7 @@ M32, ingress
 ~~~~~~~~~~~~
 
 The row replaces ``recalc || recalc_q_r`` by ``recalc && recalc_q_r``. The mutant's ``resync`` is low in the
-first cycle of a drain and in the cycle after the drain request clears. Its only effect at the ports is that
+first cycle in which a drain holds requests and in the cycle after the drain request clears. Its only effect at the ports is that
 the first PCrdGrant after a drain leaves one cycle earlier. The interface specification (Retry and protocol
 credits) now gives the earliest cycle of that grant, and ``test-top-pcrdgrant-after-drain`` checks it, so the
 row is run like any other.
