@@ -36,6 +36,8 @@ module ehn_ingress_dvm
   slot_count_t open_nxt;
   slot_count_t resv_r;
   slot_count_t resv_nxt;
+  slot_count_t live_r;
+  slot_count_t live_nxt;
   logic head_valid;
   rn_idx_t head;
   // One class only, whose head is always ahead
@@ -60,8 +62,9 @@ module ehn_ingress_dvm
       !no_retry_wait;
   assign o_grant_rn = head;
 
-  // Flag a slot that holds an operation
-  assign o_slot_live = (SLOT_COUNT_W'(open_r + resv_r) != SLOTS);
+  // Flag a slot that holds an operation. The live slots are counted apart from
+  // the open and reserved ones, so that the drain's hold is a gate from registers.
+  assign o_slot_live = (live_r != '0);
 
   // Count free slots that are not reserved, and reserved ones. An illegal DVMOp
   // sent with a DVM credit, after the DVM mode changed in a drain, hands its
@@ -73,15 +76,18 @@ module ehn_ingress_dvm
         slot_count_t'(o_new_alloc) - slot_count_t'(i_grant_fire);
     resv_nxt = resv_r + slot_count_t'(i_grant_fire) - slot_count_t'(o_credit_alloc) -
         slot_count_t'(release_slot);
+    live_nxt = live_r + slot_count_t'(o_new_alloc || o_credit_alloc) - slot_count_t'(i_slot_freed);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       open_r <= SLOTS;
       resv_r <= '0;
+      live_r <= '0;
     end else begin
       open_r <= open_nxt;
       resv_r <= resv_nxt;
+      live_r <= live_nxt;
     end
   end
 
@@ -111,13 +117,16 @@ module ehn_ingress_dvm
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(open_r) + 32'(resv_r) <= DVM_SLOTS);
 
+  a_live_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   32'(open_r) + 32'(resv_r) + 32'(live_r) == DVM_SLOTS);
+
   a_alloc_has_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (o_new_alloc |-> open_r != '0) and (o_credit_alloc |-> resv_r != '0));
 
   a_freed_live :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-                   i_slot_freed |-> 32'(open_r) + 32'(resv_r) < DVM_SLOTS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_freed |-> live_r != '0)
   else $error("DVM slot freed while none is live");
 
   a_no_grant_in_drain :
