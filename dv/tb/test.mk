@@ -295,6 +295,11 @@ TOP_SEED_dvm-latency := 244
 TOP_SEED_dvm-broadcast-47 := 245
 TOP_SEED_dvm-dct-latency := 246
 
+# DVM Sync answers held for the participant's own requests across a drain
+TOP_TESTS += dvm-sync-drain dvm-sync-drain-link
+TOP_SEED_dvm-sync-drain := 247
+TOP_SEED_dvm-sync-drain-link := 248
+
 # Class floors at the register's limits, link errors on several channels in one cycle, and atomics in the
 # error flow
 TOP_TESTS += class-floor-extremes link-parity-channels atomic-error-flow
