@@ -709,8 +709,8 @@ dvm-mode-change          mode writes refused with PSLVERR outside the drain and 
 dvm-sync-drain           RN-F 2, a participant, holds its Sync answer for its own ReadOnce, which was retried
                          while 64 RN-I reads filled the tracker. The drain is requested after RN-F 2 has
                          received both parts of the Sync. The ReadOnce's credit is granted during the drain,
-                         the Sync completes with OK and no DVM record, and the drain ends well before the
-                         watchdog would expire
+                         the Sync completes with OK and no DVM record or interrupt, and DRAINED comes within
+                         three memory latencies plus 400 cycles, well before the watchdog would expire
 dvm-sync-drain-link      the same hold, with RN-F 2's ReadOnce still in the link behind another requester's
                          request when the drain starts. A TLBI sent during the drain is retried with
                          ``pcrd_type = 4`` although a slot is free, and is granted after the drain. Once the
