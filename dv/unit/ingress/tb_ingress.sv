@@ -6,10 +6,17 @@ module tb_ingress;
 
   localparam int CYCLES = 20000;
   localparam int RESET_GAP = 1500;
-  localparam int DRAIN_GAP = 2500;
-  localparam int DRAIN_START = 1200;
-  localparam int DRAIN_LEN = 100;
+  localparam int DRAIN_GAP = 1250;
+  localparam int DRAIN_START = 500;
+  localparam int PRELUDE = 150;
   localparam int DRAIN_SETTLE = 8;
+  localparam int DVM_PERCENT = 12;
+  localparam int DVM_FEW_PERCENT = 2;
+  localparam int PRELUDE_DVM_PERCENT = 40;
+  localparam int DRAIN_DVM_PERCENT = 25;
+  localparam int GRANT_WAIT_MAX = 12;
+  localparam int ROOMY_FREE = 5;
+  localparam int ROOMY_CYCLES = 8;
   localparam int EPILOGUE = 6000;
   localparam node_id_t RNF_BASE = 7'h00;
   localparam node_id_t RNI_BASE = 7'h30;
@@ -112,6 +119,28 @@ module tb_ingress;
   // DVM slot model: free cycle of each live slot, in allocation order
   int unsigned slot_free_at[$];
 
+  // Drain model. A slot counts as live from the cycle after ingress gives it
+  // until the cycle its free is driven, as ingress sees the slot count.
+  int drain_left;
+  int live_slots;
+  logic held;
+  logic last_held;
+  int own_since_drain;
+  int own_since_held;
+  int drain_old;
+  int held_old;
+  int grant_wait;
+  int grant_wait_max;
+  int roomy_cycles;
+
+  // Decode stage model: the request taken last, until its outcome is seen
+  logic decode_busy;
+  node_id_t decode_src;
+  txn_id_t decode_txn;
+  logic credited_due;
+  node_id_t credited_src;
+  txn_id_t credited_txn;
+
   // DVM unit responses offered to ingress, and those still to come out
   ingress_rsp_t dvm_offer;
   logic dvm_offering;
@@ -137,6 +166,18 @@ module tb_ingress;
   int dvm_rsps;
   int drains;
   int slots_live_max;
+  int drains_live;
+  int drains_class_owed;
+  int drains_dvm_owed;
+  int drains_dvm_decode;
+  int drains_freed;
+  int live_takes;
+  int live_grants;
+  int drain_dvm_retries;
+  int drain_dvm_free_retries;
+  int drain_credited_slots;
+  int held_cycles;
+  int live_cycles;
 
   function automatic void expect_true(input bit ok, input string what);
     checks++;
@@ -184,6 +225,10 @@ module tb_ingress;
     dvm_spilled = 1'b0;
     dvm_resv_seen = 0;
     slot_free_at.delete();
+    decode_busy = 1'b0;
+    credited_due = 1'b0;
+    grant_wait = 0;
+    roomy_cycles = 0;
     taken.delete();
     retire_due.delete();
     retire_of.delete();
@@ -193,16 +238,31 @@ module tb_ingress;
   endtask
 
   // Draw a request. Most are mapped read requests; some are unmapped, and
-  // some are ReadShared without ExpCompAck, which is illegal. About one in
-  // eight is a DVMOp, legal or not by its source and the DVM registers.
-  task automatic draw_request(output int requester);
+  // some are ReadShared without ExpCompAck, which is illegal. The given share
+  // are DVMOps, legal or not by their source and the DVM registers.
+  task automatic draw_request(input int dvm_percent, output int requester);
     qos_class_t request_class;
     logic have_credit;
+    logic dvm;
     int kind;
     requester = $urandom_range(NUM_RN - 1);
     request_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
     have_credit = (credits[requester][request_class] > 0) && ($urandom_range(1) == 0);
+    dvm = ($urandom_range(99) < dvm_percent);
     kind = $urandom_range(99);
+
+    // Send half the DVMOps from a requester that holds a DVM credit, if any does
+    if (dvm && $urandom_range(1) == 0) begin
+      int first;
+      first = $urandom_range(NUM_RN - 1);
+      for (int i = 0; i < NUM_RN; i++) begin
+        if (dvm_credits[(first+i)%NUM_RN] > 0) begin
+          requester = (first + i) % NUM_RN;
+          break;
+        end
+      end
+    end
+
     req = '0;
     req.src_id = node_of(requester);
     req.txn_id = TXN_ID_W'(txn_next[requester]);
@@ -213,11 +273,7 @@ module tb_ingress;
     req.qos = {request_class, 2'b00};
     req.allow_retry = !have_credit;
     req.pcrd_type = have_credit ? pcrd_type_t'(request_class) : '0;
-    if (kind < 5) begin
-      req.addr = req.addr | UNMAPPED_BIT;
-    end else if (kind < 8 && requester < NUM_RNF) begin
-      req.opcode = REQ_READ_SHARED;
-    end else if (kind >= 88) begin
+    if (dvm) begin
       // The address carries payload, unmapped or not
       req.opcode = REQ_DVM_OP;
       req.addr = addr_t'({$urandom, $urandom});
@@ -229,6 +285,10 @@ module tb_ingress;
         req.allow_retry = 1'b0;
         req.pcrd_type = PCRD_DVM;
       end
+    end else if (kind < 5) begin
+      req.addr = req.addr | UNMAPPED_BIT;
+    end else if (kind < 8 && requester < NUM_RNF) begin
+      req.opcode = REQ_READ_SHARED;
     end
   endtask
 
@@ -254,10 +314,19 @@ module tb_ingress;
     int requester;
     int reset_left;
     int drain_age;
+    int dvm_percent;
+    int dvm_base;
+    int dvm_prelude;
+    int free_seen;
+    logic decided;
+    logic class_granted;
     logic after_reset;
     logic last_reset;
     logic in_reset;
     logic in_drain;
+    logic prelude;
+    logic live;
+    logic took;
     logic mode_changed;
 
     cfg = '0;
@@ -287,6 +356,19 @@ module tb_ingress;
     dvm_rsps = 0;
     drains = 0;
     slots_live_max = 0;
+    drains_live = 0;
+    drains_class_owed = 0;
+    drains_dvm_owed = 0;
+    drains_dvm_decode = 0;
+    drains_freed = 0;
+    live_takes = 0;
+    live_grants = 0;
+    drain_dvm_retries = 0;
+    drain_dvm_free_retries = 0;
+    drain_credited_slots = 0;
+    held_cycles = 0;
+    live_cycles = 0;
+    grant_wait_max = 0;
     class_spills = 0;
     dvm_spills = 0;
     dvm_rsp_next = '0;
@@ -295,8 +377,13 @@ module tb_ingress;
     now = 0;
     req_percent = 50;
     hold = 100;
+    dvm_base = DVM_PERCENT;
+    dvm_prelude = PRELUDE_DVM_PERCENT;
     reset_left = 4;
     drain_age = 0;
+    drain_left = 0;
+    held = 1'b0;
+    took = 1'b0;
     after_reset = 1'b0;
     last_reset = 1'b0;
     mode_changed = 1'b0;
@@ -312,8 +399,8 @@ module tb_ingress;
     dvm_rsp_valid = 1'b0;
     dvm_rsp = '0;
     restart();
-    $display("tb_ingress: %0d cycles, %0d requesters, %0d DVM slots, a reset every %0d cycles", CYCLES,
-             NUM_RN, DVM_SLOTS, RESET_GAP);
+    $display("tb_ingress: %0d cycles, %0d requesters, %0d DVM slots, a reset every %0d cycles, a drain every %0d",
+             CYCLES, NUM_RN, DVM_SLOTS, RESET_GAP, DRAIN_GAP);
 
     for (int cycle = 0; cycle < CYCLES + EPILOGUE; cycle++) begin
       logic epilogue;
@@ -324,6 +411,7 @@ module tb_ingress;
       if (cycle % 1000 == 0) begin
         req_percent = 20 + 20 * $urandom_range(4);
         hold = 20 + 60 * $urandom_range(3);
+        dvm_base = ($urandom_range(2) == 0) ? DVM_FEW_PERCENT : DVM_PERCENT;
         $display("tb_ingress: cycle %0d, request %0d%%, hold %0d, %0d taken, %0d RetryAcks, %0d PCrdGrants, %0d DVM slots taken",
                  cycle, req_percent, hold, accepted, retries, grants, dvm_slots_taken);
       end
@@ -343,19 +431,26 @@ module tb_ingress;
       end
       last_reset = in_reset && (reset_left == 0);
 
-      // Drain now and then. Once ingress is idle, the DVM registers may change.
-      in_drain = !epilogue && (cycle % DRAIN_GAP >= DRAIN_START) &&
-          (cycle % DRAIN_GAP < DRAIN_START + DRAIN_LEN);
+      // Drain now and then, short or long, until a reset clears the request.
+      // Before each drain, send more requests, and most times more DVMOps, so
+      // that the drain meets live slots, owed credits and a DVMOp in the
+      // decode stage. With few DVMOps the drain may meet free slots and no
+      // owed DVM credit instead.
+      prelude = !epilogue && (cycle % DRAIN_GAP >= DRAIN_START - PRELUDE) &&
+          (cycle % DRAIN_GAP < DRAIN_START);
+      if (prelude && cycle % DRAIN_GAP == DRAIN_START - PRELUDE) begin
+        if ($urandom_range(1) == 0) hold = 200;
+        dvm_prelude = ($urandom_range(1) == 0) ? DVM_FEW_PERCENT : PRELUDE_DVM_PERCENT;
+      end
+      if (in_reset || epilogue) begin
+        drain_left = 0;
+      end else if (!after_reset && cycle % DRAIN_GAP == DRAIN_START) begin
+        drain_left = ($urandom_range(1) == 0) ? $urandom_range(40, 120) : $urandom_range(200, 700);
+      end
+      in_drain = (drain_left > 0);
+      if (in_drain) drain_left--;
       drain_age = in_drain ? drain_age + 1 : 0;
-      if (drain_age == 1) begin
-        drains++;
-        mode_changed = 1'b0;
-      end
       drain_req = in_drain;
-      if (in_drain && idle && !mode_changed && drain_age > DRAIN_SETTLE) begin
-        draw_dvm_mode(drains % 3 != 0);
-        mode_changed = 1'b1;
-      end
       if (epilogue && cycle == CYCLES) begin
         draw_dvm_mode(1'b1);
         cfg.dvm_rnd_mask = '1;
@@ -364,13 +459,15 @@ module tb_ingress;
       // A requester sends. A request is kept valid through every reset, drawn
       // again in each reset cycle because its credits are gone, and is sent
       // in the first cycle after the reset. In the last stretch, only DVM
-      // credits are used.
+      // credits are used. A request is held until the cycle after it was taken.
+      dvm_percent = prelude ? dvm_prelude : in_drain ? DRAIN_DVM_PERCENT : dvm_base;
+      if (prelude && cycle % DRAIN_GAP >= DRAIN_START - 2) dvm_percent = 100;
       if (in_reset) begin
-        draw_request(requester);
+        draw_request(dvm_base, requester);
         req_valid = 1'b1;
       end else if (after_reset) begin
         req_valid = 1'b1;
-      end else if (!req_valid || req_ready) begin
+      end else if (!req_valid || took) begin
         req_valid = 1'b0;
         if (epilogue) begin
           for (int r = 0; r < NUM_RN && !req_valid; r++) begin
@@ -386,8 +483,8 @@ module tb_ingress;
               req_valid = 1'b1;
             end
           end
-        end else if ($urandom_range(99) < req_percent) begin
-          draw_request(requester);
+        end else if (dvm_percent == 100 || $urandom_range(99) < (prelude ? 90 : req_percent)) begin
+          draw_request(dvm_percent, requester);
           req_valid = 1'b1;
         end
       end
@@ -399,6 +496,30 @@ module tb_ingress;
         void'(retire_due.pop_front());
         retire_valid = 1'b1;
         retire_class = retire_of.pop_front();
+      end
+
+      // Note whether ingress must hold the link and the class grants, in a drain
+      // with every slot free. Once ingress is idle there, the DVM registers may change.
+      live_slots = slot_free_at.size();
+      last_held = held;
+      held = in_drain && (live_slots == 0);
+      live = in_drain && (live_slots > 0);
+      if (drain_age == 1) begin
+        drains++;
+        mode_changed = 1'b0;
+        own_since_drain = 0;
+        if (live) drains_live++;
+        if (class_owed.size() > 0) drains_class_owed++;
+        if (dvm_queue.size() > 0) drains_dvm_owed++;
+        if (took && taken.size() > 0 && taken[$].dvm) drains_dvm_decode++;
+      end
+      if (held && !last_held) begin
+        own_since_held = 0;
+        if (drain_age > 1) drains_freed++;
+      end
+      if (held && idle && !mode_changed && drain_age > DRAIN_SETTLE) begin
+        draw_dvm_mode(drains % 3 != 0);
+        mode_changed = 1'b1;
       end
 
       // The DVM unit frees its oldest slot when due, one a cycle
@@ -451,10 +572,24 @@ module tb_ingress;
         end
       end
       err_expected = 1'b0;
+      took = !in_reset && req_valid && req_ready;
       if (in_reset) continue;
+      decided = 1'b0;
+      class_granted = 1'b0;
+
+      // Note how many responses may have been sent to the response slots before
+      // the drain or the hold began: none if no response is on offer, else up to two
+      if (drain_age == 1) drain_old = rsp_valid ? 2 : 0;
+      if (held && !last_held) held_old = rsp_valid ? 2 : 0;
+
+      // Count the tracker entries the model knows to be free. Ingress may count
+      // up to four fewer: a retire driven this cycle, a credit in use in the
+      // decode stage, and two grants in the response slots.
+      free_seen = TRK_ENTRIES - retire_due.size();
+      foreach (credits[r, c]) free_seen -= credits[r][c];
 
       // Note a request taken this cycle
-      if (req_valid && req_ready) begin
+      if (took) begin
         taken_t entry;
         entry.flit = req;
         entry.requester = requester;
@@ -468,6 +603,7 @@ module tb_ingress;
         end else if (!req.allow_retry && !entry.dvm) begin
           credits[requester][req.pcrd_type[1:0]]--;
         end
+        if (live) live_takes++;
       end
 
       // Each entry given matches one taken request that is not a legal DVMOp
@@ -499,6 +635,7 @@ module tb_ingress;
           err_expected = (taken[idx].err != REQ_ERR_NONE);
           err_due = taken[idx].err;
           err_addr_due = taken[idx].flit.addr;
+          if (decode_busy && alloc.src_id == decode_src && alloc.txn_id == decode_txn) decided = 1'b1;
           taken.delete(idx);
         end
         retire_due.push_back(now + $urandom_range(hold / 2, hold));
@@ -506,7 +643,17 @@ module tb_ingress;
         allocs++;
       end
 
-      // Each slot given matches one taken legal DVMOp, and a credited one always gets it
+      // A legal DVMOp with a DVM credit takes its slot in the cycle after it was taken
+      if (credited_due) begin
+        expect_true(dvm_alloc_valid && dvm_alloc.src_id == credited_src &&
+                    dvm_alloc.txn_id == credited_txn, $sformatf(
+                    "cycle %0d: DVMOp %h/%h with a DVM credit did not take its slot", cycle,
+                    credited_src, credited_txn));
+        credited_due = 1'b0;
+      end
+
+      // Each slot given matches one taken legal DVMOp, and a credited one always
+      // gets it. During a drain only a DVMOp without AllowRetry takes a slot.
       if (dvm_alloc_valid) begin
         int idx;
         idx = find_taken(dvm_alloc.src_id, dvm_alloc.txn_id);
@@ -523,6 +670,13 @@ module tb_ingress;
           if (!taken[idx].flit.allow_retry && taken[idx].flit.pcrd_type == PCRD_DVM) begin
             dvm_resv_seen--;
             dvm_credited++;
+            if (in_drain) drain_credited_slots++;
+          end
+          expect_true(!(in_drain && taken[idx].flit.allow_retry), $sformatf(
+                      "cycle %0d: DVMOp %h/%h with AllowRetry took a slot %0d cycles into a drain",
+                      cycle, dvm_alloc.src_id, dvm_alloc.txn_id, drain_age));
+          if (decode_busy && dvm_alloc.src_id == decode_src && dvm_alloc.txn_id == decode_txn) begin
+            decided = 1'b1;
           end
           taken.delete(idx);
         end
@@ -547,6 +701,18 @@ module tb_ingress;
             expect_true((rsp.pcrd_type == PCRD_DVM) == taken[idx].dvm, $sformatf(
                         "cycle %0d: RetryAck to %h/%h of type %0d", cycle, rsp.tgt_id, rsp.txn_id,
                         rsp.pcrd_type));
+            if (decode_busy && rsp.tgt_id == decode_src && rsp.txn_id == decode_txn) decided = 1'b1;
+            if (in_drain && taken[idx].dvm) begin
+              drain_dvm_retries++;
+              if (dvm_queue.size() == 0 && slot_free_at.size() + dvm_resv_seen < DVM_SLOTS) begin
+                drain_dvm_free_retries++;
+              end
+            end
+            // With a slot live in a drain a class request is retried only while no
+            // entry is free, as outside a drain
+            expect_true(taken[idx].dvm || roomy_cycles < ROOMY_CYCLES, $sformatf(
+                        "cycle %0d: RetryAck to %h/%h after %0d cycles of a drain with a live slot and %0d free entries",
+                        cycle, rsp.tgt_id, rsp.txn_id, roomy_cycles, free_seen));
             if (taken[idx].dvm) begin
               dvm_queue.push_back(taken[idx].requester);
               dvm_owed[taken[idx].requester]++;
@@ -584,8 +750,10 @@ module tb_ingress;
             expect_true(found == 0 || (found > 0 && dvm_spilled), $sformatf(
                         "cycle %0d: DVM credit to requester %0d, expected the oldest owed, %0d",
                         cycle, r, dvm_queue.size() > 0 ? dvm_queue[0] : -1));
-            expect_true(!(in_drain && drain_age > DRAIN_SETTLE), $sformatf(
-                        "cycle %0d: DVM credit granted %0d cycles into a drain", cycle, drain_age));
+            // Only a grant sent before the drain, still in the response slots, may leave in it
+            expect_true(!in_drain || own_since_drain < drain_old, $sformatf(
+                        "cycle %0d: DVM credit granted %0d cycles into a drain, after %0d own responses",
+                        cycle, drain_age, own_since_drain));
             if (found >= 0) begin
               dvm_queue.delete(found);
               dvm_owed[r]--;
@@ -610,6 +778,11 @@ module tb_ingress;
             expect_true(found == 0 || (found > 0 && class_spilled), $sformatf(
                         "cycle %0d: class %0d credit to requester %0d, owed %0d places down",
                         cycle, rsp.pcrd_type, r, found));
+            expect_true(!held || own_since_held < held_old, $sformatf(
+                        "cycle %0d: class %0d credit granted in a drain with every slot free, after %0d own responses",
+                        cycle, rsp.pcrd_type, own_since_held));
+            if (live) live_grants++;
+            class_granted = 1'b1;
             if (found >= 0) class_owed.delete(found);
             if (class_owed.size() == 0) class_spilled = 1'b0;
             credits[r][rsp.pcrd_type[1:0]]++;
@@ -627,6 +800,48 @@ module tb_ingress;
       expect_true(dvm_rsp_ready == (dvm_rsp_valid && rsp_ready && rsp_valid &&
                                     rsp.opcode != RSP_RETRY_ACK && rsp.opcode != RSP_PCRD_GRANT),
                   $sformatf("cycle %0d: DVM response ready %0b", cycle, dvm_rsp_ready));
+
+      // Check the request port: held in a drain while every slot is free, and
+      // otherwise ready whenever the decode stage is known to be empty
+      if (held) begin
+        expect_true(!req_ready, $sformatf(
+                    "cycle %0d: request port ready %0d cycles into a drain with every DVM slot free",
+                    cycle, drain_age));
+      end else if (!decode_busy || decided) begin
+        expect_true(req_ready, $sformatf(
+                    "cycle %0d: request port not ready with the decode stage empty%s", cycle,
+                    in_drain ? $sformatf(", %0d cycles into a drain with %0d live slots", drain_age,
+                                         live_slots) : ""));
+      end
+      if (took) begin
+        decode_busy = 1'b1;
+        decode_src = req.src_id;
+        decode_txn = req.txn_id;
+        credited_due = taken[$].dvm && !req.allow_retry;
+        credited_src = req.src_id;
+        credited_txn = req.txn_id;
+      end else if (decided) begin
+        decode_busy = 1'b0;
+      end
+
+      // Check that with a slot live in a drain an owed class credit is granted
+      // within a few cycles once entries are free, as outside a drain
+      if (live && class_owed.size() > 0 && free_seen >= ROOMY_FREE && !class_granted) begin
+        grant_wait++;
+      end else begin
+        grant_wait = 0;
+      end
+      if (grant_wait > grant_wait_max) grant_wait_max = grant_wait;
+      expect_true(grant_wait <= GRANT_WAIT_MAX, $sformatf(
+                  "cycle %0d: no class credit granted for %0d cycles of a drain with %0d live slots, %0d owed and %0d free entries",
+                  cycle, grant_wait, live_slots, class_owed.size(), free_seen));
+      roomy_cycles = (live && free_seen >= ROOMY_FREE) ? roomy_cycles + 1 : 0;
+      if (held) held_cycles++;
+      if (live) live_cycles++;
+      if (rsp_valid && rsp_ready && rsp.opcode inside {RSP_RETRY_ACK, RSP_PCRD_GRANT}) begin
+        own_since_drain++;
+        own_since_held++;
+      end
 
       // The DVM unit's offer waits at most two of the own responses
       if (dvm_offering && dvm_rsp_ready) begin
@@ -657,6 +872,14 @@ module tb_ingress;
                 dvm_retries, dvm_grants, dvm_credited, dvm_illegal, dvm_returned, dvm_rsps,
                 slots_live_max));
 
+    expect_true(drains_live > 0 && drains_class_owed > 0 && drains_dvm_owed > 0 && drains_dvm_decode > 0 &&
+                drains_freed > 0 && live_takes > 0 && live_grants > 0 && drain_dvm_retries > 0 &&
+                drain_dvm_free_retries > 0 && drain_credited_slots > 0, $sformatf(
+                "drains: %0d with a live slot, %0d with class and %0d with DVM credits owed, %0d with a DVMOp in decode, %0d held after the last slot freed; in drains %0d taken and %0d class grants with a live slot, %0d DVM RetryAcks (%0d with a slot free), %0d credited slots",
+                drains_live, drains_class_owed, drains_dvm_owed, drains_dvm_decode, drains_freed,
+                live_takes, live_grants, drain_dvm_retries, drain_dvm_free_retries,
+                drain_credited_slots));
+
     $display("tb_ingress: %0d taken, %0d entries, %0d RetryAcks, %0d PCrdGrants, %0d logged",
              accepted, allocs, retries, grants, logged);
     $display("tb_ingress: %0d DVMOps, %0d slots taken, %0d DVM RetryAcks, %0d DVM grants, %0d credited",
@@ -667,6 +890,15 @@ module tb_ingress;
              class_owed.size(), class_spills, dvm_spills);
     $display("tb_ingress: %0d resets over %0d cycles, %0d first-cycle requests taken, %0d drains",
              resets, reset_cycles, first_cycle_takes, drains);
+    $display("tb_ingress: drains started with a live slot %0d times, with class credits owed %0d, with DVM credits owed %0d, with a DVMOp in decode %0d",
+             drains_live, drains_class_owed, drains_dvm_owed, drains_dvm_decode);
+    $display("tb_ingress: %0d drains held the link after their last slot freed", drains_freed);
+    $display("tb_ingress: in drains %0d cycles with a live slot and %0d held, %0d requests taken and %0d class grants with a live slot",
+             live_cycles, held_cycles, live_takes, live_grants);
+    $display("tb_ingress: in drains %0d DVM RetryAcks, %0d of them with a slot free and no DVM credit owed, %0d credited DVMOps given slots",
+             drain_dvm_retries, drain_dvm_free_retries, drain_credited_slots);
+    $display("tb_ingress: longest wait for an owed class grant with a live slot in a drain %0d cycles",
+             grant_wait_max);
     $display("tb_ingress: %0d checks, %0d errors", checks, errors);
     if (errors != 0) $fatal(1, "tb_ingress: failed");
     $display("tb_ingress: passed");
