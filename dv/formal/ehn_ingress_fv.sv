@@ -210,6 +210,64 @@ module ehn_ingress_fv
   assign grant_in_order = !(fits_r && follow_r && same_order && ahead_r == '0) ||
       (rsp.tgt_id == watch_node_r && rsp.pcrd_type == watch_type_r);
 
+  // Drain rule. Ingress holds the link and the class grants in a drain while
+  // no DVM slot holds an operation, and grants no DVM credit in any drain.
+  logic live;
+  logic held;
+  logic held_q_r;
+  logic drain_q_r;
+  logic own_sent;
+  logic dvm_grant;
+  logic [1:0] held_old;
+  logic [1:0] held_old_r;
+  logic [1:0] drain_old;
+  logic [1:0] drain_old_r;
+  logic last_retry_r;
+
+  assign live = (slots_r != '0);
+  assign held = i_drain_req && !live;
+  assign own_sent = rsp_sent && (rsp.opcode inside {RSP_RETRY_ACK, RSP_PCRD_GRANT});
+  assign dvm_grant = rsp_sent && (rsp.opcode == RSP_PCRD_GRANT) && rsp.pcrd_type[2];
+
+  // Count the responses that may have entered the two response slots before
+  // the hold or the drain began. The slots are empty when no response is on
+  // offer, and each own response that leaves takes one of them.
+  assign held_old = (held && !held_q_r) ? (rsp_valid ? 2'd2 : 2'd0) : held_old_r;
+  assign drain_old = (i_drain_req && !drain_q_r) ? (rsp_valid ? 2'd2 : 2'd0) : drain_old_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_q_r <= 1'b0;
+      drain_q_r <= 1'b0;
+      held_old_r <= '0;
+      drain_old_r <= '0;
+    end else begin
+      held_q_r <= held;
+      drain_q_r <= i_drain_req;
+      held_old_r <= (own_sent && held_old != '0) ? held_old - 1'b1 : held_old;
+      drain_old_r <= (own_sent && drain_old != '0) ? drain_old - 1'b1 : drain_old;
+    end
+  end
+
+  // Note AllowRetry of the request taken last, which is the one a slot is given to
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      last_retry_r <= 1'b0;
+    end else if (req_taken) begin
+      last_retry_r <= i_req.allow_retry;
+    end
+  end
+
+  logic hold_no_take;
+  logic hold_no_class_grant;
+  logic drain_no_dvm_grant;
+  logic drain_no_retry_slot;
+
+  assign hold_no_take = !(held && req_ready);
+  assign hold_no_class_grant = !(held && class_grant && held_old == '0);
+  assign drain_no_dvm_grant = !(i_drain_req && dvm_grant && drain_old == '0);
+  assign drain_no_retry_slot = !(i_drain_req && dvm_alloc_valid && last_retry_r);
+
 `ifdef FORMAL
   // Start in reset
   logic started_r = 1'b0;
@@ -276,6 +334,10 @@ module ehn_ingress_fv
     if (i_rst_n) begin
       f_grant_owed : assert (grant_owed);
       f_grant_in_order : assert (grant_in_order);
+      f_hold_no_take : assert (hold_no_take);
+      f_hold_no_class_grant : assert (hold_no_class_grant);
+      f_drain_no_dvm_grant : assert (drain_no_dvm_grant);
+      f_drain_no_retry_slot : assert (drain_no_retry_slot);
     end
   end
 
@@ -285,6 +347,18 @@ module ehn_ingress_fv
       c_grant : cover (grant_sent);
       c_grant_behind : cover (fits_r && follow_r && same_order && ahead_r == '0 && grant_sent &&
                               type_owed_r[watch_type_r[1:0]] > OWED_W'(1));
+    end
+  end
+
+  // Reach a request taken and a class grant in a drain with a live slot, a
+  // hold after the last slot of a drain frees, and a credited DVMOp given its
+  // slot in a drain
+  always_comb begin
+    if (i_rst_n) begin
+      c_live_take : cover (i_drain_req && live && req_taken);
+      c_live_class_grant : cover (i_drain_req && live && class_grant);
+      c_hold_after_live : cover (held && drain_q_r && !held_q_r);
+      c_drain_credited_slot : cover (i_drain_req && dvm_alloc_valid && !last_retry_r);
     end
   end
 `else
@@ -297,6 +371,22 @@ module ehn_ingress_fv
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_in_order)
   else $error("PCrdGrant of type %0d to node %0h passed the credit owed to node %0h", rsp.pcrd_type,
               rsp.tgt_id, watch_node_r);
+
+  a_hold_no_take :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held |-> !req_ready)
+  else $error("request port ready in a drain with every DVM slot free");
+
+  a_hold_no_class_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held && class_grant |-> held_old != '0)
+  else $error("class PCrdGrant sent in a drain with every DVM slot free");
+
+  a_drain_no_dvm_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req && dvm_grant |-> drain_old != '0)
+  else $error("DVM PCrdGrant sent in a drain");
+
+  a_drain_no_retry_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req && dvm_alloc_valid |-> !last_retry_r)
+  else $error("DVMOp with AllowRetry given a slot in a drain");
 `endif
 
 endmodule

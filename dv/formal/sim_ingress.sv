@@ -6,6 +6,9 @@ module sim_ingress;
 
   localparam int CYCLES = 20000;
   localparam int STRETCH = 2500;
+  localparam int LOAD_DRAIN = 4;
+  localparam int DRAIN_GAP = STRETCH / 2;
+  localparam int DRAIN_AT = 600;
   localparam node_id_t RNF_BASE = 7'h00;
   localparam node_id_t RNI_BASE = 7'h20;
 
@@ -80,6 +83,15 @@ module sim_ingress;
   int stretch;
   int watch_rn;
   int zero_floor_grants;
+  int drain_left;
+  int dvm_one_in;
+  int live_takes;
+  int live_class_grants;
+  int held_cycles;
+  int holds_after_live;
+  int drain_dvm_retries;
+  int drain_free_retries;
+  int drain_credited_slots;
 
   // Restart the requester, tracker and DVM slot models with the design
   task automatic restart();
@@ -126,6 +138,15 @@ module sim_ingress;
     watched_grants = 0;
     in_order_checks = 0;
     zero_floor_grants = 0;
+    drain_left = 0;
+    live_takes = 0;
+    live_class_grants = 0;
+    held_cycles = 0;
+    holds_after_live = 0;
+    drain_dvm_retries = 0;
+    drain_free_retries = 0;
+    drain_credited_slots = 0;
+    dvm_one_in = 5;
     rst_n = 1'b0;
     drain_req = 1'b0;
     req_valid = 1'b0;
@@ -172,28 +193,53 @@ module sim_ingress;
         restart();
         draw_watch();
         stretch = cycle / STRETCH + 1;
+        dvm_one_in = (stretch % 4 >= 2) ? 50 : 5;
         for (int c = 0; c < QOS_CLASSES; c++) begin
           cfg.floor[c] = (stretch % 2 == 1 || c >= 2) ? 7'd0 : 7'd32;
         end
       end
-      drain_req = (cycle % STRETCH < 4);
+      // Drain twice more in each stretch for a while, with requests still sent,
+      // so that drains meet live DVM slots and slots free within drains. In
+      // every other pair of stretches DVMOps are rare, and the DVMOp sent just
+      // before a drain finds a slot free and no DVM credit owed.
+      if (!rst_n) begin
+        drain_left = 0;
+      end else if (cycle % DRAIN_GAP == DRAIN_AT) begin
+        drain_left = $urandom_range(50, 400);
+      end
+      drain_req = (cycle % STRETCH < LOAD_DRAIN) || (drain_left > 0);
+      if (drain_left > 0) drain_left--;
 
       // A requester sends, with a credit where it holds one, else retryable
       req_valid = 1'b0;
       req = '0;
-      if (rst_n && !drain_req && $urandom_range(99) < req_percent) begin
+      if (rst_n && cycle % STRETCH >= LOAD_DRAIN &&
+          ($urandom_range(99) < req_percent || cycle % DRAIN_GAP == DRAIN_AT - 1)) begin
         requester = $urandom_range(NUM_RN - 1);
         request_class = qos_class_t'($urandom_range(QOS_CLASSES - 1));
-        dvm = ($urandom_range(4) == 0);
+        dvm = ($urandom_range(dvm_one_in - 1) == 0) || (drain_left > 0 && $urandom_range(1) == 0);
 
-        // Send one request in four from the watched pair
+        // Send one request in four from the watched pair, and a DVMOp just before the drain
         if ($urandom_range(3) == 0) begin
           requester = watch_rn;
           dvm = (watch_type == PCRD_DVM);
           request_class = qos_class_t'(watch_type[1:0]);
         end
+        if (cycle % DRAIN_GAP == DRAIN_AT - 1) dvm = 1'b1;
+
+        // In a drain, send half the DVMOps from a requester that holds a DVM credit, if any does
+        if (dvm && drain_left > 0 && $urandom_range(1) == 0) begin
+          int first;
+          first = $urandom_range(NUM_RN - 1);
+          for (int i = 0; i < NUM_RN; i++) begin
+            if (credits[(first+i)%NUM_RN][QOS_CLASSES] > 0) begin
+              requester = (first + i) % NUM_RN;
+              break;
+            end
+          end
+        end
         credit_type = dvm ? QOS_CLASSES : int'(request_class);
-        have_credit = (credits[requester][credit_type] > 0) && ($urandom_range(1) == 0);
+        have_credit = (credits[requester][credit_type] > 0) && (dvm || $urandom_range(1) == 0);
         req_valid = have_credit || dvm || stretch == 0 || class_owed < 48;
         req.src_id = node_of(requester);
         req.txn_id = TXN_ID_W'($urandom);
@@ -239,6 +285,19 @@ module sim_ingress;
       if (rst_n && req_valid && req_ready && !req.allow_retry) begin
         credits[requester][req.pcrd_type]--;
       end
+      if (rst_n && drain_req) begin
+        if (u_fv.live && req_valid && req_ready) live_takes++;
+        if (u_fv.held) held_cycles++;
+        if (u_fv.held && !u_fv.held_q_r && u_fv.drain_q_r) holds_after_live++;
+        if (dvm_alloc_valid && !u_fv.last_retry_r) drain_credited_slots++;
+        if (rsp_valid && rsp_ready && rsp.opcode == RSP_RETRY_ACK && rsp.pcrd_type == PCRD_DVM) begin
+          drain_dvm_retries++;
+        end
+        if (u_fv.u_dut.dvm_retry_fire && u_fv.u_dut.u_dvm.open_r != '0 && !u_fv.u_dut.u_dvm.head_valid) begin
+          drain_free_retries++;
+        end
+        if (u_fv.live && u_fv.class_grant) live_class_grants++;
+      end
       if (rst_n && dvm_alloc_valid) begin
         slot_due.push_back(now + $urandom_range(hold / 4, hold));
       end
@@ -271,7 +330,15 @@ module sim_ingress;
              retries, grants, dvm_grants, watched_grants);
     $display("sim_ingress: %0d class grants checked in order, %0d to classes 2 and 3 under floors 32, 32, 0 and 0",
              in_order_checks, zero_floor_grants);
+    $display("sim_ingress: in drains %0d requests taken and %0d class grants with a live slot, %0d cycles held, %0d holds after a live slot",
+             live_takes, live_class_grants, held_cycles, holds_after_live);
+    $display("sim_ingress: in drains %0d DVM RetryAcks (%0d with a slot free and no DVM credit owed) and %0d credited DVMOps given slots",
+             drain_dvm_retries, drain_free_retries, drain_credited_slots);
     if (grants == 0 || dvm_grants == 0) $fatal(1, "sim_ingress: no class or no DVM PCrdGrant was sent");
+    if (live_takes == 0 || live_class_grants == 0 || holds_after_live == 0 || drain_dvm_retries == 0 ||
+        drain_free_retries == 0 || drain_credited_slots == 0) begin
+      $fatal(1, "sim_ingress: a drain case was never reached");
+    end
     if (in_order_checks == 0) $fatal(1, "sim_ingress: no class grant was checked in order");
     if (zero_floor_grants == 0) $fatal(1, "sim_ingress: classes 2 and 3 were never served under floors 32, 32, 0 and 0");
     $display("sim_ingress: passed");
