@@ -104,11 +104,16 @@ Unit                    Size                      Property                      
                                                   of an SLC victim only after its line has filled,
                                                   and every ReadReceipt and direct-write Comp
                                                   reaches its tracker entry two cycles later
-``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    17 s
+``ehn_ingress``         full                      no PCrdGrant to a (requester, class) pair without   bounded, depth 9    62 s
                                                   a RetryAck owed to it, and a followed credit is
                                                   the next granted in its class (in every class when
                                                   every floor is 0) once no credit is owed ahead of
-                                                  it, while fewer than 86 class credits are owed
+                                                  it, while fewer than 86 class credits are owed.
+                                                  In a drain with no DVM slot live no request is
+                                                  taken and no class PCrdGrant leaves, in every
+                                                  drain no DVM PCrdGrant leaves and no DVMOp with
+                                                  ``allow_retry = 1`` gets a slot (grants already
+                                                  in the response slots aside)
 ``ehn_atomic_mon``      4 slots, two lines        an exclusive store passes exactly when a reference  bounded, depth 10   67 s
                                                   model of the slots says its slot holds the line,
                                                   under every operation (unique grants included)
@@ -159,7 +164,10 @@ tag pipe while the entries behind it expire and are cleared.
 
 Depth counts cycles from reset, reset included. The bounded memory-interface run reaches a second
 operation to the watched line at step 8, and the bounded ingress run reaches a PCrdGrant at step 6. Both
-are checked by cover tasks (``reach``), which take 58 and 71 seconds. The memory-interface cover task also
+are checked by cover tasks (``reach``), which take 58 and 55 seconds. The ingress cover task also reaches a
+request taken in a drain with a live DVM slot at step 3, a drain that holds the link after its last slot is
+freed at step 4, and a class PCrdGrant with a live slot and a credited DVMOp given its slot in a drain at
+step 7. The memory-interface cover task also
 reaches a memory event for a direct operation after the watched line was used, at step 7.
 
 Assumptions

@@ -26,7 +26,9 @@ write given DBIDResp without Comp must send none. The data buffer's testbench co
 together in one bank, rows read several times before their write-back, rewrites and frees racing the write-back,
 and second flips in a waiting row. The ingress testbench (``test-ingress``) resets the ingress for one to three
 cycles in mid-traffic with a request held valid, checks that the request port is never ready in reset and takes
-the request in the first cycle after it, and matches every tracker entry and RetryAck to one request taken. The
+the request in the first cycle after it, and matches every tracker entry and RetryAck to one request taken. Its
+drains meet live DVM slots, owed class and DVM credits and DVMOps in the decode stage, and it checks the drain
+rule against the slots that it allocates and frees. The
 error merge of the shared modules' testbench serves waiting sources in turn and checks that no source waits more
 than one cycle per other source, also while one source reports every cycle. This page lists the tests.
 

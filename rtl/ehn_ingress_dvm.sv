@@ -132,6 +132,12 @@ module ehn_ingress_dvm
   a_no_grant_in_drain :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_drain_req |-> !i_grant_fire);
 
+  a_retry_in_drain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   i_drain_req && i_req_valid && i_allow_retry |->
+                   !o_new_alloc && (!i_rsp_free || o_retry_want))
+  else $error("DVMOp with retry permission not retried in a drain");
+
   a_fire_wanted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    (i_grant_fire |-> o_grant_want) and (i_retry_fire |-> o_retry_want));
