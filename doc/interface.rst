@@ -782,8 +782,9 @@ or when the last live slot is freed, is decided by the drain rule: a new request
 retried while the class of any credit in the queue may take the free entry, or while its own class may not,
 and is accepted otherwise. While ``DRAIN_REQ`` is set and a DVM slot is live, ingress takes and decides
 requests and grants class credits exactly as outside a drain, because a participant may hold its Sync answer
-until its own requests have completed. A slot is live from the cycle in which ingress gives a DVMOp the slot
-until the slot is freed after its Comp. DVMOps follow the drain rule given under `DVM credits`_.
+until its own requests have completed. A slot counts as live from the cycle after ingress gives a DVMOp the
+slot until the cycle after the slot is freed, which follows its Comp. DVMOps follow the drain rule given under
+`DVM credits`_.
 
 The slice recounts ``need`` in the cycle after the drain request clears. After a drain in which no DVM slot was
 live, the first class PCrdGrant leaves on RSP no earlier than the fifth cycle after the APB access phase of the
