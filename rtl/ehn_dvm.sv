@@ -235,12 +235,13 @@ module ehn_dvm
   assign beat_reserved = part1_r[beat_slot][TYPE_W-1:0] > DVM_SYNC;
   assign beat_poison = i_dat.poison[0];
 
-  // Answers: register the flit with its target bit, and whether that target
-  // had both parts when the answer arrived
+  // Answers: register the flit with its target bit, its decoded slot ID, and
+  // whether that target had both parts when the answer arrived
   logic rsp_valid_r;
   rsp_flit_t rsp_r;
   rn_vec_t rsp_target_r;
   rn_vec_t rsp_target;
+  logic [DVM_IDS-1:0] rsp_id_onehot_r;
   logic rsp_got_r;
   logic rsp_got;
   slot_t arrive_slot;
@@ -265,25 +266,43 @@ module ehn_dvm
     if (i_rsp_valid) begin
       rsp_r <= i_rsp;
       rsp_target_r <= rsp_target;
+      rsp_id_onehot_r <= DVM_IDS'(1) << i_rsp.txn_id[DVM_ID_W-1:0];
       rsp_got_r <= rsp_got;
     end
   end
 
   // Count an answer from a target that has both parts and has not answered,
-  // unless the target is noted under the answer's ID
-  slot_t answer_slot;
-  id_t   answer_id;
-  logic  answer_noted;
-  logic  answer_hit;
-  logic  answer_good;
+  // unless the target is noted under the answer's ID. Each slot and each ID
+  // checks the answer on its own, so the slot update never waits on a mux by
+  // the answer's ID.
+  rn_vec_t    answer_note;
+  rn_vec_t    answer_clear;
+  slot_mask_t answer_fits;
+  slot_mask_t answer_slot_hit;
+  logic       answer_hit;
+  logic       answer_good;
 
-  assign answer_slot = rsp_r.txn_id[DVM_SLOT_W-1:0];
-  assign answer_id = rsp_r.txn_id[DVM_ID_W-1:0];
-  assign answer_noted = rsp_valid_r && (note_rsp_r[answer_id] & rsp_target_r) != '0;
-  assign answer_hit = rsp_valid_r && rsp_got_r &&
-      (phase_r[answer_slot] inside {SLOT_CAST, SLOT_GATHER}) &&
-      gen_r[answer_slot] == rsp_r.txn_id[DVM_SLOT_W] && !expire[answer_slot] &&
-      ((waiting_r[answer_slot] & rsp_target_r) != '0) && !answer_noted;
+  always_comb begin
+    answer_note = '0;
+    for (int i = 0; i < DVM_IDS; i++) begin
+      if (rsp_id_onehot_r[i]) begin
+        answer_note = answer_note | note_rsp_r[i];
+      end
+    end
+  end
+
+  // Clear only the answer's own target bit, as the target is one-hot
+  assign answer_clear = rsp_target_r & ~answer_note;
+
+  always_comb begin
+    for (int s = 0; s < DVM_SLOTS; s++) begin
+      answer_fits[s] = rsp_valid_r && rsp_got_r && rsp_id_onehot_r[{gen_r[s], slot_t'(s)}] &&
+          (phase_r[s] inside {SLOT_CAST, SLOT_GATHER}) && !expire[s];
+      answer_slot_hit[s] = answer_fits[s] && (waiting_r[s] & answer_clear) != '0;
+    end
+  end
+
+  assign answer_hit = answer_slot_hit != '0;
   assign answer_good = rsp_r.opcode == RSP_SNP_RESP && rsp_r.resp == RESP_I &&
       rsp_r.resp_err == RESP_ERR_OK;
 
@@ -476,11 +495,15 @@ module ehn_dvm
       phase_nxt[cast_slot_r] = SLOT_GATHER;
     end
 
-    // Count answers, and finish once every target has answered
-    if (answer_hit) begin
-      waiting_nxt[answer_slot] = waiting_r[answer_slot] & ~rsp_target_r;
-      if (!answer_good) begin
-        nderr_nxt[answer_slot] = 1'b1;
+    // Count answers, and finish once every target has answered. A slot that
+    // fits the answer clears the target bit without checking that it was set,
+    // as clearing a clear bit changes nothing.
+    for (int s = 0; s < DVM_SLOTS; s++) begin
+      if (answer_fits[s]) begin
+        waiting_nxt[s] = waiting_r[s] & ~answer_clear;
+      end
+      if (answer_slot_hit[s] && !answer_good) begin
+        nderr_nxt[s] = 1'b1;
       end
     end
     for (int s = 0; s < DVM_SLOTS; s++) begin
@@ -540,8 +563,10 @@ module ehn_dvm
     note_dat_nxt = note_dat_r;
 
     // Clear on the late message
-    if (rsp_valid_r) begin
-      note_rsp_nxt[answer_id] = note_rsp_r[answer_id] & ~rsp_target_r;
+    for (int i = 0; i < DVM_IDS; i++) begin
+      if (rsp_valid_r && rsp_id_onehot_r[i]) begin
+        note_rsp_nxt[i] = note_rsp_r[i] & ~rsp_target_r;
+      end
     end
     if (i_dat_valid) begin
       note_dat_nxt[beat_id] = note_dat_r[beat_id] & ~beat_source;
@@ -556,7 +581,7 @@ module ehn_dvm
       if (cast_busy && cast_slot_r == slot_t'(s)) begin
         owed = owed & ~cast_todo;
       end
-      if (rsp_valid_r && rsp_got_r && answer_id == id) begin
+      if (rsp_valid_r && rsp_got_r && rsp_id_onehot_r[id]) begin
         owed = owed & ~(rsp_target_r & ~note_rsp_r[id]);
       end
       if (expire[s] && (phase_r[s] inside {SLOT_CAST, SLOT_GATHER})) begin
@@ -816,6 +841,13 @@ module ehn_dvm
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
                    i_rsp_valid |-> i_rsp.txn_id[TXN_ID_W-1:DVM_ID_W] == TXN_DVM_BASE[TXN_ID_W-1:DVM_ID_W])
   else $error("answer outside the DVM range reached the DVM slots");
+
+  // The slot checks above rely on both of these
+  a_answer_decoded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   rsp_valid_r |-> (rsp_target_r & (rsp_target_r - 1'b1)) == '0 &&
+                   rsp_id_onehot_r == DVM_IDS'(1) << rsp_r.txn_id[DVM_ID_W-1:0])
+  else $error("DVM answer decode differs from its flit, or names more than one target");
 
   a_control_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
