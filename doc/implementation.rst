@@ -103,27 +103,26 @@ Results
 
 These figures were measured by ``make synth``, each on the commit that it names. The top level's own cells
 are buffers between output ports that carry the same net (the four snoop-filter banks share their write data).
-The cells and area per unit are those of the run on commit d35d37b, whose RTL differs from the current RTL only
-in two comments.
+The cells and area per unit are those of the run on commit ae7c57f, which holds the current RTL.
 
 ============= ========= ===========
 Unit          Cells     Area (µm²)
 ============= ========= ===========
-ehn_link      9,405     1,438.7
-ehn_ingress   38,033    4,860.2
-ehn_dvm       11,139    1,538.3
-ehn_tracker   147,184   19,292.0
-ehn_tagpipe   43,242    6,059.7
-ehn_sf        43,164    5,906.2
-ehn_slc       43,798    6,437.5
-ehn_snoop     61,871    8,891.8
-ehn_databuf   85,045    11,833.4
-ehn_atomic    26,380    3,648.7
-ehn_memif     32,920    4,552.6
-ehn_ras_csr   10,206    1,372.0
-ehn_err_merge 4,652     687.8
-top level     8,374     637.1
-**Total**     567,775   77,507.5
+ehn_link      9,495     1,447.5
+ehn_ingress   37,867    4,854.8
+ehn_dvm       10,878    1,504.7
+ehn_tracker   146,851   19,226.4
+ehn_tagpipe   43,274    6,055.2
+ehn_sf        43,135    5,897.8
+ehn_slc       43,384    6,413.1
+ehn_snoop     61,987    8,884.1
+ehn_databuf   84,034    11,824.1
+ehn_atomic    26,293    3,645.6
+ehn_memif     32,823    4,549.5
+ehn_ras_csr   10,103    1,360.6
+ehn_err_merge 4,631     684.8
+top level     8,347     632.5
+**Total**     565,484   77,334.3
 ============= ========= ===========
 
 The first row below is the RTL of release 1.0 (commit db51d27), which this RTL replaces. The slack from
@@ -141,16 +140,39 @@ db51d27     97,676     −344.8       −48,236.1    475        527,246    +138.
 c448714     103,135    −361.5       −143,106.1   1,259      559,703    +200.8 ps    +26 ps
 e7d1a49     103,135    −361.5       −143,106.1   1,259      559,703    +200.8 ps    +26 ps
 d35d37b     104,832    −79.3        −3,505.1     122        567,775    +162.5 ps    +14 ps
+643be32     104,832    −79.3        −3,505.1     122        567,775    +162.5 ps    +14 ps
+ae7c57f     104,843    −108.0       −11,125.9    184        565,484    +167.1 ps    +14 ps
 =========== ========== ============ ============ ========== ========== ============ ==========
 
-Commit d35d37b holds the current RTL but for two comments. It misses the clock by 79.3 ps on 122 endpoints, and
-no failing path crosses from one unit into another. In the tag pipe, 2 endpoints of the dispatch stage's
+Commit ae7c57f holds the current RTL. It misses the clock by 108.0 ps on 184 endpoints. Thirty-five run from
+the data buffer's inbound stage C (``u_wr.c_r``) into the snoop gather's ``pending_r``, ``count_r``,
+``complete_r``, ``sd_owner_r`` and ``kept_r`` (worst −108.0 ps, 33 levels), and 115 in the data buffer's
+write-back engine from the re-read line (``u_fix`` ``c_line_r``) into ``recounted_r`` and ``recount_r``
+(−106.7 ps). In the tag pipe, 32 endpoints of ``s4_look_r`` are reached from ``s3_r`` (−77.0 ps), and two of
+the snoop engine's queue counts miss by 26.8 ps. None lies in ingress or the DVM slots. The layout estimate
+meets the clock by 14 ps. The miss is listed among the README's known issues.
+
+The RTL of commit 643be32 (release 1.3) gives the same figures as commit d35d37b. The drain rule of this RTL
+changed a few gates of ingress, and the first run on it (commit f45c104) missed by 113.9 ps on 168 endpoints.
+Its worst paths ran on ingress's grant path from ``may_take_r`` into ``margin_r`` and ``need_r`` (−113.9 ps)
+and from the DVM credit counts into ``may_take_r`` (−68.5 ps). With the live
+DVM slots counted in a register of their own (commit 76b00a0) ingress kept only 3 endpoints (−4.5 ps), but
+synthesis shaped the block anew and the run missed by 136.4 ps on 268 endpoints: 106 in the DVM slots from
+``rsp_r`` into ``waiting_r`` (−131.3 ps) and 84 from the data buffer's ``u_wr.c_r`` into the snoop gather
+(−136.4 ps). The DVM slots now register the answer's slot ID one-hot and check it in each slot and ID at
+once, which took their paths off the list (the slots' worst slack is +101.7 ps on commit ae7c57f). A
+registered decode of the data-buffer event for the snoop gather (owner, opcode and sender one-hot), tried on
+top of that, left no failing endpoint in the snoop gather but gave −136.9 ps on 379 endpoints for the block,
+221 of them from the tag pipe's ``s2_r`` into the SRAM addresses and the tracker, so it was not kept.
+
+The previous RTL, of commit d35d37b, missed the clock by 79.3 ps on 122 endpoints, and no failing path
+crossed from one unit into another. In the tag pipe, 2 endpoints of the dispatch stage's
 ``s5_act_r`` are reached from ``s4_prep_r`` (−79.3 ps, 23 levels) and 33 of ``s4_look_r`` from ``s3_r`` (−59.7
 ps). In the DVM slots, 2 endpoints of the flit register ``u_cast.flit_r`` are reached from ``head_r`` (−57.0 ps)
 and 70 of ``waiting_r`` from ``rsp_r`` (−37.9 ps). Eleven run from the data buffer's ``u_wr.a_r`` to the output
 ``o_db_raddr`` (−33.7 ps). Three run from ingress's ``may_take_r`` on the grant path into ``need_r`` and
 ``rsp_r`` (−33.2 ps), and one runs between two tracker entries (−8.3 ps). None lies in the queue of owed credits.
-The layout estimate meets the clock by 14 ps. The miss is listed among the README's known issues.
+The layout estimate meets the clock by 14 ps.
 
 Commit c448714 is the RTL of release 1.2, and commit e7d1a49 has the same RTL and gives the same netlist. It
 misses the clock by 361.5 ps on 1,259 endpoints. Of these, 1,067 lie in ingress's queue of owed credits
@@ -268,7 +290,7 @@ the failing paths of release 1.2 and of that run off the clock:
   at the slot registers.
 
 ``make synth-slice`` synthesizes ``ehn_slice`` in the layout build with the RAM macros read after the cell
-libraries. Its figures on commit d35d37b are given with the layout's, below.
+libraries. Its figures on commit ae7c57f are given with the layout's, below.
 
 Synthesis does not time hold, and it times the slow corner only. The fast corner, hold and the minimum port
 delays are checked after layout.
@@ -404,47 +426,47 @@ Gate-level runs
 Figures
 ~~~~~~~
 
-The figures below come from one ``make pnr`` run on commit d35d37b with four threads (``PNR_THREADS``), on a
-machine that other builds were also using. The RTL of that commit differs from the RTL of this release only in
-two comments. The run
-synthesized the netlist with ``make synth-slice``, ran the flow to the end, GDS merge included, and passed
-``pnr-check`` and ``pnr-equiv``. It is the first layout of this RTL. Layouts of older RTL are not given.
+The figures below come from one ``make pnr`` run on commit ae7c57f, which holds the RTL of this release, with
+four threads (``PNR_THREADS``), on a machine that the CI run, synthesis runs and simulations were also using.
+The run synthesized the netlist with ``make synth-slice``, ran the flow to the end, GDS merge included, and
+passed ``pnr-check`` and ``pnr-equiv``. It is the first layout of this RTL. Layouts of older RTL are not
+given.
 
 =================================================== ======================================= ======================
 Figure                                              Value                                   Measured by
 =================================================== ======================================= ======================
-cells after synthesis                               541,485 (102,844 registers)             ``make synth-slice``
-worst setup slack after synthesis, slow corner      −656.8 ps (820 failing endpoints)       ``make synth-slice``
-synthesis's layout estimate, slow corner            +28 ps                                  ``make synth-slice``
-die                                                 822.2 × 822.2 um (0.676 mm²)            ``make pnr-check``
-core area                                           669,067 um²                             ``make pnr-check``
-utilization of the core by cells and macros         41.0 %                                  ``make pnr-check``
-standard cells and macros                           618,273 and 162                         ``make pnr-check``
-routed nets and unrouted nets                       638,977 and 0                           ``make pnr-check``
+cells after synthesis                               538,621 (102,855 registers)             ``make synth-slice``
+worst setup slack after synthesis, slow corner      −618.8 ps (5,913 failing endpoints)     ``make synth-slice``
+synthesis's layout estimate, slow corner            +49 ps                                  ``make synth-slice``
+die                                                 821.9 × 821.9 um (0.675 mm²)            ``make pnr-check``
+core area                                           668,584 um²                             ``make pnr-check``
+utilization of the core by cells and macros         41.1 %                                  ``make pnr-check``
+standard cells and macros                           619,917 and 162                         ``make pnr-check``
+routed nets and unrouted nets                       640,405 and 0                           ``make pnr-check``
 router DRC violations                               0                                       ``make pnr-check``
-worst setup and hold slack at WC, extracted         +36.3 ps and +35.8 ps                   ``make pnr-check``
-worst setup and hold slack at BC, extracted         +360.0 ps and +17.1 ps                  ``make pnr-check``
-worst setup slack at WC after the clock tree        −271.3 ps (193 endpoints), into a       ``make pnr``
-                                                    data-buffer macro's read address
-hold buffers                                        564 after the clock tree, 924 more      ``make pnr``
+worst setup and hold slack at WC, extracted         +117.4 ps and +19.4 ps                  ``make pnr-check``
+worst setup and hold slack at BC, extracted         +408.3 ps and +19.2 ps                  ``make pnr-check``
+worst setup slack at WC after the clock tree        −15.5 ps (total −19.5 ps), into an SLC  ``make pnr``
+                                                    tag macro from the dispatch stage
+hold buffers                                        839 after the clock tree, 3,231 more    ``make pnr``
                                                     after global routing
-worst setup slack at WC after global routing        +9.8 ps, no failing endpoint            ``make pnr``
-flow run time                                       14.7 min on four threads                ``make pnr``
+worst setup slack at WC after global routing        +88.1 ps, no failing endpoint           ``make pnr``
+flow run time                                       44.1 min on four threads                ``make pnr``
 routed netlist equal to the RTL                     proved (exit 0 in both steps)           ``make pnr-equiv``
 =================================================== ======================================= ======================
 
-After synthesis, the worst paths run from the tag pipe's S2 and S3 registers into the address and enable pins
-of the snoop filter's and the SLC tags' macros through unbuffered fan-out, so synthesis's own slack of this
-build is far below the layout's. After the clock tree the worst setup path ran from ``i_rst_n`` into a
-data-buffer macro's read address, before global routing's repair closed it.
+After synthesis, the worst paths run from the tag pipe's S3 register into the address and enable pins of the
+snoop filter's macros, and from the data buffer's inbound stage C into the snoop engine, through unbuffered
+fan-out, so synthesis's own slack of this build is far below the layout's. After the clock tree the worst setup path ran from the tag pipe's dispatch
+register ``s6_upd_r`` into an SLC tag macro, before global routing's repair closed it.
 
 ``make pnr-equiv`` proved the routed netlist equal to the RTL in its two steps. The first, from the RTL to the
-netlist that the layout started from, guided by the synthesis stages, took about four minutes on four threads.
-The second, from that netlist to ``6_final.v``, took 23 seconds. Both ended with exit 0.
+netlist that the layout started from, guided by the synthesis stages, took about 13 minutes on four threads.
+The second, from that netlist to ``6_final.v``, took under a minute. Both ended with exit 0.
 
 ``make gate-level`` ran on the netlist of the same ``make synth-slice`` run. ``gate-reset`` found every
 control output known in the 612 cycles after reset, with 16 credits returned on each inbound channel, and
 ``gate-test`` passed the test ``random`` (seed 11) after 41,882 cycles.
 
-The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in about 15 minutes
-on four threads, so it is not needed.
+The unit-by-unit layout has not been tried. The whole slice reaches the end of the flow in 15 to 45 minutes on
+four threads, depending on the other load of the machine, so it is not needed.

@@ -5,8 +5,8 @@ the point of coherence and serialization for the addresses that hash to it. It t
 caching requesters may hold in an exact snoop filter, serves 64 transactions at a time over a 256-bit data
 path, and protects every array with SECDED.
 
-This is release 1.3 of the slice. It has the features of release 1.1 (release 1.0 with DVM broadcast) and
-repairs defects found in releases 1.1 and 1.2. The repository holds the RTL of every
+This is release 1.4 of the slice. It has the features of release 1.1 (release 1.0 with DVM broadcast) and
+repairs defects found in releases 1.1 to 1.3. The repository holds the RTL of every
 unit below, its top-level and unit testbenches with the reference model, the proofs, the Murphi models of the
 protocol, the tag pipe and the DVM flows, the synthesis and layout scripts, the register header and the
 documents. The known issues at the end of this page are what the release does not meet.
@@ -84,7 +84,8 @@ documents. The known issues at the end of this page are what the release does no
   never take a tracker entry, with RetryAck and grants of a DVM credit type, DBIDResp and the 8-byte payload,
   SnpDVMOp in two parts to every other participant, answer gather, a Sync broadcast only after every older
   operation has finished, a watchdog and an error record for the slots, and participant masks as mode
-  registers.
+  registers. A participant may hold its Sync answer until its own requests complete, because a drain keeps
+  serving requests while a DVM operation is live.
 - Stash requests (WriteUniqueFullStash, WriteUniquePtlStash, StashOnceShared, StashOnceUnique) from caching
   and I/O requesters: a target check against the stash-acceptance enables, the stash snoop, the data pull with
   the target's CompAck, and the SLC fallback under the requester's partition group on a refusal or an invalid
@@ -138,13 +139,14 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit 78e262f with an
-empty `HOME` and `make -j2`, took 18 min 47 s of wall-clock time on a machine of 8 cores that other builds
-were also using. Its `make test` passed 212 targets and ran the 5 listed failures as known failures. It
-took in 184 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after 78e262f
-change only this page. Runs on commits f3b18ea and d6e6571, whose RTL and tests differ from it only in comments
-and in how the tests share one step, took 20 min 34 s and 18 min 35 s and gave the same figures. Both job slots are busy for nearly the whole run, so the time is set by the total
-work rather than by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit ae7c57f with an
+empty `HOME` and `make -j2`, took 56 min 2 s of wall-clock time on a machine of 8 cores that was running the
+layout flow, its equivalence proof, a gate-level build and random simulations at the same time, so the aim was
+not met in that run. Its `make test` passed 214 targets and ran the 5 listed failures as known failures. It
+took in 186 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after ae7c57f
+change only documents. Earlier runs of release 1.3's suite on a less loaded machine took 18 min 35 s to
+20 min 34 s. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
+by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
 The largest shares of its work were the 145 top-level tests (1,403 s of one slot), the proofs (about 800 s),
 the coverage harness build (482 s), the unit testbenches' Verilator builds (about 420 s) and the mutant runs
 (351 s).
@@ -168,8 +170,7 @@ arrays over 4,096 bits in the ASAP7 fakeram and fakeregfile macros, whose simula
 
 ## Measured results
 
-Every figure below was measured on commit 78e262f, except where the row says otherwise. Its RTL is that of
-the release. The tests ran in the coverage harness of the CI run named under CI time.
+Every figure below was measured on commit ae7c57f, which holds the RTL of the release. The tests ran in the coverage harness of the CI run named under CI time.
 
 | Figure | Value | Target | Measured by |
 | --- | --- | --- | --- |
@@ -187,20 +188,19 @@ the release. The tests ran in the coverage harness of the CI run named under CI 
 | line and branch coverage of the top-level tests, lowest unit | lines 92.1 % (snoop), branches 93.0 % (registers); 98.9 % and 98.3 % over all units | ≥ 90 % | `make coverage` |
 | cover points of the test plan hit by the top-level tests | 91 of 91 | every point | `make coverage` |
 | planted faults (mutants) killed | 31 of 31 runnable rows; M15, M29, M33 and M45 proved equivalent, M14 and M42 waived with their reasons in `doc/mutants.rst` | every row killed, proved equivalent or waived | `make test`, `make formal` |
-| cells, full build | 567,775 | | `make synth` on commit d35d37b |
-| worst setup slack at 1,739 ps, slow corner, full build | −79.3 ps (122 endpoints), none in the queue of owed credits | ≥ 0 | `make synth` on commit d35d37b |
-| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr-check` on commit d35d37b |
-| worst setup and hold slack of the routed slice, extracted | WC +36.3 / +35.8 ps, BC +360.0 / +17.1 ps | ≥ 0 | `make pnr-check` on commit d35d37b |
-| layout flow run time | 14.7 min on four threads | | `make pnr` on commit d35d37b |
-| routed netlist equal to the RTL | proved, in two steps by way of the netlist that the layout started from | yes | `make pnr-equiv` on commit d35d37b |
-| gate-level reset of the synthesized `ehn_slice` from unknown values | every control output known, 16 credits on each inbound channel | pass | `make gate-level` on commit d35d37b |
-| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,882 cycles | pass | `make gate-level` on commit d35d37b |
+| cells, full build | 565,484 | | `make synth` |
+| worst setup slack at 1,739 ps, slow corner, full build | −108.0 ps (184 endpoints) | ≥ 0 | `make synth` |
+| router DRC violations and unrouted nets, layout build of `ehn_slice` | 0 and 0 | 0 | `make pnr-check` |
+| worst setup and hold slack of the routed slice, extracted | WC +117.4 / +19.4 ps, BC +408.3 / +19.2 ps | ≥ 0 | `make pnr-check` |
+| layout flow run time | 44.1 min on four threads, on a machine that other runs were using | | `make pnr` |
+| routed netlist equal to the RTL | proved, in two steps by way of the netlist that the layout started from | yes | `make pnr-equiv` |
+| gate-level reset of the synthesized `ehn_slice` from unknown values | every control output known, 16 credits on each inbound channel | pass | `make gate-level` |
+| gate-level test `random` on the synthesized `ehn_slice` | pass after 41,882 cycles | pass | `make gate-level` |
 
-The coverage and mutant figures come from the 184 top-level test runs and the mutant runs of the CI run
+The coverage and mutant figures come from the 186 top-level test runs and the mutant runs of the CI run
 named under CI time. The throughput test also prints the pipe's stall counters. The layout is the whole
-`ehn_slice` in the layout build, 618,273 cells and 162 macros on a die of 822.2 × 822.2 um, and
-`doc/implementation.rst` gives its figures. Its netlist comes from `make synth-slice` in the same run. The RTL of
-commit d35d37b differs from the release's only in two comments.
+`ehn_slice` in the layout build, 619,917 cells and 162 macros on a die of 821.9 × 821.9 um, and
+`doc/implementation.rst` gives its figures. Its netlist comes from `make synth-slice` in the same run.
 
 ## Known issues
 
@@ -217,13 +217,16 @@ Each line gives the issue and its reason.
   lines that are sent and kept, of atomic operands and of reads whose CompAck is held to be written back, but
   the slice frees those lines in the cycle after their last read, so the write-back is dropped as the
   specification says. The ports do not show which lines stay allocated.
-- Setup timing of the full build misses 1,739 ps at the slow corner by 79.3 ps on 122 endpoints in the run of
-  `make synth` on commit d35d37b, whose RTL differs from this release's only in two comments. The failing paths lie in the tag pipe (35,
-  from S3 and S4 into `s4_look_r` and the dispatch stage, worst −79.3 ps), the DVM slots (72, worst −57.0 ps),
-  the data buffer's read address output (11, −33.7 ps), the ingress grant path (3, −33.2 ps) and one tracker
-  entry. None lies in the queue of owed credits. The best run of this RTL's changes gave −55.3 ps on 120
-  endpoints (commit d5bdbbc), two of them in that queue. Synthesis times unbuffered nets under an ideal clock, and its
-  layout estimate meets the clock by 14 ps. The routed layout build meets setup and hold at both corners.
+- Setup timing of the full build misses 1,739 ps at the slow corner by 108.0 ps on 184 endpoints in the run of
+  `make synth` on commit ae7c57f, which holds this release's RTL. The failing paths lie in the data buffer's
+  inbound stage C into the snoop gather (35, worst −108.0 ps), the data buffer's write-back engine (115,
+  −106.7 ps), the tag pipe from S3 into `s4_look_r` (32, −77.0 ps) and two of the snoop engine's queue counts
+  (−26.8 ps). Release 1.3 gave −79.3 ps on 122 endpoints. The drain rule of this release changed a few gates of
+  ingress, after which synthesis shaped the whole block anew and missed by 136.4 ps. Of two changes made to
+  the paths that this exposed, the DVM slots' answer decode took the DVM slots off the list and was kept, and
+  a registered decode of the data-buffer event for the snoop gather cleared that family but gave −136.9 ps for
+  the block and was not kept. Synthesis times unbuffered nets under an ideal clock, and its layout estimate
+  meets the clock by 14 ps. The routed layout build meets setup and hold at both corners.
   `doc/implementation.rst` gives every run.
 - Two malformed snoop data answers are not refused. A DAT flit with a reserved opcode is written into the
   data-buffer line that its TxnID names without a check, and the second beat of a snoop data answer is
