@@ -228,6 +228,11 @@ Each line gives the issue and its reason.
   the block and was not kept. Synthesis times unbuffered nets under an ideal clock, and its layout estimate
   meets the clock by 14 ps. The routed layout build meets setup and hold at both corners.
   `doc/implementation.rst` gives every run.
+- While a participant holds its Sync answer for its own requests, a drain takes and grants requests as outside
+  one until the slot is free, so its length is set by how soon the participant's requests are served. With
+  class floors that add up to the whole tracker, where a class of floor 0 holds one entry at a time, random
+  runs with held Sync answers (a probe variant of `grant-probe`, not in the suite) saw drains of up to 55,375
+  cycles. Each ended without a slot expiry or an error.
 - Two malformed snoop data answers are not refused. A DAT flit with a reserved opcode is written into the
   data-buffer line that its TxnID names without a check, and the second beat of a snoop data answer is
   counted without checking its data_id, so a node that sends the same beat twice ends its answer early. Both
