@@ -139,13 +139,14 @@ tests again on a copy.
 
 ### CI time
 
-The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit ae7c57f with an
-empty `HOME` and `make -j2`, took 56 min 2 s of wall-clock time on a machine of 8 cores that was running the
-layout flow, its equivalence proof, a gate-level build and random simulations at the same time, so the aim was
-not met in that run. Its `make test` passed 214 targets and ran the 5 listed failures as known failures. It
-took in 186 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. The commits after ae7c57f
-change only documents. Earlier runs of release 1.3's suite on a less loaded machine took 18 min 35 s to
-20 min 34 s. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
+The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clone of commit 3a66ef5 with an
+empty `HOME` and `make -j2`, took 34 min 24 s of wall-clock time on a machine of 8 cores with no other load,
+so it missed the aim. Its `make test` passed 214 targets and ran the 5 listed failures as known failures. It
+took in 186 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. Commit 3a66ef5 differs from
+commit ae7c57f, on which the figures below were measured, only in documents, and the commits after it change
+only this page. A run on a clean clone of ae7c57f gave the same counts and figures in 56 min 2 s, on the same
+machine while it ran the layout flow, its equivalence proof and random simulations. Earlier runs of release
+1.3's suite took 18 min 35 s to 20 min 34 s. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
 by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
 The largest shares of its work were the 145 top-level tests (1,403 s of one slot), the proofs (about 800 s),
 the coverage harness build (482 s), the unit testbenches' Verilator builds (about 420 s) and the mutant runs
@@ -233,6 +234,7 @@ Each line gives the issue and its reason.
   class floors that add up to the whole tracker, where a class of floor 0 holds one entry at a time, random
   runs with held Sync answers (a probe variant of `grant-probe`, not in the suite) saw drains of up to 55,375
   cycles. Each ended without a slot expiry or an error.
+- The last run of `.ci/run` took 34 min 24 s on two cores, past the aim of half an hour.
 - Two malformed snoop data answers are not refused. A DAT flit with a reserved opcode is written into the
   data-buffer line that its TxnID names without a check, and the second beat of a snoop data answer is
   counted without checking its data_id, so a node that sends the same beat twice ends its answer early. Both
