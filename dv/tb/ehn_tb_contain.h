@@ -1,7 +1,6 @@
 // Containment test helpers
 #pragma once
 
-#include <cstdarg>
 
 #include "ehn_tb_direct.h"
 
@@ -43,17 +42,6 @@ struct ContainCase : DirectTest {
     for (uint64_t c : irq_rises)
       if (c > cycle) return c;
     return 0;
-  }
-
-  // Report a broken rule at the end, so that the later steps still run
-  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    char text[240];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    note("ERROR (reported at the end): %s", text);
-    if (deferred_failure.empty()) deferred_failure = text;
   }
 
   void start(Env& env) override {

@@ -1,6 +1,7 @@
 // Step-driven top-level tests
 #pragma once
 
+#include <cstdarg>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -83,6 +84,17 @@ struct StepTest : Test {
   int traffic_rnf = -1;  // RN-Fs that run random traffic, -1 for every one
   bool log_mem_reads = false;
   std::string deferred_failure;
+
+  // Report a broken rule at the end, so that the later steps still run
+  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
+    char text[640];
+    va_list args;
+    va_start(args, format);
+    std::vsnprintf(text, sizeof text, format, args);
+    va_end(args);
+    note("ERROR (reported at the end): %s", text);
+    if (deferred_failure.empty()) deferred_failure = text;
+  }
 
   // Snoops seen by the RN-Fs once record_snoops has been called, oldest first
   struct SnoopSeen {
@@ -286,8 +298,7 @@ struct StepTest : Test {
         if (!defer) {
           fail("%s", text);
         } else {
-          note("ERROR (reported at the end): %s", text);
-          if (deferred_failure.empty()) deferred_failure = text;
+          StepTest::defer("%s", text);
         }
         return true;
       }

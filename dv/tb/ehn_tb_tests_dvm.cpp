@@ -438,11 +438,8 @@ struct DvmIllegalTest : DvmDirectTest {
     wait_tracker_idle(idle);
     act("", [this, op, idle](Env& e) {
       if (*idle) return;
-      char text[200];
-      std::snprintf(text, sizeof text, "the tracker entry of %s (DBID %02x) is live %llu cycles after its one beat "
-                    "and both responses", op->name.c_str(), op->txn.dbid, (unsigned long long)FREE_BUDGET);
-      note("ERROR (reported at the end): %s", text);
-      if (deferred_failure.empty()) deferred_failure = text;
+      defer("the tracker entry of %s (DBID %02x) is live %llu cycles after its one beat and both responses",
+            op->name.c_str(), op->txn.dbid, (unsigned long long)FREE_BUDGET);
       DatFlit d;
       d.tgt_id = e.cfg.slice_nid;
       d.src_id = op->rn->node_id;

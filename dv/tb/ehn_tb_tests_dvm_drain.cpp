@@ -1,6 +1,5 @@
 // DVM Sync answers held across a drain
 
-#include <cstdarg>
 #include <memory>
 
 #include "ehn_tb_direct.h"
@@ -69,17 +68,6 @@ struct DrainSyncTest : StepTest {
 
   static uint64_t line(Env& e, int k) { return spare_line(e.cfg, k); }
   Requester& participant(Env& e) { return *e.rnf[2]; }
-
-  // Report a failed check and go on, so that the later steps are still checked
-  void problem(const char* fmt, ...) __attribute__((format(printf, 2, 3))) {
-    char text[320];
-    va_list ap;
-    va_start(ap, fmt);
-    std::vsnprintf(text, sizeof text, fmt, ap);
-    va_end(ap);
-    note("ERROR (reported at the end): %s", text);
-    if (deferred_failure.empty()) deferred_failure = text;
-  }
 
   bool step(Env& env) override {
     if (!irq_at && env.irq()) {
@@ -199,7 +187,7 @@ struct DrainSyncTest : StepTest {
              (unsigned long long)drained_at, (unsigned long long)took, (unsigned long long)DRAIN_BOUND,
              (unsigned long long)WDOG_PERIOD);
         if (took > DRAIN_BOUND)
-          problem("drained %llu cycles after the drain request, beyond the bound of %llu", (unsigned long long)took,
+          defer("drained %llu cycles after the drain request, beyond the bound of %llu", (unsigned long long)took,
                   (unsigned long long)DRAIN_BOUND);
         return true;
       }
@@ -220,7 +208,7 @@ struct DrainSyncTest : StepTest {
       if (*start == ~0ull) *start = e.now;
       if (cond(e)) return true;
       if (e.now - *start <= limit) return false;
-      problem("%s: not reached within %llu cycles", what.c_str(), (unsigned long long)limit);
+      defer("%s: not reached within %llu cycles", what.c_str(), (unsigned long long)limit);
       return true;
     });
   }
@@ -229,9 +217,9 @@ struct DrainSyncTest : StepTest {
   void check_sync(Env& e, bool want_grant) {
     const DvmTxn* s = done_dvm(*e.rnf[0], sync_id);
     if (!s) {
-      problem("the Sync had not completed when the drain ended");
+      defer("the Sync had not completed when the drain ended");
     } else if (s->comp_err != ERR_OK) {
-      problem("the Sync completed with RespErr %d, expected OK", s->comp_err);
+      defer("the Sync completed with RespErr %d, expected OK", s->comp_err);
     }
 
     Requester& p = participant(e);
@@ -239,28 +227,28 @@ struct DrainSyncTest : StepTest {
     if (grant)
       note("RN-F 2: PCrdGrant with pcrd_type %u in cycle %llu, %llu cycles into the drain", grant->type,
            (unsigned long long)grant->at, (unsigned long long)(grant->at - drain_at));
-    if (want_grant && (!grant || grant->at > drained_at)) problem("RN-F 2 got no PCrdGrant during the drain");
+    if (want_grant && (!grant || grant->at > drained_at)) defer("RN-F 2 got no PCrdGrant during the drain");
 
     const Txn* own = done_read(p, line(e, OWN_LINE));
     if (!own || own->done_at > drained_at) {
-      problem("RN-F 2's ReadOnce had not completed when the drain ended");
+      defer("RN-F 2's ReadOnce had not completed when the drain ended");
     } else {
       note("RN-F 2: ReadOnce completed in cycle %llu after %d retry, RespErr %d", (unsigned long long)own->done_at,
            own->retries, own->rerr);
-      if (own->rerr != ERR_OK) problem("RN-F 2's ReadOnce completed with RespErr %d", own->rerr);
+      if (own->rerr != ERR_OK) defer("RN-F 2's ReadOnce completed with RespErr %d", own->rerr);
     }
 
     auto answer = sync_answer_at.find(p.node_id);
     if (answer == sync_answer_at.end() || answer->second > drained_at) {
-      problem("RN-F 2 had not answered the Sync when the drain ended");
+      defer("RN-F 2 had not answered the Sync when the drain ended");
     } else {
       note("RN-F 2 answered the Sync in cycle %llu", (unsigned long long)answer->second);
-      if (own && answer->second < own->done_at) problem("RN-F 2 answered the Sync before its ReadOnce completed");
+      if (own && answer->second < own->done_at) defer("RN-F 2 answered the Sync before its ReadOnce completed");
     }
     for (int k : {1, 3}) {
       auto a = sync_answer_at.find(e.rnf[k]->node_id);
       if (a == sync_answer_at.end() || a->second > sync_rx_at + 20)
-        problem("RN-F %d did not answer the Sync within a few cycles", k);
+        defer("RN-F %d did not answer the Sync within a few cycles", k);
     }
   }
 
@@ -273,13 +261,13 @@ struct DrainSyncTest : StepTest {
     wait_apb();
     act("", [this](Env& e) {
       if (dvm_status & EHN_ERR_STATUS_VALID) {
-        problem("DVM record set: INFO %08x (cause %u, node %u, ID %02x)", dvm_info,
+        defer("DVM record set: INFO %08x (cause %u, node %u, ID %02x)", dvm_info,
                 dvm_info >> EHN_DVM_INFO_CAUSE_SHIFT & EHN_DVM_INFO_CAUSE_MASK,
                 dvm_info >> EHN_DVM_INFO_NODE_SHIFT & EHN_DVM_INFO_NODE_MASK,
                 dvm_info >> EHN_DVM_INFO_TXN_SHIFT & EHN_DVM_INFO_TXN_MASK);
         e.apb.push_write(EHN_ERR_STATUS(EHN_ERR_SRC_DVM), EHN_ERR_STATUS_VALID);
       }
-      if (irq_at) problem("error interrupt raised in cycle %llu", (unsigned long long)irq_at);
+      if (irq_at) defer("error interrupt raised in cycle %llu", (unsigned long long)irq_at);
     });
     wait_apb();
   }
@@ -294,7 +282,7 @@ struct DrainSyncTest : StepTest {
     act("", [this](Env&) {
       for (auto& c : credits)
         if (c.opcode == RSP_PCRD_GRANT && c.type == PCRD_DVM && c.at > drain_at && c.at <= clear_at)
-          problem("PCrdGrant of the DVM type to %s in cycle %llu, during the drain", who(*c.rn).c_str(),
+          defer("PCrdGrant of the DVM type to %s in cycle %llu, during the drain", who(*c.rn).c_str(),
                   (unsigned long long)c.at);
     });
   }
@@ -424,11 +412,11 @@ struct DvmSyncDrainLinkTest : DrainSyncTest {
     act("", [this](Env& e) {
       const CreditEvent* retry = first_credit(*e.rnf[3], RSP_RETRY_ACK, tlbi_at);
       const DvmTxn* t = e.rnf[3]->dvm_txn(tlbi_id);
-      if (t && t->dbid_seen) problem("the TLBI was accepted during the drain");
+      if (t && t->dbid_seen) defer("the TLBI was accepted during the drain");
       if (retry) {
         note("RetryAck with pcrd_type %u for the TLBI, %llu cycles after it was sent", retry->type,
              (unsigned long long)(retry->at - tlbi_at));
-        if (retry->type != PCRD_DVM) problem("RetryAck of the TLBI has pcrd_type %u, expected 4", retry->type);
+        if (retry->type != PCRD_DVM) defer("RetryAck of the TLBI has pcrd_type %u, expected 4", retry->type);
       }
     });
 
@@ -460,16 +448,16 @@ struct DvmSyncDrainLinkTest : DrainSyncTest {
       uint64_t l = line(e, LATE_LINE);
       note("RN-F 1's ReadOnce was sampled by link RX in cycle %llu and has waited %llu cycles",
            (unsigned long long)late_sampled, (unsigned long long)(e.now - late_sampled));
-      if (first_credit(*e.rnf[1], RSP_RETRY_ACK, slots_free_at)) problem("RN-F 1's ReadOnce got RetryAck in the drain");
-      if (!t || t->rresp >= 0 || t->dbid_seen) problem("RN-F 1's ReadOnce was served in the drain");
-      if (mem_data_at.count(l)) problem("memory was read for RN-F 1's ReadOnce in the drain");
+      if (first_credit(*e.rnf[1], RSP_RETRY_ACK, slots_free_at)) defer("RN-F 1's ReadOnce got RetryAck in the drain");
+      if (!t || t->rresp >= 0 || t->dbid_seen) defer("RN-F 1's ReadOnce was served in the drain");
+      if (mem_data_at.count(l)) defer("memory was read for RN-F 1's ReadOnce in the drain");
     });
     check_no_record();
     release_drain();
     act("", [this](Env&) {
       for (auto& c : credits)
         if (c.opcode == RSP_PCRD_GRANT && c.at > slots_free_at && c.at <= clear_at)
-          problem("PCrdGrant with pcrd_type %u to %s in cycle %llu, after the Sync's slot was freed and before "
+          defer("PCrdGrant with pcrd_type %u to %s in cycle %llu, after the Sync's slot was freed and before "
                   "DRAIN_REQ cleared",
                   c.type, who(*c.rn).c_str(), (unsigned long long)c.at);
     });

@@ -1,6 +1,5 @@
 // Partial dirty lines at the top level
 
-#include <cstdarg>
 
 #include "ehn_tb_direct.h"
 
@@ -39,17 +38,6 @@ struct UdpCase : DirectTest {
     };
     watch(env);
     StepTest::start(env);
-  }
-
-  // Report a broken rule at the end, so that the later steps still run
-  void defer(const char* format, ...) __attribute__((format(printf, 2, 3))) {
-    char text[640];
-    va_list args;
-    va_start(args, format);
-    std::vsnprintf(text, sizeof text, format, args);
-    va_end(args);
-    note("ERROR (reported at the end): %s", text);
-    if (deferred_failure.empty()) deferred_failure = text;
   }
 
   void clear_counts(uint64_t line) {
