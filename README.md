@@ -143,8 +143,10 @@ The aim is half an hour for `.ci/run` on two cores. Its last run, on a clean clo
 empty `HOME` and `make -j2`, took 34 min 24 s of wall-clock time on a machine of 8 cores with no other load,
 so it missed the aim. Its `make test` passed 214 targets and ran the 5 listed failures as known failures. It
 took in 186 top-level runs, 31 mutant rows, 12 proof files and 8 proof simulations. Commit 3a66ef5 differs from
-commit ae7c57f, on which the figures below were measured, only in documents, and the commits after it change
-only this page. A run on a clean clone of ae7c57f gave the same counts and figures in 56 min 2 s, on the same
+commit ae7c57f, on which the figures below were measured, only in documents. After it, commit c5a52dc moves
+the testbench's deferred-failure report into one function, and the 80 top-level tests of the files it touches
+pass in the simulator's harness. `.ci/run` was not run again on it, and the other later commits change only
+this page. A run on a clean clone of ae7c57f gave the same counts and figures in 56 min 2 s, on the same
 machine while it ran the layout flow, its equivalence proof and random simulations. Earlier runs of release
 1.3's suite took 18 min 35 s to 20 min 34 s. Both job slots are busy for nearly the whole run, so the time is set by the total work rather than
 by the order of the jobs. A run of release 1.0's suite measured this way, pinned to two cores, took 36 min 44 s.
